@@ -1,0 +1,132 @@
+# =============================================================================
+# Makefile : lint, test and elaboration of Gravina-BDT
+# =============================================================================
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+VERILATOR := verilator
+SLANG     := slang
+YOSYS     := yosys
+PYTHON    := python3
+VERIBLE   := verible-verilog-format
+
+BUILD_DIR := build
+RTL_F     := rtl/gv.f
+ASAP7_F   := rtl/gv_asap7.f
+TOP       := gv_top
+WAIVERS   := rtl/lint/verilator.vlt
+
+# Shipped builds and their parameters
+BUILDS         := default min
+PARAMS_default :=
+PARAMS_min     := PAIRWISE_EN=0 SPY_EN=0 MULTICLASS_EN=0
+
+# Slang flags, each with its reason
+#   -Wextra  : the extra warning group on top of the default set
+#   -Wno-useless-cast : a cast to a named width stays even where the widths
+#                       match for the current parameters
+#   -Werror  : a warning fails the target, as it does for Verilator
+SLANG_FLAGS := -Wextra -Wno-useless-cast -Werror
+
+# Verible flags. Port lists wrap by the same two spaces as a block.
+FORMAT_FLAGS := --indentation_spaces=2 --wrap_spaces=2
+
+RTL_FILES   := $(filter %.sv %.v,$(shell sed -e 's://.*::' $(RTL_F)))
+ASAP7_FILES := $(filter %.sv %.v,$(shell sed -e 's://.*::' $(ASAP7_F)))
+SV_FILES     = $(shell find rtl dv -name '*.sv' | sort)
+
+# Units not yet in the file list, linted by lint-units only
+UNLISTED    := $(filter-out $(RTL_FILES) $(ASAP7_FILES),$(sort $(wildcard rtl/*.sv rtl/common/*.sv)))
+
+.PHONY: all ci lint lint-units test elab format format-check clean check-top check-files
+
+all: ci
+
+ci: lint test elab
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+check-files:
+	@for f in $(RTL_FILES) $(ASAP7_FILES); do \
+	  [ -f "$$f" ] || { echo "error: $$f is listed in a file list but does not exist"; exit 1; }; \
+	done
+
+check-top: check-files
+	@if ! grep -qs '^\s*module\s\+$(TOP)\b' $(RTL_FILES); then \
+	  echo "error: no module $(TOP) in $(RTL_F); lint and elab need the top level (make lint-units lints the units alone)"; \
+	  exit 1; \
+	fi
+
+lint: $(addprefix lint-build-,$(BUILDS))
+
+lint-build-%: check-top
+	@echo "== lint $*: verilator"
+	$(VERILATOR) --lint-only --quiet -Wall $(WAIVERS) -f $(RTL_F) --top-module $(TOP) \
+	  $(addprefix -G,$(PARAMS_$*))
+	@echo "== lint $*: slang"
+	$(SLANG) -q $(SLANG_FLAGS) -f $(RTL_F) --top $(TOP) $(addprefix -G ,$(PARAMS_$*))
+
+# Every module alone, with default parameters, including RTL files that are not
+# yet in the file list. The RAM wrappers and the macro models are also linted
+# with the ASAP7 mapping.
+lint-units: check-files
+	@status=0; \
+	if [ -n "$(UNLISTED)" ]; then echo "note: not in $(RTL_F): $(UNLISTED)"; fi; \
+	for f in $(RTL_FILES) $(UNLISTED); do \
+	  for m in $$(sed -n 's/^\s*module\s\+\([A-Za-z_][A-Za-z0-9_]*\).*/\1/p' $$f); do \
+	    echo "== lint-units $$m"; \
+	    $(VERILATOR) --lint-only --quiet -Wall $(WAIVERS) -f $(RTL_F) $(UNLISTED) --top-module $$m || status=1; \
+	    $(SLANG) -q $(SLANG_FLAGS) -f $(RTL_F) $(UNLISTED) --top $$m || status=1; \
+	  done; \
+	done; \
+	for m in gv_ram_1rw gv_ram_1r1w $$(sed -n 's/^\s*module\s\+\([A-Za-z_][A-Za-z0-9_]*\).*/\1/p' $(ASAP7_FILES)); do \
+	  echo "== lint-units $$m (GV_ASAP7)"; \
+	  $(VERILATOR) --lint-only --quiet -Wall -DGV_ASAP7 $(WAIVERS) -f $(ASAP7_F) -f $(RTL_F) --top-module $$m || status=1; \
+	  $(SLANG) -q $(SLANG_FLAGS) -DGV_ASAP7 -f $(ASAP7_F) -f $(RTL_F) --top $$m || status=1; \
+	done; \
+	exit $$status
+
+# =============================================================================
+# Test
+# =============================================================================
+
+test:
+	$(PYTHON) dv/run_tests.py $(if $(T),--test $(T))
+
+# =============================================================================
+# Elaboration
+# =============================================================================
+
+elab: $(addprefix elab-build-,$(BUILDS))
+
+elab-build-%: check-top
+	@mkdir -p $(BUILD_DIR)/elab
+	@echo "== elab $*: yosys"
+	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p \
+	  'read_slang --top $(TOP) $(addprefix -G ,$(PARAMS_$*)) -f $(RTL_F); hierarchy -check -top $(TOP); script syn/elab.ys; write_rtlil $(BUILD_DIR)/elab/$*.il'
+	@# read_slang drives undriven bits with x through $$buf cells, which check does not see
+	@awk '/^ *cell \$$buf /{buf=1} /^ *end$$/{buf=0} \
+	  buf && /^ *connect \\A .*[0-9]+\047[01xz]*x/{bad=1} \
+	  buf && bad && /^ *connect \\Y /{print "error: undriven bits:" substr($$0, index($$0, "Y") + 1); n++; bad=0} \
+	  END{exit n > 0}' $(BUILD_DIR)/elab/$*.il
+	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+
+# =============================================================================
+# Formatting and housekeeping
+# =============================================================================
+
+format:
+	$(VERIBLE) $(FORMAT_FLAGS) --inplace $(SV_FILES)
+
+format-check:
+	@status=0; \
+	for f in $(SV_FILES); do \
+	  $(VERIBLE) $(FORMAT_FLAGS) --verify $$f > /dev/null 2>&1 || { echo "not formatted: $$f"; status=1; }; \
+	done; \
+	exit $$status
+
+clean:
+	rm -rf $(BUILD_DIR)/test $(BUILD_DIR)/elab

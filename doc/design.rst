@@ -1,0 +1,303 @@
+..
+   =============================================================================
+   design.rst : unit partition, interfaces and cycle plan
+   =============================================================================
+
+##########################
+Gravina-BDT design notes
+##########################
+
+1. Units
+========
+
+The block is built from the units below, in path order. Shared types and
+constants are in ``gv_pkg``. RAMs sit behind ``gv_ram_1rw`` and ``gv_ram_1r1w``.
+
+==================  ==========================================================
+Unit                Job
+==================  ==========================================================
+gv_link_align       Marker rules, frame assembly, CRC and tag checks, lane
+                    flags, aligned read at T+25
+gv_unpack           Slot map decode into typed objects with valid bits
+gv_sort             Leading 4 jets, 2 e/gamma, 2 muons, 2 taus, all-pairs
+                    compare then rank select, three stages
+gv_feat             Feature vector, held copy per tree level
+gv_model_bank       Both banks of every table, host window, per-lane read
+                    ports, bank choice at the marker
+gv_lane_tables      One lane's node, leaf and class storage, both banks
+gv_tree_lane        Eight trees per event, six levels of two stages
+gv_score            Carry-save sum of lane results and base score, saturation
+gv_menu             64 cuts, 64 trigger bits
+gv_final            Prescales, vetoes, accept mask, latency line, record
+gv_csr              APB4 slave, registers, counters, table window requests
+gv_top              Wiring only
+==================  ==========================================================
+
+2. Cycle plan
+=============
+
+Edges are counted from the marker edge T (0). "Present at c" means the value is
+a register output that is stable at edge c. Every stage below is one register.
+
+========================================  ==========
+Step                                      Present at
+========================================  ==========
+Marker sampled                            0
+Event opened (o_open)                     1
+Latest in-window trailer sampled          23
+Lane input register, CRC fold             24
+Trailer verdict, flags updated            25 (used by the read)
+Aligned read, gv_link_align output        25 (see below)
+gv_unpack output                          26
+gv_sort output (3 stages)                 29
+gv_feat tree start pulse                  33
+gv_feat copy 0 holds the event            34 to 41
+gv_feat copy k holds the event            34+2k to 41+2k
+Tree t level k compare                    34+t+2k
+Lane result (gv_tree_lane output)         52
+gv_score output                           54
+gv_menu output (raw bits)                 55
+gv_final decision and record              56
+o_dec_valid (natural latency)             57
+========================================  ==========
+
+The aligned read is stable at edge T+25 and is registered by gv_unpack at that
+edge. It may be driven through the slot select from state present at T+25, so a
+trailer sampled at T+23 (verdict present at T+25) still counts.
+
+Level 0 to 2 nodes are read from flops and levels 3 to 5 and the leaf rows from
+RAM, each with the address registered in one clock and the data registered in the
+next. A level-k compare at edge c uses the node data and the copy-k feature
+present at c and registers the next address at c, so the next level's node data
+is present at c+2. The level-k read address of tree t is present at 33+t+2k
+and its data at 34+t+2k. For level 0 the address at 33 may come straight from
+the start pulse.
+
+3. Unit interfaces
+==================
+
+The port lists below are the contracts between units. ``evt_info_t`` travels
+with every event. Widths come from ``gv_pkg``.
+
+3.1 gv_link_align
+-----------------
+
+.. code-block:: systemverilog
+
+   module gv_link_align (
+     input  logic                              i_clk,
+     input  logic                              i_rst_n,
+     input  logic                              i_run_en,
+     input  logic                              i_evt_marker,
+     input  logic [TAG_W-1:0]                  i_evt_tag,
+     input  logic                              i_evt_bank,     // bank for a marker at this edge
+     input  logic [LANES-1:0][LANE_W-1:0]      i_lane_data,
+     input  logic [LANES-1:0]                  i_lane_valid,
+     input  logic [LANES-1:0]                  i_lane_start,
+     output logic                              o_open,         // present at T+1
+     output logic [TAG_W-1:0]                  o_open_tag,
+     output logic                              o_open_seq_ok,  // tag follows the previous event of the run
+     output logic                              o_open_first,   // first event of the run
+     output aligned_evt_t                      o_evt,          // present at T+25, info.valid one clock
+     output logic                              o_marker_drop,  // one-clock increment pulses
+     output logic                              o_marker_idle,
+     output logic                              o_tag_seq,
+     output logic [LANES-1:0][N_LCNT-1:0]      o_lane_inc      // ABSENT, CRC, TAG, SKEW, STRAY, TRUNC
+   );
+
+``i_evt_bank`` is combinational from gv_model_bank for the tag on
+``i_evt_tag`` and is stored with the event. The increment pulses for STRAY and
+TRUNC are gated by ``i_run_en``.
+
+3.2 gv_unpack, gv_sort
+----------------------
+
+.. code-block:: systemverilog
+
+   module gv_unpack (
+     input  logic          i_clk,
+     input  logic          i_rst_n,
+     input  aligned_evt_t  i_evt,       // present at 25
+     output evt_info_t     o_info,      // present at 26
+     output unpacked_evt_t o_obj
+   );
+
+   module gv_sort (
+     input  logic          i_clk,
+     input  logic          i_rst_n,
+     input  evt_info_t     i_info,      // present at 26
+     input  unpacked_evt_t i_obj,
+     output evt_info_t     o_info,      // present at 29
+     output sorted_evt_t   o_sorted
+   );
+
+Invalid objects leave gv_unpack with every field zero.
+
+3.3 gv_feat
+-----------
+
+.. code-block:: systemverilog
+
+   module gv_feat #(
+     parameter bit PAIRWISE_EN = 1'b1
+   ) (
+     input  logic                   i_clk,
+     input  logic                   i_rst_n,
+     input  evt_info_t              i_info,      // present at 29
+     input  sorted_evt_t            i_sorted,
+     output logic                   o_start,     // present at 33, one clock
+     output logic                   o_start_bank,
+     output evt_info_t              o_info,      // present at 34, held to 41
+     output feat_vec_t [LEVELS-1:0] o_feat       // copy k holds 34+2k to 41+2k
+   );
+
+3.4 gv_model_bank and gv_lane_tables
+------------------------------------
+
+.. code-block:: systemverilog
+
+   module gv_model_bank #(
+     parameter int unsigned TREE_LANES    = 32,
+     parameter bit          MULTICLASS_EN = 1'b1
+   ) (
+     input  logic                                              i_clk,
+     input  logic                                              i_rst_n,
+     input  logic                                              i_bank_sel,   // active bank, run constant
+     input  tbl_req_t                                          i_tbl_req,
+     output tbl_rsp_t                                          o_tbl_rsp,    // exactly 2 clocks after the request
+     input  logic [TAG_W-1:0]                                  i_evt_tag,
+     output logic                                              o_evt_bank,   // combinational
+     input  logic [TREE_LANES-1:0][LEVELS-1:0]                 i_rd_en,
+     input  logic [TREE_LANES-1:0][LEVELS-1:0]                 i_rd_bank,
+     input  logic [TREE_LANES-1:0][LEVELS-1:0][NODE_ADDR_W-1:0] i_rd_addr,
+     output node_t [TREE_LANES-1:0][LEVELS-1:0]                o_rd_node,    // the clock after i_rd_en
+     output leaf_row_t [TREE_LANES-1:0]                        o_rd_leaf,    // with level 5
+     output logic [TREE_LANES-1:0][1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] o_class,
+     output logic [1:0][N_CLASS-1:0][SCORE_W-1:0]              o_base,
+     output cut_t [1:0][N_CUTS-1:0]                            o_cut,
+     output trig_t [1:0][N_TRIG-1:0]                           o_trig,
+     output logic [1:0][N_TRIG-1:0][PRESCALE_W-1:0]            o_prescale
+   );
+
+The level-k address is ``{tree, path[k-1:0]}`` right-aligned in NODE_ADDR_W
+bits. A read of level 5 also returns the leaf row of the same address. The host
+window serves only the inactive bank, so a host access and a tree read never meet
+on one RAM. The per-bank outputs are indexed by bank and selected by each
+consumer with the event's bank bit. The swap logic lives in gv_model_bank.
+
+3.5 gv_tree_lane
+----------------
+
+.. code-block:: systemverilog
+
+   module gv_tree_lane (
+     input  logic                                            i_clk,
+     input  logic                                            i_rst_n,
+     input  logic                                            i_start,      // present at 33
+     input  logic                                            i_start_bank,
+     input  feat_vec_t [LEVELS-1:0]                          i_feat,
+     output logic [LEVELS-1:0]                               o_rd_en,
+     output logic [LEVELS-1:0]                               o_rd_bank,
+     output logic [LEVELS-1:0][NODE_ADDR_W-1:0]              o_rd_addr,
+     input  node_t [LEVELS-1:0]                              i_rd_node,
+     input  leaf_row_t                                       i_rd_leaf,
+     input  logic [1:0][TREES_PER_LANE-1:0][CLASS_W-1:0]     i_class,
+     output logic                                            o_valid,      // present at 52
+     output lane_sum_t                                       o_sum
+   );
+
+3.6 gv_score, gv_menu, gv_final
+-------------------------------
+
+.. code-block:: systemverilog
+
+   module gv_score #(
+     parameter int unsigned TREE_LANES    = 32,
+     parameter bit          MULTICLASS_EN = 1'b1
+   ) (
+     input  logic                                  i_clk,
+     input  logic                                  i_rst_n,
+     input  evt_info_t                             i_info,       // present at 52
+     input  lane_sum_t [TREE_LANES-1:0]            i_sum,
+     input  logic [1:0][N_CLASS-1:0][SCORE_W-1:0]  i_base,
+     output evt_info_t                             o_info,       // present at 54
+     output scores_t                               o_scores
+   );
+
+   module gv_menu (
+     input  logic                  i_clk,
+     input  logic                  i_rst_n,
+     input  evt_info_t             i_feat_info,  // present at 34 to 41
+     input  feat_vec_t             i_feat,       // copy 0
+     input  evt_info_t             i_info,       // present at 54
+     input  scores_t               i_scores,
+     input  cut_t  [1:0][N_CUTS-1:0] i_cut,
+     input  trig_t [1:0][N_TRIG-1:0] i_trig,
+     output evt_info_t             o_info,       // present at 55
+     output scores_t               o_scores,
+     output logic [N_TRIG-1:0]     o_raw
+   );
+
+   module gv_final (
+     input  logic                                   i_clk,
+     input  logic                                   i_rst_n,
+     input  logic [LATENCY_W-1:0]                   i_latency,
+     input  logic [N_TRIG-1:0]                      i_veto_mask,
+     input  logic [N_TRIG-1:0]                      i_accept_mask,
+     input  rule_t [N_RULES-1:0]                    i_rule,
+     input  logic [1:0][N_TRIG-1:0][PRESCALE_W-1:0] i_prescale,
+     input  logic                                   i_open,        // from gv_link_align, present at T+1
+     input  evt_info_t                              i_info,        // present at 55
+     input  scores_t                                i_scores,
+     input  logic [N_TRIG-1:0]                      i_raw,
+     output logic                                   o_dec_valid,   // at T+LATENCY
+     output logic                                   o_dec_accept,
+     output logic [TAG_W-1:0]                       o_dec_tag,
+     output logic                                   o_rec_valid,   // present at 56
+     output dec_rec_t                               o_rec,
+     output logic                                   o_busy         // an event is in flight
+   );
+
+``o_busy`` covers the whole in-flight interval of section 3.1 of the interface
+specification, including the edge after a marker that opened an event.
+
+3.7 gv_csr
+----------
+
+.. code-block:: systemverilog
+
+   module gv_csr #(
+     parameter int unsigned TREE_LANES    = 32,
+     parameter bit          PAIRWISE_EN   = 1'b1,
+     parameter bit          SPY_EN        = 1'b1,
+     parameter bit          MULTICLASS_EN = 1'b1
+   ) (
+     input  logic                          i_clk,
+     input  logic                          i_rst_n,
+     input  logic                          i_psel,
+     input  logic                          i_penable,
+     input  logic                          i_pwrite,
+     input  logic [APB_ADDR_W-1:0]         i_paddr,
+     input  logic [31:0]                   i_pwdata,
+     input  logic [3:0]                    i_pstrb,
+     input  logic [2:0]                    i_pprot,
+     output logic [31:0]                   o_prdata,
+     output logic                          o_pready,
+     output logic                          o_pslverr,
+     output logic                          o_run_en,
+     output logic [LATENCY_W-1:0]          o_latency,
+     output logic                          o_bank_sel,
+     output logic [N_TRIG-1:0]             o_veto_mask,
+     output logic [N_TRIG-1:0]             o_accept_mask,
+     output rule_t [N_RULES-1:0]           o_rule,
+     output tbl_req_t                      o_tbl_req,
+     input  tbl_rsp_t                      i_tbl_rsp,
+     input  logic                          i_busy,
+     input  logic                          i_open,
+     input  logic [TAG_W-1:0]              i_open_tag,
+     input  logic                          i_accept,      // o_dec_valid and o_dec_accept
+     input  logic                          i_marker_drop,
+     input  logic                          i_marker_idle,
+     input  logic                          i_tag_seq,
+     input  logic [LANES-1:0][N_LCNT-1:0]  i_lane_inc
+   );

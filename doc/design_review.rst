@@ -1,0 +1,178 @@
+..
+   =============================================================================
+   design_review.rst : review findings, fixes and covering tests
+   =============================================================================
+
+######################
+Design review record
+######################
+
+1. Findings
+===========
+
+The architecture was reviewed by working concrete cases through it: operations
+that meet on the same state, full queues, errors and resets in mid-operation, and
+the latency and capacity budgets. Every finding below was shown with a failing
+case, and the architecture and the interface specification were changed as listed.
+A test named in the last column exists in the repository. A test marked planned
+belongs to a part that is not built yet.
+
+Severity is high for a wrong decision, a lost event or an unusable build, medium
+for a wrong record or a lasting loss of service on one lane, and low for a budget
+that could be missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Mass squared with a 6-bit exponent. The span from pT 9 and 9 at delta-phi
+       1 LSB (about 2^-12.4) to pT 65535 and 65535 at delta-eta 4095 LSB and
+       delta-phi pi (about 2^55.1) needs 68 binades, more than 64.
+     - high
+     - 16-bit code with a 7-bit exponent and a 9-bit mantissa (interface
+       section 7.6).
+     - Planned: mass accuracy test against NumPy float64 with both extreme pairs
+       and delta-phi across the wrap. The wrap itself is checked now by the
+       feature unit test (``feat``).
+   * - 2
+     - Swap arm whose access phase completes at the marker edge of the armed tag.
+       The check sees the old newest tag and accepts, but the marker was already
+       given the old bank, so the swap lands one event late.
+     - high
+     - A marker at the completing edge of the arm counts as seen, so the arm is
+       refused (interface section 13.2).
+     - Planned: top-level swap test with the arm completing on the marker edge of
+       tags X-1, X and X+1.
+   * - 3
+     - A trigger rule window rewritten under traffic (W from 3 to 6) leaves the
+       incremental count with a lasting offset.
+     - high
+     - Rule parameters, LATENCY, BANK_SEL and the veto and accept masks are run
+       constants, refused while the run is enabled or an event is in flight
+       (interface section 14.3).
+     - Top-level test ``runconst`` and the register unit test ``csr``. The
+       rule-window assertion is planned with the trigger rules.
+   * - 4
+     - Reset under traffic. LATENCY returns to its reset value, markers keep
+       events in flight so it can never be rewritten, and the rule history is
+       lost.
+     - high
+     - Reset clears RUN_EN, markers while the run is disabled open no events,
+       and the rule history is loaded as full at run enable (interface sections
+       3.1, 10.2 and 16).
+     - Top-level test ``reset``, with an APB access, a marker and a lane word at
+       the first edge after reset.
+   * - 5
+     - After power-up bank 0 is active with undefined tables, and arming needs
+       markers, so the first events of a run use unloaded tables.
+     - high
+     - The table window addresses the inactive bank, BANK_SEL is a run constant
+       set before the run, and arms are refused before the first event of a run
+       (interface sections 13.1 and 13.2).
+     - Top-level test ``powerup`` from random initial state.
+   * - 6
+     - Truncated frames (starts at c, c+2, c+4, c+6) each take a frame store and
+       never reach a trailer, so the lane is absent for every later event.
+     - medium
+     - A start inside a frame ends it as truncated, and a frame in progress holds
+       at most one store (interface section 5.1).
+     - Alignment unit test ``link_align`` and top-level test ``degraded``.
+   * - 7
+     - A spy freeze at one event boundary pairs new inputs with old decisions,
+       because inputs are captured about 31 clocks before decisions.
+     - medium
+     - Two-step freeze: input capture stops after the freeze, decision capture
+       goes on until the last captured event's record is written (interface
+       section 15.2).
+     - Planned: spy freeze test at full occupancy with LATENCY 57 and 255.
+   * - 8
+     - A snapshot boundary at the edge of a raw fire loses the fire, and a read of
+       64 registers across a boundary mixes periods.
+     - medium
+     - The counter restarts with that edge's fires, and SNAP_SEQ is read before
+       and after (interface section 15.1).
+     - Planned: rate-counter test with the boundary on a fire edge.
+   * - 9
+     - make pnr on the 8-lane default build, about 140,000 cells and 70 macros,
+       needs about 40 GB and over five hours of routing.
+     - high
+     - make pnr lays out the 8-lane build unit by unit from one configuration and
+       SDC, and make synth synthesizes and times the whole 32-lane and 8-lane
+       builds.
+     - Planned: make synth and make pnr.
+   * - 10
+     - gv_sort in three stages cannot use a compare-exchange network (at least four
+       layers for the maximum of 16), and gv_feat in five stages is tight.
+     - low
+     - gv_sort compares all pairs and selects by rank. gv_feat may take a sixth
+       stage, which would make the natural latency 58.
+     - Sort unit test ``sort`` for the three-stage depth, natural latency measured
+       by top-level test ``latency``. Slow-corner timing is planned with make
+       synth.
+
+2. Second review
+================
+
+A second reading of the plan against the requirements found the cases below.
+Each was worked by hand and held for the plan as it stood.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 11
+     - An armed swap outlives its run. With no cancel, table writes stay refused
+       until reset, and a new run that selects the loaded bank and starts at tag 0
+       fires the stale swap (0 - 0x9000 counts as at or after) and falls back to
+       the old model.
+     - high
+     - Disabling the run cancels an armed swap, a swap already draining
+       finishes, and SWAP_CTRL has a CANCEL command. SWAP_STATUS reports the
+       cancellation (interface section 13.2).
+     - Planned: top-level swap test that disables the run with a swap armed, then
+       loads and selects the other bank.
+   * - 12
+     - One corrupt marker tag (0x4101 among tags near 0x0100, swap armed for
+       0x1000) lands in the "at or after" half range and moves every later event
+       to the new bank, thousands of events early.
+     - high
+     - While armed, each event's bank follows its own tag. The swap commits only
+       at two consecutive in-sequence tags at or after the armed tag (interface
+       section 13.2).
+     - Planned: top-level swap test with one corrupt tag before the armed tag.
+   * - 13
+     - Two frames with a correct CRC can carry the same tag on one lane (the
+       previous event's frame sent with the wrong tag). Both fit the window, so a
+       first-match select scores the event with the other event's objects and no
+       flag is raised.
+     - high
+     - A second matching frame makes the lane not good for the event and raises
+       its tag flag (interface section 5.2, rule 3c).
+     - Alignment unit test ``link_align``, duplicate-tag scenario.
+   * - 14
+     - Host table reads during the drain take the one-port SRAM from events that
+       still read the old bank, and the event gets a wrong score with no error.
+     - high
+     - Table reads are refused as well as writes while a swap is armed or
+       draining (interface section 13.2).
+     - Planned: top-level swap test with table reads during the drain.
+   * - 15
+     - The prescale counter state at a bank change or a run start is undefined,
+       and a restart, a greater-or-equal compare and an equality compare all give
+       different accepts.
+     - medium
+     - Counters are cleared before the first event of a run and before an event
+       whose bank differs from the previous event's, and a bit passes when the
+       count reaches or exceeds P (interface section 10.1).
+     - Final unit test ``final`` (run start and bank change in mid-sequence).

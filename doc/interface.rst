@@ -1,0 +1,852 @@
+..
+   =============================================================================
+   interface.rst : Gravina-BDT datasheet, ports, registers and behaviour
+   =============================================================================
+
+######################################
+Gravina-BDT interface specification
+######################################
+
+1. Overview
+===========
+
+Gravina-BDT is a fixed-latency boosted-decision-tree trigger processor. It receives
+the objects of one event on eight input lanes, checks and aligns them against the
+start-of-event marker, builds a 128-entry feature vector, evaluates 256 trees of
+depth six, forms up to four class scores and 64 trigger bits, and places the
+accept decision exactly LATENCY clocks after the event's marker. A new event can
+start every 8 clocks.
+
+The block has one clock and one synchronous active-low reset. The main path has
+no backpressure. Only the DAQ stream can stall, and a stall there drops decision
+records, never decisions.
+
+This document specifies what is seen at the ports and registers. A value that a
+reference model needs is given once, in the section that owns it.
+
+1.1 Timing convention
+---------------------
+
+All inputs are sampled and all outputs change at the rising edge of ``i_clk``.
+Edges are counted from the edge at which a marker is sampled, which is edge 0 of
+that event (T\ :sub:`E`). A statement such as "present at edge T+25" means the
+value is stable before and sampled at that edge. An APB write takes effect at the
+edge that completes its access phase (PSEL, PENABLE and PREADY high). Any other
+logic that samples the written register at that same edge sees the old value.
+
+2. Ports
+========
+
+The port list of ``gv_top`` is given in the table below. Widths are in bits.
+
+=================  =====  ===  =================================================
+Signal             Width  Dir  Description
+=================  =====  ===  =================================================
+i_clk              1      in   Core clock, 533 MHz on the reference flow
+i_rst_n            1      in   Synchronous reset, active low
+i_evt_marker       1      in   Start-of-event marker, one-clock pulse
+i_evt_tag          16     in   Event tag, valid with i_evt_marker
+i_lane_data        8x64   in   Lane words, lane l in bits 64l+63:64l
+i_lane_valid       8      in   Word valid, one bit per lane
+i_lane_start       8      in   First word of a frame, qualified by valid
+o_dec_valid        1      out  Decision strobe, one per event
+o_dec_accept       1      out  Accept, qualified by o_dec_valid
+o_dec_tag          16     out  Tag of the decided event
+o_daq_tdata        128    out  AXI4-Stream data
+o_daq_tvalid       1      out  AXI4-Stream valid
+i_daq_tready       1      in   AXI4-Stream ready
+o_daq_tlast        1      out  Last beat of a decision record
+o_daq_busy         1      out  Readout FIFO above high water
+i_apb_psel         1      in   APB4 select
+i_apb_penable      1      in   APB4 enable
+i_apb_pwrite       1      in   APB4 write
+i_apb_paddr        20     in   APB4 byte address
+i_apb_pwdata       32     in   APB4 write data
+i_apb_pstrb        4      in   APB4 write strobes
+i_apb_pprot        3      in   APB4 protection, ignored
+o_apb_prdata       32     out  APB4 read data
+o_apb_pready       1      out  APB4 ready
+o_apb_pslverr      1      out  APB4 error
+=================  =====  ===  =================================================
+
+When ``o_dec_valid`` is low, ``o_dec_accept`` and ``o_dec_tag`` are zero. When
+``o_apb_pready`` is low or the transfer is a write, ``o_apb_prdata`` is zero.
+
+The block has the build parameters below. They are set at elaboration and are
+visible in the BUILD register.
+
+==============  =======  ======================================================
+Parameter       Default  Effect
+==============  =======  ======================================================
+TREE_LANES      32       Tree lanes, 8 trees each. 32 is the shipped value.
+PAIRWISE_EN     1        Pairwise feature entries (section 7.5)
+SPY_EN          1        512-event spy buffer (section 15)
+MULTICLASS_EN   1        Four class scores, otherwise one
+==============  =======  ======================================================
+
+The shipped builds are the default build and the minimum build, which has
+PAIRWISE_EN, SPY_EN and MULTICLASS_EN set to 0. Section 17 lists what each option
+changes at the ports and registers.
+
+3. Events and markers
+=====================
+
+3.1 Markers and run enable
+--------------------------
+
+A marker is a one-clock pulse on ``i_evt_marker`` with the event tag on
+``i_evt_tag``. A marker sampled at edge n opens an event when all of the
+following hold:
+
+* CTRL.RUN_EN is 1 at edge n (the value before any write completing at edge n).
+* No marker opened an event at edges n-7 to n-1.
+
+A marker sampled while the run is disabled opens no event and increments
+MARKER_IDLE. A marker that arrives while the run is enabled but less than 8 clocks
+after the last marker that opened an event is dropped and increments MARKER_DROP.
+The 8-clock spacing is measured from the last event-opening marker, across changes
+of RUN_EN. Reset forgets it, so the first marker after reset is never dropped for
+spacing.
+
+Tags are event numbers that increase by one per event, modulo 2\ :sup:`16`. Every
+event except the first of a run is checked against the tag of the previous event
+of the same run. When its tag is not the previous tag plus one, the event is
+still processed, its record carries the tag sequence flag, and TAG_SEQ is
+incremented.
+
+A run starts at the edge where CTRL.RUN_EN changes from 0 to 1. The first event
+opened after that edge is the first event of the run. Events in flight when the
+run is disabled complete normally. An event is in flight from its marker edge to
+its decision edge, inclusive, and STATUS.BUSY is 1 while any event is in flight.
+
+3.2 Decision port
+-----------------
+
+Every event produces exactly one decision. ``o_dec_valid`` is high for one clock
+at edge T\ :sub:`E` + LATENCY, with ``o_dec_accept`` and ``o_dec_tag`` (the
+event's tag). Because markers are at least 8 clocks apart, decisions are too.
+LATENCY is the value of the LATENCY register, which cannot change while an event
+is in flight (section 14.3).
+
+The natural latency, the smallest LATENCY, is 57 clocks. LATENCY can be set from
+57 to 255. The natural latency is the same in every build.
+
+4. Lane frames
+==============
+
+4.1 Frame format
+----------------
+
+Each lane carries one frame of eight 64-bit words per event. Words 0 to 6 are
+object words and word 7 is the trailer. The first word has ``i_lane_start`` high.
+Words of a frame must carry ``i_lane_valid`` but need not be on consecutive
+clocks. An object word has the fields below.
+
+=======  =======  =============================================================
+Bits     Field    Meaning
+=======  =======  =============================================================
+63       present  Object present
+62:60    type     1 jet, 2 e/gamma, 3 muon, 4 tau, 5 energy sum, others none
+59:44    pt       Transverse momentum, unsigned, 1 LSB per unit
+43:32    eta      Pseudorapidity, two's complement, 1/256 per LSB
+31:20    phi      Azimuth, unsigned, 2*pi/4096 per LSB, wraps at 4096
+19:0     quality  Type-specific, see below
+=======  =======  =============================================================
+
+The quality field is laid out per type as follows. Bits 15:0 are the quality
+value used in the feature vector for every type.
+
+=========  ===================================================================
+Type       Quality bits
+=========  ===================================================================
+jet        15:0 flavour-tag value, 19:16 reserved
+e/gamma    15:0 isolation, 16 track-matched (electron), 17 tight, 19:18 reserved
+muon       15:0 quality, 16 charge sign, 17 charge valid, 19:18 reserved
+tau        15:0 isolation, 16 isolated, 19:17 reserved
+sum        19:0 reserved
+=========  ===================================================================
+
+An energy sum word uses ``pt`` for its value and ``phi`` for the direction of the
+missing sums. The trailer holds the tag and the CRC.
+
+=======  ========  ============================================================
+Bits     Field     Meaning
+=======  ========  ============================================================
+63:48    tag       Event tag
+47:45    lane      Lane number of the sender
+44:16    reserved  Sent as zero, covered by the CRC
+15:0     crc       CRC-16 of the frame
+=======  ========  ============================================================
+
+4.2 CRC-16
+----------
+
+The CRC uses the polynomial x\ :sup:`16` + x\ :sup:`12` + x\ :sup:`5` + 1
+(0x1021) with initial value 0xFFFF, no reflection and no final XOR. It covers 496
+bits in this order: word 0 bit 63 first down to bit 0, then words 1 to 6 the same
+way, then trailer bits 63 down to 16. The CRC register after the last bit is the
+``crc`` field. Over the ASCII string "123456789" this CRC gives 0x29B1.
+
+The worked example below is a frame from lane 2 with tag 0x1234, a jet with pT
+0x0123, eta -100, phi 0x100 and quality 0x42 in word 0, a jet with pT 0x45, eta
+200, phi 0xF00 and quality 0x10 in word 1, and empty words 2 to 6.
+
+=======  ==================
+Word     Value
+=======  ==================
+0        0x90123F9C10000042
+1        0x900450C8F0000010
+2 to 6   0x0000000000000000
+7        0x1234400000002320
+=======  ==================
+
+4.3 Slot map
+------------
+
+The slot of an object word is fixed by its lane and position, s = 7 * lane +
+word. Slots are typed as listed below.
+
+=========  ======  =========================================================
+Slots      Type    Order
+=========  ======  =========================================================
+0 - 15     jet     jet j is slot j
+16 - 31    e/gam   e/gamma j is slot 16 + j
+32 - 39    muon    muon j is slot 32 + j
+40 - 47    tau     tau j is slot 40 + j
+48 - 55    sum     sum k is slot 48 + k
+=========  ======  =========================================================
+
+The energy sums are assigned as follows: sum 0 total ET, 1 total HT, 2 missing
+ET (with direction), 3 missing HT (with direction), 4 electromagnetic ET, 5
+forward HT, 6 and 7 for the user.
+
+An object is valid when its ``present`` bit is set, its ``type`` equals the type
+of its slot, and its lane is good for the event (section 5.3).
+
+5. Alignment
+============
+
+5.1 Frame assembly
+------------------
+
+Each lane is assembled on its own, whether or not the run is enabled. A frame
+starts at the edge s at which its start word is sampled, and is complete at the
+edge t at which its eighth valid word (the trailer) is sampled.
+
+* A valid word with ``i_lane_start`` high starts a new frame. If a frame was in
+  progress on the lane, that frame is truncated: it is discarded and TRUNC is
+  incremented.
+* A valid word with ``i_lane_start`` low extends the frame in progress. When no
+  frame is in progress it is an orphan word: it is discarded and STRAY is
+  incremented.
+* Each lane stores up to four frames. A frame that starts when all four are held
+  is discarded whole (its words are not orphans) and STRAY is incremented.
+
+5.2 Attribution at the trailer
+------------------------------
+
+The open events at edge t are the events with T\ :sub:`E` <= t <= T\ :sub:`E` +
+23. There are at most four. The window of event E is the start edges
+T\ :sub:`E` to T\ :sub:`E` + 16. A complete frame is handled by the first rule
+that applies.
+
+1. CRC wrong. Every open event whose window contains s gets the CRC flag on this
+   lane. The frame is discarded.
+2. CRC right, and the lane field differs from the lane number or the tag matches
+   no open event. Every open event whose window contains s gets the tag flag on
+   this lane. The frame is discarded and STRAY is incremented.
+3. CRC right and the tag matches an open event. If several open events carry the
+   tag, the oldest is taken (event E below).
+
+   a. s earlier than T\ :sub:`E`: E gets the skew flag and the frame is
+      discarded.
+   b. s inside E's window and E holds no frame on this lane: the frame is held
+      as E's frame.
+   c. s inside E's window and E already holds a frame on this lane: E gets the
+      tag flag (a duplicate) and this frame is discarded. The held frame stays,
+      but the lane is no longer good for E.
+
+A frame with the right tag that completes after T\ :sub:`E` + 23 finds E closed
+and falls under rule 2 or, for another event with the same tag, rule 3.
+
+5.3 Read and lane flags
+-----------------------
+
+Event E is read at edge T\ :sub:`E` + 25, in one clock and whether or not any
+lane has delivered. A lane is good for E when E holds exactly one frame on it
+and E has no tag flag on it. The objects of a good lane are the words of that
+frame. The words of a lane that is not good are not used and every object from it
+is invalid.
+
+The four flags of lane l for event E are reported only when the lane is not good
+(a good lane reports all four as zero). They are formed as follows.
+
+====== ===================================================================
+Flag   Set for E on lane l when
+====== ===================================================================
+crc    rule 1 applied for E
+tag    rule 2 or rule 3c applied for E
+skew   rule 3a applied for E, or a frame is in progress on the lane at edge
+       T\ :sub:`E` + 23 (its start sampled, its trailer not)
+absent no other flag is set and the lane is not good
+====== ===================================================================
+
+At the read, each flag that is set increments the lane's counter for that flag
+(ABSENT, CRC, TAG or SKEW) once. A lane that is late beyond the window therefore
+shows skew for an event whose frame is still arriving at edge T\ :sub:`E` + 23,
+and a missing frame shows absent. Note that a frame started for event E+1 early
+in its own window can be in progress at T\ :sub:`E` + 23, so an event whose
+frame is simply missing can be reported as skew on a lane with more than 8
+clocks of skew.
+
+A held frame is released at the read of its event. A frame in progress holds its
+storage until its trailer, or until the next start word truncates it, so a broken
+frame never holds storage for good. A lane with correct traffic and any skew from
+0 to 16 never needs more than four frames at once.
+
+Event E's read also presents its tag, its bank (section 13) and the flags of all
+eight lanes. The flags are carried in the decision record (section 12).
+
+6. Objects and sorting
+======================
+
+The typed slots hold 16 jets, 16 e/gamma, 8 muons, 8 taus and 8 sums, each with
+its valid bit. The leading objects are selected per type: 4 jets, 2 e/gamma, 2
+muons and 2 taus. Within a type, objects are ranked by valid first, then by pT
+from high to low, then by lower slot. The leading list is numbered 0 to 9 in the
+order j0, j1, j2, j3, e0, e1, m0, m1, t0, t1. A leading object is invalid when
+its type has fewer valid objects than its rank needs.
+
+7. Feature vector
+=================
+
+7.1 Keys
+--------
+
+The feature vector has 128 entries. Each entry is a 16-bit unsigned key and a
+valid bit. Keys are ordered as the physical quantity, so every tree node and
+feature cut uses one unsigned 16-bit compare. An invalid entry has key 0. The
+encodings are listed below.
+
+=========  ==================================================================
+Quantity   Key
+=========  ==================================================================
+pT, sum    the 16-bit value
+eta        {4'b0, ~eta[11], eta[10:0]} (offset binary)
+phi        {4'b0, phi}
+quality    quality[15:0]
+count      the number of valid objects, 0 to 16
+deta       \|eta_a - eta_b\| in eta LSB, 0 to 4095
+dphi       wrapped \|phi_a - phi_b\| in phi LSB, 0 to 2048
+mass       the mass-squared code of section 7.6
+=========  ==================================================================
+
+The wrapped delta-phi is d = (phi_a - phi_b) mod 4096, replaced by 4096 - d when
+d > 2048. For example, phi 4095 and phi 1 give 2.
+
+7.2 Layout
+----------
+
+The entries are laid out as follows.
+
+=========  ==============================================================
+Entries    Content
+=========  ==============================================================
+0 - 39     leading object o (0 to 9): 4o pT, 4o+1 eta, 4o+2 phi, 4o+3 quality
+40 - 43    counts of valid jets, e/gamma, muons, taus
+44 - 51    sum k (0 to 7): value of sum slot k
+52         HT of the leading jets
+53         pT sum of the leading leptons
+54         missing ET direction (phi of sum 2)
+55         missing HT direction (phi of sum 3)
+56 - 127   pair p (0 to 23): 56+3p deta, 57+3p dphi, 58+3p mass
+=========  ==============================================================
+
+7.3 Valid rules
+---------------
+
+* Entries 0 to 39 are valid when their leading object is valid.
+* Counts are always valid.
+* Entry 44 + k is valid when sum slot k is valid. Entries 54 and 55 are valid
+  when sum 2 and sum 3 are valid.
+* Entry 52 is the sum of the pT of the valid leading jets j0 to j3, and entry 53
+  the sum over e0, e1, m0 and m1. Each saturates at 65535 and is always valid
+  (zero when no object is valid).
+* A pairwise entry is valid when both of its objects are valid and the build has
+  the pairwise unit.
+
+7.4 Pair table
+--------------
+
+The 24 pairs are given below as leading-object numbers.
+
+====  =======  ====  =======  ====  =======  ====  =======
+Pair  Objects  Pair  Objects  Pair  Objects  Pair  Objects
+====  =======  ====  =======  ====  =======  ====  =======
+0     j0 j1    6     e0 e1    12    j1 e1    18    j1 t0
+1     j0 j2    7     m0 m1    13    j0 m0    19    e0 m0
+2     j0 j3    8     t0 t1    14    j0 m1    20    e0 m1
+3     j1 j2    9     j0 e0    15    j1 m0    21    e1 m0
+4     j1 j3    10    j0 e1    16    j1 m1    22    e0 t0
+5     j2 j3    11    j1 e0    17    j0 t0    23    m0 t0
+====  =======  ====  =======  ====  =======  ====  =======
+
+In each pair the first object is a, the second b.
+
+7.5 Pairwise entries
+--------------------
+
+Delta-eta and delta-phi are exact, as in section 7.1. The mass squared of a
+pair is
+
+    m2 = 2 pT_a pT_b (cosh(deta) - cos(dphi)) = 4 pT_a pT_b (sinh\ :sup:`2`\ (deta/2) + sin\ :sup:`2`\ (dphi/2))
+
+with deta in units of eta (LSB / 256) and dphi in radians (LSB * 2 pi / 4096).
+m2 is in units of pT LSB squared. The second form is the one computed, because
+its two terms are never negative and it does not cancel for collinear pairs.
+
+7.6 Mass-squared code
+---------------------
+
+The mass entry is a 16-bit floating code. Bits 15:9 are the exponent e and bits
+8:0 the mantissa m. A code with e = 0 is the value zero, and the encoder writes
+m = 0 with it. Otherwise the value is (512 + m) / 512 * 2\ :sup:`e-64`. The code
+is monotonic as an unsigned number and covers 2\ :sup:`-63` to just below
+2\ :sup:`64`.
+
+* m2 is zero exactly when pT_a or pT_b is zero, or deta and dphi are both zero.
+  Such a pair gets code 0 (and is still valid).
+* Otherwise the value is rounded to 9 mantissa bits, to nearest with ties away
+  from zero, and a carry out of the mantissa increments the exponent.
+* The relative error of the code against the exact m2 is at most 2\ :sup:`-7`
+  wherever both pT values exceed 8 LSB.
+
+The fixed-point tables and intermediate widths that make the code exact to the
+bit are specified with the pairwise unit. Until it is built, the pairwise entries
+are invalid in every build.
+
+7.7 Hold time
+-------------
+
+The feature vector of event E is complete 34 clocks after its marker and is
+used during the event's 8 clocks. It is not visible at the ports, except through
+feature cuts (section 9) and the spy buffer.
+
+8. Trees and scores
+===================
+
+8.1 Nodes and addressing
+------------------------
+
+The model holds 256 trees of depth six in TREE_LANES lanes of 8 trees. Tree t of
+lane l is global tree 8l + t. Each tree has six levels of internal nodes (level k
+has 2\ :sup:`k` nodes, numbered n = 0 to 2\ :sup:`k` - 1) and 64 leaves. A node
+holds the fields below.
+
+======  =========  =============================================================
+Bits    Field      Meaning
+======  =========  =============================================================
+23      dflt       Direction when the feature is invalid, 0 left, 1 right
+22:16   feature    Feature index, 0 to 127
+15:0    threshold  Unsigned key threshold
+======  =========  =============================================================
+
+Evaluation starts at node 0 of level 0. At node n of level k the feature entry
+is selected. When it is valid, the path goes left when key < threshold and right
+otherwise. When it is invalid, it goes the dflt direction. The child at level
+k+1 is node 2n (left) or 2n + 1 (right). After level 5, node n leads to leaf
+2n (left) or 2n + 1 (right).
+
+A tree of depth d < 6 is stored full. Its levels below d hold nodes with
+threshold 0 and dflt 1, which always go right, and its leaves are repeated so
+that every path reaches the intended value.
+
+8.2 Leaves, classes and scores
+------------------------------
+
+Leaves are 16-bit two's complement. Each tree has a 2-bit class number. Each class
+c has a 24-bit two's complement base score B\ :sub:`c`. Score c is
+
+    S\ :sub:`c` = sat(B\ :sub:`c` + sum of the leaves of the trees of class c)
+
+computed exactly and saturated to the 24-bit range -8388608 to 8388607. A class
+with no trees has score sat(B\ :sub:`c`) = B\ :sub:`c`. In a build without
+multi-class scoring every tree counts as class 0, and scores 1 to 3 are zero.
+
+9. Menu
+=======
+
+The menu has 64 cuts and 64 trigger bits. A cut has the fields below.
+
+=========  =================================================================
+Field      Meaning
+=========  =================================================================
+src        0 score, 1 feature
+index      score number (bits 1:0) or feature index (bits 6:0)
+op         0 passes when value >= threshold, 1 when value < threshold
+threshold  24 bits. Signed for a score, bits 15:0 unsigned for a feature.
+=========  =================================================================
+
+A cut on a feature that is invalid fails for either op. A cut on score 1 to 3 in
+a build without multi-class scoring sees the value 0.
+
+Trigger bit i has a 64-bit cut mask and a mode. In mode AND (0) the bit fires
+when every cut in its mask passes, and in mode OR (1) when any cut in its mask
+passes. A trigger bit with an empty mask never fires. The 64 fired bits are the
+raw bits of the event.
+
+10. Final decision
+==================
+
+10.1 Prescales
+--------------
+
+Each trigger bit i has a 16-bit prescale P\ :sub:`i` and a counter C\ :sub:`i` of
+raw fires since its last pass. For each event, in event order:
+
+* The counters are cleared before the event is counted when it is the first event
+  of a run, or when its bank differs from the bank of the previous event.
+* For every raw bit i that fired: when P\ :sub:`i` = 0 the bit does not pass and
+  C\ :sub:`i` is unchanged. Otherwise C\ :sub:`i` + 1 is compared with
+  P\ :sub:`i`. When C\ :sub:`i` + 1 >= P\ :sub:`i` the bit passes and C\ :sub:`i`
+  becomes 0, else C\ :sub:`i` becomes C\ :sub:`i` + 1.
+
+So P = 1 passes every fire and P = 1000 passes the 1000th, 2000th, and so on,
+counted from the start of the run or the last bank change. The prescaled bits are
+the raw bits that passed. Reset clears the counters.
+
+10.2 Vetoes, accept mask and rules
+----------------------------------
+
+The event is vetoed when any raw bit in VETO_MASK fired. Before the rules, the
+event is a candidate accept when any prescaled bit in ACCEPT_MASK is set and the
+event is not vetoed.
+
+A trigger rule r, when enabled, allows at most N\ :sub:`r` accepts in any
+W\ :sub:`r` consecutive events (W from 1 to 256). A candidate is accepted only when
+for every enabled rule the number of accepted events among the previous
+W\ :sub:`r` - 1 events is less than N\ :sub:`r`. When a rule stops a candidate,
+its bit in the record's rule flags is set (every rule that would stop it is
+flagged). An event that is not accepted does not count as an accept.
+
+At the start of a run every rule's history is full: the events before the first
+event of the run count as accepted. The first W - N events of a run with such a
+rule therefore cannot be accepted. The trigger rules are run constants.
+
+11. Latency line
+================
+
+The decision of event E leaves at edge T\ :sub:`E` + LATENCY. The block holds the
+decisions of at most ceil((LATENCY - 56) / 8) + 1 events between gv_final and
+the port. It never reorders, drops or repeats them.
+
+12. Decision record and DAQ stream
+==================================
+
+12.1 Record
+-----------
+
+Every event produces a decision record of three 128-bit beats, sent on the
+AXI4-Stream port in beat order with ``o_daq_tlast`` on beat 2. The fields are
+listed below. Unlisted bits are zero.
+
+=====  =======  ==============================================================
+Beat   Bits     Field
+=====  =======  ==============================================================
+0      127:112  tag
+0      111:80   lane flags, lane l in 80+4l+3:80+4l as {skew, tag, crc, absent}
+0      79:76    rule flags, rule r in bit 76+r
+0      75       tag sequence flag
+0      74       bank
+0      73       vetoed
+0      72       accept
+0      63:0     raw bits
+1      63:0     prescaled bits
+1      95:64    score 0, sign-extended
+1      127:96   score 1, sign-extended
+2      31:0     score 2, sign-extended
+2      63:32    score 3, sign-extended
+2      95:64    event number (events opened since reset, modulo 2^32)
+=====  =======  ==============================================================
+
+12.2 Readout FIFO and busy
+--------------------------
+
+Records enter a FIFO of 32 records when the event leaves gv_final (T\ :sub:`E` +
+56). A record that finds no room for all three beats is dropped whole and
+increments DAQ_DROPS. Drops never affect decisions. ``o_daq_busy`` rises when the
+FIFO holds at least DAQ_WATER.HIGH records and falls when it holds at most
+DAQ_WATER.LOW records. The stream follows the AXI4-Stream rules: once
+``o_daq_tvalid`` is high it stays high with stable data until
+``i_daq_tready`` is sampled high.
+
+13. Model banks and swap
+========================
+
+13.1 Banks
+----------
+
+Every model table exists in two banks: nodes, leaves, class numbers, base scores,
+cuts, trigger masks and modes, and prescales. Each event is assigned one bank at
+its marker, and every lane, the menu and the prescales use that bank for the
+whole event, so no event mixes banks.
+
+The host reaches the tables through the table window (section 14.5), which always
+addresses the bank that is not active. The active bank is BANK_SEL, a run
+constant. Before a run the host loads the inactive bank and selects it, so the
+first event of the run uses a loaded model. Table contents survive reset, and
+BANK_SEL resets to bank 0.
+
+13.2 Swap under traffic
+-----------------------
+
+During a run the host loads the inactive bank and arms a swap with a tag A
+through SWAP_CTRL. An arm is refused (PSLVERR, code in SWAP_STATUS.CODE) when:
+
+* the run is disabled, or no marker has opened an event in this run (NO_MARKER);
+* a swap is armed or draining (BUSY);
+* A is not ahead of the newest event tag, that is (A - newest) mod 2\ :sup:`16`
+  is not between 1 and 0x7FFF (NOT_AHEAD).
+
+A marker sampled at the edge that completes the arm counts as already seen, so an
+arm for that marker's tag is refused.
+
+While armed, each event's bank is chosen from its own tag: the new bank when
+(tag - A) mod 2\ :sup:`16` < 0x8000, else the old bank. The swap commits at the
+second of two consecutive events whose tags are in sequence and both at or after
+A. At the commit BANK_SEL takes the new bank, SWAP_STATUS.DONE is set, and every
+later event uses the new bank. A single corrupt tag therefore moves only its own
+event.
+
+A write with CANCEL ends an armed swap without a commit and sets
+SWAP_STATUS.CANCELLED. Disabling the run cancels an armed swap in the same way. A
+cancel when nothing is armed is refused (NOT_ARMED). A write with both ARM and
+CANCEL is refused (BAD_CMD).
+
+Table reads and writes are refused with PSLVERR while a swap is armed and while
+any event in flight uses the bank that the window addresses (SWAP_STATUS.DRAIN).
+After a commit this lasts until the last event of the old bank has been decided.
+
+A bank change also clears the prescale counters (section 10.1).
+
+14. Host interface
+==================
+
+14.1 APB behaviour
+------------------
+
+The host port is an APB4 slave with a 20-bit byte address and 32-bit data.
+
+* Register accesses complete with no wait state. Table and spy accesses insert
+  between one and four wait states. The host must follow PREADY.
+* Every write must have PSTRB = 0xF and a word-aligned address. Any other write
+  is refused.
+* A refused access completes with PSLVERR high and changes nothing. A refused
+  read returns zero. Reads and writes of unmapped addresses and writes of
+  read-only registers are refused.
+* PPROT is ignored.
+* While ``i_rst_n`` is low, PREADY and PSLVERR are low and no transfer completes.
+  A transfer whose setup phase is at the first edge after reset completes
+  normally.
+* A read returns the value held at the completing edge, before any update at that
+  edge.
+
+14.2 Register map
+-----------------
+
+The registers are listed below. Access RW is read and write, RO is read-only, W1
+bits act when written with 1 and read as 0, RC is a run constant (section 14.3).
+
+======  ============  ======  ==========  ============================================
+Offset  Name          Access  Reset       Fields
+======  ============  ======  ==========  ============================================
+0x000   ID            RO      0x47564254  "GVBT"
+0x004   BUILD         RO      build       7:0 TREE_LANES, 8 PAIRWISE, 9 SPY, 10 MULTICLASS, 23:16 natural latency, 31:24 version (1)
+0x008   CTRL          RW      0           0 RUN_EN, 1 CNT_CLR (W1)
+0x00C   STATUS        RO      0           0 RUN_EN, 1 BUSY, 2 active bank, 3 swap armed, 4 swap drain, 5 run has an event
+0x010   LATENCY       RW RC   57          7:0 LATENCY, 57 to 255
+0x014   BANK_SEL      RW RC   0           0 active bank
+0x018   SWAP_CTRL     RW      0           15:0 TAG, 16 ARM (W1), 17 CANCEL (W1). Reads the armed tag.
+0x01C   SWAP_STATUS   RO      0           0 ARMED, 1 DRAIN, 2 DONE, 3 CANCELLED, 6:4 CODE, 31:16 armed tag
+0x020   VETO_LO       RW RC   0           veto mask bits 31:0
+0x024   VETO_HI       RW RC   0           veto mask bits 63:32
+0x028   ACCEPT_LO     RW RC   0           accept mask bits 31:0
+0x02C   ACCEPT_HI     RW RC   0           accept mask bits 63:32
+0x030   RULE0-3       RW RC   0           one word per rule at 0x030 + 4r: 8:0 W, 24:16 N, 31 EN
+0x040   BOUNDARY      RW      0           31:0 boundary period in clocks, 0 off
+0x044   SNAP_SEQ      RO      0           31:0 boundaries since reset
+0x048   SPY_CTRL      RW      0           0 FREEZE (W1), 1 RELEASE (W1)
+0x04C   SPY_STATUS    RO      0           0 FREEZING, 1 FROZEN, 24:16 newest entry, 10:0 entries held
+0x050   DAQ_WATER     RW      0x0818      5:0 HIGH (24), 13:8 LOW (8)
+0x054   DAQ_STATUS    RO      0           5:0 records held, 8 busy
+0x058   DAQ_DROPS     RO      0           31:0 dropped records
+0x060   LAST_TAG      RO      0           15:0 newest event tag, 16 valid
+0x064   EVENTS        RO      0           31:0 events opened since reset
+0x068   ACCEPTS       RO      0           31:0 accepts since reset
+0x100   MARKER_DROP   RO      0           markers closer than 8 clocks
+0x104   MARKER_IDLE   RO      0           markers while the run is disabled
+0x108   TAG_SEQ       RO      0           events with an out-of-sequence tag
+0x200   LANE l        RO      0           six counters at 0x200 + 0x20l: +0 ABSENT, +4 CRC, +8 TAG, +0xC SKEW, +0x10 STRAY, +0x14 TRUNC
+0x400   RATE i        RO      0           snapshot of trigger bit i at 0x400 + 4i
+======  ============  ======  ==========  ============================================
+
+All counters are 32 bits. The error counters (0x100 to 0x2BC) saturate at
+0xFFFFFFFF, the others wrap. CTRL.CNT_CLR clears the error counters, EVENTS,
+ACCEPTS and DAQ_DROPS. When a clear and an increment meet at one edge, the clear
+wins. STRAY and TRUNC count only while the run is enabled.
+
+SWAP_STATUS codes are 0 none, 1 NOT_AHEAD, 2 NO_MARKER, 3 BUSY, 4 NOT_ARMED, 5
+BAD_CMD. CODE holds the code of the last refused SWAP_CTRL write and is cleared by
+an accepted arm. DONE and CANCELLED are cleared by an accepted arm.
+
+14.3 Run constants
+------------------
+
+LATENCY, BANK_SEL, VETO, ACCEPT and RULE0 to RULE3 are run constants. A write to
+one of them is refused when CTRL.RUN_EN is 1, when STATUS.BUSY is 1, or when a
+swap is draining, so these values never change under an event. LATENCY values
+outside 57 to 255 and enabled rules with W = 0 or W > 256 are refused as well.
+
+14.4 Address map
+----------------
+
+The 20-bit address space is divided as listed below.
+
+===============  ==============================================================
+Range            Content
+===============  ==============================================================
+0x00000-0x0FFFF  Registers (section 14.2)
+0x10000-0x3FFFF  Table window, inactive bank (section 14.5)
+0x80000-0xBFFFF  Spy buffer, while frozen (section 15.2)
+===============  ==============================================================
+
+14.5 Table window
+-----------------
+
+Table words are 32 bits. Word w is at byte address 0x10000 + 4w. Unused bits read
+as zero and are ignored on write. Lane l (below TREE_LANES) has a block of 1024
+words at w = 1024 l, laid out as follows.
+
+==========  ================================================================
+Word        Content
+==========  ================================================================
+64t + h     node of tree t (0 to 7), heap index h = 2^k - 1 + n (0 to 62)
+512 + 32t   leaf row of tree t, level-5 node n at 512 + 32t + n:
++ n         15:0 leaf 2n (left), 31:16 leaf 2n + 1 (right)
+768         class numbers, tree t in bits 2t+1:2t
+==========  ================================================================
+
+The model-wide tables are at word 0x8000 and above.
+
+==============  =================================================================
+Word            Content
+==============  =================================================================
+0x8000 + c      base score of class c (0 to 3), 23:0
+0x8040 + 2j     cut j threshold, 23:0
+0x8041 + 2j     cut j: 6:0 index, 7 src, 8 op
+0x8100 + 4i     trigger i mask bits 31:0
+0x8101 + 4i     trigger i mask bits 63:32
+0x8102 + 4i     trigger i: 0 mode
+0x8200 + i      prescale of trigger i, 15:0
+==============  =================================================================
+
+Other words in 0x10000 to 0x3FFFF, lane blocks at or above TREE_LANES, words 63,
+127 and so on (h = 63), and words 769 to 1023 of a lane block are refused. Reads
+and writes are also refused during a swap (section 13.2).
+
+15. Rate counters and spy buffer
+================================
+
+15.1 Rate counters
+------------------
+
+Each trigger bit has a rate counter of raw fires. A fire is counted at edge
+T\ :sub:`E` + 55. When BOUNDARY is not zero, a boundary occurs every BOUNDARY
+clocks, counted from the last boundary or from the last write of BOUNDARY. At a
+boundary edge b each RATE register takes the number of fires counted at edges from
+the previous boundary (inclusive) to b (exclusive), the counter restarts with the
+fires of edge b itself, and SNAP_SEQ is incremented. No fire is lost or counted
+twice. Software reads SNAP_SEQ before and after the 64 RATE registers and repeats
+the read when the two differ. A write of BOUNDARY that completes at a boundary
+edge does not cancel that boundary.
+
+15.2 Spy buffer
+---------------
+
+The spy buffer keeps the last 512 events: the aligned read of each event (56
+object words, tag, lane flags, bank) and its decision record. A write of
+SPY_CTRL.FREEZE stops input capture: events whose marker edge is after the
+completing edge are not captured. Decision capture goes on until the record of the
+last captured event has been written, and then SPY_STATUS.FROZEN is set. While
+frozen the entries can be read, and SPY_CTRL.RELEASE clears the buffer and
+restarts capture. Entry e (0 to 511) is at 0x80000 + 0x200 e and holds the words
+listed below. Spy reads while not frozen are refused.
+
+===========  =================================================================
+Word         Content
+===========  =================================================================
+0 - 111      object word s (0 to 55): word 2s bits 31:0, word 2s+1 bits 63:32
+112          15:0 tag, 16 bank, 17 tag sequence flag
+113          lane flags, as in record beat 0 bits 111:80
+114 - 125    record beat b word j at 114 + 4b + j (bits 32j+31:32j)
+===========  =================================================================
+
+16. Reset
+=========
+
+The block has one clock domain and one reset. While ``i_rst_n`` is low, every
+control register, counter, pointer and flag takes its reset value, events in flight
+are discarded without a decision or a record, held and partial frames are
+discarded, the readout FIFO is emptied, the spy buffer is emptied and released,
+and an armed swap is dropped. No port accepts a transfer: markers and lane words
+are ignored, PREADY is low, ``o_daq_tvalid`` and ``o_dec_valid`` are low and
+``o_daq_busy`` is low.
+
+The table contents (both banks) survive reset. BANK_SEL returns to 0, so after
+reset the window addresses bank 1.
+
+At the first edge with ``i_rst_n`` high the block is in its reset state and
+works normally: a lane word is assembled, an APB setup phase starts a transfer,
+and a marker is counted as MARKER_IDLE because RUN_EN is 0.
+
+17. Build options
+=================
+
+Each option changes the ports and registers as listed below. No option changes
+the port list, the register map or the latency.
+
+===============  ==============================================================
+Option           Effect when 0
+===============  ==============================================================
+PAIRWISE_EN      Entries 56 to 127 are always invalid. BUILD.PAIRWISE is 0.
+SPY_EN           SPY_CTRL writes and spy window reads are refused, SPY_STATUS
+                 reads zero. BUILD.SPY is 0.
+MULTICLASS_EN    Every tree is class 0. Scores 1 to 3 are zero, and the class
+                 words and base scores 1 to 3 read zero and ignore writes.
+                 BUILD.MULTICLASS is 0.
+TREE_LANES       Lane blocks at or above TREE_LANES are refused. Only trees below
+                 8 TREE_LANES exist. BUILD.TREE_LANES gives the value.
+===============  ==============================================================
+
+18. Requests that meet
+======================
+
+Where two requests meet on one resource at one edge, the outcome is listed below.
+
+============================================  ==================================================
+Requests at one edge                          Outcome
+============================================  ==================================================
+CTRL.RUN_EN write and a marker                The marker sees the old RUN_EN
+Run-constant write and a marker (run off)     The write completes, the marker opens no event
+Swap arm and a marker                         The marker counts as seen before the arm
+Swap cancel and a marker                      The marker is assigned with the swap still armed
+Table access and a marker or tree read        No contact: the window bank is never read by events, except during a swap, when table access is refused
+Register read and a counter increment         The read returns the value before the increment
+CNT_CLR and a counter increment               The clear wins
+Boundary and a raw fire                       The fire counts in the new period
+BOUNDARY write and a boundary                 The boundary happens, the new period starts from the write
+SPY FREEZE and a marker                       The marker's event is captured
+Two flags on one frame                        Each rule of section 5.2 sets one flag. Flags from several frames combine.
+Two frames for one event on a lane            The lane is not good and gets the tag flag (rule 3c)
+Reset and any transfer                        The transfer is abandoned with no response
+============================================  ==================================================

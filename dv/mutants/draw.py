@@ -1,0 +1,118 @@
+#!/usr/bin/env python3
+# =============================================================================
+# draw.py : draw mutant lines with shuf and pick each fault
+# =============================================================================
+"""Append mutant rows to dv/mutants/mutants.tsv.
+
+Candidate lines are RTL statements of the named files that carry one of the
+operators below, outside comments and outside the assertion section. Lines are
+split into control and data lines and drawn with shuf from a fixed random
+source. Each drawn line gets the first operator of the list that applies, at its
+first occurrence. Rows are only ever appended.
+"""
+
+import argparse
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+# Fixed operator list, in priority order: (name, pattern, replacement)
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("land-to-lor", r"&&", "||"),
+    ("lor-to-land", r"\|\|", "&&"),
+    ("ge-to-gt", r">=", ">"),
+    ("gt-to-ge", r"(?<![-=>])>(?![>=])", ">="),
+    ("and-to-or", r"(?<=\s)&(?=\s)", "|"),
+    ("or-to-and", r"(?<=\s)\|(?=\s)", "&"),
+    ("add-to-sub", r"(?<=\s)\+(?=\s)", "-"),
+    ("sub-to-add", r"(?<=\s)-(?=\s)", "+"),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"~(?=[A-Za-z_(])", ""),
+    ("drop-lnot", r"!(?=[A-Za-z_(])", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|valid|start|open|busy|run|en|ready|state|cnt|count|ptr|full|empty|"
+    r"hold|load|free|armed|drain|sel|first|due|clear)\w*", re.IGNORECASE)
+
+
+def candidates(path):
+    rows = []
+    in_assert = False
+    for number, text in enumerate(Path(path).read_text().splitlines(), start=1):
+        stripped = text.strip()
+        if "ifndef SYNTHESIS" in stripped:
+            in_assert = True
+        if in_assert:
+            if stripped.startswith("`endif"):
+                in_assert = False
+            continue
+        code = stripped.split("//", 1)[0]
+        if not code or code.startswith(("localparam", "parameter", "import", "typedef")):
+            continue
+        if re.match(r"(input|output|logic|wire|reg)\b", code):
+            continue
+        for name, pattern, replacement in OPERATORS:
+            if re.search(pattern, code):
+                kind = "control" if CONTROL_WORDS.search(code) else "data"
+                rows.append((path, number, text, name, pattern, replacement, kind))
+                break
+    return rows
+
+
+def shuf(lines, count, seed):
+    source = subprocess.run(["bash", "-c", f"yes gravina-{seed} | head -c 1048576"],
+                            check=True, capture_output=True).stdout
+    src = Path("build/mutants/random_source")
+    src.parent.mkdir(parents=True, exist_ok=True)
+    src.write_bytes(source)
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={src}"],
+                         input="\n".join(lines) + "\n", text=True, check=True,
+                         capture_output=True).stdout
+    return [line for line in out.splitlines() if line]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit", required=True, help="unit name used in the table")
+    parser.add_argument("--test", required=True, help="test expected to kill the mutants")
+    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("files", nargs="+")
+    args = parser.parse_args()
+
+    pool = [row for path in args.files for row in candidates(path)]
+    table = Path(args.table)
+    existing = table.read_text().splitlines() if table.exists() else []
+    taken = {tuple(line.split("\t")[2:4]) for line in existing[1:]}
+    next_id = len(existing)
+    if not existing:
+        existing = ["id\tunit\tfile\tline\top\tkind\ttest\told\tnew"]
+        next_id = 1
+
+    new_rows = []
+    half = args.count // 2
+    for kind, count in (("control", args.count - half), ("data", half)):
+        keys = [f"{r[0]}:{r[1]}" for r in pool if r[6] == kind and (r[0], str(r[1])) not in taken]
+        for key in shuf(keys, count, args.seed):
+            path, number = key.rsplit(":", 1)
+            row = next(r for r in pool if r[0] == path and r[1] == int(number))
+            _, _, text, name, pattern, replacement, _ = row
+            new_text = re.sub(pattern, replacement, text, count=1)
+            new_rows.append("\t".join([f"M{next_id:02d}", args.unit, path, number, name, kind,
+                                       args.test, text.strip(), new_text.strip()]))
+            next_id += 1
+
+    if len(new_rows) < args.count:
+        sys.exit(f"only {len(new_rows)} candidate lines for {args.count} mutants")
+    table.write_text("\n".join(existing + new_rows) + "\n")
+    print("\n".join(new_rows))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,235 @@
+// =============================================================================
+// tb_ram.sv : random check of the RAM wrappers against a model
+// =============================================================================
+
+module tb_ram;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+
+  localparam int unsigned SP_DEPTH = 48;
+  localparam int unsigned SP_WIDTH = 24;
+  localparam int unsigned SP_ADDR_W = $clog2(SP_DEPTH);
+  localparam int unsigned TP_DEPTH = 64;
+  localparam int unsigned TP_WIDTH = 128;
+  localparam int unsigned TP_ADDR_W = $clog2(TP_DEPTH);
+  localparam int unsigned CYCLES = 20000;
+
+  // ===========================================================================
+  // Clock and DUT
+  // ===========================================================================
+
+  logic                 clk;
+
+  logic                 sp_en;
+  logic                 sp_we;
+  logic [SP_ADDR_W-1:0] sp_addr;
+  logic [ SP_WIDTH-1:0] sp_wdata;
+  logic [ SP_WIDTH-1:0] sp_rdata;
+
+  logic                 tp_re;
+  logic [TP_ADDR_W-1:0] tp_raddr;
+  logic [ TP_WIDTH-1:0] tp_rdata;
+  logic                 tp_we;
+  logic [TP_ADDR_W-1:0] tp_waddr;
+  logic [ TP_WIDTH-1:0] tp_wdata;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  gv_ram_1rw #(
+    .DEPTH(SP_DEPTH),
+    .WIDTH(SP_WIDTH)
+  ) u_single (
+    .i_clk  (clk),
+    .i_en   (sp_en),
+    .i_we   (sp_we),
+    .i_addr (sp_addr),
+    .i_wdata(sp_wdata),
+    .o_rdata(sp_rdata)
+  );
+
+  gv_ram_1r1w #(
+    .DEPTH(TP_DEPTH),
+    .WIDTH(TP_WIDTH)
+  ) u_dual (
+    .i_clk  (clk),
+    .i_re   (tp_re),
+    .i_raddr(tp_raddr),
+    .o_rdata(tp_rdata),
+    .i_we   (tp_we),
+    .i_waddr(tp_waddr),
+    .i_wdata(tp_wdata)
+  );
+
+  // ===========================================================================
+  // Reference state
+  // ===========================================================================
+
+  logic        [SP_WIDTH-1:0] sp_model      [SP_DEPTH];
+  bit                         sp_written    [SP_DEPTH];
+  logic        [SP_WIDTH-1:0] sp_expect;
+  bit                         sp_expect_set;
+  bit                         sp_compare;
+
+  logic        [TP_WIDTH-1:0] tp_model      [TP_DEPTH];
+  bit                         tp_written    [TP_DEPTH];
+  logic        [TP_WIDTH-1:0] tp_expect;
+  bit                         tp_expect_set;
+  bit                         tp_compare;
+
+  int unsigned                errors;
+  int unsigned                sp_checks;
+  int unsigned                sp_holds;
+  int unsigned                sp_writes;
+  int unsigned                tp_checks;
+  int unsigned                tp_holds;
+  int unsigned                tp_collisions;
+
+  function automatic logic [TP_WIDTH-1:0] random_wide();
+    logic [TP_WIDTH-1:0] value;
+    for (int w = 0; w < TP_WIDTH / 32; w++) begin
+      value[w*32+:32] = $urandom();
+    end
+    return value;
+  endfunction
+
+  // ===========================================================================
+  // Stimulus and checks
+  // ===========================================================================
+
+  // Inputs change on the falling edge. Outputs are checked there too, one
+  // clock after the access that produced them.
+  task automatic step();
+    @(negedge clk);
+
+    // Single-port check
+    if (sp_compare) begin
+      sp_checks++;
+      if (sp_rdata !== sp_expect) begin
+        errors++;
+        $display("ERROR 1rw: rdata %h, expected %h", sp_rdata, sp_expect);
+      end
+    end
+
+    // Two-port check
+    if (tp_compare) begin
+      tp_checks++;
+      if (tp_rdata !== tp_expect) begin
+        errors++;
+        $display("ERROR 1r1w: rdata %h, expected %h", tp_rdata, tp_expect);
+      end
+    end
+  endtask
+
+  task automatic drive_random(input int unsigned phase);
+    int unsigned sp_pick;
+    int unsigned tp_pick;
+
+    // Single port: idle, read or write
+    sp_pick  = $urandom_range(0, 9);
+    sp_en    = (sp_pick >= 3);
+    sp_we    = (sp_pick >= 7) || (phase == 0);
+    sp_addr  = SP_ADDR_W'($urandom_range(0, SP_DEPTH - 1));
+    sp_wdata = SP_WIDTH'($urandom());
+
+    // Two port, with forced collisions
+    tp_pick  = $urandom_range(0, 9);
+    tp_re    = (tp_pick >= 4);
+    tp_we    = ($urandom_range(0, 9) >= 5) || (phase == 0);
+    tp_raddr = TP_ADDR_W'($urandom_range(0, TP_DEPTH - 1));
+    tp_waddr = (tp_pick == 9) ? tp_raddr : TP_ADDR_W'($urandom_range(0, TP_DEPTH - 1));
+    tp_wdata = random_wide();
+  endtask
+
+  // Model update for the access about to be sampled at the next rising edge
+  task automatic model_access();
+    // Single port, read-first
+    if (sp_en) begin
+      if (sp_written[sp_addr]) begin
+        sp_expect     = sp_model[sp_addr];
+        sp_expect_set = 1'b1;
+      end else begin
+        sp_expect_set = 1'b0;
+      end
+      if (sp_we) begin
+        sp_writes++;
+        sp_model[sp_addr]   = sp_wdata;
+        sp_written[sp_addr] = 1'b1;
+      end
+    end else if (sp_expect_set) begin
+      sp_holds++;
+    end
+    sp_compare = sp_expect_set;
+
+    // Two port, old data on a collision
+    if (tp_re) begin
+      if (tp_written[tp_raddr]) begin
+        tp_expect     = tp_model[tp_raddr];
+        tp_expect_set = 1'b1;
+      end else begin
+        tp_expect_set = 1'b0;
+      end
+      if (tp_we && tp_waddr == tp_raddr) begin
+        tp_collisions++;
+      end
+    end else if (tp_expect_set) begin
+      tp_holds++;
+    end
+    if (tp_we) begin
+      tp_model[tp_waddr]   = tp_wdata;
+      tp_written[tp_waddr] = 1'b1;
+    end
+    tp_compare = tp_expect_set;
+  endtask
+
+  initial begin
+    int seed;
+
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+    end
+
+    errors = 0;
+    sp_compare = 1'b0;
+    tp_compare = 1'b0;
+    sp_expect_set = 1'b0;
+    tp_expect_set = 1'b0;
+    for (int a = 0; a < SP_DEPTH; a++) begin
+      sp_written[a] = 1'b0;
+    end
+    for (int a = 0; a < TP_DEPTH; a++) begin
+      tp_written[a] = 1'b0;
+    end
+
+    sp_en = 1'b0;
+    tp_re = 1'b0;
+    tp_we = 1'b0;
+    repeat (2) step();
+
+    // Mostly writes first, then mixed traffic
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      drive_random((cycle < 64) ? 0 : 1);
+      model_access();
+      step();
+    end
+
+    $display("1rw: %0d checks, %0d holds, %0d writes", sp_checks, sp_holds, sp_writes);
+    $display("1r1w: %0d checks, %0d holds, %0d collisions", tp_checks, tp_holds, tp_collisions);
+    if (sp_checks < CYCLES / 2 || sp_holds < CYCLES / 8 || tp_collisions < CYCLES / 50) begin
+      errors++;
+      $display("ERROR: too little coverage");
+    end
+    if (errors != 0) begin
+      $fatal(1, "TEST FAILED: %0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish(0);
+  end
+
+endmodule

@@ -1,0 +1,17 @@
+rtl/gv_pkg.sv
+rtl/common/gv_delay.sv
+rtl/common/gv_ram_1r1w.sv
+rtl/common/gv_ram_1rw.sv
+rtl/gv_lane_rx.sv
+rtl/gv_link_align.sv
+rtl/gv_unpack.sv
+rtl/gv_sort.sv
+rtl/gv_feat.sv
+rtl/gv_lane_tables.sv
+rtl/gv_model_bank.sv
+rtl/gv_tree_lane.sv
+rtl/gv_score.sv
+rtl/gv_menu.sv
+rtl/gv_final.sv
+rtl/gv_csr.sv
+rtl/gv_top.sv

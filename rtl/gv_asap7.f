@@ -1,0 +1,3 @@
+rtl/asap7/fakeram7_256x32.sv
+rtl/asap7/fakeregfile_128x64.sv
+rtl/asap7/fakeregfile_64x64.sv

@@ -1,0 +1,660 @@
+// =============================================================================
+// gv_csr.sv : APB4 registers, event counters and table window
+// =============================================================================
+
+module gv_csr
+  import gv_pkg::*;
+#(
+  parameter int unsigned TREE_LANES    = 32,
+  parameter bit          PAIRWISE_EN   = 1'b1,
+  parameter bit          SPY_EN        = 1'b1,
+  parameter bit          MULTICLASS_EN = 1'b1
+) (
+  input  logic                                  i_clk,
+  input  logic                                  i_rst_n,
+  input  logic                                  i_psel,
+  input  logic                                  i_penable,
+  input  logic                                  i_pwrite,
+  input  logic     [APB_ADDR_W-1:0]             i_paddr,
+  input  logic     [          31:0]             i_pwdata,
+  input  logic     [           3:0]             i_pstrb,
+  input  logic     [           2:0]             i_pprot,
+  output logic     [          31:0]             o_prdata,
+  output logic                                  o_pready,
+  output logic                                  o_pslverr,
+  output logic                                  o_run_en,
+  output logic     [ LATENCY_W-1:0]             o_latency,
+  output logic                                  o_bank_sel,
+  output logic     [    N_TRIG-1:0]             o_veto_mask,
+  output logic     [    N_TRIG-1:0]             o_accept_mask,
+  output rule_t    [   N_RULES-1:0]             o_rule,
+  output tbl_req_t                              o_tbl_req,
+  input  tbl_rsp_t                              i_tbl_rsp,
+  input  logic                                  i_busy,
+  input  logic                                  i_open,
+  input  logic     [     TAG_W-1:0]             i_open_tag,
+  input  logic                                  i_accept,
+  input  logic                                  i_marker_drop,
+  input  logic                                  i_marker_idle,
+  input  logic                                  i_tag_seq,
+  input  logic     [     LANES-1:0][N_LCNT-1:0] i_lane_inc
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam int unsigned WORD_W = 32;
+  localparam int unsigned PAGE_W = 8;
+  localparam int unsigned INDEX_W = 6;
+  localparam logic [7:0] BUILD_VERSION = 8'd1;
+  localparam logic [3:0] STRB_FULL = 4'hF;
+
+  localparam logic [WORD_W-1:0] BUILD_VALUE = {
+    BUILD_VERSION, 8'(NATURAL_LATENCY), 5'd0, MULTICLASS_EN, SPY_EN, PAIRWISE_EN, 8'(TREE_LANES)
+  };
+
+  // Register pages, address bits 15:8
+  localparam logic [PAGE_W-1:0] PAGE_MAIN = REG_ID[15:8];
+  localparam logic [PAGE_W-1:0] PAGE_MARKER = REG_MARKER_DROP[15:8];
+  localparam logic [PAGE_W-1:0] PAGE_LANE = REG_LANE_CNT0[15:8];
+  localparam logic [PAGE_W-1:0] PAGE_RATE = REG_RATE0[15:8];
+
+  // Word index of each register within its page
+  localparam logic [INDEX_W-1:0] IDX_ID = REG_ID[7:2];
+  localparam logic [INDEX_W-1:0] IDX_BUILD = REG_BUILD[7:2];
+  localparam logic [INDEX_W-1:0] IDX_CTRL = REG_CTRL[7:2];
+  localparam logic [INDEX_W-1:0] IDX_STATUS = REG_STATUS[7:2];
+  localparam logic [INDEX_W-1:0] IDX_LATENCY = REG_LATENCY[7:2];
+  localparam logic [INDEX_W-1:0] IDX_BANK_SEL = REG_BANK_SEL[7:2];
+  localparam logic [INDEX_W-1:0] IDX_SWAP_CTRL = REG_SWAP_CTRL[7:2];
+  localparam logic [INDEX_W-1:0] IDX_SWAP_STATUS = REG_SWAP_STATUS[7:2];
+  localparam logic [INDEX_W-1:0] IDX_VETO_LO = REG_VETO_LO[7:2];
+  localparam logic [INDEX_W-1:0] IDX_VETO_HI = REG_VETO_HI[7:2];
+  localparam logic [INDEX_W-1:0] IDX_ACCEPT_LO = REG_ACCEPT_LO[7:2];
+  localparam logic [INDEX_W-1:0] IDX_ACCEPT_HI = REG_ACCEPT_HI[7:2];
+  localparam logic [INDEX_W-1:0] IDX_RULE0 = REG_RULE0[7:2];
+  localparam logic [INDEX_W-1:0] IDX_BOUNDARY = REG_BOUNDARY[7:2];
+  localparam logic [INDEX_W-1:0] IDX_SNAP_SEQ = REG_SNAP_SEQ[7:2];
+  localparam logic [INDEX_W-1:0] IDX_SPY_CTRL = REG_SPY_CTRL[7:2];
+  localparam logic [INDEX_W-1:0] IDX_SPY_STATUS = REG_SPY_STATUS[7:2];
+  localparam logic [INDEX_W-1:0] IDX_DAQ_WATER = REG_DAQ_WATER[7:2];
+  localparam logic [INDEX_W-1:0] IDX_DAQ_STATUS = REG_DAQ_STATUS[7:2];
+  localparam logic [INDEX_W-1:0] IDX_DAQ_DROPS = REG_DAQ_DROPS[7:2];
+  localparam logic [INDEX_W-1:0] IDX_LAST_TAG = REG_LAST_TAG[7:2];
+  localparam logic [INDEX_W-1:0] IDX_EVENTS = REG_EVENTS[7:2];
+  localparam logic [INDEX_W-1:0] IDX_ACCEPTS = REG_ACCEPTS[7:2];
+  localparam logic [INDEX_W-1:0] IDX_MARKER_DROP = REG_MARKER_DROP[7:2];
+  localparam logic [INDEX_W-1:0] IDX_MARKER_IDLE = REG_MARKER_IDLE[7:2];
+  localparam logic [INDEX_W-1:0] IDX_TAG_SEQ = REG_TAG_SEQ[7:2];
+
+  // Marker counters, in address order
+  localparam int unsigned MCNT_DROP = 0;
+  localparam int unsigned MCNT_IDLE = 1;
+  localparam int unsigned MCNT_TAG_SEQ = 2;
+  localparam int unsigned N_MCNT = 3;
+
+  // Writable registers, one write select each
+  localparam int unsigned WR_CTRL = 0;
+  localparam int unsigned WR_LATENCY = 1;
+  localparam int unsigned WR_BANK_SEL = 2;
+  localparam int unsigned WR_VETO_LO = 3;
+  localparam int unsigned WR_VETO_HI = 4;
+  localparam int unsigned WR_ACCEPT_LO = 5;
+  localparam int unsigned WR_ACCEPT_HI = 6;
+  localparam int unsigned WR_RULE0 = 7;
+  localparam int unsigned WR_BOUNDARY = WR_RULE0 + N_RULES;
+  localparam int unsigned WR_DAQ_WATER = WR_BOUNDARY + 1;
+  localparam int unsigned N_WR = WR_DAQ_WATER + 1;
+
+  // Register fields
+  localparam int unsigned CTRL_RUN_EN = 0;
+  localparam int unsigned CTRL_CNT_CLR = 1;
+  localparam int unsigned STATUS_RUN_EN = 0;
+  localparam int unsigned STATUS_BUSY = 1;
+  localparam int unsigned STATUS_BANK = 2;
+  localparam int unsigned STATUS_RUN_EVENT = 5;
+  localparam int unsigned SWAP_ARM = 16;
+  localparam int unsigned SWAP_CANCEL = 17;
+  localparam int unsigned RULE_W_LSB = 0;
+  localparam int unsigned RULE_N_LSB = 16;
+  localparam int unsigned RULE_EN = 31;
+  localparam int unsigned RULE_FIELD_W = 9;
+  localparam int unsigned WATER_W = 6;
+  localparam int unsigned WATER_HIGH_LSB = 0;
+  localparam int unsigned WATER_LOW_LSB = 8;
+  localparam logic [WATER_W-1:0] WATER_HIGH_RESET = 6'd24;
+  localparam logic [WATER_W-1:0] WATER_LOW_RESET = 6'd8;
+  localparam logic [LATENCY_W-1:0] LATENCY_RESET = LATENCY_W'(NATURAL_LATENCY);
+
+  // Table word address of the window base
+  localparam logic [TBL_ADDR_W-1:0] TBL_WORD_BASE = TABLE_BASE[TBL_ADDR_W+1:2];
+
+  // ===========================================================================
+  // Setup phase decode
+  // ===========================================================================
+
+  logic                    setup;
+  logic                    in_regs;
+  logic                    in_table;
+  logic                    in_spy;
+  logic [      PAGE_W-1:0] page;
+  logic [     INDEX_W-1:0] index;
+  logic                    page_main;
+  logic                    page_marker;
+  logic                    page_lane;
+  logic                    page_rate;
+  logic                    reg_mapped;
+  logic                    reg_read_only;
+  logic                    reg_run_const;
+  logic [        N_WR-1:0] reg_wsel;
+  logic                    value_bad;
+  logic                    refuse;
+  logic [RULE_FIELD_W-1:0] rule_window;
+
+  assign setup   = i_psel && !i_penable;
+  assign in_regs = (i_paddr < TABLE_BASE);
+  assign in_table = (i_paddr >= TABLE_BASE) && (i_paddr <= TABLE_END);
+  assign in_spy  = (i_paddr >= SPY_BASE) && (i_paddr <= SPY_END);
+  assign page    = i_paddr[15:8];
+  assign index   = i_paddr[7:2];
+
+  assign page_main   = in_regs && (page == PAGE_MAIN);
+  assign page_marker = in_regs && (page == PAGE_MARKER);
+  assign page_lane   = in_regs && (page == PAGE_LANE);
+  assign page_rate   = in_regs && (page == PAGE_RATE);
+
+  assign rule_window = i_pwdata[RULE_W_LSB+:RULE_FIELD_W];
+
+  // Register map
+  always_comb begin
+    reg_mapped    = 1'b0;
+    reg_read_only = 1'b1;
+    reg_run_const = 1'b0;
+    reg_wsel      = '0;
+    value_bad     = 1'b0;
+
+    if (page_main) begin
+      case (index)
+        IDX_ID, IDX_BUILD, IDX_STATUS, IDX_SWAP_STATUS, IDX_SNAP_SEQ, IDX_SPY_STATUS,
+            IDX_DAQ_STATUS, IDX_DAQ_DROPS, IDX_LAST_TAG, IDX_EVENTS, IDX_ACCEPTS: begin
+          reg_mapped = 1'b1;
+        end
+        IDX_CTRL: begin
+          reg_mapped = 1'b1;
+          reg_read_only = 1'b0;
+          reg_wsel[WR_CTRL] = 1'b1;
+        end
+        IDX_LATENCY: begin
+          reg_mapped = 1'b1;
+          reg_read_only = 1'b0;
+          reg_run_const = 1'b1;
+          reg_wsel[WR_LATENCY] = 1'b1;
+          value_bad = (i_pwdata < WORD_W'(LATENCY_RESET)) || (i_pwdata > WORD_W'(LATENCY_MAX));
+        end
+        IDX_BANK_SEL: begin
+          reg_mapped = 1'b1;
+          reg_read_only = 1'b0;
+          reg_run_const = 1'b1;
+          reg_wsel[WR_BANK_SEL] = 1'b1;
+        end
+        // Arm and cancel are refused, the swap logic is not built
+        IDX_SWAP_CTRL: begin
+          reg_mapped = 1'b1;
+          reg_read_only = 1'b0;
+          value_bad = i_pwdata[SWAP_ARM] || i_pwdata[SWAP_CANCEL];
+        end
+        IDX_VETO_LO, IDX_VETO_HI, IDX_ACCEPT_LO, IDX_ACCEPT_HI: begin
+          reg_mapped = 1'b1;
+          reg_read_only = 1'b0;
+          reg_run_const = 1'b1;
+          reg_wsel[WR_VETO_LO] = (index == IDX_VETO_LO);
+          reg_wsel[WR_VETO_HI] = (index == IDX_VETO_HI);
+          reg_wsel[WR_ACCEPT_LO] = (index == IDX_ACCEPT_LO);
+          reg_wsel[WR_ACCEPT_HI] = (index == IDX_ACCEPT_HI);
+        end
+        IDX_BOUNDARY: begin
+          reg_mapped = 1'b1;
+          reg_read_only = 1'b0;
+          reg_wsel[WR_BOUNDARY] = 1'b1;
+        end
+        // Spy commands are refused, the spy buffer is not built
+        IDX_SPY_CTRL: begin
+          reg_mapped = 1'b1;
+          reg_read_only = 1'b0;
+          value_bad = 1'b1;
+        end
+        IDX_DAQ_WATER: begin
+          reg_mapped = 1'b1;
+          reg_read_only = 1'b0;
+          reg_wsel[WR_DAQ_WATER] = 1'b1;
+        end
+        default: begin
+        end
+      endcase
+
+      for (int r = 0; r < N_RULES; r++) begin
+        if (index == IDX_RULE0 + INDEX_W'(r)) begin
+          reg_mapped = 1'b1;
+          reg_read_only = 1'b0;
+          reg_run_const = 1'b1;
+          reg_wsel[WR_RULE0+r] = 1'b1;
+          value_bad = i_pwdata[RULE_EN] && ((rule_window == '0) || (32'(rule_window) > RULE_W_MAX));
+        end
+      end
+    end
+
+    if (page_marker) begin
+      reg_mapped = (index == IDX_MARKER_DROP) || (index == IDX_MARKER_IDLE) || (index == IDX_TAG_SEQ);
+    end
+
+    if (page_lane) begin
+      reg_mapped = (32'(index[2:0]) < N_LCNT);
+    end
+
+    if (page_rate) begin
+      reg_mapped = 1'b1;
+    end
+  end
+
+  // Refusals known at the setup phase
+  always_comb begin
+    refuse = 1'b0;
+    if (i_paddr[1:0] != 2'b00) refuse = 1'b1;
+    if (i_pwrite && (i_pstrb != STRB_FULL)) refuse = 1'b1;
+    if (in_regs && !reg_mapped) refuse = 1'b1;
+    if (in_regs && i_pwrite && (reg_read_only || value_bad)) refuse = 1'b1;
+    if (!in_regs && !in_table) refuse = 1'b1;
+  end
+
+  // ===========================================================================
+  // Transfer state
+  // ===========================================================================
+
+  logic                  reg_ready_r;
+  logic                  hold_r;
+  logic                  tbl_wait_r;
+  logic                  write_r;
+  logic                  refuse_r;
+  logic                  run_const_r;
+  logic                  clear_r;
+  logic [      N_WR-1:0] wsel_r;
+  logic                  read_main_r;
+  logic                  read_marker_r;
+  logic                  read_lane_r;
+  logic [   INDEX_W-1:0] index_r;
+  logic                  tbl_valid_r;
+  logic                  tbl_write_r;
+  logic [TBL_ADDR_W-1:0] tbl_addr_r;
+  logic [    WORD_W-1:0] tbl_wdata_r;
+
+  // Window accesses refused here still take one wait state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reg_ready_r   <= 1'b0;
+      hold_r        <= 1'b0;
+      tbl_wait_r    <= 1'b0;
+      tbl_valid_r   <= 1'b0;
+      write_r       <= 1'b0;
+      refuse_r      <= 1'b0;
+      run_const_r   <= 1'b0;
+      clear_r       <= 1'b0;
+      wsel_r        <= '0;
+      read_main_r   <= 1'b0;
+      read_marker_r <= 1'b0;
+      read_lane_r   <= 1'b0;
+      index_r       <= '0;
+    end else begin
+      reg_ready_r <= hold_r;
+      hold_r      <= 1'b0;
+      tbl_valid_r <= 1'b0;
+
+      if (tbl_wait_r && i_tbl_rsp.valid) begin
+        tbl_wait_r <= 1'b0;
+      end
+
+      if (setup) begin
+        write_r       <= i_pwrite;
+        refuse_r      <= refuse;
+        run_const_r   <= in_regs && i_pwrite && reg_run_const;
+        clear_r       <= in_regs && i_pwrite && reg_wsel[WR_CTRL] && i_pwdata[CTRL_CNT_CLR];
+        wsel_r        <= (in_regs && i_pwrite) ? reg_wsel : '0;
+        read_main_r   <= page_main;
+        read_marker_r <= page_marker;
+        read_lane_r   <= page_lane;
+        index_r       <= index;
+
+        if (in_table && !refuse) begin
+          tbl_wait_r  <= 1'b1;
+          tbl_valid_r <= 1'b1;
+        end else if (in_table || in_spy) begin
+          hold_r <= 1'b1;
+        end else begin
+          reg_ready_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      tbl_write_r <= i_pwrite;
+      tbl_addr_r  <= i_paddr[TBL_ADDR_W+1:2] - TBL_WORD_BASE;
+      tbl_wdata_r <= i_pwdata;
+    end
+  end
+
+  // A request is never presented during reset, so an abandoned write cannot land
+  always_comb begin
+    o_tbl_req.valid = tbl_valid_r && i_rst_n;
+    o_tbl_req.write = tbl_write_r;
+    o_tbl_req.addr  = tbl_addr_r;
+    o_tbl_req.wdata = tbl_wdata_r;
+  end
+
+  // ===========================================================================
+  // Completion
+  // ===========================================================================
+
+  logic              run_en_r;
+  logic              tbl_done;
+  logic              ready;
+  logic              run_const_held;
+  logic              slverr;
+  logic              write_ok;
+  logic [  N_WR-1:0] wr_en;
+  logic              cnt_clr;
+  logic [WORD_W-1:0] reg_rdata;
+
+  // Run constants are checked against RUN_EN and busy at the completing edge
+  assign tbl_done       = tbl_wait_r && i_tbl_rsp.valid;
+  assign ready          = reg_ready_r || tbl_done;
+  assign run_const_held = run_const_r && (run_en_r || i_busy);
+  assign slverr         = tbl_done ? i_tbl_rsp.err : (refuse_r || run_const_held);
+
+  // A register access completes in its first access cycle, and reset clears every target
+  assign write_ok       = reg_ready_r && write_r && !refuse_r;
+  assign wr_en          = (write_ok && !run_const_held) ? wsel_r : '0;
+  assign cnt_clr        = write_ok && clear_r;
+
+  assign o_pready       = i_rst_n && ready;
+  assign o_pslverr      = i_rst_n && ready && slverr;
+
+  always_comb begin
+    o_prdata = '0;
+    if (i_rst_n && ready && !write_r && !slverr) begin
+      o_prdata = tbl_done ? i_tbl_rsp.rdata : reg_rdata;
+    end
+  end
+
+  // ===========================================================================
+  // Control registers
+  // ===========================================================================
+
+  logic  [LATENCY_W-1:0] latency_r;
+  logic                  bank_sel_r;
+  logic  [   N_TRIG-1:0] veto_r;
+  logic  [   N_TRIG-1:0] accept_r;
+  rule_t [  N_RULES-1:0] rule_r;
+  logic  [   WORD_W-1:0] boundary_r;
+  logic  [  WATER_W-1:0] water_high_r;
+  logic  [  WATER_W-1:0] water_low_r;
+  logic                  run_en_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_en_r     <= 1'b0;
+      latency_r    <= LATENCY_RESET;
+      bank_sel_r   <= 1'b0;
+      veto_r       <= '0;
+      accept_r     <= '0;
+      rule_r       <= '0;
+      boundary_r   <= '0;
+      water_high_r <= WATER_HIGH_RESET;
+      water_low_r  <= WATER_LOW_RESET;
+    end else begin
+      run_en_r <= run_en_nxt;
+      if (wr_en[WR_LATENCY]) latency_r <= i_pwdata[LATENCY_W-1:0];
+      if (wr_en[WR_BANK_SEL]) bank_sel_r <= i_pwdata[0];
+      if (wr_en[WR_VETO_LO]) veto_r[31:0] <= i_pwdata;
+      if (wr_en[WR_VETO_HI]) veto_r[63:32] <= i_pwdata;
+      if (wr_en[WR_ACCEPT_LO]) accept_r[31:0] <= i_pwdata;
+      if (wr_en[WR_ACCEPT_HI]) accept_r[63:32] <= i_pwdata;
+      for (int r = 0; r < N_RULES; r++) begin
+        if (wr_en[WR_RULE0+r]) begin
+          rule_r[r].enable      <= i_pwdata[RULE_EN];
+          rule_r[r].window      <= i_pwdata[RULE_W_LSB+:RULE_FIELD_W];
+          rule_r[r].max_accepts <= i_pwdata[RULE_N_LSB+:RULE_FIELD_W];
+        end
+      end
+      if (wr_en[WR_BOUNDARY]) boundary_r <= i_pwdata;
+      if (wr_en[WR_DAQ_WATER]) begin
+        water_high_r <= i_pwdata[WATER_HIGH_LSB+:WATER_W];
+        water_low_r  <= i_pwdata[WATER_LOW_LSB+:WATER_W];
+      end
+    end
+  end
+
+  assign run_en_nxt    = wr_en[WR_CTRL] ? i_pwdata[CTRL_RUN_EN] : run_en_r;
+
+  assign o_run_en      = run_en_r;
+  assign o_latency     = latency_r;
+  assign o_bank_sel    = bank_sel_r;
+  assign o_veto_mask   = veto_r;
+  assign o_accept_mask = accept_r;
+  assign o_rule        = rule_r;
+
+  // ===========================================================================
+  // Run and event status
+  // ===========================================================================
+
+  logic             run_event_r;
+  logic             last_valid_r;
+  logic [TAG_W-1:0] last_tag_r;
+
+  // An open seen after the run was disabled belongs to the previous run
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_event_r  <= 1'b0;
+      last_valid_r <= 1'b0;
+      last_tag_r   <= '0;
+    end else begin
+      run_event_r <= run_en_nxt && (run_event_r || (i_open && run_en_r));
+      if (i_open) begin
+        last_valid_r <= 1'b1;
+        last_tag_r   <= i_open_tag;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+
+  logic [WORD_W-1:0]                         events_r;
+  logic [WORD_W-1:0]                         accepts_r;
+  logic [N_MCNT-1:0][WORD_W-1:0]             marker_cnt_r;
+  logic [ LANES-1:0][N_LCNT-1:0][WORD_W-1:0] lane_cnt_r;
+  logic [N_MCNT-1:0]                         marker_inc;
+
+  assign marker_inc[MCNT_DROP]    = i_marker_drop;
+  assign marker_inc[MCNT_IDLE]    = i_marker_idle;
+  assign marker_inc[MCNT_TAG_SEQ] = i_tag_seq;
+
+  function automatic logic [WORD_W-1:0] sat_inc(input logic [WORD_W-1:0] value, input logic inc);
+    return value + WORD_W'(inc && !(&value));
+  endfunction
+
+  // Clear wins over an increment at the same edge
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || cnt_clr) begin
+      events_r     <= '0;
+      accepts_r    <= '0;
+      marker_cnt_r <= '0;
+      lane_cnt_r   <= '0;
+    end else begin
+      events_r  <= events_r + WORD_W'(i_open);
+      accepts_r <= accepts_r + WORD_W'(i_accept);
+      for (int c = 0; c < N_MCNT; c++) begin
+        marker_cnt_r[c] <= sat_inc(marker_cnt_r[c], marker_inc[c]);
+      end
+      for (int l = 0; l < LANES; l++) begin
+        for (int c = 0; c < N_LCNT; c++) begin
+          lane_cnt_r[l][c] <= sat_inc(lane_cnt_r[l][c], i_lane_inc[l][c]);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read data
+  // ===========================================================================
+
+  logic [WORD_W-1:0]             main_rdata;
+  logic [WORD_W-1:0]             marker_rdata;
+  logic [N_LCNT-1:0][WORD_W-1:0] lane_row;
+  logic [WORD_W-1:0]             lane_rdata;
+  logic [WORD_W-1:0]             status_word;
+  logic [WORD_W-1:0]             water_word;
+  logic [WORD_W-1:0]             last_tag_word;
+
+  always_comb begin
+    status_word = '0;
+    status_word[STATUS_RUN_EN] = run_en_r;
+    status_word[STATUS_BUSY] = i_busy;
+    status_word[STATUS_BANK] = bank_sel_r;
+    status_word[STATUS_RUN_EVENT] = run_event_r;
+  end
+
+  always_comb begin
+    water_word = '0;
+    water_word[WATER_HIGH_LSB+:WATER_W] = water_high_r;
+    water_word[WATER_LOW_LSB+:WATER_W] = water_low_r;
+  end
+
+  assign last_tag_word = {15'd0, last_valid_r, last_tag_r};
+
+  // Swap, spy, snapshot and readout registers read as zero
+  always_comb begin
+    main_rdata = '0;
+    case (index_r)
+      IDX_ID:        main_rdata = ID_VALUE;
+      IDX_BUILD:     main_rdata = BUILD_VALUE;
+      IDX_CTRL:      main_rdata = WORD_W'(run_en_r);
+      IDX_STATUS:    main_rdata = status_word;
+      IDX_LATENCY:   main_rdata = WORD_W'(latency_r);
+      IDX_BANK_SEL:  main_rdata = WORD_W'(bank_sel_r);
+      IDX_VETO_LO:   main_rdata = veto_r[31:0];
+      IDX_VETO_HI:   main_rdata = veto_r[63:32];
+      IDX_ACCEPT_LO: main_rdata = accept_r[31:0];
+      IDX_ACCEPT_HI: main_rdata = accept_r[63:32];
+      IDX_BOUNDARY:  main_rdata = boundary_r;
+      IDX_DAQ_WATER: main_rdata = water_word;
+      IDX_LAST_TAG:  main_rdata = last_tag_word;
+      IDX_EVENTS:    main_rdata = events_r;
+      IDX_ACCEPTS:   main_rdata = accepts_r;
+      default:       main_rdata = '0;
+    endcase
+    for (int r = 0; r < N_RULES; r++) begin
+      if (index_r == IDX_RULE0 + INDEX_W'(r)) begin
+        main_rdata = '0;
+        main_rdata[RULE_EN] = rule_r[r].enable;
+        main_rdata[RULE_W_LSB+:RULE_FIELD_W] = rule_r[r].window;
+        main_rdata[RULE_N_LSB+:RULE_FIELD_W] = rule_r[r].max_accepts;
+      end
+    end
+  end
+
+  always_comb begin
+    marker_rdata = '0;
+    for (int c = 0; c < N_MCNT; c++) begin
+      if (index_r == IDX_MARKER_DROP + INDEX_W'(c)) marker_rdata = marker_cnt_r[c];
+    end
+  end
+
+  assign lane_row   = lane_cnt_r[index_r[5:3]];
+  assign lane_rdata = (32'(index_r[2:0]) < N_LCNT) ? lane_row[index_r[2:0]] : '0;
+
+  always_comb begin
+    reg_rdata = '0;
+    if (read_main_r) reg_rdata = main_rdata;
+    if (read_marker_r) reg_rdata = marker_rdata;
+    if (read_lane_r) reg_rdata = lane_rdata;
+  end
+
+  // ===========================================================================
+  // Unused inputs
+  // ===========================================================================
+
+  logic unused_pprot;
+  assign unused_pprot = ^i_pprot;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_ready_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable);
+
+  a_slverr_with_ready :
+  assert property (@(posedge i_clk) o_pslverr |-> o_pready);
+
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready && !o_pslverr && !o_tbl_req.valid);
+
+  a_rdata_zero :
+  assert property (@(posedge i_clk) (!o_pready || write_r) |-> (o_prdata == '0));
+
+  a_setup_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    setup |-> !reg_ready_r && !hold_r && !tbl_wait_r);
+
+  a_req_one_clock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req.valid |=> !o_tbl_req.valid);
+
+  a_req_per_transfer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(tbl_wait_r) |-> o_tbl_req.valid);
+
+  a_req_while_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req.valid |-> tbl_wait_r);
+
+  a_rsp_for_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req.valid |-> ##2 i_tbl_rsp.valid);
+
+  a_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tbl_rsp.valid |-> tbl_wait_r);
+
+  a_write_at_completion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wr_en != '0) || cnt_clr |-> o_pready && i_psel && i_penable && !o_pslverr);
+
+  a_refused_writes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> (wr_en == '0) && !cnt_clr);
+
+  a_refused_keeps_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pslverr && i_psel && i_penable |=> $stable(
+    {
+      run_en_r,
+      latency_r,
+      bank_sel_r,
+      veto_r,
+      accept_r,
+      rule_r,
+      boundary_r,
+      water_high_r,
+      water_low_r
+    }
+  ));
+
+  a_latency_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) latency_r >= LATENCY_RESET);
+
+  a_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+    {o_pready, o_pslverr, o_tbl_req.valid, o_run_en}
+  ));
+`endif
+
+endmodule

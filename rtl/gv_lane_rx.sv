@@ -1,0 +1,522 @@
+// =============================================================================
+// gv_lane_rx.sv : one input lane, frame storage and checks
+// =============================================================================
+
+module gv_lane_rx
+  import gv_pkg::*;
+#(
+    parameter int unsigned LANE = 0
+) (
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic                                           i_run_en,
+    input  logic                                           i_valid,
+    input  logic                                           i_start,
+    input  logic        [     LANE_W-1:0]                  i_data,
+    input  logic        [OPEN_EVENTS-1:0]                  i_ev_alloc,
+    input  logic        [OPEN_EVENTS-1:0]                  i_ev_open,
+    input  logic        [OPEN_EVENTS-1:0][      TAG_W-1:0] i_ev_tag,
+    input  logic        [OPEN_EVENTS-1:0][OPEN_EVENTS-1:0] i_ev_older,
+    input  logic        [OPEN_EVENTS-1:0]                  i_ev_last,
+    input  logic        [OPEN_EVENTS-1:0]                  i_ev_read,
+    output logic                                           o_good,
+    output lane_flags_t                                    o_flags,
+    output logic        [  OBJ_WORDS-1:0][     LANE_W-1:0] o_words,
+    output logic        [     N_LCNT-1:0]                  o_inc
+);
+
+  // ===========================================================================
+  // Local types and constants
+  // ===========================================================================
+
+  localparam int unsigned SLOT_W = $clog2(FRAME_SLOTS);
+  localparam int unsigned WORD_IDX_W = $clog2(FRAME_WORDS);
+  localparam logic [2:0] LANE_ID = 3'(LANE);
+
+  typedef enum logic [1:0] {
+    SLOT_FREE = 2'd0,
+    SLOT_FILL = 2'd1,
+    SLOT_HELD = 2'd2,
+    SLOT_DONE = 2'd3
+  } slot_state_e;
+
+  typedef logic [OPEN_EVENTS-1:0] ev_mask_t;
+
+  // ===========================================================================
+  // Input register
+  // ===========================================================================
+
+  logic              in_valid_r;
+  logic              in_start_r;
+  logic              in_run_r;
+  logic [LANE_W-1:0] in_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+      in_start_r <= 1'b0;
+      in_run_r   <= 1'b0;
+    end else begin
+      in_valid_r <= i_valid;
+      in_start_r <= i_start;
+      in_run_r   <= i_run_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    in_data_r <= i_data;
+  end
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  // Frame in progress
+  logic                                                     busy_r;
+  logic                                                     busy_nxt;
+  logic                                                     drop_r;
+  logic                                                     drop_nxt;
+  logic        [     SLOT_W-1:0]                            cur_slot_r;
+  logic        [     SLOT_W-1:0]                            cur_slot_nxt;
+  logic        [ WORD_IDX_W-1:0]                            word_cnt_r;
+  logic        [ WORD_IDX_W-1:0]                            word_cnt_nxt;
+  logic        [      CRC_W-1:0]                            crc_r;
+  logic        [      CRC_W-1:0]                            crc_nxt;
+
+  // Frame slots
+  slot_state_e [FRAME_SLOTS-1:0]                            slot_state_r;
+  slot_state_e [FRAME_SLOTS-1:0]                            slot_state_nxt;
+  logic        [FRAME_SLOTS-1:0][OBJ_WORDS-1:0][LANE_W-1:0] slot_word_r;
+
+  // Per open event
+  ev_mask_t                                                 early_r;
+  ev_mask_t                                                 early_nxt;
+  ev_mask_t                                                 crc_flag_r;
+  ev_mask_t                                                 crc_flag_nxt;
+  ev_mask_t                                                 tag_flag_r;
+  ev_mask_t                                                 tag_flag_nxt;
+  ev_mask_t                                                 skew_flag_r;
+  ev_mask_t                                                 skew_flag_nxt;
+  ev_mask_t                                                 held_r;
+  ev_mask_t                                                 held_nxt;
+  logic        [OPEN_EVENTS-1:0][   SLOT_W-1:0]             held_slot_r;
+  logic        [OPEN_EVENTS-1:0][   SLOT_W-1:0]             held_slot_nxt;
+
+  // Trailer verdict
+  logic                                                     vd_valid_r;
+  logic                                                     vd_valid_nxt;
+  logic        [     SLOT_W-1:0]                            vd_slot_r;
+  logic        [     SLOT_W-1:0]                            vd_slot_nxt;
+  logic                                                     vd_hold_r;
+  logic                                                     vd_hold_nxt;
+  ev_mask_t                                                 vd_crc_set_r;
+  ev_mask_t                                                 vd_crc_set_nxt;
+  ev_mask_t                                                 vd_tag_set_r;
+  ev_mask_t                                                 vd_tag_set_nxt;
+  ev_mask_t                                                 vd_skew_set_r;
+  ev_mask_t                                                 vd_skew_set_nxt;
+  ev_mask_t                                                 vd_hold_set_r;
+  ev_mask_t                                                 vd_hold_set_nxt;
+  logic                                                     vd_rd_crc_r;
+  logic                                                     vd_rd_crc_nxt;
+  logic                                                     vd_rd_tag_r;
+  logic                                                     vd_rd_tag_nxt;
+  logic                                                     vd_rd_skew_r;
+  logic                                                     vd_rd_skew_nxt;
+  logic                                                     vd_rd_hold_r;
+  logic                                                     vd_rd_hold_nxt;
+
+  // Event under read
+  logic                                                     rd_active_r;
+  logic                                                     rd_active_nxt;
+  logic                                                     rd_crc_r;
+  logic                                                     rd_crc_nxt;
+  logic                                                     rd_tag_r;
+  logic                                                     rd_tag_nxt;
+  logic                                                     rd_skew_r;
+  logic                                                     rd_skew_nxt;
+  logic                                                     rd_held_r;
+  logic                                                     rd_held_nxt;
+  logic        [     SLOT_W-1:0]                            rd_slot_r;
+  logic        [     SLOT_W-1:0]                            rd_slot_nxt;
+
+  logic        [     N_LCNT-1:0]                            inc_r;
+  logic        [     N_LCNT-1:0]                            inc_nxt;
+
+  // ===========================================================================
+  // Frame assembly
+  // ===========================================================================
+
+  logic                                                     start_word;
+  logic                                                     next_word;
+  logic                                                     orphan;
+  logic                                                     obj_word;
+  logic                                                     trailer;
+  logic                                                     truncate;
+  logic                                                     reuse_slot;
+  logic        [FRAME_SLOTS-1:0]                            slot_free;
+  logic                                                     any_free;
+  logic        [     SLOT_W-1:0]                            first_free;
+  logic                                                     new_stored;
+  logic                                                     no_room;
+  logic        [     SLOT_W-1:0]                            new_slot;
+  logic                                                     wr_en;
+  logic        [     SLOT_W-1:0]                            wr_slot;
+  logic        [ WORD_IDX_W-1:0]                            wr_idx;
+
+  always_comb begin
+    start_word = in_valid_r & in_start_r;
+    next_word  = in_valid_r & ~in_start_r;
+    orphan     = next_word & ~busy_r;
+    trailer    = next_word & busy_r & (word_cnt_r == WORD_IDX_W'(OBJ_WORDS));
+    obj_word   = next_word & busy_r & (word_cnt_r != WORD_IDX_W'(OBJ_WORDS));
+    truncate   = start_word & busy_r;
+    reuse_slot = busy_r & ~drop_r;
+
+    // A slot whose frame is discarded by the verdict at this edge is free for a start word
+    for (int f = 0; f < FRAME_SLOTS; f++) begin
+      slot_free[f] = (slot_state_r[f] == SLOT_FREE) |
+                     (vd_valid_r & ~vd_hold_r & (vd_slot_r == SLOT_W'(f)));
+    end
+    any_free   = |slot_free;
+    first_free = '0;
+    for (int f = FRAME_SLOTS - 1; f >= 0; f--) begin
+      if (slot_free[f]) first_free = SLOT_W'(f);
+    end
+
+    // A truncated frame hands its slot to the new one
+    new_stored   = start_word & (reuse_slot | any_free);
+    no_room      = start_word & ~new_stored;
+    new_slot     = reuse_slot ? cur_slot_r : first_free;
+
+    wr_en        = new_stored | (obj_word & ~drop_r);
+    wr_slot      = start_word ? new_slot : cur_slot_r;
+    wr_idx       = start_word ? '0 : word_cnt_r;
+
+    busy_nxt     = start_word | (busy_r & ~trailer);
+    drop_nxt     = start_word ? no_room : drop_r;
+    cur_slot_nxt = new_stored ? new_slot : cur_slot_r;
+    if (start_word) begin
+      word_cnt_nxt = WORD_IDX_W'(1);
+    end else if (obj_word) begin
+      word_cnt_nxt = word_cnt_r + WORD_IDX_W'(1);
+    end else if (trailer) begin
+      word_cnt_nxt = '0;
+    end else begin
+      word_cnt_nxt = word_cnt_r;
+    end
+  end
+
+  // Running CRC
+  always_comb begin
+    crc_nxt = crc_r;
+    if (start_word) begin
+      crc_nxt = crc16_word(CRC_INIT, in_data_r);
+    end else if (obj_word) begin
+      crc_nxt = crc16_word(crc_r, in_data_r);
+    end
+  end
+
+  // Slot words
+  always_ff @(posedge i_clk) begin
+    for (int f = 0; f < FRAME_SLOTS; f++) begin
+      for (int w = 0; w < OBJ_WORDS; w++) begin
+        if (wr_en && wr_slot == SLOT_W'(f) && wr_idx == WORD_IDX_W'(w)) begin
+          slot_word_r[f][w] <= in_data_r;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Trailer check and attribution
+  // ===========================================================================
+
+  trailer_t trailer_word;
+  logic     check;
+  logic     crc_ok;
+  logic     lane_ok;
+  ev_mask_t match;
+  ev_mask_t oldest;
+  ev_mask_t window;
+  ev_mask_t older_match;
+  logic     hit;
+  logic     early_hit;
+  logic     dup;
+  logic     by_tag;
+  logic     tag_hold;
+  logic     tag_skew;
+  logic     tag_dup;
+
+  always_comb begin
+    trailer_word = trailer_t'(in_data_r);
+    check = trailer & ~drop_r;
+    crc_ok = crc16_trailer(crc_r, {trailer_word.tag, trailer_word.lane, trailer_word.reserved}) ==
+        trailer_word.crc;
+    lane_ok = trailer_word.lane == LANE_ID;
+
+    // Oldest open event with the frame's tag
+    for (int k = 0; k < OPEN_EVENTS; k++) begin
+      match[k] = i_ev_open[k] & (i_ev_tag[k] == trailer_word.tag);
+    end
+    for (int k = 0; k < OPEN_EVENTS; k++) begin
+      for (int j = 0; j < OPEN_EVENTS; j++) begin
+        older_match[j] = match[j] & i_ev_older[j][k];
+      end
+      oldest[k] = match[k] & ~|older_match;
+    end
+    hit = |match;
+    early_hit = |(oldest & early_r);
+    dup = |(oldest & held_r);
+    window = i_ev_open & ~early_r;
+
+    by_tag = check & lane_ok & hit;
+    tag_skew = by_tag & early_hit;
+    tag_dup = by_tag & ~early_hit & dup;
+    tag_hold = by_tag & ~early_hit & ~dup;
+
+    // The CRC result comes last, so it gates the verdict at the end
+    vd_valid_nxt = check;
+    vd_slot_nxt = cur_slot_r;
+    vd_hold_nxt = crc_ok & tag_hold;
+    vd_crc_set_nxt = (check & ~crc_ok) ? window : '0;
+    vd_tag_set_nxt = ~crc_ok ? '0 : (check & ~(lane_ok & hit)) ? window : tag_dup ? oldest : '0;
+    vd_skew_set_nxt = (crc_ok & tag_skew) ? oldest : '0;
+    vd_hold_set_nxt = (crc_ok & tag_hold) ? oldest : '0;
+    vd_rd_crc_nxt = check & ~crc_ok & |(window & i_ev_last);
+    vd_rd_tag_nxt   = crc_ok & ((check & ~(lane_ok & hit) & |(window & i_ev_last)) |
+                                (tag_dup & |(oldest & i_ev_last)));
+    vd_rd_skew_nxt = crc_ok & tag_skew & |(oldest & i_ev_last);
+    vd_rd_hold_nxt = crc_ok & tag_hold & |(oldest & i_ev_last);
+  end
+
+  // ===========================================================================
+  // Verdict applied to the open events
+  // ===========================================================================
+
+  always_comb begin
+    for (int k = 0; k < OPEN_EVENTS; k++) begin
+      early_nxt[k] = i_ev_alloc[k] ? busy_nxt : (early_r[k] & ~start_word);
+    end
+
+    crc_flag_nxt  = (crc_flag_r | vd_crc_set_r) & ~i_ev_read;
+    tag_flag_nxt  = (tag_flag_r | vd_tag_set_r) & ~i_ev_read;
+    skew_flag_nxt = (skew_flag_r | vd_skew_set_r) & ~i_ev_read;
+    held_nxt      = (held_r | vd_hold_set_r) & ~i_ev_read;
+    for (int k = 0; k < OPEN_EVENTS; k++) begin
+      held_slot_nxt[k] = vd_hold_set_r[k] ? vd_slot_r : held_slot_r[k];
+    end
+  end
+
+  // Slot states
+  logic [FRAME_SLOTS-1:0] release_slot;
+
+  always_comb begin
+    for (int f = 0; f < FRAME_SLOTS; f++) begin
+      release_slot[f] = vd_rd_hold_r & (vd_slot_r == SLOT_W'(f));
+      for (int k = 0; k < OPEN_EVENTS; k++) begin
+        release_slot[f] |= i_ev_read[k] & held_r[k] & (held_slot_r[k] == SLOT_W'(f));
+      end
+    end
+
+    // A released slot stays taken for one more edge, so a start word sampled at
+    // the read edge still finds the frame held.
+    for (int f = 0; f < FRAME_SLOTS; f++) begin
+      slot_state_nxt[f] = slot_state_r[f];
+      if (new_stored && new_slot == SLOT_W'(f)) begin
+        slot_state_nxt[f] = SLOT_FILL;
+      end else if (release_slot[f]) begin
+        slot_state_nxt[f] = SLOT_DONE;
+      end else if (vd_valid_r && vd_slot_r == SLOT_W'(f)) begin
+        slot_state_nxt[f] = vd_hold_r ? SLOT_HELD : SLOT_FREE;
+      end else if (slot_state_r[f] == SLOT_DONE) begin
+        slot_state_nxt[f] = SLOT_FREE;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read
+  // ===========================================================================
+
+  // Snapshot of the event read at the next edge
+  always_comb begin
+    rd_active_nxt = |i_ev_last;
+    rd_crc_nxt    = |(crc_flag_nxt & i_ev_last);
+    rd_tag_nxt    = |(tag_flag_nxt & i_ev_last);
+    rd_skew_nxt   = |(skew_flag_nxt & i_ev_last);
+    rd_held_nxt   = |(held_nxt & i_ev_last);
+    rd_slot_nxt   = '0;
+    for (int k = 0; k < OPEN_EVENTS; k++) begin
+      rd_slot_nxt |= i_ev_last[k] ? held_slot_nxt[k] : '0;
+    end
+  end
+
+  // The verdict of a trailer sampled at T+23 is merged here, at the read
+  logic                   rd_crc;
+  logic                   rd_tag;
+  logic                   rd_skew;
+  logic                   rd_bad;
+  logic [     SLOT_W-1:0] rd_slot;
+  logic [FRAME_SLOTS-1:0] rd_mask;
+
+  always_comb begin
+    rd_crc  = rd_crc_r | vd_rd_crc_r;
+    rd_tag  = rd_tag_r | vd_rd_tag_r;
+    rd_skew = rd_skew_r | vd_rd_skew_r | busy_r;
+    o_good  = rd_active_r & (rd_held_r | vd_rd_hold_r) & ~rd_tag;
+    rd_bad  = rd_active_r & ~o_good;
+
+    o_flags.crc    = rd_bad & rd_crc;
+    o_flags.tag    = rd_bad & rd_tag;
+    o_flags.skew   = rd_bad & rd_skew;
+    o_flags.absent = rd_bad & ~(rd_crc | rd_tag | rd_skew);
+
+    rd_slot = rd_held_r ? rd_slot_r : vd_slot_r;
+    for (int f = 0; f < FRAME_SLOTS; f++) begin
+      rd_mask[f] = o_good & (rd_slot == SLOT_W'(f));
+    end
+    o_words = '0;
+    for (int f = 0; f < FRAME_SLOTS; f++) begin
+      o_words |= rd_mask[f] ? slot_word_r[f] : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Counter pulses
+  // ===========================================================================
+
+  always_comb begin
+    inc_nxt = '0;
+    inc_nxt[LCNT_ABSENT] = o_flags.absent;
+    inc_nxt[LCNT_CRC] = o_flags.crc;
+    inc_nxt[LCNT_TAG] = o_flags.tag;
+    inc_nxt[LCNT_SKEW] = o_flags.skew;
+    inc_nxt[LCNT_STRAY]  = in_run_r & (orphan | no_room | (vd_valid_nxt & crc_ok & ~(lane_ok & hit)));
+    inc_nxt[LCNT_TRUNC] = in_run_r & truncate;
+  end
+
+  assign o_inc = inc_r;
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r        <= 1'b0;
+      drop_r        <= 1'b0;
+      cur_slot_r    <= '0;
+      word_cnt_r    <= '0;
+      slot_state_r  <= {FRAME_SLOTS{SLOT_FREE}};
+      early_r       <= '0;
+      crc_flag_r    <= '0;
+      tag_flag_r    <= '0;
+      skew_flag_r   <= '0;
+      held_r        <= '0;
+      held_slot_r   <= '0;
+      vd_valid_r    <= 1'b0;
+      vd_slot_r     <= '0;
+      vd_hold_r     <= 1'b0;
+      vd_crc_set_r  <= '0;
+      vd_tag_set_r  <= '0;
+      vd_skew_set_r <= '0;
+      vd_hold_set_r <= '0;
+      vd_rd_crc_r   <= 1'b0;
+      vd_rd_tag_r   <= 1'b0;
+      vd_rd_skew_r  <= 1'b0;
+      vd_rd_hold_r  <= 1'b0;
+      rd_active_r   <= 1'b0;
+      rd_crc_r      <= 1'b0;
+      rd_tag_r      <= 1'b0;
+      rd_skew_r     <= 1'b0;
+      rd_held_r     <= 1'b0;
+      rd_slot_r     <= '0;
+      inc_r         <= '0;
+    end else begin
+      busy_r        <= busy_nxt;
+      drop_r        <= drop_nxt;
+      cur_slot_r    <= cur_slot_nxt;
+      word_cnt_r    <= word_cnt_nxt;
+      slot_state_r  <= slot_state_nxt;
+      early_r       <= early_nxt;
+      crc_flag_r    <= crc_flag_nxt;
+      tag_flag_r    <= tag_flag_nxt;
+      skew_flag_r   <= skew_flag_nxt;
+      held_r        <= held_nxt;
+      held_slot_r   <= held_slot_nxt;
+      vd_valid_r    <= vd_valid_nxt;
+      vd_slot_r     <= vd_slot_nxt;
+      vd_hold_r     <= vd_hold_nxt;
+      vd_crc_set_r  <= vd_crc_set_nxt;
+      vd_tag_set_r  <= vd_tag_set_nxt;
+      vd_skew_set_r <= vd_skew_set_nxt;
+      vd_hold_set_r <= vd_hold_set_nxt;
+      vd_rd_crc_r   <= vd_rd_crc_nxt;
+      vd_rd_tag_r   <= vd_rd_tag_nxt;
+      vd_rd_skew_r  <= vd_rd_skew_nxt;
+      vd_rd_hold_r  <= vd_rd_hold_nxt;
+      rd_active_r   <= rd_active_nxt;
+      rd_crc_r      <= rd_crc_nxt;
+      rd_tag_r      <= rd_tag_nxt;
+      rd_skew_r     <= rd_skew_nxt;
+      rd_held_r     <= rd_held_nxt;
+      rd_slot_r     <= rd_slot_nxt;
+      inc_r         <= inc_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    crc_r <= crc_nxt;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic [FRAME_SLOTS-1:0] slot_taken;
+  logic [FRAME_SLOTS-1:0][OPEN_EVENTS-1:0] slot_refs;
+
+  always_comb begin
+    for (int f = 0; f < FRAME_SLOTS; f++) begin
+      slot_taken[f] = slot_state_r[f] != SLOT_FREE;
+      for (int k = 0; k < OPEN_EVENTS; k++) begin
+        slot_refs[f][k] = held_r[k] & (held_slot_r[k] == SLOT_W'(f));
+      end
+    end
+  end
+
+  a_slot_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(slot_taken) <= FRAME_SLOTS);
+
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    new_stored && !reuse_slot |-> slot_free[new_slot]);
+
+  a_reuse_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    busy_r && !drop_r |-> slot_state_r[cur_slot_r] == SLOT_FILL);
+
+  for (genvar f = 0; f < FRAME_SLOTS; f++) begin : g_slot_assert
+    // A held frame belongs to exactly one event, and a frame held by an event is held
+    a_held_owned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (slot_state_r[f] == SLOT_HELD) == (slot_refs[f] != '0));
+
+    a_held_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_refs[f]));
+  end
+
+  // A held frame never outlives its event's read
+  for (genvar k = 0; k < OPEN_EVENTS; k++) begin : g_event_assert
+    a_held_alive :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_r[k] |-> i_ev_open[k] || i_ev_read[k]);
+  end
+
+  a_verdict_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vd_valid_r |-> !trailer);
+`endif
+
+endmodule

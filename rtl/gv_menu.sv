@@ -1,0 +1,204 @@
+// =============================================================================
+// gv_menu.sv : score and feature cuts, trigger bits
+// =============================================================================
+
+module gv_menu
+  import gv_pkg::*;
+(
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  evt_info_t                          i_feat_info,
+    input  feat_vec_t                          i_feat,
+    input  evt_info_t                          i_info,
+    input  scores_t                            i_scores,
+    input  cut_t      [       1:0][N_CUTS-1:0] i_cut,
+    input  trig_t     [       1:0][N_TRIG-1:0] i_trig,
+    output evt_info_t                          o_info,
+    output scores_t                            o_scores,
+    output logic      [N_TRIG-1:0]             o_raw
+);
+
+  // Feature results wait from the start of the hold to the score, at most
+  // three events apart with the minimum marker spacing.
+  localparam int unsigned FEAT_WAIT = SCORE_AT - FEAT_AT;
+  localparam int unsigned PEND_DEPTH = 4;
+  localparam int unsigned PEND_PTR_W = $clog2(PEND_DEPTH);
+  localparam int unsigned HOLD_POS_W = $clog2(MARKER_SPACING);
+
+  // ===========================================================================
+  // Feature hold tracking
+  // ===========================================================================
+
+  // A hold lasts one marker spacing, so a valid sample after a full hold
+  // starts the next event even when the two holds touch.
+  logic                  hold_r;
+  logic [HOLD_POS_W-1:0] hold_pos_r;
+  logic                  hold_first;
+
+  assign hold_first = i_feat_info.valid &&
+      (!hold_r || (hold_pos_r == HOLD_POS_W'(MARKER_SPACING - 1)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r     <= 1'b0;
+      hold_pos_r <= '0;
+    end else begin
+      hold_r <= i_feat_info.valid;
+      if (hold_first) begin
+        hold_pos_r <= '0;
+      end else if (i_feat_info.valid) begin
+        hold_pos_r <= hold_pos_r + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Feature cuts
+  // ===========================================================================
+
+  logic [N_CUTS-1:0] feat_pass;
+
+  for (genvar j = 0; j < N_CUTS; j++) begin : g_feat_cut
+    logic  [FEAT_IDX_W-1:0] idx;
+    logic                   op_lt;
+    logic  [     KEY_W-1:0] thr;
+    feat_t                  feat;
+
+    assign idx = i_cut[i_feat_info.bank][j].idx;
+    assign op_lt = i_cut[i_feat_info.bank][j].op_lt;
+    assign thr = i_cut[i_feat_info.bank][j].thr[KEY_W-1:0];
+    assign feat = i_feat[idx];
+    assign feat_pass[j] = feat.valid && (op_lt ? (feat.key < thr) : (feat.key >= thr));
+  end
+
+  // ===========================================================================
+  // Pending feature results
+  // ===========================================================================
+
+  logic [PEND_DEPTH-1:0][N_CUTS-1:0] pend_r;
+  logic [PEND_PTR_W-1:0]             pend_wr_r;
+  logic [PEND_PTR_W-1:0]             pend_rd_r;
+  logic [  PEND_PTR_W:0]             pend_count_r;
+  logic                              pend_push;
+  logic                              pend_pop;
+  logic [    N_CUTS-1:0]             pend_head;
+
+  assign pend_push = hold_first;
+  assign pend_pop  = i_info.valid;
+  assign pend_head = pend_r[pend_rd_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_wr_r    <= '0;
+      pend_rd_r    <= '0;
+      pend_count_r <= '0;
+    end else begin
+      if (pend_push) pend_wr_r <= pend_wr_r + 1'b1;
+      if (pend_pop) pend_rd_r <= pend_rd_r + 1'b1;
+      pend_count_r <= pend_count_r + (PEND_PTR_W + 1)'(pend_push) - (PEND_PTR_W + 1)'(pend_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pend_push) pend_r[pend_wr_r] <= feat_pass;
+  end
+
+  // ===========================================================================
+  // Score cuts and cut results
+  // ===========================================================================
+
+  logic [N_CUTS-1:0] cut_pass;
+
+  for (genvar j = 0; j < N_CUTS; j++) begin : g_score_cut
+    cut_t                      cut;
+    logic signed [SCORE_W-1:0] score;
+    logic signed [SCORE_W-1:0] thr;
+    logic                      score_pass;
+
+    assign cut = i_cut[i_info.bank][j];
+    assign score = i_scores[cut.idx[CLASS_W-1:0]];
+    assign thr = cut.thr;
+    assign score_pass = cut.op_lt ? (score < thr) : (score >= thr);
+    assign cut_pass[j] = cut.src_feat ? pend_head[j] : score_pass;
+  end
+
+  // ===========================================================================
+  // Trigger bits
+  // ===========================================================================
+
+  logic [N_TRIG-1:0] fire;
+
+  for (genvar i = 0; i < N_TRIG; i++) begin : g_trig
+    trig_t              trig;
+    logic  [N_CUTS-1:0] hits;
+
+    assign trig = i_trig[i_info.bank][i];
+    assign hits = cut_pass & trig.mask;
+    assign fire[i] = (trig.mask != '0) && (trig.mode_or ? (hits != '0) : (hits == trig.mask));
+  end
+
+  // ===========================================================================
+  // Output register
+  // ===========================================================================
+
+  logic                   info_valid_r;
+  logic      [N_TRIG-1:0] raw_r;
+  evt_info_t              info_r;
+  scores_t                scores_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      info_valid_r <= 1'b0;
+      raw_r        <= '0;
+    end else begin
+      info_valid_r <= i_info.valid;
+      raw_r        <= i_info.valid ? fire : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    info_r   <= i_info;
+    scores_r <= i_scores;
+  end
+
+  always_comb begin
+    o_info       = info_r;
+    o_info.valid = info_valid_r;
+  end
+
+  assign o_scores = scores_r;
+  assign o_raw    = raw_r;
+
+  // Only the valid bit and the bank of the feature event are needed
+  evt_info_t unused_feat_info;
+
+  assign unused_feat_info = i_feat_info;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  default disable iff (!i_rst_n);
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  a_pend_overflow :
+  assert property (pend_push && !pend_pop |-> (pend_count_r < (PEND_PTR_W + 1)'(PEND_DEPTH)));
+
+  a_pend_underflow :
+  assert property (pend_pop |-> (pend_count_r != '0));
+
+  // Every feature result is used exactly one hold-to-score wait later
+  a_pend_age :
+  assert property (pend_push |-> ##FEAT_WAIT pend_pop);
+
+  a_hold_spacing :
+  assert property (hold_first |=> !hold_first [* (MARKER_SPACING - 1)]);
+
+  a_info_known :
+  assert property (!$isunknown(o_info.valid));
+`endif
+
+endmodule

@@ -1,0 +1,251 @@
+// =============================================================================
+// gv_score.sv : class score adder tree with saturation
+// =============================================================================
+
+module gv_score
+  import gv_pkg::*;
+#(
+    parameter int unsigned TREE_LANES    = 32,
+    parameter bit          MULTICLASS_EN = 1'b1
+) (
+    input  logic                                                 i_clk,
+    input  logic                                                 i_rst_n,
+    input  evt_info_t                                            i_info,
+    input  lane_sum_t [TREE_LANES-1:0]                           i_sum,
+    input  logic      [           1:0][N_CLASS-1:0][SCORE_W-1:0] i_base,
+    output evt_info_t                                            o_info,
+    output scores_t                                              o_scores
+);
+
+  // ===========================================================================
+  // Operands and widths
+  // ===========================================================================
+
+  // A single-class build folds every class sum of a lane into class 0, so a
+  // lane that still splits its trees by class is scored correctly.
+  localparam int unsigned CLASSES = MULTICLASS_EN ? N_CLASS : 1;
+  localparam int unsigned LANE_TERMS = MULTICLASS_EN ? 1 : N_CLASS;
+  localparam int unsigned LEAF_TERM0 = TREE_LANES * LANE_TERMS;
+  localparam int unsigned BASE_TERM = LEAF_TERM0 + TREE_LANES;
+  localparam int unsigned OPERANDS = BASE_TERM + 1;
+
+  // Largest operand magnitude sum, so no input pattern can wrap the tree
+  function automatic int unsigned acc_width();
+    longint unsigned bound;
+    bound = longint'(LEAF_TERM0) * (64'd1 << (LANE_SUM_W - 1));
+    bound += longint'(TREE_LANES) * (64'd1 << (LEAF_W - 1));
+    bound += 64'd1 << (SCORE_W - 1);
+    return $clog2(bound) + 1;
+  endfunction
+
+  localparam int unsigned ACC_W = acc_width();
+
+  // ===========================================================================
+  // Carry-save tree shape
+  // ===========================================================================
+
+  // Every level turns each group of three rows into two
+  function automatic int unsigned level_rows(input int unsigned level);
+    int unsigned rows;
+    rows = OPERANDS;
+    for (int unsigned l = 0; l < level; l++) rows -= rows / 3;
+    return rows;
+  endfunction
+
+  function automatic int unsigned tree_depth();
+    int unsigned depth;
+    depth = 0;
+    while (level_rows(depth) > 2) depth++;
+    return depth;
+  endfunction
+
+  function automatic int unsigned level_offset(input int unsigned level);
+    int unsigned offset;
+    offset = 0;
+    for (int unsigned l = 0; l < level; l++) offset += level_rows(l);
+    return offset;
+  endfunction
+
+  localparam int unsigned DEPTH = tree_depth();
+  localparam int unsigned ROWS = level_offset(DEPTH) + 2;
+  localparam int unsigned LAST = level_offset(DEPTH);
+
+  localparam logic signed [ACC_W-1:0] SCORE_MAX = ACC_W'((64'sd1 <<< (SCORE_W - 1)) - 1);
+  localparam logic signed [ACC_W-1:0] SCORE_MIN = -ACC_W'(64'sd1 <<< (SCORE_W - 1));
+
+  // ===========================================================================
+  // Stage 1: operand routing and carry-save reduction
+  // ===========================================================================
+
+  logic [N_CLASS-1:0][SCORE_W-1:0] base;
+
+  assign base = i_base[i_info.bank];
+
+  logic [CLASSES-1:0][ACC_W-1:0] save_sum_r;
+  logic [CLASSES-1:0][ACC_W-1:0] save_carry_r;
+
+  for (genvar c = 0; c < CLASSES; c++) begin : g_class
+    logic [ROWS-1:0][ACC_W-1:0] row;
+
+    // Lane class sums
+    for (genvar l = 0; l < TREE_LANES; l++) begin : g_lane
+      for (genvar k = 0; k < LANE_TERMS; k++) begin : g_term
+        assign row[LANE_TERMS*l+k] = ACC_W'($signed(i_sum[l].class_sum[c+k]));
+      end
+
+      // Last tree of the lane, routed to its class
+      logic [ACC_W-1:0] leaf;
+
+      assign leaf = ACC_W'($signed(i_sum[l].last_leaf));
+
+      if (MULTICLASS_EN) begin : g_route
+        assign row[LEAF_TERM0+l] = (i_sum[l].last_class == CLASS_W'(c)) ? leaf : '0;
+      end else begin : g_single
+        assign row[LEAF_TERM0+l] = leaf;
+      end
+    end
+
+    assign row[BASE_TERM] = ACC_W'($signed(base[c]));
+
+    // 3:2 compressor levels
+    for (genvar v = 0; v < DEPTH; v++) begin : g_level
+      localparam int unsigned IN0 = level_offset(v);
+      localparam int unsigned OUT0 = level_offset(v + 1);
+      localparam int unsigned GROUPS = level_rows(v) / 3;
+      localparam int unsigned SPARE = level_rows(v) % 3;
+
+      for (genvar g = 0; g < GROUPS; g++) begin : g_group
+        logic [ACC_W-1:0] a;
+        logic [ACC_W-1:0] b;
+        logic [ACC_W-1:0] d;
+
+        assign a = row[IN0+3*g];
+        assign b = row[IN0+3*g+1];
+        assign d = row[IN0+3*g+2];
+        assign row[OUT0+2*g] = a ^ b ^ d;
+        assign row[OUT0+2*g+1] = ((a & b) | (a & d) | (b & d)) << 1;
+      end
+
+      // Rows left over pass to the next level
+      for (genvar s = 0; s < SPARE; s++) begin : g_spare
+        assign row[OUT0+2*GROUPS+s] = row[IN0+3*GROUPS+s];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      save_sum_r[c]   <= row[LAST];
+      save_carry_r[c] <= row[LAST+1];
+    end
+  end
+
+  // Ignored inputs in a single-class build
+  if (!MULTICLASS_EN) begin : g_unused
+    logic [TREE_LANES-1:0][CLASS_W-1:0] unused_class;
+    logic [N_CLASS-1:1][SCORE_W-1:0]    unused_base;
+
+    for (genvar l = 0; l < TREE_LANES; l++) begin : g_lane
+      assign unused_class[l] = i_sum[l].last_class;
+    end
+    assign unused_base = base[N_CLASS-1:1];
+  end
+
+  // ===========================================================================
+  // Stage 2: carry-propagate add and saturation
+  // ===========================================================================
+
+  // The total fits the score when its bits from the score sign up are equal,
+  // which avoids a second compare after the add.
+  logic    [CLASSES-1:0][ACC_W-1:0] total;
+  logic    [CLASSES-1:0]            in_range;
+  logic    [CLASSES-1:0]            sat_high;
+  logic    [CLASSES-1:0]            sat_low;
+  scores_t                          scores_nxt;
+  scores_t                          scores_r;
+
+  always_comb begin
+    scores_nxt = '0;
+    for (int c = 0; c < CLASSES; c++) begin
+      total[c] = save_sum_r[c] + save_carry_r[c];
+      in_range[c] = (total[c][ACC_W-1:SCORE_W-1] == '0) || (total[c][ACC_W-1:SCORE_W-1] == '1);
+      sat_high[c] = !in_range[c] && !total[c][ACC_W-1];
+      sat_low[c] = !in_range[c] && total[c][ACC_W-1];
+      if (sat_high[c]) begin
+        scores_nxt[c] = SCORE_MAX[SCORE_W-1:0];
+      end else if (sat_low[c]) begin
+        scores_nxt[c] = SCORE_MIN[SCORE_W-1:0];
+      end else begin
+        scores_nxt[c] = total[c][SCORE_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    scores_r <= scores_nxt;
+  end
+
+  assign o_scores = scores_r;
+
+  // ===========================================================================
+  // Event side band
+  // ===========================================================================
+
+  logic      mid_valid_r;
+  logic      out_valid_r;
+  evt_info_t mid_info_r;
+  evt_info_t out_info_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mid_valid_r <= 1'b0;
+      out_valid_r <= 1'b0;
+    end else begin
+      mid_valid_r <= i_info.valid;
+      out_valid_r <= mid_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mid_info_r <= i_info;
+    out_info_r <= mid_info_r;
+  end
+
+  always_comb begin
+    o_info       = out_info_r;
+    o_info.valid = out_valid_r;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  default disable iff (!i_rst_n);
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  for (genvar c = 0; c < CLASSES; c++) begin : g_class_check
+    logic [ACC_W-1:0] score_wide;
+
+    assign score_wide = ACC_W'($signed(o_scores[c]));
+
+    a_sat_high :
+    assert property ($signed(total[c]) > SCORE_MAX |=> (o_scores[c] == SCORE_MAX[SCORE_W-1:0]));
+
+    a_sat_low :
+    assert property ($signed(total[c]) < SCORE_MIN |=> (o_scores[c] == SCORE_MIN[SCORE_W-1:0]));
+
+    a_exact :
+    assert property (in_range[c] |=> (score_wide == $past(total[c])));
+  end
+
+  if (!MULTICLASS_EN) begin : g_single_check
+    a_single_class :
+    assert property (o_scores[N_CLASS-1:1] == '0);
+  end
+
+  a_info_known :
+  assert property (!$isunknown(o_info.valid));
+`endif
+
+endmodule

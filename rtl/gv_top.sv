@@ -1,0 +1,354 @@
+// =============================================================================
+// gv_top.sv : Gravina-BDT top level
+// =============================================================================
+
+module gv_top
+  import gv_pkg::*;
+#(
+  parameter int unsigned TREE_LANES    = 32,
+  parameter bit          PAIRWISE_EN   = 1'b1,
+  parameter bit          SPY_EN        = 1'b1,
+  parameter bit          MULTICLASS_EN = 1'b1
+) (
+  input  logic                         i_clk,
+  input  logic                         i_rst_n,
+  input  logic                         i_evt_marker,
+  input  logic [TAG_W-1:0]             i_evt_tag,
+  input  logic [LANES-1:0][LANE_W-1:0] i_lane_data,
+  input  logic [LANES-1:0]             i_lane_valid,
+  input  logic [LANES-1:0]             i_lane_start,
+  output logic                         o_dec_valid,
+  output logic                         o_dec_accept,
+  output logic [TAG_W-1:0]             o_dec_tag,
+  output logic [DAQ_W-1:0]             o_daq_tdata,
+  output logic                         o_daq_tvalid,
+  input  logic                         i_daq_tready,
+  output logic                         o_daq_tlast,
+  output logic                         o_daq_busy,
+  input  logic                         i_apb_psel,
+  input  logic                         i_apb_penable,
+  input  logic                         i_apb_pwrite,
+  input  logic [APB_ADDR_W-1:0]        i_apb_paddr,
+  input  logic [31:0]                  i_apb_pwdata,
+  input  logic [3:0]                   i_apb_pstrb,
+  input  logic [2:0]                   i_apb_pprot,
+  output logic [31:0]                  o_apb_prdata,
+  output logic                         o_apb_pready,
+  output logic                         o_apb_pslverr
+);
+
+  // ===========================================================================
+  // Control and status
+  // ===========================================================================
+
+  logic                                  run_en;
+  logic [LATENCY_W-1:0]                  latency;
+  logic                                  bank_sel;
+  logic [N_TRIG-1:0]                     veto_mask;
+  logic [N_TRIG-1:0]                     accept_mask;
+  rule_t [N_RULES-1:0]                   rule;
+  tbl_req_t                              tbl_req;
+  tbl_rsp_t                              tbl_rsp;
+  logic                                  busy;
+
+  // Marker and alignment
+  logic                                  evt_bank;
+  logic                                  open;
+  logic [TAG_W-1:0]                      open_tag;
+  logic                                  open_seq_ok;
+  logic                                  open_first;
+  aligned_evt_t                          aligned;
+  logic                                  marker_drop;
+  logic                                  marker_idle;
+  logic                                  tag_seq;
+  logic [LANES-1:0][N_LCNT-1:0]          lane_inc;
+
+  // Objects and features
+  evt_info_t                             unpack_info;
+  unpacked_evt_t                         unpacked;
+  evt_info_t                             sort_info;
+  sorted_evt_t                           sorted;
+  logic                                  tree_start;
+  logic                                  tree_start_bank;
+  evt_info_t                             feat_info;
+  feat_vec_t [LEVELS-1:0]                feat;
+
+  // Tree lanes
+  logic [TREE_LANES-1:0][LEVELS-1:0]                       rd_en;
+  logic [TREE_LANES-1:0][LEVELS-1:0]                       rd_bank;
+  logic [TREE_LANES-1:0][LEVELS-1:0][NODE_ADDR_W-1:0]      rd_addr;
+  node_t [TREE_LANES-1:0][LEVELS-1:0]                      rd_node;
+  leaf_row_t [TREE_LANES-1:0]                              rd_leaf;
+  logic [TREE_LANES-1:0][1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] lane_class;
+  logic [TREE_LANES-1:0]                                   lane_valid;
+  lane_sum_t [TREE_LANES-1:0]                              lane_sum;
+
+  // Model-wide tables
+  logic [1:0][N_CLASS-1:0][SCORE_W-1:0]  base;
+  cut_t [1:0][N_CUTS-1:0]                cut;
+  trig_t [1:0][N_TRIG-1:0]               trig;
+  logic [1:0][N_TRIG-1:0][PRESCALE_W-1:0] prescale;
+
+  // Scores, menu, decision
+  evt_info_t                             leaf_info;
+  evt_info_t                             score_info;
+  scores_t                               scores;
+  evt_info_t                             menu_info;
+  scores_t                               menu_scores;
+  logic [N_TRIG-1:0]                     raw;
+
+  // Decision record probe
+  logic     rec_valid  /*verilator public_flat_rd*/;
+  dec_rec_t rec        /*verilator public_flat_rd*/;
+
+  // ===========================================================================
+  // Host registers
+  // ===========================================================================
+
+  gv_csr #(
+    .TREE_LANES   (TREE_LANES),
+    .PAIRWISE_EN  (PAIRWISE_EN),
+    .SPY_EN       (SPY_EN),
+    .MULTICLASS_EN(MULTICLASS_EN)
+  ) u_csr (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_psel       (i_apb_psel),
+    .i_penable    (i_apb_penable),
+    .i_pwrite     (i_apb_pwrite),
+    .i_paddr      (i_apb_paddr),
+    .i_pwdata     (i_apb_pwdata),
+    .i_pstrb      (i_apb_pstrb),
+    .i_pprot      (i_apb_pprot),
+    .o_prdata     (o_apb_prdata),
+    .o_pready     (o_apb_pready),
+    .o_pslverr    (o_apb_pslverr),
+    .o_run_en     (run_en),
+    .o_latency    (latency),
+    .o_bank_sel   (bank_sel),
+    .o_veto_mask  (veto_mask),
+    .o_accept_mask(accept_mask),
+    .o_rule       (rule),
+    .o_tbl_req    (tbl_req),
+    .i_tbl_rsp    (tbl_rsp),
+    .i_busy       (busy),
+    .i_open       (open),
+    .i_open_tag   (open_tag),
+    .i_accept     (o_dec_valid && o_dec_accept),
+    .i_marker_drop(marker_drop),
+    .i_marker_idle(marker_idle),
+    .i_tag_seq    (tag_seq),
+    .i_lane_inc   (lane_inc)
+  );
+
+  // ===========================================================================
+  // Alignment and features
+  // ===========================================================================
+
+  gv_link_align u_link_align (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_run_en     (run_en),
+    .i_evt_marker (i_evt_marker),
+    .i_evt_tag    (i_evt_tag),
+    .i_evt_bank   (evt_bank),
+    .i_lane_data  (i_lane_data),
+    .i_lane_valid (i_lane_valid),
+    .i_lane_start (i_lane_start),
+    .o_open       (open),
+    .o_open_tag   (open_tag),
+    .o_open_seq_ok(open_seq_ok),
+    .o_open_first (open_first),
+    .o_evt        (aligned),
+    .o_marker_drop(marker_drop),
+    .o_marker_idle(marker_idle),
+    .o_tag_seq    (tag_seq),
+    .o_lane_inc   (lane_inc)
+  );
+
+  gv_unpack u_unpack (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_evt  (aligned),
+    .o_info (unpack_info),
+    .o_obj  (unpacked)
+  );
+
+  gv_sort u_sort (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_info  (unpack_info),
+    .i_obj   (unpacked),
+    .o_info  (sort_info),
+    .o_sorted(sorted)
+  );
+
+  gv_feat #(
+    .PAIRWISE_EN(PAIRWISE_EN)
+  ) u_feat (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_info      (sort_info),
+    .i_sorted    (sorted),
+    .o_start     (tree_start),
+    .o_start_bank(tree_start_bank),
+    .o_info      (feat_info),
+    .o_feat      (feat)
+  );
+
+  // ===========================================================================
+  // Model tables and tree lanes
+  // ===========================================================================
+
+  gv_model_bank #(
+    .TREE_LANES   (TREE_LANES),
+    .MULTICLASS_EN(MULTICLASS_EN)
+  ) u_model_bank (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_bank_sel(bank_sel),
+    .i_tbl_req (tbl_req),
+    .o_tbl_rsp (tbl_rsp),
+    .i_evt_tag (i_evt_tag),
+    .o_evt_bank(evt_bank),
+    .i_rd_en   (rd_en),
+    .i_rd_bank (rd_bank),
+    .i_rd_addr (rd_addr),
+    .o_rd_node (rd_node),
+    .o_rd_leaf (rd_leaf),
+    .o_class   (lane_class),
+    .o_base    (base),
+    .o_cut     (cut),
+    .o_trig    (trig),
+    .o_prescale(prescale)
+  );
+
+  for (genvar lane = 0; lane < TREE_LANES; lane++) begin : g_lane
+    gv_tree_lane u_tree_lane (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (tree_start),
+      .i_start_bank(tree_start_bank),
+      .i_feat      (feat),
+      .o_rd_en     (rd_en[lane]),
+      .o_rd_bank   (rd_bank[lane]),
+      .o_rd_addr   (rd_addr[lane]),
+      .i_rd_node   (rd_node[lane]),
+      .i_rd_leaf   (rd_leaf[lane]),
+      .i_class     (lane_class[lane]),
+      .o_valid     (lane_valid[lane]),
+      .o_sum       (lane_sum[lane])
+    );
+  end
+
+  // Event side band from the feature hold to the lane results
+  logic      hold_first;
+  logic      hold_first_data;
+  logic      leaf_valid;
+  evt_info_t leaf_data;
+
+  gv_delay #(
+    .WIDTH(1),
+    .DEPTH(FEAT_AT - START_AT)
+  ) u_hold_first (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(tree_start),
+    .i_data (1'b0),
+    .o_valid(hold_first),
+    .o_data (hold_first_data)
+  );
+
+  gv_delay #(
+    .WIDTH($bits(evt_info_t)),
+    .DEPTH(LEAF_AT - FEAT_AT)
+  ) u_leaf_info (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(hold_first),
+    .i_data (feat_info),
+    .o_valid(leaf_valid),
+    .o_data (leaf_data)
+  );
+
+  always_comb begin
+    leaf_info       = leaf_data;
+    leaf_info.valid = leaf_valid;
+  end
+
+  // ===========================================================================
+  // Scores, menu and decision
+  // ===========================================================================
+
+  gv_score #(
+    .TREE_LANES   (TREE_LANES),
+    .MULTICLASS_EN(MULTICLASS_EN)
+  ) u_score (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_info  (leaf_info),
+    .i_sum   (lane_sum),
+    .i_base  (base),
+    .o_info  (score_info),
+    .o_scores(scores)
+  );
+
+  gv_menu u_menu (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_feat_info(feat_info),
+    .i_feat     (feat[0]),
+    .i_info     (score_info),
+    .i_scores   (scores),
+    .i_cut      (cut),
+    .i_trig     (trig),
+    .o_info     (menu_info),
+    .o_scores   (menu_scores),
+    .o_raw      (raw)
+  );
+
+  gv_final u_final (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_latency    (latency),
+    .i_veto_mask  (veto_mask),
+    .i_accept_mask(accept_mask),
+    .i_rule       (rule),
+    .i_prescale   (prescale),
+    .i_open       (open),
+    .i_info       (menu_info),
+    .i_scores     (menu_scores),
+    .i_raw        (raw),
+    .o_dec_valid  (o_dec_valid),
+    .o_dec_accept (o_dec_accept),
+    .o_dec_tag    (o_dec_tag),
+    .o_rec_valid  (rec_valid),
+    .o_rec        (rec),
+    .o_busy       (busy)
+  );
+
+  // DAQ stream not built yet
+  assign o_daq_tdata  = '0;
+  assign o_daq_tvalid = 1'b0;
+  assign o_daq_tlast  = 1'b0;
+  assign o_daq_busy   = 1'b0;
+
+  // Open-event side outputs used by later units
+  logic unused_open;
+  assign unused_open = ^{open_seq_ok, open_first, i_daq_tready, hold_first_data};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  lane_result_aligned_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    leaf_valid == lane_valid[0]);
+
+  lanes_in_step_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (&lane_valid) || !(|lane_valid));
+`endif
+
+endmodule

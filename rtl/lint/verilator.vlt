@@ -1,0 +1,9 @@
+`verilator_config
+
+// The package holds every shared constant of the block, and some of them are
+// used only by software and testbenches.
+lint_off -rule UNUSEDPARAM -file "*rtl/gv_pkg.sv"
+
+// The delay line checks its output against its input DEPTH clocks earlier, and
+// the cost of that long $past is in simulation only.
+lint_off -rule TICKCOUNT -file "*rtl/common/gv_delay.sv"
