@@ -105,6 +105,7 @@ with every event. Widths come from ``gv_pkg``.
      output logic [LANES-1:0][N_LCNT-1:0]      o_lane_inc      // ABSENT, CRC, TAG, SKEW, STRAY, TRUNC
    );
 
+The ABSENT, CRC, TAG and SKEW pulses of event E are present at T+26.
 ``i_evt_bank`` is combinational from gv_model_bank for the tag on
 ``i_evt_tag`` and is stored with the event. The increment pulses for STRAY and
 TRUNC are gated by ``i_run_en``.

@@ -291,8 +291,9 @@ skew   rule 3a applied for E, or a frame is in progress on the lane at edge
 absent no other flag is set and the lane is not good
 ====== ===================================================================
 
-At the read, each flag that is set increments the lane's counter for that flag
-(ABSENT, CRC, TAG or SKEW) once. A lane that is late beyond the window therefore
+Each flag that is set at the read increments the lane's counter for that flag
+(ABSENT, CRC, TAG or SKEW) once, and a register read completing at edge
+T\ :sub:`E` + 27 or later includes it. A lane that is late beyond the window therefore
 shows skew for an event whose frame is still arriving at edge T\ :sub:`E` + 23,
 and a missing frame shows absent. Note that a frame started for event E+1 early
 in its own window can be in progress at T\ :sub:`E` + 23, so an event whose

@@ -85,6 +85,19 @@ def last_line(log):
 # Discovery
 # =============================================================================
 
+def extra_args(path):
+    """Flags and files of a test's extra.f, less the files rtl/gv.f already lists."""
+    if not path.exists():
+        return []
+    listed = set(read_list(ROOT / RTL_F))
+    args = []
+    for line in path.read_text().splitlines():
+        line = line.split("//", 1)[0].strip()
+        if line and line not in listed:
+            args.append(line)
+    return args
+
+
 def unit_tests(builds, runs):
     for tb_dir in sorted((ROOT / "dv" / "unit").glob("*/")):
         name = tb_dir.name
@@ -96,8 +109,7 @@ def unit_tests(builds, runs):
             "--binary", "--timing", "--timescale", "1ns/1ps", "-j", "2",
             "-f", RTL_F, WAIVERS,
         ]
-        if (tb_dir / "extra.f").exists():
-            cmd += ["-f", str((tb_dir / "extra.f").relative_to(ROOT))]
+        cmd += extra_args(tb_dir / "extra.f")
         cmd += [str(tb.relative_to(ROOT)), "--top-module", f"tb_{name}",
                 "-Mdir", str(out), "-o", f"tb_{name}"]
         build = Build(name, out, cmd)

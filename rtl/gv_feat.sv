@@ -5,16 +5,16 @@
 module gv_feat
   import gv_pkg::*;
 #(
-    parameter bit PAIRWISE_EN = 1'b1
+  parameter bit PAIRWISE_EN = 1'b1
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  evt_info_t                i_info,
-    input  sorted_evt_t              i_sorted,
-    output logic                     o_start,
-    output logic                     o_start_bank,
-    output evt_info_t                o_info,
-    output feat_vec_t   [LEVELS-1:0] o_feat
+  input  logic                     i_clk,
+  input  logic                     i_rst_n,
+  input  evt_info_t                i_info,
+  input  sorted_evt_t              i_sorted,
+  output logic                     o_start,
+  output logic                     o_start_bank,
+  output evt_info_t                o_info,
+  output feat_vec_t   [LEVELS-1:0] o_feat
 );
 
   localparam int unsigned PAIR_ENTRIES = N_FEAT - F_PAIR0;
@@ -70,11 +70,11 @@ module gv_feat
     for (int o = 0; o < LEAD_OBJS; o++) begin
       raw_nxt[F_RAW0+4*o+RAW_PT] = make_feat(i_sorted.lead[o].valid, i_sorted.lead[o].pt);
       raw_nxt[F_RAW0+4*o+RAW_ETA] =
-          make_feat(i_sorted.lead[o].valid, eta_key(i_sorted.lead[o].eta));
+        make_feat(i_sorted.lead[o].valid, eta_key(i_sorted.lead[o].eta));
       raw_nxt[F_RAW0+4*o+RAW_PHI] =
-          make_feat(i_sorted.lead[o].valid, phi_key(i_sorted.lead[o].phi));
+        make_feat(i_sorted.lead[o].valid, phi_key(i_sorted.lead[o].phi));
       raw_nxt[F_RAW0+4*o+RAW_QUAL] =
-          make_feat(i_sorted.lead[o].valid, i_sorted.lead[o].qual[KEY_W-1:0]);
+        make_feat(i_sorted.lead[o].valid, i_sorted.lead[o].qual[KEY_W-1:0]);
     end
 
     raw_nxt[F_COUNT0+0] = make_feat(1'b1, KEY_W'(i_sorted.n_jet));

@@ -5,26 +5,26 @@
 module gv_final
   import gv_pkg::*;
 (
-    input  logic                                                  i_clk,
-    input  logic                                                  i_rst_n,
-    input  logic      [LATENCY_W-1:0]                             i_latency,
-    input  logic      [   N_TRIG-1:0]                             i_veto_mask,
-    input  logic      [   N_TRIG-1:0]                             i_accept_mask,
-    // Trigger rules are not implemented yet, so every rule flag is zero
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  rule_t     [  N_RULES-1:0]                             i_rule,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [          1:0][N_TRIG-1:0][PRESCALE_W-1:0] i_prescale,
-    input  logic                                                  i_open,
-    input  evt_info_t                                             i_info,
-    input  scores_t                                               i_scores,
-    input  logic      [   N_TRIG-1:0]                             i_raw,
-    output logic                                                  o_dec_valid,
-    output logic                                                  o_dec_accept,
-    output logic      [    TAG_W-1:0]                             o_dec_tag,
-    output logic                                                  o_rec_valid,
-    output dec_rec_t                                              o_rec,
-    output logic                                                  o_busy
+  input  logic                                                  i_clk,
+  input  logic                                                  i_rst_n,
+  input  logic      [LATENCY_W-1:0]                             i_latency,
+  input  logic      [   N_TRIG-1:0]                             i_veto_mask,
+  input  logic      [   N_TRIG-1:0]                             i_accept_mask,
+  // Trigger rules are not implemented yet, so every rule flag is zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  rule_t     [  N_RULES-1:0]                             i_rule,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic      [          1:0][N_TRIG-1:0][PRESCALE_W-1:0] i_prescale,
+  input  logic                                                  i_open,
+  input  evt_info_t                                             i_info,
+  input  scores_t                                               i_scores,
+  input  logic      [   N_TRIG-1:0]                             i_raw,
+  output logic                                                  o_dec_valid,
+  output logic                                                  o_dec_accept,
+  output logic      [    TAG_W-1:0]                             o_dec_tag,
+  output logic                                                  o_rec_valid,
+  output dec_rec_t                                              o_rec,
+  output logic                                                  o_busy
 );
 
   // Decisions held between the record and the port at the largest LATENCY
@@ -48,17 +48,19 @@ module gv_final
   for (genvar i = 0; i < N_TRIG; i++) begin : g_prescale
     logic [PRESCALE_W-1:0] scale;
     logic [PRESCALE_W-1:0] count;
+    logic                  enabled;
     logic                  reached;
 
     assign scale = i_prescale[i_info.bank][i];
     assign count = count_clear ? '0 : count_r[i];
-    assign reached = (scale != '0) && (count >= scale - 1'b1);
+    assign enabled = (scale != '0);
+    assign reached = enabled && (count >= scale - 1'b1);
 
     assign prescaled[i] = i_raw[i] && reached;
 
     always_comb begin
       count_nxt[i] = count;
-      if (i_raw[i] && (scale != '0)) begin
+      if (i_raw[i] && enabled) begin
         count_nxt[i] = reached ? '0 : count + 1'b1;
       end
     end

@@ -5,17 +5,17 @@
 module gv_menu
   import gv_pkg::*;
 (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  evt_info_t                          i_feat_info,
-    input  feat_vec_t                          i_feat,
-    input  evt_info_t                          i_info,
-    input  scores_t                            i_scores,
-    input  cut_t      [       1:0][N_CUTS-1:0] i_cut,
-    input  trig_t     [       1:0][N_TRIG-1:0] i_trig,
-    output evt_info_t                          o_info,
-    output scores_t                            o_scores,
-    output logic      [N_TRIG-1:0]             o_raw
+  input  logic                               i_clk,
+  input  logic                               i_rst_n,
+  input  evt_info_t                          i_feat_info,
+  input  feat_vec_t                          i_feat,
+  input  evt_info_t                          i_info,
+  input  scores_t                            i_scores,
+  input  cut_t      [       1:0][N_CUTS-1:0] i_cut,
+  input  trig_t     [       1:0][N_TRIG-1:0] i_trig,
+  output evt_info_t                          o_info,
+  output scores_t                            o_scores,
+  output logic      [N_TRIG-1:0]             o_raw
 );
 
   // Feature results wait from the start of the hold to the score, at most

@@ -5,16 +5,16 @@
 module gv_score
   import gv_pkg::*;
 #(
-    parameter int unsigned TREE_LANES    = 32,
-    parameter bit          MULTICLASS_EN = 1'b1
+  parameter int unsigned TREE_LANES    = 32,
+  parameter bit          MULTICLASS_EN = 1'b1
 ) (
-    input  logic                                                 i_clk,
-    input  logic                                                 i_rst_n,
-    input  evt_info_t                                            i_info,
-    input  lane_sum_t [TREE_LANES-1:0]                           i_sum,
-    input  logic      [           1:0][N_CLASS-1:0][SCORE_W-1:0] i_base,
-    output evt_info_t                                            o_info,
-    output scores_t                                              o_scores
+  input  logic                                                 i_clk,
+  input  logic                                                 i_rst_n,
+  input  evt_info_t                                            i_info,
+  input  lane_sum_t [TREE_LANES-1:0]                           i_sum,
+  input  logic      [           1:0][N_CLASS-1:0][SCORE_W-1:0] i_base,
+  output evt_info_t                                            o_info,
+  output scores_t                                              o_scores
 );
 
   // ===========================================================================

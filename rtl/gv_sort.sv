@@ -5,12 +5,12 @@
 module gv_sort
   import gv_pkg::*;
 (
-    input  logic          i_clk,
-    input  logic          i_rst_n,
-    input  evt_info_t     i_info,
-    input  unpacked_evt_t i_obj,
-    output evt_info_t     o_info,
-    output sorted_evt_t   o_sorted
+  input  logic          i_clk,
+  input  logic          i_rst_n,
+  input  evt_info_t     i_info,
+  input  unpacked_evt_t i_obj,
+  output evt_info_t     o_info,
+  output sorted_evt_t   o_sorted
 );
 
   // ===========================================================================

@@ -5,11 +5,11 @@
 module gv_unpack
   import gv_pkg::*;
 (
-    input  logic          i_clk,
-    input  logic          i_rst_n,
-    input  aligned_evt_t  i_evt,
-    output evt_info_t     o_info,
-    output unpacked_evt_t o_obj
+  input  logic          i_clk,
+  input  logic          i_rst_n,
+  input  aligned_evt_t  i_evt,
+  output evt_info_t     o_info,
+  output unpacked_evt_t o_obj
 );
 
   // ===========================================================================

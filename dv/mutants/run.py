@@ -1,0 +1,108 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py : apply each mutant to a copy and run its test
+# =============================================================================
+"""Run the rows of dv/mutants/mutants.tsv whose unit is listed in
+dv/mutants/ci_units.txt (or the units named with --unit).
+
+A mutant is killed when its test fails in simulation: a mismatch, an assertion
+or the testbench's cycle watchdog. A build error or a wall-clock time-out is not
+a kill. A survivor fails the target unless dv/mutants/waivers.txt names it with
+a reason.
+"""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WORK = ROOT / "build" / "mutants"
+
+
+def listed(path):
+    if not path.exists():
+        return []
+    return [line.split("#", 1)[0].strip() for line in path.read_text().splitlines()
+            if line.split("#", 1)[0].strip()]
+
+
+def load_rows():
+    lines = TABLE.read_text().splitlines()
+    header = lines[0].split("\t")
+    return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def run_mutant(row, timeout):
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for item in ("rtl", "dv", "syn", "Makefile"):
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("build"))
+        else:
+            shutil.copy2(source, copy / item)
+
+    target = copy / row["file"]
+    text = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(text) or text[number - 1].strip() != row["old"]:
+        return row, "line-gone", "the drawn line is no longer at that place"
+    indent = text[number - 1][:len(text[number - 1]) - len(text[number - 1].lstrip())]
+    text[number - 1] = indent + row["new"] + "\n"
+    target.write_text("".join(text))
+
+    env = dict(os.environ, JOBS="1", TEST_TIMEOUT=str(timeout))
+    result = subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "--test", row["test"]],
+                            cwd=copy, env=env, capture_output=True, text=True)
+    output = result.stdout + result.stderr
+    (copy / "mutant.log").write_text(output)
+    if re.search(r"^BUILD .*: (build failed|build timed out)", output, re.M):
+        return row, "build-error", "no kill"
+    if re.search(r"^FAIL .*timed out", output, re.M):
+        return row, "timeout", "no kill"
+    if re.search(r"^FAIL ", output, re.M):
+        return row, "killed", ""
+    if re.search(r"^PASS ", output, re.M) and result.returncode == 0:
+        return row, "survived", ""
+    return row, "error", "the test runner gave no verdict"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit", action="append", help="run this unit's rows")
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "4")))
+    parser.add_argument("--timeout", type=int, default=600)
+    opts = parser.parse_args()
+
+    units = opts.unit or listed(ROOT / "dv" / "mutants" / "ci_units.txt")
+    waived = {line.split()[0] for line in listed(ROOT / "dv" / "mutants" / "waivers.txt")}
+    rows = [row for row in load_rows() if row["unit"] in units]
+    if not rows:
+        print("error: no mutant rows for the selected units")
+        return 1
+
+    with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        results = list(pool.map(lambda row: run_mutant(row, opts.timeout), rows))
+
+    failed = 0
+    for row, verdict, note in results:
+        ok = verdict == "killed" or (verdict == "survived" and row["id"] in waived)
+        failed += 0 if ok else 1
+        print(f"{row['id']}  {row['unit']:10} {verdict:11} {row['test']:12} "
+              f"{row['file']}:{row['line']}  {row['op']}  {note}")
+    killed = sum(1 for _, verdict, _ in results if verdict == "killed")
+    print(f"{killed} of {len(results)} mutants killed")
+    print(f"{len(results) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

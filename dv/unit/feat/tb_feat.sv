@@ -1,0 +1,459 @@
+// =============================================================================
+// tb_feat.sv : feature vector unit testbench
+// =============================================================================
+
+module tb_feat;
+  import gv_pkg::*;
+
+  localparam int MAX_CYCLES = 100_000;
+  localparam int HIST = 32;
+  localparam int BUILDS = 2;
+
+  // Clock edges from the event at the input (present at T+29)
+  localparam int START_OFS = 4;
+  localparam int HOLD_FIRST = 5;
+  localparam int HOLD_LAST = 12;
+
+  // ===========================================================================
+  // Clock and watchdog
+  // ===========================================================================
+
+  logic clk;
+  logic rst_n;
+  int   cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MAX_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", MAX_CYCLES);
+  end
+
+  // ===========================================================================
+  // Devices under test, with and without the pairwise unit
+  // ===========================================================================
+
+  evt_info_t                            info_in;
+  sorted_evt_t                          sorted_in;
+  logic        [BUILDS-1:0]             start;
+  logic        [BUILDS-1:0]             start_bank;
+  evt_info_t   [BUILDS-1:0]             info_out;
+  feat_vec_t   [BUILDS-1:0][LEVELS-1:0] feat_out;
+
+  gv_feat #(
+    .PAIRWISE_EN(1'b1)
+  ) u_feat (
+    .i_clk       (clk),
+    .i_rst_n     (rst_n),
+    .i_info      (info_in),
+    .i_sorted    (sorted_in),
+    .o_start     (start[0]),
+    .o_start_bank(start_bank[0]),
+    .o_info      (info_out[0]),
+    .o_feat      (feat_out[0])
+  );
+
+  gv_feat #(
+    .PAIRWISE_EN(1'b0)
+  ) u_feat_min (
+    .i_clk       (clk),
+    .i_rst_n     (rst_n),
+    .i_info      (info_in),
+    .i_sorted    (sorted_in),
+    .o_start     (start[1]),
+    .o_start_bank(start_bank[1]),
+    .o_info      (info_out[1]),
+    .o_feat      (feat_out[1])
+  );
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  function automatic feat_t entry(input bit valid, input int key);
+    feat_t feat;
+    feat.valid = valid;
+    feat.key   = valid ? 16'(key) : 16'd0;
+    return feat;
+  endfunction
+
+  // Offset binary: the most negative eta maps to 0
+  function automatic int eta_value(input logic [11:0] eta);
+    return int'($signed(eta)) + 2048;
+  endfunction
+
+  function automatic feat_vec_t model_feat(input sorted_evt_t evt);
+    /* verilator no_inline_task */
+    feat_vec_t vec;
+    obj_t      obj;
+    int        ht;
+    int        lepton;
+    for (int i = 0; i < N_FEAT; i++) vec[i] = entry(0, 0);
+    for (int o = 0; o < 10; o++) begin
+      obj        = evt.lead[o];
+      vec[4*o]   = entry(obj.valid, int'(obj.pt));
+      vec[4*o+1] = entry(obj.valid, eta_value(obj.eta));
+      vec[4*o+2] = entry(obj.valid, int'(obj.phi));
+      vec[4*o+3] = entry(obj.valid, int'(obj.qual[15:0]));
+    end
+    vec[40] = entry(1, int'(evt.n_jet));
+    vec[41] = entry(1, int'(evt.n_egam));
+    vec[42] = entry(1, int'(evt.n_muon));
+    vec[43] = entry(1, int'(evt.n_tau));
+    for (int k = 0; k < 8; k++) vec[44+k] = entry(evt.sums[k].valid, int'(evt.sums[k].pt));
+    ht     = 0;
+    lepton = 0;
+    for (int o = 0; o < 4; o++) if (evt.lead[o].valid) ht += int'(evt.lead[o].pt);
+    for (int o = 4; o < 8; o++) if (evt.lead[o].valid) lepton += int'(evt.lead[o].pt);
+    vec[52] = entry(1, (ht > 65535) ? 65535 : ht);
+    vec[53] = entry(1, (lepton > 65535) ? 65535 : lepton);
+    vec[54] = entry(evt.sums[2].valid, int'(evt.sums[2].phi));
+    vec[55] = entry(evt.sums[3].valid, int'(evt.sums[3].phi));
+    return vec;
+  endfunction
+
+  function automatic int lead_sum(input sorted_evt_t evt, input int first, input int last);
+    int sum;
+    sum = 0;
+    for (int o = first; o <= last; o++) if (evt.lead[o].valid) sum += int'(evt.lead[o].pt);
+    return sum;
+  endfunction
+
+  function automatic int dphi_model(input int a, input int b);
+    int d;
+    d = ((a - b) % 4096 + 4096) % 4096;
+    return (d > 2048) ? 4096 - d : d;
+  endfunction
+
+  function automatic int deta_model(input logic [11:0] a, input logic [11:0] b);
+    int d;
+    d = int'($signed(a)) - int'($signed(b));
+    return (d < 0) ? -d : d;
+  endfunction
+
+  function automatic string obj_str(input obj_t obj);
+    return $sformatf("{v=%0d pt=%0d eta=%03h phi=%03h q=%05h}", obj.valid, obj.pt, obj.eta, obj.phi,
+                     obj.qual);
+  endfunction
+
+  function automatic string sorted_str(input sorted_evt_t evt);
+    /* verilator no_inline_task */
+    string text;
+    text = $sformatf("n=%0d/%0d/%0d/%0d", evt.n_jet, evt.n_egam, evt.n_muon, evt.n_tau);
+    for (int o = 0; o < LEAD_OBJS; o++)
+    text = {text, $sformatf("\n    lead %0d %s", o, obj_str(evt.lead[o]))};
+    for (int k = 0; k < N_SUMS; k++)
+    text = {text, $sformatf("\n    sum %0d %s", k, obj_str(evt.sums[k]))};
+    return text;
+  endfunction
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  typedef enum int {
+    PT_RANDOM,
+    PT_HIGH,
+    PT_FULL,
+    PT_EDGE,
+    PT_NONE,
+    PT_KINDS
+  } pt_kind_e;
+
+  function automatic logic [15:0] random_pt(input pt_kind_e kind);
+    case (kind)
+      PT_HIGH: return 16'($urandom_range(65535, 16384));
+      PT_FULL: return 16'hFFFF;
+      PT_EDGE: return 16'($urandom_range(16384, 16383 - 2));
+      default: return 16'($urandom) >> $urandom_range(15);
+    endcase
+  endfunction
+
+  function automatic obj_t random_obj(input pt_kind_e kind);
+    obj_t        obj;
+    logic [63:0] bits;
+    bits      = {$urandom, $urandom};
+    obj       = bits[$bits(obj_t)-1:0];
+    obj.valid = (kind == PT_NONE) ? 1'b0 : (kind == PT_FULL) ? 1'b1 : ($urandom_range(3) != 0);
+    obj.pt    = random_pt(kind);
+    return obj;
+  endfunction
+
+  function automatic sorted_evt_t random_sorted(input pt_kind_e kind);
+    /* verilator no_inline_task */
+    sorted_evt_t evt;
+    for (int o = 0; o < LEAD_OBJS; o++) evt.lead[o] = random_obj(kind);
+    for (int k = 0; k < N_SUMS; k++) evt.sums[k] = random_obj(kind);
+    evt.n_jet  = 5'($urandom_range(16));
+    evt.n_egam = 5'($urandom_range(16));
+    evt.n_muon = 4'($urandom_range(8));
+    evt.n_tau  = 4'($urandom_range(8));
+
+    // HT of exactly 65535 and 65536
+    if (kind == PT_EDGE) begin
+      for (int o = 0; o < 8; o++) evt.lead[o].valid = 1'b1;
+      evt.lead[3].pt = 16'(65535 - int'(evt.lead[0].pt) - int'(evt.lead[1].pt) -
+                           int'(evt.lead[2].pt) + $urandom_range(1));
+      evt.lead[7].pt = 16'(65535 - int'(evt.lead[4].pt) - int'(evt.lead[5].pt) -
+                           int'(evt.lead[6].pt) + $urandom_range(1));
+    end
+    return evt;
+  endfunction
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  typedef struct {
+    int          step;
+    sorted_evt_t sorted;
+    evt_info_t   info;
+    feat_vec_t   feat;
+  } event_t;
+
+  event_t events           [$];
+  int     driven;
+  int     last_event_step;
+  int     entries_checked;
+  int     events_checked;
+  int     ht_saturated;
+  int     ht_exact_max;
+  int     lepton_saturated;
+  int     lepton_exact_max;
+
+  function automatic int event_at(input int first, input int last);
+    foreach (events[i]) begin
+      if (events[i].step >= first && events[i].step <= last) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic check_outputs(input int m);
+    event_t evt;
+    int    idx;
+    logic  exp_start;
+    logic  exp_valid;
+    for (int b = 0; b < BUILDS; b++) begin
+      // Start pulse, present at T+33
+      idx       = event_at(m - START_OFS, m - START_OFS);
+      exp_start = (idx >= 0);
+      if (start[b] !== exp_start)
+        $fatal(1, "step %0d build %0d o_start: expected %0d, seen %0d", m, b, exp_start, start[b]);
+      if (exp_start && start_bank[b] !== events[idx].info.bank) begin
+        $display("  stimulus tag %04h", events[idx].info.tag);
+        $display("  expected %0d, seen %0d", events[idx].info.bank, start_bank[b]);
+        $fatal(1, "step %0d build %0d o_start_bank mismatch", m, b);
+      end
+
+      // Event info, present at T+34 to T+41
+      idx       = event_at(m - HOLD_LAST, m - HOLD_FIRST);
+      exp_valid = (idx >= 0);
+      if (info_out[b].valid !== exp_valid) begin
+        $display("  expected %0d, seen %0d", exp_valid, info_out[b].valid);
+        $fatal(1, "step %0d build %0d o_info.valid mismatch", m, b);
+      end
+      if (exp_valid && info_out[b] !== events[idx].info) begin
+        $display("  expected %p", events[idx].info);
+        $display("  seen     %p", info_out[b]);
+        $fatal(1, "step %0d build %0d o_info mismatch", m, b);
+      end
+
+      // Copy k, present at T+34+2k to T+41+2k
+      for (int k = 0; k < LEVELS; k++) begin
+        idx = event_at(m - HOLD_LAST - 2 * k, m - HOLD_FIRST - 2 * k);
+        if (idx < 0) continue;
+        evt = events[idx];
+        if (feat_out[b][k] !== evt.feat) begin
+          for (int f = 0; f < N_FEAT; f++) begin
+            if (feat_out[b][k][f] !== evt.feat[f]) begin
+              $display("  stimulus tag %04h %s", evt.info.tag, sorted_str(evt.sorted));
+              $display("  expected valid %0d key %04h, seen valid %0d key %04h", evt.feat[f].valid,
+                       evt.feat[f].key, feat_out[b][k][f].valid, feat_out[b][k][f].key);
+              $fatal(1, "step %0d build %0d copy %0d entry %0d mismatch, clock %0d of the hold", m,
+                     b, k, f, m - evt.step - HOLD_FIRST - 2 * k);
+            end
+          end
+        end
+        entries_checked += N_FEAT;
+        if (b == 0 && k == LEVELS - 1 && m == evt.step + HOLD_LAST + 2 * k) events_checked++;
+      end
+    end
+  endtask
+
+  // One clock: check what the last edge produced, then drive the next inputs
+  task automatic step(input logic valid, input pt_kind_e kind, input logic reset_n);
+    int            m;
+    event_t        evt;
+    logic   [63:0] bits;
+    @(negedge clk);
+    m = driven;
+    check_outputs(m);
+
+    // Events in flight at a reset edge are gone
+    if (!reset_n) events.delete();
+    while (events.size() > 0 && events[0].step < m - HIST) void'(events.pop_front());
+
+    bits           = {$urandom, $urandom};
+    evt.step       = m;
+    evt.info       = bits[$bits(evt_info_t)-1:0];
+    evt.info.valid = valid;
+    evt.sorted     = random_sorted(kind);
+    evt.feat       = model_feat(evt.sorted);
+
+    info_in        = evt.info;
+    sorted_in      = evt.sorted;
+    rst_n          = reset_n;
+
+    if (valid && reset_n) begin
+      if (m - last_event_step < 8) $fatal(1, "testbench spacing below 8 at step %0d", m);
+      last_event_step = m;
+      events.push_back(evt);
+      if (lead_sum(evt.sorted, 0, 3) > 65535) ht_saturated++;
+      if (lead_sum(evt.sorted, 0, 3) == 65535) ht_exact_max++;
+      if (lead_sum(evt.sorted, 4, 7) > 65535) lepton_saturated++;
+      if (lead_sum(evt.sorted, 4, 7) == 65535) lepton_exact_max++;
+    end
+    driven++;
+  endtask
+
+  typedef struct {
+    logic     valid;
+    pt_kind_e kind;
+    logic     reset_n;
+  } cycle_t;
+
+  cycle_t plan[$];
+
+  function automatic void plan_cycle(input logic valid, input pt_kind_e kind, input logic reset_n);
+    cycle_t item;
+    item.valid   = valid;
+    item.kind    = kind;
+    item.reset_n = reset_n;
+    plan.push_back(item);
+  endfunction
+
+  function automatic pt_kind_e pick_kind();
+    int unsigned roll;
+    roll = $urandom_range(99);
+    if (roll < 55) return PT_RANDOM;
+    if (roll < 75) return PT_HIGH;
+    if (roll < 82) return PT_FULL;
+    if (roll < 92) return PT_EDGE;
+    return PT_NONE;
+  endfunction
+
+  function automatic void plan_events(input int count, input int spacing_min,
+                                      input int spacing_max);
+    int gap;
+    for (int e = 0; e < count; e++) begin
+      plan_cycle(1'b1, (e < PT_KINDS) ? pt_kind_e'(e) : pick_kind(), 1'b1);
+      gap = $urandom_range(spacing_max, spacing_min);
+      for (int c = 1; c < gap; c++) plan_cycle(1'b0, pick_kind(), 1'b1);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Package delta functions
+  // ===========================================================================
+
+  task automatic check_dphi(input int a, input int b);
+    int seen;
+    int expected;
+    seen     = int'(dphi_abs(12'(a), 12'(b)));
+    expected = dphi_model(a, b);
+    if (seen != expected)
+      $fatal(1, "dphi_abs(%0d, %0d): expected %0d, seen %0d", a, b, expected, seen);
+  endtask
+
+  task automatic check_deltas();
+    int          seen;
+    int          expected;
+    logic [11:0] a;
+    logic [11:0] b;
+
+    // Across the wrap and at half a turn
+    if (dphi_abs(12'd4095, 12'd1) != 12'd2) $fatal(1, "dphi_abs(4095, 1) is not 2");
+    if (dphi_abs(12'd1, 12'd4095) != 12'd2) $fatal(1, "dphi_abs(1, 4095) is not 2");
+    if (dphi_abs(12'd0, 12'd2048) != 12'd2048) $fatal(1, "dphi_abs(0, 2048) is not 2048");
+    if (dphi_abs(12'd2047, 12'd4095) != 12'd2048) $fatal(1, "dphi_abs(2047, 4095) is not 2048");
+    if (dphi_abs(12'd0, 12'd2049) != 12'd2047) $fatal(1, "dphi_abs(0, 2049) is not 2047");
+    if (dphi_abs(12'd5, 12'd5) != 12'd0) $fatal(1, "dphi_abs(5, 5) is not 0");
+
+    for (int i = 0; i < 4096; i++) begin
+      check_dphi(i, 0);
+      check_dphi(i, 4095);
+      check_dphi(i, 2048);
+    end
+    for (int i = 0; i < 100_000; i++) check_dphi($urandom_range(4095), $urandom_range(4095));
+
+    for (int i = 0; i < 100_000; i++) begin
+      a        = 12'($urandom);
+      b        = (i % 2 == 0) ? 12'h800 : 12'($urandom);
+      seen     = int'(deta_abs(a, b));
+      expected = deta_model(a, b);
+      if (seen != expected)
+        $fatal(1, "deta_abs(%03h, %03h): expected %0d, seen %0d", a, b, expected, seen);
+    end
+    if (deta_abs(12'h7FF, 12'h800) != 12'd4095) $fatal(1, "deta_abs(2047, -2048) is not 4095");
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_feat: seed %0d", seed);
+
+    check_deltas();
+    $display("tb_feat: dphi_abs and deta_abs checks done");
+
+    driven           = 0;
+    last_event_step  = -100;
+    entries_checked  = 0;
+    events_checked   = 0;
+    ht_saturated     = 0;
+    ht_exact_max     = 0;
+    lepton_saturated = 0;
+    lepton_exact_max = 0;
+    rst_n            = 1'b0;
+    info_in          = '0;
+    sorted_in        = '0;
+
+    for (int c = 0; c < 4; c++) plan_cycle(1'b0, PT_RANDOM, 1'b0);
+
+    // Every 8 clocks, then with gaps
+    plan_events(2000, 8, 8);
+    plan_events(500, 8, 20);
+
+    // Reset in mid-traffic, then an event on the first clock after it
+    plan_events(3, 8, 8);
+    plan_cycle(1'b1, PT_RANDOM, 1'b1);
+    for (int c = 0; c < 5; c++) plan_cycle(1'b0, PT_RANDOM, 1'b1);
+    plan_cycle(1'b0, PT_RANDOM, 1'b0);
+    plan_cycle(1'b0, PT_RANDOM, 1'b0);
+    plan_events(1000, 8, 8);
+
+    for (int c = 0; c < 30; c++) plan_cycle(1'b0, PT_RANDOM, 1'b1);
+
+    foreach (plan[i]) step(plan[i].valid, plan[i].kind, plan[i].reset_n);
+
+    $display("tb_feat: %0d events checked through copy %0d, %0d entries compared", events_checked,
+             LEVELS - 1, entries_checked);
+    $display("tb_feat: HT saturated %0d, exactly 65535 %0d; lepton saturated %0d, exactly %0d",
+             ht_saturated, ht_exact_max, lepton_saturated, lepton_exact_max);
+    if (events_checked < 3000) $fatal(1, "too few events checked: %0d", events_checked);
+    if (ht_saturated == 0 || ht_exact_max == 0 || lepton_saturated == 0 || lepton_exact_max == 0)
+      $fatal(1, "saturation edge not reached");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,166 @@
+// =============================================================================
+// tb_align_stim_pkg.sv : marker and lane stimulus builder
+// =============================================================================
+
+package tb_align_stim_pkg;
+
+  import gv_pkg::*;
+  import tb_align_model_pkg::*;
+
+  // ===========================================================================
+  // Random source, xorshift64*
+  // ===========================================================================
+
+  class tb_rng;
+    logic [63:0] state;
+
+    function new(int unsigned seed);
+      state = {32'h9E3779B9, seed} ^ 64'h7F4A_7C15_0000_0000;
+      if (state == '0) state = 64'd1;
+      repeat (8) void'(next64());
+    endfunction
+
+    function logic [63:0] next64();
+      state = state ^ (state >> 12);
+      state = state ^ (state << 25);
+      state = state ^ (state >> 27);
+      return state * 64'h2545_F491_4F6C_DD1D;
+    endfunction
+
+    function int unsigned below(int unsigned n);
+      logic [63:0] r;
+      r = next64();
+      return 32'(r[63:32] % 64'(n));
+    endfunction
+
+    function int range(int low, int high);
+      return low + int'(below(32'(high - low + 1)));
+    endfunction
+
+    function bit percent(int p);
+      return int'(below(100)) < p;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Edge-indexed stimulus of one scenario
+  // ===========================================================================
+
+  class tb_stim;
+    cyc_t   cyc[$];
+    int     lane_free[LANES];
+    logic   run_val;
+    tb_rng  rng;
+
+    function new(tb_rng rng, logic run_val);
+      this.rng     = rng;
+      this.run_val = run_val;
+      foreach (lane_free[l]) lane_free[l] = 0;
+    endfunction
+
+    // Make edges 0 to n-1 exist. Fields that no strobe qualifies carry noise.
+    function void grow(int n);
+      while (cyc.size() < n) begin
+        cyc_t        x;
+        logic [63:0] noise;
+        noise    = rng.next64();
+        x        = '0;
+        x.rst_n  = 1'b1;
+        x.run_en = run_val;
+        x.tag    = noise[TAG_W-1:0];
+        x.bank   = noise[32];
+        x.start  = noise[63:56];
+        for (int l = 0; l < LANES; l++) x.data[l] = rng.next64();
+        cyc.push_back(x);
+      end
+    endfunction
+
+    function int length();
+      return cyc.size();
+    endfunction
+
+    function void pad(int n);
+      grow(cyc.size() + n);
+    endfunction
+
+    // RUN_EN takes value v from edge at onwards
+    function void run_from(int at, logic v);
+      grow(at);
+      for (int k = at; k < cyc.size(); k++) cyc[k].run_en = v;
+      run_val = v;
+    endfunction
+
+    function void reset_at(int at, int len);
+      grow(at + len);
+      for (int k = at; k < at + len; k++) cyc[k].rst_n = 1'b0;
+    endfunction
+
+    function void marker(int at, logic [TAG_W-1:0] tag, logic bank);
+      grow(at + 1);
+      cyc[at].marker = 1'b1;
+      cyc[at].tag    = tag;
+      cyc[at].bank   = bank;
+    endfunction
+
+    function void word(int lane, int at, logic start, logic [LANE_W-1:0] data);
+      grow(at + 1);
+      if (cyc[at].valid[lane]) $fatal(1, "stimulus: lane %0d edge %0d used twice", lane, at);
+      cyc[at].valid[lane] = 1'b1;
+      cyc[at].start[lane] = start;
+      cyc[at].data[lane]  = data;
+      if (at + 1 > lane_free[lane]) lane_free[lane] = at + 1;
+    endfunction
+
+    function logic [LANE_W-1:0] next_word();
+      return rng.next64();
+    endfunction
+
+    // Frame with random objects, right lane field and CRC
+    function frame_t frame(int lane, logic [TAG_W-1:0] tag);
+      frame_t f;
+      for (int w = 0; w < OBJ_WORDS; w++) f[w] = next_word();
+      f[OBJ_WORDS] = {tag, 3'(lane), 29'd0, 16'd0};
+      return seal(f);
+    endfunction
+
+    function frame_t seal(frame_t f);
+      f[OBJ_WORDS][15:0] = frame_crc(f);
+      return f;
+    endfunction
+
+    function frame_t retag(frame_t f, logic [TAG_W-1:0] tag, logic [2:0] lane_field);
+      f[OBJ_WORDS][63:45] = {tag, lane_field};
+      return seal(f);
+    endfunction
+
+    function frame_t flip(frame_t f);
+      int w;
+      int b;
+      w = rng.range(0, FRAME_WORDS - 1);
+      b = rng.range(0, LANE_W - 1);
+      f[w][b] = !f[w][b];
+      return f;
+    endfunction
+
+    // Words go out from max(start, lane free), with gaps idle edges spread
+    // over the frame, and stop before edge limit. Returns the trailer edge.
+    function int place(int lane, int start, frame_t f, int gaps, int limit = 32'h7FFF_FFFF);
+      int at;
+      int gap_after[FRAME_WORDS];
+      foreach (gap_after[w]) gap_after[w] = 0;
+      repeat (gaps) gap_after[rng.below(OBJ_WORDS)]++;
+      at = (start > lane_free[lane]) ? start : lane_free[lane];
+      for (int w = 0; w < FRAME_WORDS; w++) begin
+        if (at < limit) word(lane, at, w == 0, f[w]);
+        if (w < OBJ_WORDS) at += 1 + gap_after[w];
+      end
+      return at;
+    endfunction
+
+    // Fragment of n words with no trailer
+    function void fragment(int lane, int at, int n);
+      for (int w = 0; w < n; w++) word(lane, at + w, w == 0, next_word());
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,1086 @@
+// =============================================================================
+// tb_link_align.sv : unit testbench of gv_link_align
+// =============================================================================
+
+module tb_link_align;
+
+  import gv_pkg::*;
+  import tb_align_model_pkg::*;
+  import tb_align_stim_pkg::*;
+
+  localparam int PERIOD         = 10;
+  localparam int WATCHDOG_EDGES = 200000;
+  localparam int PULSE_LAG      = 8;
+  localparam int TAG_SEQ_LAG    = 28;
+  localparam int DRAIN          = 48;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+
+  logic                              clk;
+  logic                              rst_n;
+  logic                              run_en;
+  logic                              evt_marker;
+  logic [TAG_W-1:0]                  evt_tag;
+  logic                              evt_bank;
+  logic [LANES-1:0][LANE_W-1:0]      lane_data;
+  logic [LANES-1:0]                  lane_valid;
+  logic [LANES-1:0]                  lane_start;
+  logic                              open;
+  logic [TAG_W-1:0]                  open_tag;
+  logic                              open_seq_ok;
+  logic                              open_first;
+  aligned_evt_t                      evt;
+  logic                              marker_drop;
+  logic                              marker_idle;
+  logic                              tag_seq;
+  logic [LANES-1:0][N_LCNT-1:0]      lane_inc;
+
+  gv_link_align u_dut (
+    .i_clk         (clk),
+    .i_rst_n       (rst_n),
+    .i_run_en      (run_en),
+    .i_evt_marker  (evt_marker),
+    .i_evt_tag     (evt_tag),
+    .i_evt_bank    (evt_bank),
+    .i_lane_data   (lane_data),
+    .i_lane_valid  (lane_valid),
+    .i_lane_start  (lane_start),
+    .o_open        (open),
+    .o_open_tag    (open_tag),
+    .o_open_seq_ok (open_seq_ok),
+    .o_open_first  (open_first),
+    .o_evt         (evt),
+    .o_marker_drop (marker_drop),
+    .o_marker_idle (marker_idle),
+    .o_tag_seq     (tag_seq),
+    .o_lane_inc    (lane_inc)
+  );
+
+  initial clk = 1'b0;
+  always #(PERIOD / 2) clk = !clk;
+
+  // ===========================================================================
+  // Checker state
+  // ===========================================================================
+
+  // Hand-worked expectation for one lane of one event
+  typedef struct {
+    int          t0;
+    int          lane;
+    logic        good;
+    lane_flags_t mask;
+    lane_flags_t flags;
+  } hand_t;
+
+  align_model       model;
+  count_track       track_stray[LANES];
+  count_track       track_trunc[LANES];
+  count_track       track_drop;
+  count_track       track_idle;
+  count_track       track_seq;
+  tb_rng            rng;
+  int unsigned      seed;
+  int               now;
+  string            scenario;
+  logic [63:0]      run_ring;
+  logic [TAG_W-1:0] next_tag;
+  bit               in_reset;
+
+  // Per scenario
+  hand_t            hand_rel[$];
+  hand_t            hand_abs[$];
+  bit               expect_all_good;
+  int               scen_reads;
+  int               scen_bad_lanes;
+  int               total_reads;
+
+  // ===========================================================================
+  // Failure report
+  // ===========================================================================
+
+  function automatic void fail(string what, int lane, string expected, string seen);
+    $display("FAIL [%s] edge %0d: %s", scenario, now, what);
+    $display("  expected: %s", expected);
+    $display("  seen:     %s", seen);
+    model.dump(lane);
+    $fatal(1, "gv_link_align mismatch, seed %0d", seed);
+  endfunction
+
+  function automatic string flag_text(lane_flags_t f);
+    return $sformatf("skew %0d tag %0d crc %0d absent %0d", f.skew, f.tag, f.crc, f.absent);
+  endfunction
+
+  // ===========================================================================
+  // Per-edge checks
+  // ===========================================================================
+
+  function automatic void check_hand(align_event ev, read_rec_t exp);
+    for (int i = 0; i < hand_abs.size(); i++) begin
+      if (hand_abs[i].t0 == ev.t0) begin
+        int l;
+        l = hand_abs[i].lane;
+        if (exp.good[l] != hand_abs[i].good || (exp.flags[l] & hand_abs[i].mask) != hand_abs[i].flags) begin
+          fail($sformatf("model disagrees with hand-worked case, T=%0d lane %0d", ev.t0, l), l,
+               $sformatf("good %0d, flags %b under mask %b", hand_abs[i].good, hand_abs[i].flags,
+                         hand_abs[i].mask),
+               $sformatf("model good %0d %s", exp.good[l], flag_text(exp.flags[l])));
+        end
+      end
+    end
+    if (expect_all_good && exp.good != '1) begin
+      fail($sformatf("scenario expects every lane good, T=%0d", ev.t0), -1, "lane_good ff",
+           $sformatf("model lane_good %02h", exp.good));
+    end
+  endfunction
+
+  // Flag counter pulses of the event read at the previous edge
+  lane_flags_t [LANES-1:0] pulse_due = '0;
+
+  function automatic void check_read();
+    align_event ev;
+    read_rec_t  exp;
+    ev = model.due_read(now);
+    for (int l = 0; l < LANES; l++) begin
+      if (lane_inc[l][LCNT_SKEW:LCNT_ABSENT] !== pulse_due[l]) begin
+        fail($sformatf("lane %0d flag counter pulses at T+26", l), l,
+             $sformatf("%b (skew tag crc absent)", pulse_due[l]),
+             $sformatf("%b", lane_inc[l][LCNT_SKEW:LCNT_ABSENT]));
+      end
+    end
+    pulse_due = '0;
+    if (ev != null) begin
+      exp = ev.summary();
+      for (int l = 0; l < LANES; l++) pulse_due[l] = exp.flags[l];
+    end
+
+    if (ev == null) begin
+      if (evt.info.valid !== 1'b0) begin
+        fail("read with no event due", -1, "info.valid 0",
+             $sformatf("info.valid %b tag %04h", evt.info.valid, evt.info.tag));
+      end
+      return;
+    end
+
+    exp = ev.summary();
+    check_hand(ev, exp);
+    scen_reads++;
+    total_reads++;
+
+    if (evt.info.valid !== 1'b1) begin
+      fail($sformatf("event T=%0d tag %04h not read at T+25", ev.t0, ev.tag), -1, "info.valid 1",
+           $sformatf("info.valid %b", evt.info.valid));
+    end
+    if (evt.info.tag !== exp.tag || evt.info.bank !== exp.bank || evt.info.seq_err !== exp.seq_err ||
+        evt.info.run_first !== exp.first) begin
+      fail($sformatf("event T=%0d info", ev.t0), -1,
+           $sformatf("tag %04h bank %0d seq_err %0d run_first %0d", exp.tag, exp.bank, exp.seq_err, exp.first),
+           $sformatf("tag %04h bank %0d seq_err %0d run_first %0d", evt.info.tag, evt.info.bank,
+                     evt.info.seq_err, evt.info.run_first));
+    end
+
+    for (int l = 0; l < LANES; l++) begin
+      if (!exp.good[l]) scen_bad_lanes++;
+      if (evt.lane_good[l] !== exp.good[l] || evt.info.lane_flags[l] !== exp.flags[l]) begin
+        fail($sformatf("event T=%0d tag %04h lane %0d", ev.t0, ev.tag, l), l,
+             $sformatf("good %0d %s", exp.good[l], flag_text(exp.flags[l])),
+             $sformatf("good %b %s", evt.lane_good[l], flag_text(evt.info.lane_flags[l])));
+      end
+      if (exp.good[l]) begin
+        for (int w = 0; w < OBJ_WORDS; w++) begin
+          if (evt.words[OBJ_WORDS * l + w] !== ev.frame[l][w]) begin
+            fail($sformatf("event T=%0d lane %0d word %0d", ev.t0, l, w), l, $sformatf("%016h", ev.frame[l][w]),
+                 $sformatf("%016h", evt.words[OBJ_WORDS * l + w]));
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic void check_open();
+    align_event ev;
+    ev = model.due_open(now);
+    if (ev == null) begin
+      if (open !== 1'b0) fail("o_open with no event opened", -1, "o_open 0", $sformatf("o_open %b", open));
+      return;
+    end
+    if (open !== 1'b1 || open_tag !== ev.tag || open_first !== ev.first ||
+        (!ev.first && open_seq_ok !== !ev.seq_err)) begin
+      fail($sformatf("open of event T=%0d", ev.t0), -1,
+           $sformatf("o_open 1 tag %04h first %0d seq_ok %0d", ev.tag, ev.first, !ev.seq_err),
+           $sformatf("o_open %b tag %04h first %b seq_ok %b", open, open_tag, open_first, open_seq_ok));
+    end
+  endfunction
+
+  function automatic void clear_counts();
+    for (int l = 0; l < LANES; l++) begin
+      track_stray[l].clear();
+      track_trunc[l].clear();
+    end
+    track_drop.clear();
+    track_idle.clear();
+    track_seq.clear();
+  endfunction
+
+  function automatic void check_one(count_track t, logic pulse, int lane);
+    string msg;
+    msg = t.check(now, pulse, run_ring);
+    if (msg != "") fail("counter pulses", lane, "count within the model's bounds", msg);
+  endfunction
+
+  function automatic void check_counts();
+    foreach (model.occ[i]) begin
+      case (model.occ[i].kind)
+        LCNT_STRAY:      track_stray[model.occ[i].lane].add(model.occ[i].at);
+        LCNT_TRUNC:      track_trunc[model.occ[i].lane].add(model.occ[i].at);
+        OCC_MARKER_DROP: track_drop.add(model.occ[i].at);
+        OCC_MARKER_IDLE: track_idle.add(model.occ[i].at);
+        OCC_TAG_SEQ:     track_seq.add(model.occ[i].at);
+        default:         $fatal(1, "unknown occurrence kind %0d", model.occ[i].kind);
+      endcase
+    end
+    model.occ.delete();
+    for (int l = 0; l < LANES; l++) begin
+      check_one(track_stray[l], lane_inc[l][LCNT_STRAY], l);
+      check_one(track_trunc[l], lane_inc[l][LCNT_TRUNC], l);
+    end
+    check_one(track_drop, marker_drop, -1);
+    check_one(track_idle, marker_idle, -1);
+    check_one(track_seq, tag_seq, -1);
+  endfunction
+
+  // Outputs present at this edge come from the state after the edge before,
+  // pulses may also react to this edge's inputs.
+  function automatic void check_edge(cyc_t x);
+    run_ring[now % 64] = x.run_en;
+    if (x.rst_n) begin
+      check_read();
+      check_open();
+    end else if (in_reset && (open !== 1'b0 || evt.info.valid !== 1'b0)) begin
+      fail("output during reset", -1, "o_open 0, info.valid 0",
+           $sformatf("o_open %b, info.valid %b", open, evt.info.valid));
+    end
+    in_reset = !x.rst_n;
+    model.step(now, x);
+    if (x.rst_n) begin
+      check_counts();
+    end else begin
+      model.occ.delete();
+      clear_counts();
+    end
+  endfunction
+
+  // ===========================================================================
+  // Driver
+  // ===========================================================================
+
+  task automatic drive(cyc_t x);
+    rst_n      = x.rst_n;
+    run_en     = x.run_en;
+    evt_marker = x.marker;
+    evt_tag    = x.tag;
+    evt_bank   = x.bank;
+    lane_valid = x.valid;
+    lane_start = x.start;
+    lane_data  = x.data;
+  endtask
+
+  task automatic play(tb_stim sb, string name);
+    int base;
+    int opened_before;
+    int dropped_before;
+    int hits_before[HIT_KINDS];
+    base           = now;
+    opened_before  = model.opened;
+    dropped_before = model.dropped;
+    hits_before    = model.hits;
+    scenario       = name;
+    scen_reads     = 0;
+    scen_bad_lanes = 0;
+    hand_abs.delete();
+    foreach (hand_rel[i]) begin
+      hand_t h;
+      h    = hand_rel[i];
+      h.t0 = h.t0 + base;
+      hand_abs.push_back(h);
+    end
+    hand_rel.delete();
+
+    for (int k = 0; k < sb.length(); k++) begin
+      @(negedge clk);
+      drive(sb.cyc[k]);
+      #1;
+      check_edge(sb.cyc[k]);
+      now++;
+      if (now > WATCHDOG_EDGES) $fatal(1, "watchdog: %0d edges", now);
+    end
+
+    // Every counter must have settled after the drain
+    for (int l = 0; l < LANES; l++) begin
+      if (track_stray[l].pending.size() != 0 || track_trunc[l].pending.size() != 0) begin
+        $fatal(1, "scenario %s ends with counter occurrences pending", name);
+      end
+    end
+    if (track_drop.pending.size() != 0 || track_idle.pending.size() != 0 || track_seq.pending.size() != 0) begin
+      $fatal(1, "scenario %s ends with counter occurrences pending", name);
+    end
+    if (model.opened - opened_before != scen_reads + model.dropped - dropped_before) begin
+      $fatal(1, "scenario %s: %0d events opened, %0d read, %0d dropped by reset", name,
+             model.opened - opened_before, scen_reads, model.dropped - dropped_before);
+    end
+    $display("[%s] %0d edges, %0d events read, %0d lanes not good", name, sb.length(), scen_reads,
+             scen_bad_lanes);
+    $display("  frames: %0d held, %0d crc, %0d no match, %0d early, %0d duplicate, %0d in progress",
+             model.hits[HIT_HELD] - hits_before[HIT_HELD], model.hits[HIT_CRC] - hits_before[HIT_CRC],
+             model.hits[HIT_NO_MATCH] - hits_before[HIT_NO_MATCH], model.hits[HIT_EARLY] - hits_before[HIT_EARLY],
+             model.hits[HIT_DUPLICATE] - hits_before[HIT_DUPLICATE],
+             model.hits[HIT_IN_PROGRESS] - hits_before[HIT_IN_PROGRESS]);
+    $display("  words: %0d truncations, %0d orphans, %0d starts with storage full",
+             model.hits[HIT_TRUNC] - hits_before[HIT_TRUNC], model.hits[HIT_ORPHAN] - hits_before[HIT_ORPHAN],
+             model.hits[HIT_FULL] - hits_before[HIT_FULL]);
+    expect_all_good = 0;
+  endtask
+
+  // ===========================================================================
+  // Stimulus helpers
+  // ===========================================================================
+
+  function automatic logic [TAG_W-1:0] take_tag();
+    logic [TAG_W-1:0] t;
+    t        = next_tag;
+    next_tag = next_tag + 1'b1;
+    return t;
+  endfunction
+
+  function automatic logic coin();
+    return 1'(rng.below(2));
+  endfunction
+
+  function automatic int max_free(tb_stim sb);
+    int m;
+    m = 0;
+    foreach (sb.lane_free[l]) if (sb.lane_free[l] > m) m = sb.lane_free[l];
+    return m;
+  endfunction
+
+  function automatic void hand(int t0, int lane, logic good, lane_flags_t mask = '0,
+                               lane_flags_t flags = '0);
+    hand_t h;
+    h.t0    = t0;
+    h.lane  = lane;
+    h.good  = good;
+    h.mask  = mask;
+    h.flags = flags;
+    hand_rel.push_back(h);
+  endfunction
+
+  localparam lane_flags_t F_NONE   = 4'b0000;
+  localparam lane_flags_t F_ABSENT = 4'b0001;
+  localparam lane_flags_t F_CRC    = 4'b0010;
+  localparam lane_flags_t F_TAG    = 4'b0100;
+  localparam lane_flags_t F_SKEW   = 4'b1000;
+
+  // ===========================================================================
+  // Model self-check on hand-worked cases
+  // ===========================================================================
+
+  typedef int occ_count_t[OCC_KINDS][LANES];
+
+  function automatic void model_only(tb_stim sb, ref read_rec_t reads[$], ref occ_count_t counts);
+    align_model m;
+    m = new();
+    reads.delete();
+    foreach (counts[k, l]) counts[k][l] = 0;
+    for (int at = 0; at < sb.length(); at++) begin
+      align_event ev;
+      ev = m.due_read(at);
+      if (ev != null && sb.cyc[at].rst_n) reads.push_back(ev.summary());
+      m.step(at, sb.cyc[at]);
+      foreach (m.occ[i]) begin
+        if (m.occ[i].kind < OCC_MARKER_DROP) begin
+          if (sb.cyc[at].run_en) counts[m.occ[i].kind][m.occ[i].lane]++;
+        end else begin
+          counts[m.occ[i].kind][0]++;
+        end
+      end
+      m.occ.delete();
+    end
+  endfunction
+
+  function automatic void self_lane(string name, read_rec_t reads[$], logic [TAG_W-1:0] tag, int lane,
+                                    logic good, lane_flags_t flags);
+    foreach (reads[i]) begin
+      if (reads[i].tag == tag) begin
+        if (reads[i].good[lane] != good || reads[i].flags[lane] != flags) begin
+          $fatal(1, "model self-check %s: tag %04h lane %0d expected good %0d flags %b, model good %0d flags %b",
+                 name, tag, lane, good, flags, reads[i].good[lane], reads[i].flags[lane]);
+        end
+        return;
+      end
+    end
+    $fatal(1, "model self-check %s: tag %04h never read", name, tag);
+  endfunction
+
+  function automatic void self_count(string name, occ_count_t counts, int kind, int lane, int value);
+    if (counts[kind][lane] != value) begin
+      $fatal(1, "model self-check %s: count kind %0d lane %0d expected %0d, model %0d", name, kind, lane,
+             value, counts[kind][lane]);
+    end
+  endfunction
+
+  function automatic void model_self_check();
+    tb_stim     sb;
+    read_rec_t  reads[$];
+    occ_count_t counts;
+    frame_t     f;
+
+    // CRC reference values
+    f    = '0;
+    f[0] = 64'h9012_3F9C_1000_0042;
+    f[1] = 64'h9004_50C8_F000_0010;
+    f[7] = 64'h1234_4000_0000_0000;
+    if (text_crc("123456789") != 16'h29B1) $fatal(1, "crc of 123456789 is %04h", text_crc("123456789"));
+    if (frame_crc(f) != 16'h2320) $fatal(1, "crc of the worked frame is %04h", frame_crc(f));
+
+    // Duplicate: frame for 10 carries tag 11, skew 8 on every lane
+    sb = new(rng, 1'b1);
+    for (int e = 0; e < 5; e++) begin
+      logic [TAG_W-1:0] tag;
+      tag = TAG_W'(8 + e);
+      sb.marker(8 * e, tag, 1'b0);
+      for (int l = 0; l < LANES; l++) begin
+        void'(sb.place(l, 8 * e + 8, sb.frame(l, (l == 3 && tag == 10) ? 16'd11 : tag), 0));
+      end
+    end
+    sb.pad(DRAIN);
+    model_only(sb, reads, counts);
+    self_lane("duplicate", reads, 16'd10, 3, 1'b0, F_ABSENT);
+    self_lane("duplicate", reads, 16'd11, 3, 1'b0, F_TAG);
+    self_lane("duplicate", reads, 16'd9, 3, 1'b1, F_NONE);
+    self_lane("duplicate", reads, 16'd12, 3, 1'b1, F_NONE);
+    self_lane("duplicate", reads, 16'd10, 2, 1'b1, F_NONE);
+    self_count("duplicate", counts, LCNT_STRAY, 3, 0);
+    if (reads.size() != 5 || !reads[0].first || reads[1].first || reads[1].seq_err) begin
+      $fatal(1, "model self-check duplicate: run_first or seq_err wrong");
+    end
+
+    // Skew 16 is good, skew 17 is late on every event
+    sb = new(rng, 1'b1);
+    for (int e = 0; e < 6; e++) begin
+      sb.marker(8 * e, TAG_W'(100 + e), 1'b1);
+      void'(sb.place(0, 8 * e + 16, sb.frame(0, TAG_W'(100 + e)), 0));
+      void'(sb.place(1, 8 * e + 17, sb.frame(1, TAG_W'(100 + e)), 0));
+    end
+    sb.pad(DRAIN);
+    model_only(sb, reads, counts);
+    for (int e = 0; e < 6; e++) self_lane("skew 16", reads, TAG_W'(100 + e), 0, 1'b1, F_NONE);
+    self_lane("skew 17", reads, 16'd100, 1, 1'b0, F_SKEW);
+    for (int e = 1; e < 6; e++) self_lane("skew 17", reads, TAG_W'(100 + e), 1, 1'b0, F_SKEW | F_TAG);
+    self_count("skew 17", counts, LCNT_STRAY, 1, 6);
+    self_lane("skew 17", reads, 16'd100, 2, 1'b0, F_ABSENT);
+
+    // Early frames
+    sb = new(rng, 1'b1);
+    sb.marker(16, 16'd200, 1'b0);
+    void'(sb.place(0, 9, sb.frame(0, 16'd200), 0));
+    void'(sb.place(1, 8, sb.frame(1, 16'd200), 0));
+    void'(sb.place(2, 20, sb.frame(2, 16'd200), 0));
+    void'(sb.place(3, 9, sb.frame(3, 16'd200), 0));
+    void'(sb.place(3, 20, sb.frame(3, 16'd200), 0));
+    sb.pad(DRAIN);
+    model_only(sb, reads, counts);
+    self_lane("early", reads, 16'd200, 0, 1'b0, F_SKEW);
+    self_lane("early", reads, 16'd200, 1, 1'b0, F_ABSENT);
+    self_lane("early", reads, 16'd200, 2, 1'b1, F_NONE);
+    self_lane("early", reads, 16'd200, 3, 1'b1, F_NONE);
+    self_count("early", counts, LCNT_STRAY, 1, 1);
+    self_count("early", counts, LCNT_STRAY, 0, 0);
+
+    // Gaps around the last trailer edge
+    sb = new(rng, 1'b1);
+    sb.marker(0, 16'd300, 1'b0);
+    void'(sb.place(0, 5, sb.frame(0, 16'd300), 11));
+    void'(sb.place(1, 5, sb.frame(1, 16'd300), 12));
+    void'(sb.place(2, 16, sb.frame(2, 16'd300), 0));
+    void'(sb.place(3, 16, sb.frame(3, 16'd300), 1));
+    sb.pad(DRAIN);
+    model_only(sb, reads, counts);
+    self_lane("gaps", reads, 16'd300, 0, 1'b1, F_NONE);
+    self_lane("gaps", reads, 16'd300, 1, 1'b0, F_SKEW);
+    self_lane("gaps", reads, 16'd300, 2, 1'b1, F_NONE);
+    self_lane("gaps", reads, 16'd300, 3, 1'b0, F_SKEW);
+    self_lane("gaps", reads, 16'd300, 4, 1'b0, F_ABSENT);
+    self_count("gaps", counts, LCNT_STRAY, 1, 1);
+    self_count("gaps", counts, LCNT_STRAY, 3, 1);
+
+    // CRC error flags every open event whose window holds the start
+    sb = new(rng, 1'b1);
+    for (int e = 0; e < 3; e++) sb.marker(8 * e, TAG_W'(400 + e), 1'b0);
+    void'(sb.place(0, 4, sb.frame(0, 16'd400), 0));
+    void'(sb.place(0, 12, sb.flip(sb.frame(0, 16'd401)), 0));
+    void'(sb.place(0, 20, sb.frame(0, 16'd402), 0));
+    void'(sb.place(1, 12, sb.frame(1, 16'd400), 0));
+    void'(sb.place(1, 20, sb.flip(sb.frame(1, 16'd401)), 0));
+    void'(sb.place(1, 28, sb.frame(1, 16'd402), 0));
+    sb.pad(DRAIN);
+    model_only(sb, reads, counts);
+    self_lane("crc", reads, 16'd400, 0, 1'b1, F_NONE);
+    self_lane("crc", reads, 16'd401, 0, 1'b0, F_CRC);
+    self_lane("crc", reads, 16'd402, 0, 1'b1, F_NONE);
+    self_lane("crc", reads, 16'd400, 1, 1'b1, F_NONE);
+    // Frame for 402 is still arriving at 401's last trailer edge
+    self_lane("crc", reads, 16'd401, 1, 1'b0, F_CRC | F_SKEW);
+    self_lane("crc", reads, 16'd402, 1, 1'b1, F_NONE);
+
+    // Marker spacing, idle markers and runs
+    sb = new(rng, 1'b0);
+    sb.marker(5, 16'd49, 1'b0);
+    sb.run_from(10, 1'b1);
+    sb.marker(10, 16'd50, 1'b0);
+    sb.marker(17, 16'd51, 1'b0);
+    sb.marker(18, 16'd51, 1'b1);
+    sb.marker(26, 16'd53, 1'b0);
+    sb.run_from(27, 1'b0);
+    sb.run_from(30, 1'b1);
+    sb.marker(31, 16'd54, 1'b0);
+    sb.marker(34, 16'd99, 1'b1);
+    sb.pad(DRAIN);
+    model_only(sb, reads, counts);
+    self_count("markers", counts, OCC_MARKER_IDLE, 0, 1);
+    self_count("markers", counts, OCC_MARKER_DROP, 0, 2);
+    self_count("markers", counts, OCC_TAG_SEQ, 0, 1);
+    if (reads.size() != 4 || reads[0].tag != 50 || !reads[0].first || reads[1].tag != 51 || reads[1].first ||
+        reads[1].seq_err || !reads[1].bank || reads[2].tag != 53 || !reads[2].seq_err || reads[3].tag != 99 ||
+        !reads[3].first || reads[3].seq_err) begin
+      $fatal(1, "model self-check markers: wrong events");
+    end
+
+    // Truncated bursts and orphans
+    sb = new(rng, 1'b1);
+    for (int k = 0; k < 4; k++) sb.fragment(0, 2 * k, 2);
+    sb.marker(8, 16'd500, 1'b0);
+    void'(sb.place(0, 8, sb.frame(0, 16'd500), 0));
+    sb.word(1, 3, 1'b0, 64'd1);
+    sb.word(1, 4, 1'b0, 64'd2);
+    sb.pad(DRAIN);
+    model_only(sb, reads, counts);
+    self_count("truncation", counts, LCNT_TRUNC, 0, 4);
+    self_count("truncation", counts, LCNT_STRAY, 1, 2);
+    self_lane("truncation", reads, 16'd500, 0, 1'b1, F_NONE);
+
+    $display("model self-check passed");
+  endfunction
+
+  // ===========================================================================
+  // Scenarios
+  // ===========================================================================
+
+  // Every skew on every lane, then late lanes while the others are on time
+  function automatic tb_stim scen_skew();
+    tb_stim sb;
+    int     at;
+    sb = new(rng, 1'b1);
+    at = 4;
+    for (int d = 0; d <= 24; d++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int skew[LANES];
+        bit single;
+        single = (d > int'(SKEW_MAX)) && lane[0];
+        foreach (skew[l]) skew[l] = rng.range(0, SKEW_MAX);
+        for (int e = 0; e < 5; e++) begin
+          int               t0;
+          logic [TAG_W-1:0] tag;
+          t0  = at + 8 * e;
+          tag = take_tag();
+          sb.marker(t0, tag, coin());
+          for (int l = 0; l < LANES; l++) begin
+            int s;
+            bit pushed;
+            s = skew[l];
+            if (l == lane && (!single || e == 2)) s = d;
+            pushed = sb.lane_free[l] > t0 + s;
+            void'(sb.place(l, t0 + s, sb.frame(l, tag), 0));
+            if (l == lane && d <= int'(SKEW_MAX) && !pushed) hand(t0, l, 1'b1);
+          end
+        end
+        at = max_free(sb) + rng.range(1, 12);
+      end
+    end
+    sb.pad(DRAIN);
+    return sb;
+  endfunction
+
+  // Frames that start before their marker, some ending on the marker edge
+  function automatic tb_stim scen_early();
+    tb_stim sb;
+    sb = new(rng, 1'b1);
+    for (int e = 0; e < 300; e++) begin
+      int               t0;
+      logic [TAG_W-1:0] tag;
+      t0  = 30 + 24 * e;
+      tag = take_tag();
+      sb.marker(t0, tag, coin());
+      for (int l = 0; l < LANES; l++) begin
+        int off;
+        if (e < LANES && l == e) off = -7;
+        else if (e >= LANES && e < 2 * LANES && l == e - LANES) off = -8;
+        else if (rng.percent(40)) off = -rng.range(1, 10);
+        else off = rng.range(0, SKEW_MAX);
+        if (sb.lane_free[l] <= t0 + off) begin
+          int t;
+          t = sb.place(l, t0 + off, sb.frame(l, tag), 0);
+          if (off == -7) hand(t0, l, 1'b0, F_SKEW, F_SKEW);
+          if (t < t0 && rng.percent(50)) void'(sb.place(l, t0 + rng.range(0, 8), sb.frame(l, tag), 0));
+        end
+      end
+    end
+    sb.pad(DRAIN);
+    return sb;
+  endfunction
+
+  // CRC, tag, lane field errors, missing and doubled frames
+  function automatic tb_stim scen_errors();
+    tb_stim           sb;
+    int               at;
+    int               skew[LANES];
+    logic [TAG_W-1:0] saved;
+
+    sb    = new(rng, 1'b0);
+    saved = next_tag;
+
+    // Duplicate case: new run with tags 8 to 12, skew 8, lane 3 sends tag 11 for 10
+    sb.run_from(4, 1'b1);
+    for (int e = 0; e < 5; e++) begin
+      logic [TAG_W-1:0] tag;
+      tag = TAG_W'(8 + e);
+      sb.marker(4 + 8 * e, tag, coin());
+      for (int l = 0; l < LANES; l++) begin
+        void'(sb.place(l, 12 + 8 * e, sb.frame(l, (l == 3 && tag == 10) ? 16'd11 : tag), 0));
+      end
+    end
+    hand(20, 3, 1'b0, '1, F_ABSENT);
+    hand(28, 3, 1'b0, '1, F_TAG);
+    hand(36, 3, 1'b1);
+    next_tag = 13;
+    at       = max_free(sb) + 8;
+
+    for (int e = 0; e < 800; e++) begin
+      logic [TAG_W-1:0] tag;
+      if (e % 50 == 0) foreach (skew[l]) skew[l] = rng.range(0, SKEW_MAX);
+      tag = take_tag();
+      sb.marker(at, tag, coin());
+      for (int l = 0; l < LANES; l++) begin
+        frame_t f;
+        int     pick;
+        f    = sb.frame(l, tag);
+        pick = rng.range(0, 99);
+        if (pick < 5) f = sb.flip(f);
+        else if (pick < 8) f = sb.retag(f, tag ^ TAG_W'(rng.range(16, 32767)), 3'(l));
+        else if (pick < 11) f = sb.retag(f, rng.percent(50) ? tag + 1'b1 : tag - 1'b1, 3'(l));
+        else if (pick < 14) f = sb.retag(f, tag, 3'(l + rng.range(1, LANES - 1)));
+        if (pick >= 14 && pick < 18) continue;
+        void'(sb.place(l, at + skew[l], f, 0));
+        if (pick >= 18 && pick < 20) void'(sb.place(l, at + skew[l], f, 0));
+      end
+      at += rng.percent(70) ? 8 : rng.range(9, 16);
+    end
+    next_tag = saved;
+    sb.pad(DRAIN);
+    return sb;
+  endfunction
+
+  // Bursts of starts with no trailer, orphan words, then good frames
+  function automatic tb_stim scen_truncate();
+    tb_stim sb;
+    int     at;
+    bit     late[LANES];
+    sb = new(rng, 1'b1);
+    at = 20;
+    foreach (late[l]) late[l] = 0;
+    for (int e = 0; e < 300; e++) begin
+      logic [TAG_W-1:0] tag;
+      tag = take_tag();
+      sb.marker(at, tag, coin());
+      for (int l = 0; l < LANES; l++) begin
+        int d;
+        int b;
+        d = rng.range(0, SKEW_MAX);
+        b = at + d - 8 - rng.range(0, 3);
+        if (rng.percent(30) && d >= 8 && b >= sb.lane_free[l]) begin
+          for (int k = 0; k < 4; k++) sb.fragment(l, b + 2 * k, 2);
+          void'(sb.place(l, at + d, sb.frame(l, tag), 0));
+          if (!late[l]) hand(at, l, 1'b1);
+          late[l] = 0;
+        end else begin
+          int t;
+          t       = sb.place(l, at + d, sb.frame(l, tag), 0);
+          late[l] = t > at + int'(TRAILER_LAST);
+          if (rng.percent(10)) begin
+            int n;
+            n = rng.range(1, 3);
+            for (int k = 1; k <= n; k++) sb.word(l, t + k, 1'b0, sb.next_word());
+          end
+        end
+      end
+      at += rng.range(16, 32);
+    end
+    sb.pad(DRAIN);
+    return sb;
+  endfunction
+
+  // A lane babbles for a while, random words or replayed frames
+  function automatic tb_stim scen_babble();
+    tb_stim           sb;
+    int               t0s[$];
+    logic [TAG_W-1:0] tags[$];
+    int               skew[LANES];
+    int               n;
+    sb = new(rng, 1'b1);
+    n  = 600;
+    for (int e = 0; e < n; e++) begin
+      t0s.push_back(10 + 8 * e);
+      tags.push_back(take_tag());
+      sb.marker(t0s[e], tags[e], coin());
+    end
+    foreach (skew[l]) skew[l] = rng.range(0, SKEW_MAX);
+
+    for (int l = 0; l < LANES; l++) begin
+      int babble_end;
+      int good_after[$];
+      babble_end = 0;
+      for (int e = 0; e < n; e++) begin
+        // Start a babble of 60 to 200 edges on this lane now and then
+        if (rng.percent(2) && t0s[e] >= babble_end) begin
+          int  c0;
+          int  c1;
+          bit  replay;
+          c0     = (sb.lane_free[l] > t0s[e]) ? sb.lane_free[l] : t0s[e];
+          c1     = c0 + rng.range(60, 200);
+          // Events still open when the babble starts can be flagged by it
+          while (good_after.size() != 0 && good_after[good_after.size()-1] + int'(TRAILER_LAST) >= c0) begin
+            void'(good_after.pop_back());
+          end
+          replay = rng.percent(50);
+          for (int c = c0; c < c1;) begin
+            if (replay && rng.percent(60)) begin
+              frame_t f;
+              int     k;
+              int     pick;
+              pick = e + int'((c - t0s[e]) / 8) + rng.range(-2, 1);
+              if (pick < 0) pick = 0;
+              if (pick >= n) pick = n - 1;
+              f = sb.frame(l, tags[pick]);
+              k = rng.percent(80) ? FRAME_WORDS : rng.range(1, FRAME_WORDS - 1);
+              for (int w = 0; w < k && c < c1; w++) begin
+                sb.word(l, c, w == 0, f[w]);
+                c++;
+              end
+            end else begin
+              sb.word(l, c, rng.percent(20), sb.next_word());
+              c++;
+            end
+          end
+          babble_end = c1;
+        end
+        if (t0s[e] + skew[l] >= babble_end) begin
+          void'(sb.place(l, t0s[e] + skew[l], sb.frame(l, tags[e]), 0));
+          if (babble_end != 0 && t0s[e] >= babble_end + 8) good_after.push_back(t0s[e]);
+        end
+      end
+      foreach (good_after[i]) hand(good_after[i], l, 1'b1);
+    end
+    sb.pad(DRAIN);
+    return sb;
+  endfunction
+
+  // Close markers, idle markers, run changes in traffic, tag jumps
+  function automatic tb_stim scen_markers();
+    tb_stim           sb;
+    int               at;
+    int               t0s[$];
+    logic [TAG_W-1:0] tags[$];
+    int               skew[LANES];
+    logic [TAG_W-1:0] tag;
+
+    sb = new(rng, 1'b0);
+
+    // Marker while disabled, then the run starts at a marker edge
+    sb.marker(4, take_tag(), coin());
+    sb.run_from(12, 1'b1);
+    sb.marker(12, take_tag(), coin());
+    // Run off and on again within 8 edges of the last open
+    sb.run_from(14, 1'b0);
+    sb.run_from(16, 1'b1);
+    sb.marker(18, take_tag(), coin());
+    sb.marker(20, take_tag(), coin());
+    // Run ends at a marker edge
+    sb.run_from(28, 1'b0);
+    sb.marker(28, take_tag(), coin());
+    sb.run_from(33, 1'b1);
+    sb.marker(40, take_tag(), coin());
+    sb.marker(47, take_tag(), coin());
+    t0s.push_back(40);
+    tags.push_back(sb.cyc[40].tag);
+    at  = 48;
+    tag = next_tag;
+
+    for (int e = 0; e < 600; e++) begin
+      int pick;
+      t0s.push_back(at);
+      tags.push_back(tag);
+      sb.marker(at, tag, coin());
+      if (rng.percent(4)) begin
+        int off;
+        int on;
+        off = at + rng.range(-2, 3);
+        on  = off + rng.range(1, 40);
+        sb.run_from(off, 1'b0);
+        sb.run_from(on, 1'b1);
+      end
+
+      pick = rng.range(0, 99);
+      if (pick < 85) tag = tag + 1'b1;
+      else if (pick < 90) tag = TAG_W'(rng.below(65536));
+      else if (pick < 94) tag = tag;
+      else if (pick < 97) tag = tag - 1'b1;
+      else tag = tag + TAG_W'(2);
+
+      pick = rng.range(0, 99);
+      if (pick < 60) at += 8;
+      else if (pick < 75) at += rng.range(9, 24);
+      else if (pick < 90) at += rng.range(1, 7);
+      else at += rng.range(25, 40);
+      if (at > sb.length()) sb.grow(at);
+    end
+    next_tag = tag;
+
+    for (int l = 0; l < LANES; l++) begin
+      foreach (t0s[e]) begin
+        if (e % 40 == 0) skew[l] = rng.range(0, SKEW_MAX);
+        if (rng.percent(90)) void'(sb.place(l, t0s[e] + skew[l], sb.frame(l, tags[e]), 0));
+      end
+    end
+    sb.run_from(sb.length(), 1'b1);
+    sb.pad(DRAIN);
+    return sb;
+  endfunction
+
+  // Back-to-back events at full occupancy, every lane good
+  function automatic tb_stim scen_full();
+    tb_stim sb;
+    int     at;
+    sb = new(rng, 1'b0);
+    at = 8;
+
+    // Constant skew per lane per run
+    for (int run = 0; run < 6; run++) begin
+      int skew[LANES];
+      foreach (skew[l]) skew[l] = (run == 0) ? 0 : (run == 1) ? SKEW_MAX : rng.range(0, SKEW_MAX);
+      sb.run_from(at, 1'b1);
+      for (int e = 0; e < 250; e++) begin
+        logic [TAG_W-1:0] tag;
+        tag = take_tag();
+        sb.marker(at, tag, coin());
+        for (int l = 0; l < LANES; l++) void'(sb.place(l, at + skew[l], sb.frame(l, tag), 0));
+        at += 8;
+      end
+      at = max_free(sb) + 4;
+      sb.run_from(at, 1'b0);
+      at += 4;
+    end
+    sb.run_from(at, 1'b1);
+
+    // Skew drifting per event, gaps inside frames, an occasional longer spacing
+    begin
+      int until_gap;
+      until_gap = rng.range(12, 30);
+      for (int e = 0; e < 1500; e++) begin
+        logic [TAG_W-1:0] tag;
+        tag = take_tag();
+        sb.marker(at, tag, coin());
+        for (int l = 0; l < LANES; l++) begin
+          int low;
+          int d;
+          int gaps;
+          low  = sb.lane_free[l] - at;
+          if (low < 0) low = 0;
+          d    = rng.percent(70) ? low : low + rng.range(0, int'(SKEW_MAX) - low < 3 ? int'(SKEW_MAX) - low : 3);
+          gaps = rng.percent(20) ? rng.range(0, int'(SKEW_MAX) - d) : 0;
+          void'(sb.place(l, at + d, sb.frame(l, tag), gaps));
+        end
+        until_gap--;
+        if (until_gap == 0) begin
+          until_gap = rng.range(12, 30);
+          at += 8 + rng.range(8, 24);
+        end else begin
+          at += 8;
+        end
+      end
+    end
+    sb.pad(DRAIN);
+    expect_all_good = 1;
+    return sb;
+  endfunction
+
+  // Resets in traffic, marker and lane words in the first edge after reset
+  function automatic tb_stim scen_reset();
+    tb_stim sb;
+    int     at;
+    sb = new(rng, 1'b1);
+    at = 8;
+    for (int blk = 0; blk < 16; blk++) begin
+      int               r0;
+      int               r1;
+      int               skew[LANES];
+      int               variant;
+      logic [TAG_W-1:0] tag;
+      variant = blk % 3;
+      r0      = at + rng.range(40, 120);
+      r1      = r0 + ((variant == 2) ? 1 : rng.range(2, 6));
+      foreach (skew[l]) skew[l] = rng.range(0, SKEW_MAX);
+
+      // Traffic runs into and through the reset
+      while (at < r1) begin
+        tag = take_tag();
+        sb.marker(at, tag, coin());
+        for (int l = 0; l < LANES; l++) begin
+          if (l < 4) void'(sb.place(l, at + skew[l], sb.frame(l, tag), 0, r1));
+          else void'(sb.place(l, at + skew[l], sb.frame(l, tag), 0));
+        end
+        at += 8;
+      end
+      sb.reset_at(r0, r1 - r0);
+      if (variant == 0) begin
+        sb.run_from(r0, 1'b0);
+        sb.run_from(r1 + rng.range(1, 3), 1'b1);
+      end
+
+      // First edge after reset
+      at  = r1;
+      tag = take_tag();
+      sb.marker(at, tag, coin());
+      for (int l = 0; l < LANES; l++) void'(sb.place(l, at + (l < 4 ? 0 : skew[l]), sb.frame(l, tag), 0));
+      if (variant != 0) begin
+        for (int l = 0; l < 4; l++) hand(at, l, 1'b1);
+      end
+      at += 8;
+      for (int e = 0; e < 15; e++) begin
+        tag = take_tag();
+        sb.marker(at, tag, coin());
+        for (int l = 0; l < LANES; l++) void'(sb.place(l, at + skew[l], sb.frame(l, tag), 0));
+        at += 8;
+      end
+      at = max_free(sb) + rng.range(0, 10);
+    end
+    sb.run_from(sb.length(), 1'b1);
+    sb.pad(DRAIN);
+    return sb;
+  endfunction
+
+  // Gaps inside frames, trailers around the last in-window edge
+  function automatic tb_stim scen_gaps();
+    tb_stim sb;
+    int     at;
+    bit     late[LANES];
+    sb = new(rng, 1'b1);
+    at = 8;
+    foreach (late[l]) late[l] = 0;
+    for (int e = 0; e < 500; e++) begin
+      logic [TAG_W-1:0] tag;
+      tag = take_tag();
+      sb.marker(at, tag, coin());
+      for (int l = 0; l < LANES; l++) begin
+        int d;
+        int last;
+        int gaps;
+        int t;
+        d    = rng.range(0, SKEW_MAX);
+        last = rng.percent(50) ? rng.range(20, 25) : rng.range(d + 7, 24);
+        gaps = last - d - 7;
+        if (gaps < 0) gaps = 0;
+        // A late frame of the event before can flag this one, so only
+        // lanes whose previous frame was on time are hand-checked.
+        if (sb.lane_free[l] <= at + d) begin
+          t = sb.place(l, at + d, sb.frame(l, tag), gaps);
+          if (t > at + int'(TRAILER_LAST)) hand(at, l, 1'b0, F_SKEW, F_SKEW);
+          else if (!late[l]) hand(at, l, 1'b1);
+          late[l] = t > at + int'(TRAILER_LAST);
+        end else begin
+          late[l] = 1;
+        end
+      end
+      at += rng.range(8, 24);
+    end
+    sb.pad(DRAIN);
+    return sb;
+  endfunction
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    tb_stim sb;
+
+    // Inputs idle and reset asserted from time zero
+    rst_n      = 1'b0;
+    run_en     = 1'b0;
+    evt_marker = 1'b0;
+    evt_tag    = '0;
+    evt_bank   = 1'b0;
+    lane_valid = '0;
+    lane_start = '0;
+    lane_data  = '0;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng      = new(seed);
+    model    = new();
+    now      = 0;
+    run_ring = '0;
+    in_reset = 0;
+    // Tags start close to the wrap, so the first scenario crosses it
+    next_tag = 16'hFF00 | TAG_W'(rng.below(256));
+    for (int l = 0; l < LANES; l++) begin
+      track_stray[l] = new($sformatf("STRAY lane %0d", l), PULSE_LAG, 1);
+      track_trunc[l] = new($sformatf("TRUNC lane %0d", l), PULSE_LAG, 1);
+    end
+    track_drop      = new("MARKER_DROP", PULSE_LAG, 0);
+    track_idle      = new("MARKER_IDLE", PULSE_LAG, 0);
+    track_seq       = new("TAG_SEQ", TAG_SEQ_LAG, 0);
+    expect_all_good = 0;
+    total_reads     = 0;
+    $display("seed %0d", seed);
+
+    model_self_check();
+
+    // Power-on reset
+    sb = new(rng, 1'b0);
+    sb.reset_at(0, 4);
+    sb.pad(4);
+    play(sb, "power-on reset");
+
+    play(scen_skew(), "skew sweep");
+    play(scen_early(), "early frames");
+    play(scen_errors(), "errors");
+    play(scen_truncate(), "truncated bursts");
+    play(scen_babble(), "babbling lane");
+    play(scen_markers(), "markers and runs");
+    play(scen_full(), "full occupancy");
+    play(scen_reset(), "reset in traffic");
+    play(scen_gaps(), "gaps in frames");
+
+    $display("%0d events read over %0d edges", total_reads, now);
+    $display("counter occurrences: MARKER_DROP %0d, MARKER_IDLE %0d, TAG_SEQ %0d", track_drop.total,
+             track_idle.total, track_seq.total);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // Wall-clock guard against a stuck simulation
+  initial begin
+    #(PERIOD * (WATCHDOG_EDGES + 1000));
+    $fatal(1, "watchdog: simulation time limit");
+  end
+
+endmodule
