@@ -152,12 +152,12 @@ module gv_csr
   logic                    refuse;
   logic [RULE_FIELD_W-1:0] rule_window;
 
-  assign setup   = i_psel && !i_penable;
-  assign in_regs = (i_paddr < TABLE_BASE);
-  assign in_table = (i_paddr >= TABLE_BASE) && (i_paddr <= TABLE_END);
-  assign in_spy  = (i_paddr >= SPY_BASE) && (i_paddr <= SPY_END);
-  assign page    = i_paddr[15:8];
-  assign index   = i_paddr[7:2];
+  assign setup       = i_psel && !i_penable;
+  assign in_regs     = (i_paddr < TABLE_BASE);
+  assign in_table    = (i_paddr >= TABLE_BASE) && (i_paddr <= TABLE_END);
+  assign in_spy      = (i_paddr >= SPY_BASE) && (i_paddr <= SPY_END);
+  assign page        = i_paddr[15:8];
+  assign index       = i_paddr[7:2];
 
   assign page_main   = in_regs && (page == PAGE_MAIN);
   assign page_marker = in_regs && (page == PAGE_MARKER);

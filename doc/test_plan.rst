@@ -1,0 +1,83 @@
+..
+   =============================================================================
+   test_plan.rst : tests, what they cover and what is planned
+   =============================================================================
+
+##################
+Gravina-BDT tests
+##################
+
+1. Approach
+===========
+
+Expected values come from models written from the interface specification,
+never from the design. The unit testbenches of the hardest units carry their own
+model of the unit's rules. The top-level harness links one transaction-level C++
+model of the whole block, steps it per event, compares every decision at the
+clock it is due and every decision record, and stops at the first mismatch. All
+tests start from random initial state (``+verilator+rand+reset+2``), run on fixed
+seeds with assertions on, and end with a cycle watchdog.
+
+``make test`` runs every test below that exists. ``make test T=<name>`` runs one.
+
+2. Unit tests
+=============
+
+The unit tests are listed below.
+
+===========  ===================================================================
+Test         Content
+===========  ===================================================================
+ram          RAM wrappers against an array model: latency, hold, collisions
+delay        Delay line at depths 0, 1 and 5
+link_align   Marker rules, frame assembly, CRC, attribution rules 1 to 3c,
+             read at T+25, lane flags and counter pulses. Skews 0 to 24, early
+             and late frames, CRC errors, wrong tags and lane fields, the
+             duplicate-tag case, truncated bursts, a babbling lane, close
+             markers, run enable changes, gaps in valid, reset under traffic,
+             thousands of back-to-back events.
+sort         gv_unpack and gv_sort: ties, all absent, all valid, one type
+             empty, bad lanes, back-to-back and every-clock events, reset
+feat         gv_feat: every entry of every level copy in its hold window, sum
+             saturation, both builds, delta-phi and delta-eta helpers across the
+             wrap
+tree         gv_tree_lane with gv_model_bank against an independent tree
+             evaluator: every depth, all-invalid features, thresholds at and
+             around the key, both banks, full occupancy, host writes under reads
+score        Carry-save score sums, saturation at both ends, class splits,
+             single-class build
+menu         Cut ops, invalid-feature cuts, empty masks, AND and OR, both banks
+final        Prescales (P 0 and 1, run start and bank change in mid-sequence),
+             vetoes, accept mask, LATENCY 57, 100 and 255, reset under traffic
+csr          APB behaviour, every register's reset value and access, every
+             refusal, run constants, counters, table window wait states
+===========  ===================================================================
+
+3. Top-level tests
+==================
+
+The top-level tests are listed in ``dv/top/tests.txt``. The 200,000-event run is
+in ``dv/top/tests_full.txt`` and runs with ``make test-full``.
+
+4. Planned tests
+================
+
+The tests below belong to parts that are not built yet. Each is written when its
+part is built.
+
+* Swap. Arm under traffic with every event before the tag on the old bank and
+  every event from it on the new one. The arm completing on the marker edge of
+  tags X-1, X and X+1. A swap armed for an event already in the pipeline. One
+  corrupt tag before the armed tag (it moves only its own event). The run
+  disabled with a swap armed, then the other bank loaded and selected. Table reads
+  and writes during the arm and the drain (refused). Prescale counters cleared at
+  the first event of the new bank.
+* Pairwise features. Mass accuracy against NumPy float64 over random pairs, both
+  extreme pairs, and delta-phi across the wrap, and fixed-point accept agreement
+  against onnxruntime on at least 99.8% of events.
+* Trigger rules. Rule windows never exceeded, checked by an assertion over every
+  run, and the full history at run enable.
+* Readout. Records on the DAQ stream with backpressure, busy hysteresis and
+  overflow counting.
+* Rate counters with a boundary on a fire edge, and the spy freeze at full
+  occupancy with LATENCY 57 and 255.
