@@ -56,6 +56,9 @@ def candidates(path):
             continue
         if re.match(r"(input|output|logic|wire|reg)\b", code):
             continue
+        # Reset branches and generate loop bounds make trivial or unbuildable faults
+        if "i_rst_n" in code or re.search(r"\bgenvar\b", code):
+            continue
         for name, pattern, replacement in OPERATORS:
             if re.search(pattern, code):
                 kind = "control" if CONTROL_WORDS.search(code) else "data"
@@ -96,9 +99,13 @@ def main():
         next_id = 1
 
     new_rows = []
-    half = args.count // 2
-    for kind, count in (("control", args.count - half), ("data", half)):
-        keys = [f"{r[0]}:{r[1]}" for r in pool if r[6] == kind and (r[0], str(r[1])) not in taken]
+    free = [r for r in pool if (r[0], str(r[1])) not in taken]
+    control = sum(1 for r in free if r[6] == "control")
+    data = len(free) - control
+    # Half control lines, or as near to half as the unit's lines allow
+    want_control = min(control, max(args.count - data, args.count - args.count // 2))
+    for kind, count in (("control", want_control), ("data", args.count - want_control)):
+        keys = [f"{r[0]}:{r[1]}" for r in free if r[6] == kind]
         for key in shuf(keys, count, args.seed):
             path, number = key.rsplit(":", 1)
             row = next(r for r in pool if r[0] == path and r[1] == int(number))
