@@ -39,7 +39,7 @@ SV_FILES     = $(shell find rtl dv -name '*.sv' | sort)
 # Units not yet in the file list, linted by lint-units only
 UNLISTED    := $(filter-out $(RTL_FILES) $(ASAP7_FILES),$(sort $(wildcard rtl/*.sv rtl/common/*.sv)))
 
-.PHONY: all ci lint lint-units test elab format format-check clean check-top check-files
+.PHONY: all ci lint lint-units test test-full mutants elab format format-check clean check-top check-files
 
 all: ci
 
@@ -96,6 +96,14 @@ lint-units: check-files
 test:
 	$(PYTHON) dv/run_tests.py $(if $(T),--test $(T))
 
+# The 200,000-event physics run, outside the per-commit CI
+test-full:
+	$(PYTHON) dv/run_tests.py --full
+
+# Deliberate one-line faults of the units listed in dv/mutants/ci_units.txt
+mutants:
+	$(PYTHON) dv/mutants/run.py
+
 # =============================================================================
 # Elaboration
 # =============================================================================
@@ -129,4 +137,4 @@ format-check:
 	exit $$status
 
 clean:
-	rm -rf $(BUILD_DIR)/test $(BUILD_DIR)/elab
+	rm -rf $(BUILD_DIR)/test $(BUILD_DIR)/elab $(BUILD_DIR)/mutants $(BUILD_DIR)/top

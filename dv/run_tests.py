@@ -124,8 +124,7 @@ def unit_tests(builds, runs):
                             build))
 
 
-def top_tests(builds, runs):
-    listing = ROOT / "dv" / "top" / "tests.txt"
+def top_tests(builds, runs, listing):
     if not listing.exists():
         return
     harness = {}
@@ -164,6 +163,8 @@ def top_tests(builds, runs):
 def main():
     parser = argparse.ArgumentParser(description="Build and run the unit and top-level tests.")
     parser.add_argument("--test", help="run only the test of this name")
+    parser.add_argument("--full", action="store_true",
+                        help="run the long top-level tests of dv/top/tests_full.txt only")
     opts = parser.parse_args()
 
     jobs = int(os.environ.get("JOBS", "4"))
@@ -171,9 +172,11 @@ def main():
     known = set(read_list(ROOT / "dv" / "known_failures.txt"))
 
     builds, runs = [], []
-    unit_tests(builds, runs)
+    if not opts.full:
+        unit_tests(builds, runs)
     unit_count = len(runs)
-    top_tests(builds, runs)
+    listing = "tests_full.txt" if opts.full else "tests.txt"
+    top_tests(builds, runs, ROOT / "dv" / "top" / listing)
     print(f"{unit_count} unit runs, {len(runs) - unit_count} top runs")
     unit_names = {run.test for run in runs[:unit_count]}
     top_names = [run.test for run in runs[unit_count:]]
@@ -192,6 +195,17 @@ def main():
     if not runs:
         print("error: no tests found")
         return 1
+
+    # Ensembles named by the top-level tests
+    if any(run.build.name.startswith("top_") for run in runs):
+        prepare = subprocess.run([sys.executable, str(ROOT / "dv" / "top" / "prepare.py"),
+                                  "--out", str(ROOT / "build" / "top" / "ensembles"),
+                                  str(ROOT / "dv" / "top" / listing)],
+                                 cwd=ROOT, capture_output=True, text=True)
+        if prepare.returncode != 0:
+            print(prepare.stdout + prepare.stderr)
+            print("error: dv/top/prepare.py failed")
+            return 1
 
     # Builds
     with ThreadPoolExecutor(max_workers=jobs) as pool:

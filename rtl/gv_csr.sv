@@ -287,6 +287,9 @@ module gv_csr
   logic                  tbl_write_r;
   logic [TBL_ADDR_W-1:0] tbl_addr_r;
   logic [    WORD_W-1:0] tbl_wdata_r;
+  logic                  rsp_valid_r;
+  logic                  rsp_err_r;
+  logic [    WORD_W-1:0] rsp_rdata_r;
 
   // Window accesses refused here still take one wait state
   always_ff @(posedge i_clk) begin
@@ -309,7 +312,7 @@ module gv_csr
       hold_r      <= 1'b0;
       tbl_valid_r <= 1'b0;
 
-      if (tbl_wait_r && i_tbl_rsp.valid) begin
+      if (tbl_wait_r && rsp_valid_r) begin
         tbl_wait_r <= 1'b0;
       end
 
@@ -334,6 +337,20 @@ module gv_csr
         end
       end
     end
+  end
+
+  // The table response is registered so that no RAM output reaches the APB port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r <= 1'b0;
+    end else begin
+      rsp_valid_r <= i_tbl_rsp.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rsp_err_r   <= i_tbl_rsp.err;
+    rsp_rdata_r <= i_tbl_rsp.rdata;
   end
 
   always_ff @(posedge i_clk) begin
@@ -367,10 +384,10 @@ module gv_csr
   logic [WORD_W-1:0] reg_rdata;
 
   // Run constants are checked against RUN_EN and busy at the completing edge
-  assign tbl_done       = tbl_wait_r && i_tbl_rsp.valid;
+  assign tbl_done       = tbl_wait_r && rsp_valid_r;
   assign ready          = reg_ready_r || tbl_done;
   assign run_const_held = run_const_r && (run_en_r || i_busy);
-  assign slverr         = tbl_done ? i_tbl_rsp.err : (refuse_r || run_const_held);
+  assign slverr         = tbl_done ? rsp_err_r : (refuse_r || run_const_held);
 
   // A register access completes in its first access cycle, and reset clears every target
   assign write_ok       = reg_ready_r && write_r && !refuse_r;
@@ -383,7 +400,7 @@ module gv_csr
   always_comb begin
     o_prdata = '0;
     if (i_rst_n && ready && !write_r && !slverr) begin
-      o_prdata = tbl_done ? i_tbl_rsp.rdata : reg_rdata;
+      o_prdata = tbl_done ? rsp_rdata_r : reg_rdata;
     end
   end
 

@@ -54,7 +54,11 @@ def run_mutant(row, timeout):
     text = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(text) or text[number - 1].strip() != row["old"]:
-        return row, "line-gone", "the drawn line is no longer at that place"
+        # The line may have moved with later edits, but it must still be unique
+        matches = [i + 1 for i, line in enumerate(text) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line-gone", "the drawn line is not in the file once"
+        number = matches[0]
     indent = text[number - 1][:len(text[number - 1]) - len(text[number - 1].lstrip())]
     text[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(text))

@@ -251,13 +251,14 @@ module tb_csr;
   endfunction
 
   // ===========================================================================
-  // Table window responder, two clocks from request to response
+  // Table window responder, two clocks from request to response. The design
+  // registers the response, so a table access completes one clock later.
   // ===========================================================================
 
   bit [31:0] tbl_mem  [bit [15:0]];
-  bit        rsp_valid[2];
-  bit        rsp_err  [2];
-  bit [31:0] rsp_rdata[2];
+  bit        rsp_valid[3];
+  bit        rsp_err  [3];
+  bit [31:0] rsp_rdata[3];
 
   function automatic bit tbl_refused(input bit [15:0] word);
     return (word % 64) == 63;
@@ -406,14 +407,14 @@ module tb_csr;
     if (phase == PHASE_ACCESS && rst_n) begin
       if (xfer_class == XFER_REG && !pready)
         fail("register access wait state", "PREADY 1", "PREADY 0");
-      if (xfer_class == XFER_TABLE && pready !== rsp_valid[1]) begin
-        fail("table completion not with the response", $sformatf("PREADY %b", rsp_valid[1]),
+      if (xfer_class == XFER_TABLE && pready !== rsp_valid[2]) begin
+        fail("table completion not with the response", $sformatf("PREADY %b", rsp_valid[2]),
              $sformatf("PREADY %b", pready));
       end
       if (pready) begin
         if (xfer_class == XFER_TABLE) begin
-          ok   = !rsp_err[1];
-          data = (ok && !xfer_write) ? rsp_rdata[1] : '0;
+          ok   = !rsp_err[2];
+          data = (ok && !xfer_write) ? rsp_rdata[2] : '0;
         end else if (xfer_class == XFER_LOCAL) begin
           ok   = 1'b0;
           data = '0;
@@ -469,6 +470,9 @@ module tb_csr;
           if (lane_inc[l][c] && m_lane[l][c] != '1) m_lane[l][c]++;
         end
       end
+      rsp_valid[2] = rsp_valid[1];
+      rsp_err[2]   = rsp_err[1];
+      rsp_rdata[2] = rsp_rdata[1];
       rsp_valid[1] = rsp_valid[0];
       rsp_err[1]   = rsp_err[0];
       rsp_rdata[1] = rsp_rdata[0];
@@ -732,8 +736,8 @@ module tb_csr;
     end
     if (xfer_class == XFER_REG && waits != 0)
       fail("register wait states", "0", $sformatf("%0d", waits));
-    if (xfer_class == XFER_TABLE && waits != 2)
-      fail("table wait states", "2", $sformatf("%0d", waits));
+    if (xfer_class == XFER_TABLE && waits != 3)
+      fail("table wait states", "3", $sformatf("%0d", waits));
     if (xfer_class == XFER_LOCAL && (waits < 1 || waits > 4)) begin
       fail("window refusal wait states", "1 to 4", $sformatf("%0d", waits));
     end
