@@ -105,7 +105,12 @@ with every event. Widths come from ``gv_pkg``.
      output logic [LANES-1:0][N_LCNT-1:0]      o_lane_inc      // ABSENT, CRC, TAG, SKEW, STRAY, TRUNC
    );
 
-The ABSENT, CRC, TAG and SKEW pulses of event E are present at T+26.
+The MARKER_DROP, MARKER_IDLE and TAG_SEQ pulses of a marker are present at T+1,
+the ABSENT, CRC, TAG and SKEW pulses of event E at T+26, and the STRAY and TRUNC
+pulses two edges after the word that caused them. With markers at least 8 clocks
+apart a start never finds four frames held, so the full-store rule of the
+interface specification (section 5.1) cannot fire. Its logic is kept for a lane
+that breaks the marker spacing.
 ``i_evt_bank`` is combinational from gv_model_bank for the tag on
 ``i_evt_tag`` and is stored with the event. The increment pulses for STRAY and
 TRUNC are gated by ``i_run_en``.
