@@ -117,7 +117,10 @@ incremented.
 A run starts at the edge where CTRL.RUN_EN changes from 0 to 1. The first event
 opened after that edge is the first event of the run. Events in flight when the
 run is disabled complete normally. An event is in flight from its marker edge to
-its decision edge, inclusive, and STATUS.BUSY is 1 while any event is in flight.
+its decision edge, inclusive. STATUS.BUSY is 1 from the edge after an event's
+marker to its decision edge, so a register read completing at the marker edge
+itself still returns the old value. A run-constant write at that edge is refused
+anyway, because the run is enabled.
 
 3.2 Decision port
 -----------------
@@ -567,7 +570,7 @@ Beat   Bits     Field
 1      127:96   score 1, sign-extended
 2      31:0     score 2, sign-extended
 2      63:32    score 3, sign-extended
-2      95:64    event number (events opened since reset, modulo 2^32)
+2      95:64    event number (events opened before it since reset, modulo 2^32)
 =====  =======  ==============================================================
 
 12.2 Readout FIFO and busy
@@ -640,8 +643,8 @@ The host port is an APB4 slave with a 20-bit byte address and 32-bit data.
 
 * Register accesses complete with no wait state. Table and spy accesses insert
   between one and four wait states. The host must follow PREADY.
-* Every write must have PSTRB = 0xF and a word-aligned address. Any other write
-  is refused.
+* Every access must have a word-aligned address, and every write must have PSTRB
+  = 0xF. Any other access is refused.
 * A refused access completes with PSLVERR high and changes nothing. A refused
   read returns zero. Reads and writes of unmapped addresses and writes of
   read-only registers are refused.
@@ -664,7 +667,7 @@ Offset  Name          Access  Reset       Fields
 0x000   ID            RO      0x47564254  "GVBT"
 0x004   BUILD         RO      build       7:0 TREE_LANES, 8 PAIRWISE, 9 SPY, 10 MULTICLASS, 23:16 natural latency, 31:24 version (1)
 0x008   CTRL          RW      0           0 RUN_EN, 1 CNT_CLR (W1)
-0x00C   STATUS        RO      0           0 RUN_EN, 1 BUSY, 2 active bank, 3 swap armed, 4 swap drain, 5 run has an event
+0x00C   STATUS        RO      0           0 RUN_EN, 1 BUSY, 2 active bank, 3 swap armed, 4 swap drain, 5 the run is enabled and an event has opened in it
 0x010   LATENCY       RW RC   57          7:0 LATENCY, 57 to 255
 0x014   BANK_SEL      RW RC   0           0 active bank
 0x018   SWAP_CTRL     RW      0           15:0 TAG, 16 ARM (W1), 17 CANCEL (W1). Reads the armed tag.
@@ -694,7 +697,8 @@ Offset  Name          Access  Reset       Fields
 All counters are 32 bits. The error counters (0x100 to 0x2BC) saturate at
 0xFFFFFFFF, the others wrap. CTRL.CNT_CLR clears the error counters, EVENTS,
 ACCEPTS and DAQ_DROPS. When a clear and an increment meet at one edge, the clear
-wins. STRAY and TRUNC count only while the run is enabled.
+wins. STRAY and TRUNC count only when RUN_EN is 1 at the edge that samples the
+word that caused them.
 
 SWAP_STATUS codes are 0 none, 1 NOT_AHEAD, 2 NO_MARKER, 3 BUSY, 4 NOT_ARMED, 5
 BAD_CMD. CODE holds the code of the last refused SWAP_CTRL write and is cleared by

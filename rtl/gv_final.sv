@@ -37,31 +37,34 @@ module gv_final
   // Prescales
   // ===========================================================================
 
+  // Each counter holds C + 1, the position of the next fire since the last
+  // pass, so the pass test is one compare against P with no decrement ahead
+  // of it.
   logic                              last_bank_r;
   logic                              count_clear;
-  logic [N_TRIG-1:0][PRESCALE_W-1:0] count_r;
-  logic [N_TRIG-1:0][PRESCALE_W-1:0] count_nxt;
+  logic [N_TRIG-1:0][PRESCALE_W-1:0] fire_pos_r;
+  logic [N_TRIG-1:0][PRESCALE_W-1:0] fire_pos_nxt;
   logic [N_TRIG-1:0]                 prescaled;
 
   assign count_clear = i_info.run_first || (i_info.bank != last_bank_r);
 
   for (genvar i = 0; i < N_TRIG; i++) begin : g_prescale
     logic [PRESCALE_W-1:0] scale;
-    logic [PRESCALE_W-1:0] count;
+    logic [PRESCALE_W-1:0] fire_pos;
     logic                  enabled;
     logic                  reached;
 
     assign scale = i_prescale[i_info.bank][i];
-    assign count = count_clear ? '0 : count_r[i];
+    assign fire_pos = count_clear ? PRESCALE_W'(1) : fire_pos_r[i];
     assign enabled = (scale != '0);
-    assign reached = enabled && (count >= scale - 1'b1);
+    assign reached = enabled && (fire_pos >= scale);
 
     assign prescaled[i] = i_raw[i] && reached;
 
     always_comb begin
-      count_nxt[i] = count;
+      fire_pos_nxt[i] = fire_pos;
       if (i_raw[i] && enabled) begin
-        count_nxt[i] = reached ? '0 : count + 1'b1;
+        fire_pos_nxt[i] = reached ? PRESCALE_W'(1) : fire_pos + 1'b1;
       end
     end
   end
@@ -69,10 +72,10 @@ module gv_final
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_bank_r <= 1'b0;
-      count_r     <= '0;
+      fire_pos_r  <= {N_TRIG{PRESCALE_W'(1)}};
     end else if (i_info.valid) begin
       last_bank_r <= i_info.bank;
-      count_r     <= count_nxt;
+      fire_pos_r  <= fire_pos_nxt;
     end
   end
 
@@ -125,9 +128,9 @@ module gv_final
   // Each decision waits with its due time on a free-running clock count. The
   // wait never reaches the count's wrap, so an equality compare is enough.
   logic [LATENCY_W-1:0] now_r;
-  logic [LATENCY_W-1:0] due_nxt;
+  logic [LATENCY_W-1:0] push_due;
 
-  assign due_nxt = now_r + (i_latency - LATENCY_W'(FINAL_AT));
+  assign push_due = now_r + (i_latency - LATENCY_W'(FINAL_AT));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -163,7 +166,7 @@ module gv_final
 
   always_ff @(posedge i_clk) begin
     if (line_push) begin
-      line_due_r[line_wr_r]    <= due_nxt;
+      line_due_r[line_wr_r]    <= push_due;
       line_accept_r[line_wr_r] <= accept;
       line_tag_r[line_wr_r]    <= i_info.tag;
     end
@@ -186,9 +189,10 @@ module gv_final
     end
   end
 
-  assign o_dec_valid  = dec_valid_r;
-  assign o_dec_accept = dec_accept_r;
-  assign o_dec_tag    = dec_tag_r;
+  // A decision due at the first reset edge belongs to a discarded event
+  assign o_dec_valid  = dec_valid_r && i_rst_n;
+  assign o_dec_accept = dec_accept_r && i_rst_n;
+  assign o_dec_tag    = i_rst_n ? dec_tag_r : '0;
 
   // ===========================================================================
   // Busy
@@ -259,7 +263,7 @@ module gv_final
 
   a_line_order :
   assert property (line_push && (line_count_r != '0) |->
-    ((due_nxt - line_tail_due) >= LATENCY_W'(MARKER_SPACING)));
+    ((push_due - line_tail_due) >= LATENCY_W'(MARKER_SPACING)));
 
   a_one_decision :
   assert property (o_dec_valid |-> (records_open_r != '0));

@@ -18,12 +18,18 @@ module gv_menu
   output logic      [N_TRIG-1:0]             o_raw
 );
 
-  // Feature results wait from the start of the hold to the score, at most
-  // three events apart with the minimum marker spacing.
+  // The feature cuts are spread over the hold, one group per clock, so only a
+  // group's worth of feature selects is built.
+  localparam int unsigned GROUPS = MARKER_SPACING;
+  localparam int unsigned GROUP_CUTS = N_CUTS / GROUPS;
+  localparam int unsigned HOLD_POS_W = $clog2(GROUPS);
+  localparam int unsigned LAST_POS = GROUPS - 1;
+
+  // Feature results wait from the start of the hold to the score
   localparam int unsigned FEAT_WAIT = SCORE_AT - FEAT_AT;
-  localparam int unsigned PEND_DEPTH = 4;
-  localparam int unsigned PEND_PTR_W = $clog2(PEND_DEPTH);
-  localparam int unsigned HOLD_POS_W = $clog2(MARKER_SPACING);
+  localparam int unsigned PEND_HOLD = (FEAT_WAIT + MARKER_SPACING - 1) / MARKER_SPACING;
+  localparam int unsigned PEND_PTR_W = $clog2(PEND_HOLD);
+  localparam int unsigned PEND_DEPTH = 1 << PEND_PTR_W;
 
   // ===========================================================================
   // Feature hold tracking
@@ -34,9 +40,10 @@ module gv_menu
   logic                  hold_r;
   logic [HOLD_POS_W-1:0] hold_pos_r;
   logic                  hold_first;
+  logic [HOLD_POS_W-1:0] hold_pos;
 
-  assign hold_first = i_feat_info.valid &&
-      (!hold_r || (hold_pos_r == HOLD_POS_W'(MARKER_SPACING - 1)));
+  assign hold_first = i_feat_info.valid && (!hold_r || (hold_pos_r == HOLD_POS_W'(LAST_POS)));
+  assign hold_pos   = hold_first ? '0 : hold_pos_r + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -44,37 +51,37 @@ module gv_menu
       hold_pos_r <= '0;
     end else begin
       hold_r <= i_feat_info.valid;
-      if (hold_first) begin
-        hold_pos_r <= '0;
-      end else if (i_feat_info.valid) begin
-        hold_pos_r <= hold_pos_r + 1'b1;
-      end
+      if (i_feat_info.valid) hold_pos_r <= hold_pos;
     end
   end
 
   // ===========================================================================
-  // Feature cuts
+  // Feature cuts, one group per hold clock
   // ===========================================================================
 
-  logic [N_CUTS-1:0] feat_pass;
+  cut_t [    GROUPS-1:0][GROUP_CUTS-1:0] bank_cut;
+  logic [GROUP_CUTS-1:0]                 group_pass;
 
-  for (genvar j = 0; j < N_CUTS; j++) begin : g_feat_cut
+  assign bank_cut = i_cut[i_feat_info.bank];
+
+  for (genvar k = 0; k < GROUP_CUTS; k++) begin : g_feat_cut
     logic  [FEAT_IDX_W-1:0] idx;
     logic                   op_lt;
     logic  [     KEY_W-1:0] thr;
     feat_t                  feat;
 
-    assign idx = i_cut[i_feat_info.bank][j].idx;
-    assign op_lt = i_cut[i_feat_info.bank][j].op_lt;
-    assign thr = i_cut[i_feat_info.bank][j].thr[KEY_W-1:0];
+    assign idx = bank_cut[hold_pos][k].idx;
+    assign op_lt = bank_cut[hold_pos][k].op_lt;
+    assign thr = bank_cut[hold_pos][k].thr[KEY_W-1:0];
     assign feat = i_feat[idx];
-    assign feat_pass[j] = feat.valid && (op_lt ? (feat.key < thr) : (feat.key >= thr));
+    assign group_pass[k] = feat.valid && (op_lt ? (feat.key < thr) : (feat.key >= thr));
   end
 
   // ===========================================================================
   // Pending feature results
   // ===========================================================================
 
+  // An entry is filled over the hold and counts once its last group is in
   logic [PEND_DEPTH-1:0][N_CUTS-1:0] pend_r;
   logic [PEND_PTR_W-1:0]             pend_wr_r;
   logic [PEND_PTR_W-1:0]             pend_rd_r;
@@ -83,7 +90,7 @@ module gv_menu
   logic                              pend_pop;
   logic [    N_CUTS-1:0]             pend_head;
 
-  assign pend_push = hold_first;
+  assign pend_push = i_feat_info.valid && (hold_pos == HOLD_POS_W'(LAST_POS));
   assign pend_pop  = i_info.valid;
   assign pend_head = pend_r[pend_rd_r];
 
@@ -100,7 +107,7 @@ module gv_menu
   end
 
   always_ff @(posedge i_clk) begin
-    if (pend_push) pend_r[pend_wr_r] <= feat_pass;
+    if (i_feat_info.valid) pend_r[pend_wr_r][GROUP_CUTS*hold_pos+:GROUP_CUTS] <= group_pass;
   end
 
   // ===========================================================================
@@ -184,18 +191,22 @@ module gv_menu
   default clocking @(posedge i_clk);
   endclocking
 
+  // The entry being filled needs a free slot
   a_pend_overflow :
-  assert property (pend_push && !pend_pop |-> (pend_count_r < (PEND_PTR_W + 1)'(PEND_DEPTH)));
+  assert property (hold_first |-> (pend_count_r < (PEND_PTR_W + 1)'(PEND_DEPTH)));
 
   a_pend_underflow :
   assert property (pend_pop |-> (pend_count_r != '0));
 
-  // Every feature result is used exactly one hold-to-score wait later
+  // Every event's feature results are used exactly when its score arrives
   a_pend_age :
-  assert property (pend_push |-> ##FEAT_WAIT pend_pop);
+  assert property (pend_push |-> ##(FEAT_WAIT-LAST_POS) pend_pop);
 
-  a_hold_spacing :
-  assert property (hold_first |=> !hold_first [* (MARKER_SPACING - 1)]);
+  a_hold_length :
+  assert property (hold_first |=> i_feat_info.valid [* LAST_POS]);
+
+  a_hold_bank :
+  assert property (i_feat_info.valid && !hold_first |-> $stable(i_feat_info.bank));
 
   a_info_known :
   assert property (!$isunknown(o_info.valid));

@@ -1,0 +1,436 @@
+// =============================================================================
+// tb_final.sv : prescales, vetoes and latency line unit test
+// =============================================================================
+
+module tb_final;
+  import gv_pkg::*;
+
+  localparam int unsigned PHASES = 10;
+  localparam int unsigned RESET_LEN = 3;
+  localparam int unsigned WATCHDOG = 400000;
+
+  typedef struct {
+    int                                     latency;
+    int                                     events;
+    int                                     spacing_max;
+    int                                     reset_event;
+    int                                     bank_flip;
+    int                                     run_start;
+    int                                     start;
+    logic [N_TRIG-1:0]                      veto;
+    logic [N_TRIG-1:0]                      accept;
+    logic [1:0][N_TRIG-1:0][PRESCALE_W-1:0] prescale;
+    int                                     fire_percent[N_TRIG];
+  } phase_t;
+
+  typedef struct {
+    int                marker;
+    int                phase;
+    int                latency;
+    bit                dropped;
+    int                drop_at;
+    evt_info_t         info;
+    scores_t           scores;
+    logic [N_TRIG-1:0] raw;
+    dec_rec_t          rec;
+  } event_t;
+
+  // ===========================================================================
+  // Clock and unit under test
+  // ===========================================================================
+
+  logic                                                  clk;
+  logic                                                  rst_n;
+  logic      [LATENCY_W-1:0]                             latency;
+  logic      [   N_TRIG-1:0]                             veto_mask;
+  logic      [   N_TRIG-1:0]                             accept_mask;
+  rule_t     [  N_RULES-1:0]                             rule;
+  logic      [          1:0][N_TRIG-1:0][PRESCALE_W-1:0] prescale;
+  logic                                                  open;
+  evt_info_t                                             info;
+  scores_t                                               scores;
+  logic      [   N_TRIG-1:0]                             raw;
+  logic                                                  dec_valid;
+  logic                                                  dec_accept;
+  logic      [    TAG_W-1:0]                             dec_tag;
+  logic                                                  rec_valid;
+  dec_rec_t                                              rec;
+  logic                                                  busy;
+
+  initial clk = 1'b1;
+  always #2 clk = ~clk;
+
+  gv_final u_final (
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_latency    (latency),
+    .i_veto_mask  (veto_mask),
+    .i_accept_mask(accept_mask),
+    .i_rule       (rule),
+    .i_prescale   (prescale),
+    .i_open       (open),
+    .i_info       (info),
+    .i_scores     (scores),
+    .i_raw        (raw),
+    .o_dec_valid  (dec_valid),
+    .o_dec_accept (dec_accept),
+    .o_dec_tag    (dec_tag),
+    .o_rec_valid  (rec_valid),
+    .o_rec        (rec),
+    .o_busy       (busy)
+  );
+
+  // ===========================================================================
+  // Reference model, one event at a time in event order
+  // ===========================================================================
+
+  int count[N_TRIG];
+  bit have_last;
+  bit last_bank;
+  int n_pass_p0;
+  int n_pass_p1;
+  int n_pass_big;
+  int n_bank_clear;
+  int n_run_clear;
+  int n_vetoed;
+  int n_accept;
+
+  task automatic model_reset();
+    for (int i = 0; i < N_TRIG; i++) count[i] = 0;
+    have_last = 1'b0;
+    last_bank = 1'b0;
+  endtask
+
+  task automatic model_event(inout event_t ev, input phase_t ph);
+    logic [N_TRIG-1:0] passed;
+    if (ev.info.run_first || (have_last && ev.info.bank != last_bank)) begin
+      for (int i = 0; i < N_TRIG; i++) count[i] = 0;
+      if (ev.info.run_first) n_run_clear++;
+      else n_bank_clear++;
+    end
+    have_last = 1'b1;
+    last_bank = ev.info.bank;
+    passed    = '0;
+    for (int i = 0; i < N_TRIG; i++) begin
+      int p;
+      p = int'(ph.prescale[ev.info.bank][i]);
+      if (!ev.raw[i] || p == 0) continue;
+      if (count[i] + 1 >= p) begin
+        passed[i] = 1'b1;
+        count[i]  = 0;
+        if (p == 1) n_pass_p1++;
+        if (p >= 100) n_pass_big++;
+      end else begin
+        count[i]++;
+      end
+    end
+    for (int i = 0; i < N_TRIG; i++)
+      if (ev.raw[i] && ph.prescale[ev.info.bank][i] == 0) n_pass_p0++;
+    ev.rec            = '0;
+    ev.rec.tag        = ev.info.tag;
+    ev.rec.lane_flags = ev.info.lane_flags;
+    ev.rec.seq_err    = ev.info.seq_err;
+    ev.rec.bank       = ev.info.bank;
+    ev.rec.vetoed     = (ev.raw & ph.veto) != '0;
+    ev.rec.accept     = ((passed & ph.accept) != '0) && !ev.rec.vetoed;
+    ev.rec.raw        = ev.raw;
+    ev.rec.prescaled  = passed;
+    ev.rec.scores     = ev.scores;
+    if (ev.rec.vetoed) n_vetoed++;
+    if (ev.rec.accept) n_accept++;
+  endtask
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  phase_t phases[PHASES];
+  event_t events[$];
+
+  function automatic logic [N_TRIG-1:0] sparse_mask(input int bits);
+    logic [N_TRIG-1:0] mask;
+    mask = '0;
+    for (int k = 0; k < bits; k++) mask[$urandom_range(0, N_TRIG-1)] = 1'b1;
+    return mask;
+  endfunction
+
+  // Prescale values: 0, 1, small, and one large value on a bit that always fires
+  function automatic logic [PRESCALE_W-1:0] rand_prescale(input int i);
+    int pick;
+    if (i == 0) return 16'd0;
+    if (i == 1) return 16'd1;
+    if (i == 2) return 16'd500;
+    pick = $urandom_range(0, 5);
+    case (pick)
+      0: return 16'd0;
+      1: return 16'd1;
+      2: return 16'd2;
+      3: return 16'd3;
+      4: return 16'($urandom_range(4, 12));
+      default: return 16'($urandom_range(1, 40));
+    endcase
+  endfunction
+
+  task automatic make_phase(input int p);
+    int lat_list[PHASES] = '{57, 100, 255, 57, 255, 0, 0, 100, 57, 255};
+    phases[p].latency     = (lat_list[p] != 0) ? lat_list[p] : $urandom_range(57, 255);
+    phases[p].events      = (p < 3) ? 3000 : 1200;
+    phases[p].spacing_max = (p < 3 || p >= 8) ? MARKER_SPACING : 40;
+    phases[p].reset_event = (p >= 7) ? 600 + $urandom_range(0, 20) : -1;
+    phases[p].bank_flip   = (p < 3) ? 1000 : 150;
+    phases[p].run_start   = (p < 3) ? 1500 : 250;
+    case (p % 4)
+      0: phases[p].veto = '0;
+      1: phases[p].veto = sparse_mask(1);
+      2: phases[p].veto = sparse_mask(3);
+      default: phases[p].veto = sparse_mask(6);
+    endcase
+    case (p % 3)
+      0: phases[p].accept = '1;
+      1: phases[p].accept = sparse_mask(8);
+      default: phases[p].accept = {$urandom, $urandom};
+    endcase
+    if (p == 6) phases[p].accept = '0;
+    for (int b = 0; b < 2; b++) begin
+      for (int i = 0; i < N_TRIG; i++) phases[p].prescale[b][i] = rand_prescale(i);
+    end
+    for (int i = 0; i < N_TRIG; i++) begin
+      int pick;
+      pick = $urandom_range(0, 3);
+      case (pick)
+        0: phases[p].fire_percent[i] = 100;
+        1: phases[p].fire_percent[i] = 50;
+        2: phases[p].fire_percent[i] = 10;
+        default: phases[p].fire_percent[i] = 1;
+      endcase
+    end
+    phases[p].fire_percent[0] = 100;
+    phases[p].fire_percent[1] = 50;
+    phases[p].fire_percent[2] = 100;
+  endtask
+
+  // Events of one phase, with a bank that changes now and then and an
+  // occasional first event of a run
+  task automatic make_events(input int p, inout int marker, inout int tag);
+    bit bank;
+    bank = 1'($urandom);
+    phases[p].start = marker;
+    marker += 4;
+    for (int k = 0; k < phases[p].events; k++) begin
+      event_t ev;
+      if ($urandom_range(1, phases[p].bank_flip) == 1) bank = !bank;
+      ev.marker          = marker;
+      ev.phase           = p;
+      ev.latency         = phases[p].latency;
+      ev.dropped         = 1'b0;
+      ev.drop_at         = 0;
+      ev.info.valid      = 1'b1;
+      ev.info.tag        = TAG_W'(tag);
+      ev.info.bank       = bank;
+      ev.info.seq_err    = ($urandom_range(0, 31) == 0);
+      ev.info.run_first  = (k == 0) || ($urandom_range(1, phases[p].run_start) == 1);
+      ev.info.lane_flags = 32'($urandom);
+      ev.scores          = {$urandom, $urandom, $urandom};
+      for (int i = 0; i < N_TRIG; i++) begin
+        ev.raw[i] = ($urandom_range(1, 100) <= phases[p].fire_percent[i]);
+      end
+      ev.rec = '0;
+      events.push_back(ev);
+      tag++;
+      if (k == phases[p].reset_event) begin
+        // Reset while events are in flight; a marker at the first edge after it
+        int reset_at;
+        reset_at = marker + 30;
+        for (int e = 0; e < events.size(); e++) begin
+          if (events[e].marker + events[e].latency > reset_at) begin
+            events[e].dropped = 1'b1;
+            events[e].drop_at = reset_at;
+          end
+        end
+        marker = reset_at + RESET_LEN;
+      end else if ($urandom_range(0, 3) == 0) begin
+        marker += $urandom_range(MARKER_SPACING, phases[p].spacing_max);
+      end else begin
+        marker += MARKER_SPACING;
+      end
+    end
+    marker += phases[p].latency + 20;
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  int edge_n;
+
+  initial begin
+    edge_n = 0;
+    forever begin
+      @(posedge clk);
+      edge_n++;
+      if (edge_n > WATCHDOG) $fatal(1, "watchdog: %0d clocks", edge_n);
+    end
+  end
+
+  function automatic bit live(input event_t ev, input int n);
+    return !ev.dropped || (n < ev.drop_at);
+  endfunction
+
+  initial begin
+    int marker;
+    int tag;
+    int last_edge;
+    int phase_now;
+    int first_ev;
+    int decisions;
+    int accepts;
+    int reset_edges[$];
+
+    marker = 10;
+    tag    = 'hFFF0;
+    for (int p = 0; p < PHASES; p++) begin
+      make_phase(p);
+      make_events(p, marker, tag);
+    end
+    last_edge = marker + 10;
+    foreach (events[e]) begin
+      if (!events[e].dropped) continue;
+      if (reset_edges.size() == 0 || reset_edges[$] != events[e].drop_at) begin
+        reset_edges.push_back(events[e].drop_at);
+      end
+    end
+
+    model_reset();
+    rst_n       = 1'b0;
+    open        = 1'b0;
+    info        = '0;
+    raw         = '0;
+    scores      = '0;
+    rule        = '0;
+    phase_now   = 0;
+    first_ev    = 0;
+    decisions   = 0;
+    accepts     = 0;
+    latency     = LATENCY_W'(phases[0].latency);
+    veto_mask   = phases[0].veto;
+    accept_mask = phases[0].accept;
+    prescale    = phases[0].prescale;
+
+    // Inputs and checks for edge n are placed at the falling edge before it
+    for (int n = 0; n <= last_edge; n++) begin
+      bit               dec_exp;
+      bit               accept_exp;
+      logic [TAG_W-1:0] tag_exp;
+      bit               busy_exp;
+      bit               rec_exp;
+      bit               in_reset;
+      @(negedge clk);
+
+      while (first_ev < events.size() && events[first_ev].marker + LATENCY_MAX + 1 < n) first_ev++;
+
+      // Expected outputs from every event that can still be seen
+      dec_exp    = 1'b0;
+      accept_exp = 1'b0;
+      tag_exp    = '0;
+      busy_exp   = 1'b0;
+      rec_exp    = 1'b0;
+      for (int e = first_ev; e < events.size() && events[e].marker < n; e++) begin
+        event_t ev;
+        bit     in_flight;
+        ev = events[e];
+        in_flight = (n >= ev.marker + 1) && (n <= ev.marker + ev.latency);
+        if (in_flight && (!ev.dropped || n <= ev.drop_at)) busy_exp = 1'b1;
+        if (ev.dropped && n > ev.drop_at) continue;
+        if (n == ev.marker + ev.latency) begin
+          if (dec_exp) $fatal(1, "test bench error: two decisions at edge %0d", n);
+          dec_exp    = 1'b1;
+          accept_exp = ev.rec.accept;
+          tag_exp    = ev.rec.tag;
+        end
+        if (n == ev.marker + FINAL_AT) begin
+          rec_exp = 1'b1;
+          if (rec_valid !== 1'b1 || rec !== ev.rec) begin
+            $fatal(1,
+                   "edge %0d event %0d (marker %0d tag %h): record expected %h seen valid %0b %h",
+                   n, e, ev.marker, ev.info.tag, ev.rec, rec_valid, rec);
+          end
+        end
+      end
+
+      if (n > 0) begin
+        if (dec_valid !== dec_exp || dec_accept !== accept_exp || dec_tag !== tag_exp) begin
+          $fatal(
+            1, "edge %0d: decision expected %0b/%0b/%h seen %0b/%0b/%h (phase %0d latency %0d)", n,
+            dec_exp, accept_exp, tag_exp, dec_valid, dec_accept, dec_tag, phase_now, latency);
+        end
+        if (!rec_exp && rec_valid !== 1'b0) begin
+          $fatal(1, "edge %0d: no record expected, seen one", n);
+        end
+      end
+      if (dec_exp) begin
+        decisions++;
+        if (accept_exp) accepts++;
+      end
+
+      // Reset
+      in_reset = (n < 4);
+      foreach (reset_edges[r]) begin
+        if (n >= reset_edges[r] && n < reset_edges[r] + RESET_LEN) in_reset = 1'b1;
+      end
+      rst_n = !in_reset;
+      if (in_reset) model_reset();
+
+      // Run constants, changed only when nothing is in flight
+      if (phase_now + 1 < PHASES && n == phases[phase_now+1].start) begin
+        if (busy_exp) $fatal(1, "test bench error: phase change while busy at edge %0d", n);
+        phase_now++;
+        latency     = LATENCY_W'(phases[phase_now].latency);
+        veto_mask   = phases[phase_now].veto;
+        accept_mask = phases[phase_now].accept;
+        prescale    = phases[phase_now].prescale;
+      end
+
+      // Open pulse, record inputs, noise elsewhere
+      open   = 1'b0;
+      info   = '0;
+      info.bank = 1'($urandom);
+      info.run_first = 1'($urandom);
+      info.tag = TAG_W'($urandom);
+      raw    = {$urandom, $urandom};
+      scores = {$urandom, $urandom, $urandom};
+      for (int r = 0; r < N_RULES; r++) rule[r] = rule_t'($urandom);
+      for (int e = first_ev; e < events.size() && events[e].marker < n; e++) begin
+        if (!live(events[e], n)) continue;
+        if (n == events[e].marker + 1) open = 1'b1;
+        if (n == events[e].marker + MENU_AT) begin
+          model_event(events[e], phases[events[e].phase]);
+          info   = events[e].info;
+          raw    = events[e].raw;
+          scores = events[e].scores;
+        end
+      end
+
+      // Busy follows the open pulse within the clock
+      #1;
+      if (n > 0 && busy !== busy_exp) begin
+        $fatal(1, "edge %0d: busy expected %0b seen %0b", n, busy_exp, busy);
+      end
+    end
+
+    if (n_pass_p0 == 0 || n_pass_p1 == 0 || n_pass_big == 0 || n_bank_clear == 0 ||
+        n_run_clear == 0 || n_vetoed == 0 || n_accept == 0 || reset_edges.size() < 3) begin
+      $fatal(1,
+             "coverage hole: p0 %0d p1 %0d big %0d bank %0d run %0d veto %0d accept %0d reset %0d",
+             n_pass_p0, n_pass_p1, n_pass_big, n_bank_clear, n_run_clear, n_vetoed, n_accept,
+             reset_edges.size());
+    end
+    $display("%0d events, %0d decisions, %0d accepts, %0d resets", events.size(), decisions,
+             accepts, reset_edges.size());
+    $display("fires on P=0 %0d, passes on P=1 %0d, on P>=100 %0d", n_pass_p0, n_pass_p1,
+             n_pass_big);
+    $display("bank clears %0d, run clears %0d, vetoed %0d", n_bank_clear, n_run_clear, n_vetoed);
+    $display("TEST PASSED");
+    $finish(0);
+  end
+
+endmodule
