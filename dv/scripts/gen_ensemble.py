@@ -1,0 +1,270 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_ensemble.py : random tree ensembles as table-window word files
+# =============================================================================
+"""Write a random ensemble as (table word address, value) lines.
+
+The output starts with comment lines, then the veto and accept masks, then one
+line per table word in window order: a hex word address (byte address minus
+0x10000, divided by 4) and a hex value.
+"""
+
+import argparse
+import sys
+
+import numpy as np
+
+LANES = 32
+TREES = 8
+LEVELS = 6
+NODES = 63
+CLASSES = 4
+CUTS = 64
+TRIGGERS = 64
+FEATURES = 128
+RAW_FEATURES = 56
+
+LANE_WORDS = 1024
+LEAF_ROW0 = 512
+CLASS_WORD = 768
+BASE_SCORE0 = 0x8000
+CUT0 = 0x8040
+TRIG0 = 0x8100
+PRESCALE0 = 0x8200
+
+# Recipes: depth range, class split, leaf spread, base scores
+RECIPES = {
+    "mix_uniform": dict(depths=(1, 6), classes="uniform", leaf_sigma=400, base_sigma=20000),
+    "mix_class0": dict(depths=(1, 6), classes="class0", leaf_sigma=400, base_sigma=20000),
+    "mix_skewed": dict(depths=(1, 6), classes="skewed", leaf_sigma=400, base_sigma=20000),
+    "deep_uniform": dict(depths=(6, 6), classes="uniform", leaf_sigma=800, base_sigma=20000),
+    "shallow_skewed": dict(depths=(1, 2), classes="skewed", leaf_sigma=2000, base_sigma=100000),
+    "saturate": dict(depths=(1, 6), classes="skewed", leaf_sigma=None, base_sigma=None),
+}
+
+CLASS_SPLITS = {
+    "class0": [1.0, 0.0, 0.0, 0.0],
+    "uniform": [0.25, 0.25, 0.25, 0.25],
+    "skewed": [0.7, 0.2, 0.08, 0.02],
+}
+
+
+# =============================================================================
+# Feature key distributions of the testbench's generated events
+# =============================================================================
+
+def sample_pt(rng, rank=0):
+    """pT of a leading object of the given rank within its type."""
+    draws = []
+    for _ in range(max(1, 4 - rank)):
+        pick = rng.integers(0, 100)
+        if pick < 8:
+            draws.append(rng.integers(0, 16))
+        elif pick < 83:
+            draws.append(min(65535, int(rng.exponential(150.0))))
+        elif pick < 96:
+            draws.append(rng.integers(0, 4001))
+        else:
+            draws.append(rng.integers(60000, 65536))
+    return int(max(draws))
+
+
+def sample_key(rng, feature):
+    """A key drawn near the values that the feature takes."""
+    if feature < 40:
+        obj, field = divmod(feature, 4)
+        rank = obj if obj < 4 else (obj - 4) % 2
+        if field == 0:
+            return sample_pt(rng, rank)
+        if field == 1:
+            return int(rng.integers(-1300, 1301)) + 2048
+        if field == 2:
+            return int(rng.integers(0, 4096))
+        return int(rng.integers(0, 65536))
+    if feature < 44:
+        return int(rng.integers(0, [13, 8, 6, 5][feature - 40]))
+    if feature < 52:
+        return min(65535, int(rng.exponential(400.0)))
+    if feature == 52:
+        return int(rng.integers(0, 1500)) if rng.random() < 0.9 else int(rng.integers(0, 65536))
+    if feature == 53:
+        return int(rng.integers(0, 800))
+    if feature < 56:
+        return int(rng.integers(0, 4096))
+    return int(rng.integers(0, 65536))
+
+
+def sample_threshold(rng, feature):
+    pick = rng.random()
+    if pick < 0.03:
+        return 0
+    if pick < 0.05:
+        return 0xFFFF
+    return sample_key(rng, feature) & 0xFFFF
+
+
+def sample_feature(rng):
+    if rng.random() < 0.85:
+        return int(rng.integers(0, RAW_FEATURES))
+    return int(rng.integers(RAW_FEATURES, FEATURES))
+
+
+def junk(rng, mask, rate=0.1):
+    """Random bits outside the field mask, which the block must ignore."""
+    if rng.random() < rate:
+        return int(rng.integers(0, 1 << 32)) & ~mask & 0xFFFFFFFF
+    return 0
+
+
+# =============================================================================
+# Ensemble
+# =============================================================================
+
+def leaf_value(rng, recipe):
+    if recipe["leaf_sigma"] is None:
+        magnitude = int(rng.integers(20000, 32768))
+        return magnitude if rng.random() < 0.5 else -magnitude
+    if rng.random() < 0.05:
+        return int(rng.integers(-32768, 32768))
+    return int(np.clip(round(rng.normal(0.0, recipe["leaf_sigma"])), -32768, 32767))
+
+
+def make_tree(rng, recipe, depth):
+    """Heap-ordered nodes (63) and leaves (64) of one padded tree."""
+    nodes = []
+    for level in range(LEVELS):
+        for _ in range(1 << level):
+            if level < depth:
+                feature = sample_feature(rng)
+                nodes.append((int(rng.integers(0, 2)), feature, sample_threshold(rng, feature)))
+            else:
+                nodes.append((1, int(rng.integers(0, FEATURES)), 0))
+    real = [leaf_value(rng, recipe) for _ in range(1 << depth)]
+    repeat = 1 << (LEVELS - depth)
+    leaves = [real[i // repeat] for i in range(64)]
+    return nodes, leaves
+
+
+def generate(recipe_name, seed):
+    recipe = RECIPES[recipe_name]
+    rng = np.random.default_rng(seed)
+    words = []
+    split = CLASS_SPLITS[recipe["classes"]]
+    leaf_mean = np.zeros(CLASSES)
+    leaf_var = np.zeros(CLASSES)
+    trees_per_class = np.zeros(CLASSES, dtype=int)
+
+    # Lane blocks
+    for lane in range(LANES):
+        block = lane * LANE_WORDS
+        classes = []
+        for tree in range(TREES):
+            depth = int(rng.integers(recipe["depths"][0], recipe["depths"][1] + 1))
+            nodes, leaves = make_tree(rng, recipe, depth)
+            for heap, (dflt, feature, threshold) in enumerate(nodes):
+                value = (dflt << 23) | (feature << 16) | threshold
+                words.append((block + 64 * tree + heap, value | junk(rng, 0xFFFFFF)))
+            for row in range(32):
+                value = (leaves[2 * row] & 0xFFFF) | ((leaves[2 * row + 1] & 0xFFFF) << 16)
+                words.append((block + LEAF_ROW0 + 32 * tree + row, value))
+            cls = int(rng.choice(CLASSES, p=split))
+            classes.append(cls)
+            leaf_mean[cls] += np.mean(leaves)
+            leaf_var[cls] += np.var(leaves)
+            trees_per_class[cls] += 1
+        class_word = sum(c << (2 * t) for t, c in enumerate(classes))
+        words.append((block + CLASS_WORD, class_word | junk(rng, 0xFFFF)))
+
+    # Base scores
+    base = []
+    for c in range(CLASSES):
+        if recipe["base_sigma"] is None:
+            value = [8200000, -8200000, 8388000, -8388000][c]
+        else:
+            value = int(round(rng.normal(0.0, recipe["base_sigma"])))
+        base.append(value)
+        words.append((BASE_SCORE0 + c, (value & 0xFFFFFF) | junk(rng, 0xFFFFFF)))
+
+    # Cuts near the score and key distributions
+    for j in range(CUTS):
+        if rng.random() < 0.5:
+            cls = int(rng.choice(CLASSES, p=[0.55, 0.15, 0.15, 0.15]))
+            spread = max(1.0, float(np.sqrt(leaf_var[cls])))
+            centre = base[cls] + leaf_mean[cls]
+            threshold = int(np.clip(round(rng.normal(centre, 1.5 * spread)), -8388608, 8388607))
+            if rng.random() < 0.05:
+                threshold = int(rng.choice([-8388608, 8388607, 0]))
+            index = cls | (int(rng.integers(0, 32)) << 2)
+            source = 0
+        else:
+            index = sample_feature(rng)
+            threshold = sample_threshold(rng, index)
+            source = 1
+        op = int(rng.integers(0, 2))
+        words.append((CUT0 + 2 * j, (threshold & 0xFFFFFF) | junk(rng, 0xFFFFFF)))
+        words.append((CUT0 + 2 * j + 1, (op << 8 | source << 7 | index) | junk(rng, 0x1FF)))
+
+    # Trigger masks and modes, some never firing. The two veto bits take three
+    # cuts in AND mode so that they stay rare.
+    order = rng.permutation(TRIGGERS).tolist()
+    empty = set(order[:6])
+    vetoes = order[6:8]
+    for i in range(TRIGGERS):
+        mask = 0
+        if i not in empty:
+            size = 3 if i in vetoes else int(rng.integers(1, 4))
+            for j in rng.choice(CUTS, size=size, replace=False):
+                mask |= 1 << int(j)
+        mode = 0 if i in vetoes else int(rng.integers(0, 2))
+        words.append((TRIG0 + 4 * i, mask & 0xFFFFFFFF))
+        words.append((TRIG0 + 4 * i + 1, mask >> 32))
+        words.append((TRIG0 + 4 * i + 2, mode | junk(rng, 0x1)))
+
+    # Prescales, 0 and 1 included
+    for i in range(TRIGGERS):
+        pick = rng.random()
+        if pick < 0.4:
+            prescale = 1
+        elif pick < 0.5:
+            prescale = 0
+        elif pick < 0.8:
+            prescale = int(rng.integers(2, 11))
+        elif pick < 0.95:
+            prescale = int(rng.integers(11, 1001))
+        else:
+            prescale = 65535
+        words.append((PRESCALE0 + i, prescale | junk(rng, 0xFFFF)))
+
+    veto = 0
+    for i in vetoes:
+        veto |= 1 << int(i)
+    accept = 0
+    for i in rng.choice(TRIGGERS, size=8, replace=False):
+        accept |= 1 << int(i)
+    return words, veto, accept, trees_per_class
+
+
+def write(path, recipe_name, seed):
+    words, veto, accept, trees_per_class = generate(recipe_name, seed)
+    with open(path, "w", encoding="ascii") as out:
+        out.write("# Gravina-BDT ensemble\n")
+        out.write(f"# recipe {recipe_name} seed {seed}\n")
+        out.write("# trees per class " + " ".join(str(int(n)) for n in trees_per_class) + "\n")
+        out.write(f"veto_mask 0x{veto:016x}\n")
+        out.write(f"accept_mask 0x{accept:016x}\n")
+        for word, value in words:
+            out.write(f"0x{word:04x} 0x{value:08x}\n")
+
+
+def main(argv):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--recipe", choices=sorted(RECIPES), default="mix_uniform")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args(argv)
+    write(args.out, args.recipe, args.seed)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))

@@ -1,0 +1,658 @@
+// =============================================================================
+// gv_model.cpp : model host window, markers, alignment and counters
+// =============================================================================
+
+#include "gv_model.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+
+namespace gv {
+
+// =============================================================================
+// Datasheet functions
+// =============================================================================
+
+uint16_t crc16Bits(uint16_t crc, uint64_t data, int bits) {
+  for (int i = bits - 1; i >= 0; --i) {
+    const bool feedback = ((crc >> 15) & 1) ^ ((data >> i) & 1);
+    crc = static_cast<uint16_t>(crc << 1);
+    if (feedback) crc ^= 0x1021;
+  }
+  return crc;
+}
+
+uint16_t frameCrc(const uint64_t words[kFrameWords]) {
+  uint16_t crc = 0xFFFF;
+  for (int w = 0; w < kObjWords; ++w) crc = crc16Bits(crc, words[w], 64);
+  return crc16Bits(crc, words[kObjWords] >> 16, 48);
+}
+
+uint16_t crc16Bytes(const uint8_t* data, size_t len) {
+  uint16_t crc = 0xFFFF;
+  for (size_t i = 0; i < len; ++i) crc = crc16Bits(crc, data[i], 8);
+  return crc;
+}
+
+uint64_t objectWord(bool present, int type, uint16_t pt, int eta, uint16_t phi, uint32_t quality) {
+  return (uint64_t(present ? 1 : 0) << 63) | (uint64_t(type & 7) << 60) | (uint64_t(pt) << 44) |
+         (uint64_t(uint32_t(eta) & 0xFFF) << 32) | (uint64_t(phi & 0xFFF) << 20) |
+         uint64_t(quality & 0xFFFFF);
+}
+
+uint64_t trailerWord(uint16_t tag, int lane, uint16_t crc) {
+  return (uint64_t(tag) << 48) | (uint64_t(lane & 7) << 45) | crc;
+}
+
+uint16_t etaKey(uint16_t eta12) {
+  return static_cast<uint16_t>(((~eta12 >> 11) & 1) << 11 | (eta12 & 0x7FF));
+}
+
+uint16_t phiKey(uint16_t phi12) { return phi12 & 0xFFF; }
+
+uint16_t deltaPhi(uint16_t phi_a, uint16_t phi_b) {
+  const int d = (int(phi_a) - int(phi_b)) & 0xFFF;
+  return static_cast<uint16_t>(d > 2048 ? 4096 - d : d);
+}
+
+uint16_t deltaEta(uint16_t eta_a, uint16_t eta_b) {
+  const int a = signExtend(eta_a, 12);
+  const int b = signExtend(eta_b, 12);
+  return static_cast<uint16_t>(std::abs(a - b));
+}
+
+int32_t saturateScore(int64_t value) {
+  if (value > kScoreMax) return kScoreMax;
+  if (value < kScoreMin) return kScoreMin;
+  return static_cast<int32_t>(value);
+}
+
+int32_t signExtend(uint32_t value, int bits) {
+  const uint32_t mask = (bits == 32) ? 0xFFFFFFFFu : ((1u << bits) - 1);
+  value &= mask;
+  if (bits < 32 && (value >> (bits - 1)) & 1) value |= ~mask;
+  return static_cast<int32_t>(value);
+}
+
+int slotType(int slot) {
+  if (slot < 16) return 1;
+  if (slot < 32) return 2;
+  if (slot < 40) return 3;
+  if (slot < 48) return 4;
+  return 5;
+}
+
+uint32_t EventResult::lane_flag_word() const {
+  uint32_t word = 0;
+  for (int l = 0; l < kLanes; ++l) word |= flags[l].nibble() << (4 * l);
+  return word;
+}
+
+// =============================================================================
+// Construction and reset
+// =============================================================================
+
+Model::Model(const BuildConfig& config) : config_(config) {
+  for (int b = 0; b < 2; ++b) {
+    table_[b].assign(kTableWords, 0);
+    known_[b].assign(kTableWords, 0);
+  }
+  reset(0);
+}
+
+void Model::reset(uint64_t edge) {
+  run_en_      = false;
+  latency_     = kNaturalLatency;
+  bank_sel_    = 0;
+  veto_mask_   = 0;
+  accept_mask_ = 0;
+  for (auto& rule : rules_) rule = 0;
+  daq_water_   = 0x0818;
+  boundary_    = 0;
+
+  have_open_         = false;
+  run_start_pending_ = false;
+  run_has_event_     = false;
+  have_run_tag_      = false;
+  have_last_tag_     = false;
+  last_tag_          = 0;
+  run_en_changed_    = false;
+  stray_log_.clear();
+
+  for (auto& count : prescale_count_) count = 0;
+  have_prev_bank_ = false;
+  for (auto& history : rule_history_) history.clear();
+
+  for (auto& frame : frame_) frame = Frame();
+  events_in_flight_.clear();
+  decisions_.clear();
+  results_.clear();
+
+  events_      = 0;
+  accepts_     = 0;
+  marker_drop_ = 0;
+  marker_idle_ = 0;
+  tag_seq_     = 0;
+  for (auto& lane : lane_cnt_)
+    for (auto& counter : lane) counter = CounterRange();
+  last_activity_edge_ = edge;
+}
+
+// =============================================================================
+// Table window
+// =============================================================================
+
+bool Model::tableWordMask(uint32_t word, uint32_t* mask) const {
+  *mask = 0;
+  if (word < 0x8000) {
+    const uint32_t lane = word / kLaneWords;
+    const uint32_t offset = word % kLaneWords;
+    if (lane >= uint32_t(config_.tree_lanes)) return false;
+    if (offset < kLeafRow0) {
+      if (offset % 64 == 63) return false;
+      *mask = 0xFFFFFF;
+      return true;
+    }
+    if (offset < kClassWord) {
+      *mask = 0xFFFFFFFF;
+      return true;
+    }
+    if (offset == kClassWord) {
+      *mask = config_.multiclass_en ? 0xFFFF : 0;
+      return true;
+    }
+    return false;
+  }
+  if (word >= kBaseScore0 && word < kBaseScore0 + kClasses) {
+    *mask = (config_.multiclass_en || word == kBaseScore0) ? 0xFFFFFF : 0;
+    return true;
+  }
+  if (word >= kCut0 && word < kCut0 + 2 * kCuts) {
+    *mask = ((word - kCut0) % 2 == 0) ? 0xFFFFFF : 0x1FF;
+    return true;
+  }
+  if (word >= kTrig0 && word < kTrig0 + 4 * kTriggers) {
+    switch ((word - kTrig0) % 4) {
+      case 0:
+      case 1: *mask = 0xFFFFFFFF; return true;
+      case 2: *mask = 0x1; return true;
+      default: return false;
+    }
+  }
+  if (word >= kPrescale0 && word < kPrescale0 + kTriggers) {
+    *mask = 0xFFFF;
+    return true;
+  }
+  return false;
+}
+
+void Model::pokeTable(int bank, uint32_t word, uint32_t value) {
+  uint32_t mask = 0;
+  tableWordMask(word, &mask);
+  table_[bank][word] = value & mask;
+  known_[bank][word] = 1;
+}
+
+uint32_t Model::peekTable(int bank, uint32_t word) const { return table_[bank][word]; }
+
+uint32_t Model::tableWord(int bank, uint32_t word) {
+  if (!known_[bank][word] && error_.empty()) {
+    char text[96];
+    snprintf(text, sizeof text, "event used table word 0x%04x of bank %d that was never loaded", word, bank);
+    error_ = text;
+  }
+  return table_[bank][word];
+}
+
+void Model::setRegisters(uint64_t veto, uint64_t accept, const uint32_t rules[kRules]) {
+  veto_mask_ = veto;
+  accept_mask_ = accept;
+  for (int r = 0; r < kRules; ++r) rules_[r] = rules[r];
+}
+
+// =============================================================================
+// Markers
+// =============================================================================
+
+void Model::marker(uint64_t edge, uint16_t tag) {
+  last_activity_edge_ = edge;
+  if (!run_en_) {
+    if (marker_idle_ != 0xFFFFFFFF) ++marker_idle_;
+    return;
+  }
+  if (have_open_ && edge - last_open_edge_ < uint64_t(kMarkerSpacing)) {
+    if (marker_drop_ != 0xFFFFFFFF) ++marker_drop_;
+    return;
+  }
+
+  OpenEvent event;
+  event.marker_edge = edge;
+  event.tag         = tag;
+  event.bank        = bank_sel_;
+  event.latency     = latency_;
+  event.number      = events_;
+  event.run_first   = run_start_pending_;
+  event.seq_err     = !event.run_first && have_run_tag_ && tag != uint16_t(last_run_tag_ + 1);
+  if (event.seq_err && tag_seq_ != 0xFFFFFFFF) ++tag_seq_;
+
+  run_start_pending_ = false;
+  run_has_event_     = true;
+  have_run_tag_      = true;
+  last_run_tag_      = tag;
+  have_last_tag_     = true;
+  last_tag_          = tag;
+  have_open_         = true;
+  last_open_edge_    = edge;
+  ++events_;
+  events_in_flight_.push_back(event);
+}
+
+// =============================================================================
+// Frame assembly and attribution
+// =============================================================================
+
+int Model::heldFrames(int lane) const {
+  int held = 0;
+  for (const auto& event : events_in_flight_)
+    if (event.held[lane]) ++held;
+  return held;
+}
+
+void Model::incrementLane(int lane, int counter) {
+  CounterRange& range = lane_cnt_[lane][counter];
+  if (range.lo != 0xFFFFFFFF) ++range.lo;
+  if (range.hi != 0xFFFFFFFF) ++range.hi;
+}
+
+// STRAY and TRUNC count only while the run is enabled. Which edge's RUN_EN
+// gates them is left open, so near a RUN_EN change either outcome is allowed.
+void Model::countStray(uint64_t edge, int lane, int counter) {
+  while (!stray_log_.empty() && stray_log_.front().edge + kStrayGuard < edge) stray_log_.pop_front();
+  CounterRange& range = lane_cnt_[lane][counter];
+  if (run_en_changed_ && edge <= run_en_change_edge_ + kStrayGuard) {
+    if (range.hi != 0xFFFFFFFF) ++range.hi;
+    return;
+  }
+  if (run_en_) incrementLane(lane, counter);
+  stray_log_.push_back({edge, lane, counter, run_en_});
+}
+
+void Model::laneWord(uint64_t edge, int lane, bool start, uint64_t data) {
+  last_activity_edge_ = edge;
+  Frame& frame = frame_[lane];
+
+  if (start) {
+    if (frame.active) countStray(edge, lane, kCntTrunc);
+    frame = Frame();
+    frame.active = true;
+    frame.start = edge;
+    if (heldFrames(lane) >= kFrameSlots) {
+      frame.discard = true;
+      countStray(edge, lane, kCntStray);
+    }
+  } else if (!frame.active) {
+    countStray(edge, lane, kCntStray);
+    return;
+  }
+
+  frame.words[frame.count++] = data;
+  if (frame.count < kFrameWords) return;
+
+  const Frame complete = frame;
+  frame = Frame();
+  if (!complete.discard) attribute(edge, lane, complete);
+}
+
+void Model::attribute(uint64_t edge, int lane, const Frame& frame) {
+  const uint64_t trailer = frame.words[kObjWords];
+  const uint16_t tag = uint16_t(trailer >> 48);
+  const int lane_field = int((trailer >> 45) & 7);
+  const bool crc_ok = frameCrc(frame.words) == uint16_t(trailer & 0xFFFF);
+  const uint64_t s = frame.start;
+
+  auto is_open = [&](const OpenEvent& e) {
+    return !e.read_done && e.marker_edge <= edge && edge <= e.marker_edge + kTrailerLast;
+  };
+  auto in_window = [&](const OpenEvent& e) { return e.marker_edge <= s && s <= e.marker_edge + kSkewMax; };
+
+  // Corrupt frame
+  if (!crc_ok) {
+    for (auto& e : events_in_flight_)
+      if (is_open(e) && in_window(e)) e.flags[lane].crc = true;
+    return;
+  }
+
+  OpenEvent* target = nullptr;
+  if (lane_field == lane) {
+    for (auto& e : events_in_flight_) {
+      if (is_open(e) && e.tag == tag) {
+        target = &e;
+        break;
+      }
+    }
+  }
+
+  // Wrong lane or unknown tag
+  if (target == nullptr) {
+    for (auto& e : events_in_flight_)
+      if (is_open(e) && in_window(e)) e.flags[lane].tag = true;
+    countStray(edge, lane, kCntStray);
+    return;
+  }
+
+  // Frame for an open event
+  if (s < target->marker_edge) {
+    target->flags[lane].skew = true;
+  } else if (s <= target->marker_edge + kSkewMax) {
+    if (!target->held[lane]) {
+      target->held[lane] = 1;
+      for (int w = 0; w < kFrameWords; ++w) target->words[lane][w] = frame.words[w];
+    } else {
+      target->flags[lane].tag = true;
+    }
+  } else if (error_.empty()) {
+    error_ = "frame attributed with its start after the window and its trailer before the close";
+  }
+}
+
+// =============================================================================
+// Edge processing
+// =============================================================================
+
+void Model::endEdge(uint64_t edge) {
+  for (auto& e : events_in_flight_) {
+    if (e.marker_edge + kTrailerLast == edge) {
+      for (int l = 0; l < kLanes; ++l)
+        if (frame_[l].active) e.flags[l].skew = true;
+    }
+  }
+
+  while (!events_in_flight_.empty() && events_in_flight_.front().marker_edge + kReadAt == edge) {
+    readEvent(events_in_flight_.front(), edge);
+    events_in_flight_.pop_front();
+  }
+
+  while (!decisions_.empty() && decisions_.front().edge == edge) {
+    if (decisions_.front().accept) ++accepts_;
+    decisions_.pop_front();
+    last_activity_edge_ = edge;
+  }
+}
+
+void Model::readEvent(OpenEvent& event, uint64_t edge) {
+  event.read_done = true;
+  last_activity_edge_ = edge;
+
+  EventResult result;
+  result.number        = event.number;
+  result.marker_edge   = event.marker_edge;
+  result.record_edge   = event.marker_edge + kRecordAt;
+  result.decision_edge = event.marker_edge + event.latency;
+  result.tag           = event.tag;
+  result.bank          = event.bank;
+  result.run_first     = event.run_first;
+  result.seq_err       = event.seq_err;
+
+  for (int l = 0; l < kLanes; ++l) {
+    const bool good = event.held[l] && !event.flags[l].tag;
+    result.lane_good[l] = good;
+    if (good) {
+      for (int w = 0; w < kObjWords; ++w) result.words[kObjWords * l + w] = event.words[l][w];
+      continue;
+    }
+    LaneFlags flags = event.flags[l];
+    flags.absent = !flags.skew && !flags.tag && !flags.crc;
+    result.flags[l] = flags;
+    if (flags.absent) incrementLane(l, kCntAbsent);
+    if (flags.crc) incrementLane(l, kCntCrc);
+    if (flags.tag) incrementLane(l, kCntTag);
+    if (flags.skew) incrementLane(l, kCntSkew);
+  }
+
+  evaluate(result);
+  prescaleStep(result);
+  finalStep(result);
+
+  Decision decision;
+  decision.marker_edge = event.marker_edge;
+  decision.edge        = result.decision_edge;
+  decision.accept      = result.accept;
+  decisions_.push_back(decision);
+  results_.push_back(result);
+}
+
+bool Model::busy(uint64_t edge) const {
+  for (const auto& e : events_in_flight_)
+    if (e.marker_edge < edge) return true;
+  for (const auto& d : decisions_)
+    if (d.marker_edge < edge && edge <= d.edge) return true;
+  return false;
+}
+
+bool Model::busyBoundary(uint64_t edge) const {
+  for (const auto& e : events_in_flight_)
+    if (e.marker_edge + 1 >= edge) return true;
+  for (const auto& d : decisions_)
+    if (d.edge + 1 >= edge && d.edge <= edge + 1) return true;
+  return false;
+}
+
+bool Model::runConstantWritable(uint64_t edge) const { return !run_en_ && !busy(edge); }
+
+CounterRange Model::laneCounter(int lane, int counter) const { return lane_cnt_[lane][counter]; }
+
+// =============================================================================
+// Host accesses
+// =============================================================================
+
+bool Model::isRunConstant(uint32_t addr) const {
+  return addr == kRegLatency || addr == kRegBankSel || (addr >= kRegVetoLo && addr <= kRegRule0 + 12);
+}
+
+HostResult Model::hostRead(uint64_t edge, uint32_t addr) {
+  HostResult result;
+  if (addr & 3) {
+    result.err_known = false;
+    result.check_mask = 0;
+    return result;
+  }
+  if (addr >= kTableBase && addr <= kTableEnd) {
+    const uint32_t word = (addr - kTableBase) / 4;
+    uint32_t mask = 0;
+    if (!tableWordMask(word, &mask)) {
+      result.err = true;
+      return result;
+    }
+    const int bank = 1 - bank_sel_;
+    result.value = table_[bank][word];
+    result.check_mask = known_[bank][word] ? 0xFFFFFFFF : ~mask;
+    return result;
+  }
+  if (addr >= 0x80000 && addr <= 0xBFFFF) {
+    result.err = true;
+    return result;
+  }
+  return registerRead(edge, addr);
+}
+
+HostResult Model::registerRead(uint64_t edge, uint32_t addr) {
+  HostResult result;
+  const bool quiet = edge > last_activity_edge_ + kQuietEdges;
+  const uint32_t counter_mask = quiet ? 0xFFFFFFFF : 0;
+
+  if (addr >= kRegLaneCnt0 && addr < kRegLaneCnt0 + kLanes * kLaneCntStride) {
+    const uint32_t lane = (addr - kRegLaneCnt0) / kLaneCntStride;
+    const uint32_t index = ((addr - kRegLaneCnt0) % kLaneCntStride) / 4;
+    if (index >= uint32_t(kLaneCounters)) {
+      result.err = true;
+      return result;
+    }
+    const CounterRange range = lane_cnt_[lane][index];
+    result.value = range.lo;
+    result.check_mask = (quiet && range.lo == range.hi) ? 0xFFFFFFFF : 0;
+    return result;
+  }
+  if (addr >= kRegRate0 && addr < kRegRate0 + 4 * kTriggers) {
+    result.check_mask = 0;
+    return result;
+  }
+
+  switch (addr) {
+    case kRegId: result.value = kIdValue; break;
+    case kRegBuild:
+      result.value = uint32_t(config_.tree_lanes & 0xFF) | (config_.pairwise_en << 8) | (config_.spy_en << 9) |
+                     (config_.multiclass_en << 10) | (uint32_t(kNaturalLatency) << 16) | (kVersion << 24);
+      break;
+    case kRegCtrl: result.value = run_en_ ? 1 : 0; break;
+    case kRegStatus: {
+      const bool busy_now = busy(edge);
+      result.value = (run_en_ ? 1u : 0u) | (busy_now ? 2u : 0u) | (uint32_t(bank_sel_) << 2) |
+                     (run_has_event_ ? 0x20u : 0u);
+      result.check_mask = 0x1D;
+      if (!busyBoundary(edge)) result.check_mask |= 0x02;
+      if (run_en_ && (!run_has_event_ || edge > last_open_edge_ + 2)) result.check_mask |= 0x20;
+      break;
+    }
+    case kRegLatency: result.value = uint32_t(latency_); break;
+    case kRegBankSel: result.value = uint32_t(bank_sel_); break;
+    case kRegVetoLo: result.value = uint32_t(veto_mask_); break;
+    case kRegVetoHi: result.value = uint32_t(veto_mask_ >> 32); break;
+    case kRegAcceptLo: result.value = uint32_t(accept_mask_); break;
+    case kRegAcceptHi: result.value = uint32_t(accept_mask_ >> 32); break;
+    case kRegRule0:
+    case kRegRule0 + 4:
+    case kRegRule0 + 8:
+    case kRegRule0 + 12: result.value = rules_[(addr - kRegRule0) / 4] & 0x81FF01FF; break;
+    case kRegBoundary: result.value = boundary_; break;
+    case kRegDaqWater: result.value = daq_water_; break;
+    case kRegSwapCtrl:
+    case kRegSwapStatus:
+    case kRegSnapSeq:
+    case kRegSpyCtrl:
+    case kRegSpyStatus:
+    case kRegDaqStatus:
+    case kRegDaqDrops: result.check_mask = 0; break;
+    case kRegLastTag:
+      result.value = have_last_tag_ ? (0x10000u | last_tag_) : 0;
+      result.check_mask = counter_mask;
+      break;
+    case kRegEvents: result.value = events_; result.check_mask = counter_mask; break;
+    case kRegAccepts: result.value = accepts_; result.check_mask = counter_mask; break;
+    case kRegMarkerDrop: result.value = marker_drop_; result.check_mask = counter_mask; break;
+    case kRegMarkerIdle: result.value = marker_idle_; result.check_mask = counter_mask; break;
+    case kRegTagSeq: result.value = tag_seq_; result.check_mask = counter_mask; break;
+    default: result.err = true; break;
+  }
+  return result;
+}
+
+HostResult Model::hostWrite(uint64_t edge, uint32_t addr, uint32_t data, uint32_t strb) {
+  HostResult result;
+  result.check_mask = 0;
+  if ((addr & 3) || strb != 0xF) {
+    result.err = true;
+    return result;
+  }
+  if (addr >= kTableBase && addr <= kTableEnd) {
+    const uint32_t word = (addr - kTableBase) / 4;
+    uint32_t mask = 0;
+    if (!tableWordMask(word, &mask)) {
+      result.err = true;
+      return result;
+    }
+    const int bank = 1 - bank_sel_;
+    table_[bank][word] = data & mask;
+    known_[bank][word] = 1;
+    return result;
+  }
+  if (addr >= 0x80000 && addr <= 0xBFFFF) {
+    result.err_known = false;
+    return result;
+  }
+  return registerWrite(edge, addr, data);
+}
+
+HostResult Model::registerWrite(uint64_t edge, uint32_t addr, uint32_t data) {
+  HostResult result;
+  result.check_mask = 0;
+
+  if (isRunConstant(addr)) {
+    if (!runConstantWritable(edge)) {
+      result.err = true;
+      return result;
+    }
+    if (addr == kRegLatency) {
+      const uint32_t value = data & 0xFF;
+      if (value < uint32_t(kNaturalLatency) || (data >> 8) != 0) {
+        result.err = true;
+        return result;
+      }
+      latency_ = int(value);
+    } else if (addr == kRegBankSel) {
+      bank_sel_ = int(data & 1);
+    } else if (addr == kRegVetoLo) {
+      veto_mask_ = (veto_mask_ & 0xFFFFFFFF00000000ull) | data;
+    } else if (addr == kRegVetoHi) {
+      veto_mask_ = (veto_mask_ & 0xFFFFFFFFull) | (uint64_t(data) << 32);
+    } else if (addr == kRegAcceptLo) {
+      accept_mask_ = (accept_mask_ & 0xFFFFFFFF00000000ull) | data;
+    } else if (addr == kRegAcceptHi) {
+      accept_mask_ = (accept_mask_ & 0xFFFFFFFFull) | (uint64_t(data) << 32);
+    } else {
+      const uint32_t window = data & 0x1FF;
+      const bool enable = (data >> 31) & 1;
+      if (enable && (window == 0 || window > 256)) {
+        result.err = true;
+        return result;
+      }
+      rules_[(addr - kRegRule0) / 4] = data & 0x81FF01FF;
+    }
+    return result;
+  }
+
+  switch (addr) {
+    case kRegCtrl: {
+      const bool enable = data & 1;
+      if (enable != run_en_) {
+        // Strays counted just before the change may fall on either side of it
+        for (const auto& entry : stray_log_) {
+          if (entry.edge + kStrayGuard < edge) continue;
+          CounterRange& range = lane_cnt_[entry.lane][entry.counter];
+          if (entry.counted && range.lo > 0) --range.lo;
+          if (!entry.counted && range.hi != 0xFFFFFFFF) ++range.hi;
+        }
+        stray_log_.clear();
+        run_en_changed_ = true;
+        run_en_change_edge_ = edge;
+      }
+      if (enable && !run_en_) {
+        run_start_pending_ = true;
+        run_has_event_ = false;
+        have_run_tag_ = false;
+      }
+      run_en_ = enable;
+      if (data & 2) {
+        events_ = 0;
+        accepts_ = 0;
+        marker_drop_ = 0;
+        marker_idle_ = 0;
+        tag_seq_ = 0;
+        for (auto& lane : lane_cnt_)
+          for (auto& counter : lane) counter = CounterRange();
+      }
+      break;
+    }
+    case kRegBoundary: boundary_ = data; break;
+    case kRegDaqWater: daq_water_ = data & 0x3F3F; break;
+    case kRegSpyCtrl:
+      if (!config_.spy_en) result.err = true;
+      else result.err_known = false;
+      break;
+    case kRegSwapCtrl: result.err_known = false; break;
+    default: result.err = true; break;
+  }
+  return result;
+}
+
+}  // namespace gv

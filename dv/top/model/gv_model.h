@@ -1,0 +1,345 @@
+// =============================================================================
+// gv_model.h : transaction-level reference model of the trigger processor
+// =============================================================================
+
+#ifndef GV_MODEL_H
+#define GV_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <vector>
+
+namespace gv {
+
+// =============================================================================
+// Constants
+// =============================================================================
+
+constexpr int kLanes          = 8;
+constexpr int kFrameWords     = 8;
+constexpr int kObjWords       = 7;
+constexpr int kSlots          = 56;
+constexpr int kFrameSlots     = 4;
+constexpr int kSkewMax        = 16;
+constexpr int kTrailerLast    = 23;
+constexpr int kReadAt         = 25;
+constexpr int kRecordAt       = 56;
+constexpr int kNaturalLatency = 57;
+constexpr int kLatencyMax     = 255;
+constexpr int kMarkerSpacing  = 8;
+constexpr int kFeatures       = 128;
+constexpr int kLeadObjects    = 10;
+constexpr int kTreesPerLane   = 8;
+constexpr int kLevels         = 6;
+constexpr int kClasses        = 4;
+constexpr int kCuts           = 64;
+constexpr int kTriggers       = 64;
+constexpr int kRules          = 4;
+constexpr int kPairs          = 24;
+constexpr int32_t kScoreMax   = 8388607;
+constexpr int32_t kScoreMin   = -8388608;
+constexpr uint64_t kStrayGuard = 4;
+constexpr uint64_t kQuietEdges = 6;
+
+constexpr uint32_t kTableBase  = 0x10000;
+constexpr uint32_t kTableEnd   = 0x3FFFF;
+constexpr uint32_t kTableWords = (kTableEnd - kTableBase + 1) / 4;
+
+// Table window word offsets
+constexpr uint32_t kLaneWords   = 1024;
+constexpr uint32_t kLeafRow0    = 512;
+constexpr uint32_t kClassWord   = 768;
+constexpr uint32_t kBaseScore0  = 0x8000;
+constexpr uint32_t kCut0        = 0x8040;
+constexpr uint32_t kTrig0       = 0x8100;
+constexpr uint32_t kPrescale0   = 0x8200;
+
+// Register byte addresses
+enum Reg : uint32_t {
+  kRegId          = 0x000,
+  kRegBuild       = 0x004,
+  kRegCtrl        = 0x008,
+  kRegStatus      = 0x00C,
+  kRegLatency     = 0x010,
+  kRegBankSel     = 0x014,
+  kRegSwapCtrl    = 0x018,
+  kRegSwapStatus  = 0x01C,
+  kRegVetoLo      = 0x020,
+  kRegVetoHi      = 0x024,
+  kRegAcceptLo    = 0x028,
+  kRegAcceptHi    = 0x02C,
+  kRegRule0       = 0x030,
+  kRegBoundary    = 0x040,
+  kRegSnapSeq     = 0x044,
+  kRegSpyCtrl     = 0x048,
+  kRegSpyStatus   = 0x04C,
+  kRegDaqWater    = 0x050,
+  kRegDaqStatus   = 0x054,
+  kRegDaqDrops    = 0x058,
+  kRegLastTag     = 0x060,
+  kRegEvents      = 0x064,
+  kRegAccepts     = 0x068,
+  kRegMarkerDrop  = 0x100,
+  kRegMarkerIdle  = 0x104,
+  kRegTagSeq      = 0x108,
+  kRegLaneCnt0    = 0x200,
+  kRegRate0       = 0x400,
+};
+
+constexpr uint32_t kIdValue      = 0x47564254;
+constexpr uint32_t kVersion      = 1;
+constexpr uint32_t kLaneCntStride = 0x20;
+
+enum LaneCounter { kCntAbsent = 0, kCntCrc, kCntTag, kCntSkew, kCntStray, kCntTrunc, kLaneCounters };
+
+// =============================================================================
+// Build options
+// =============================================================================
+
+struct BuildConfig {
+  int  tree_lanes    = 32;
+  bool pairwise_en   = true;
+  bool spy_en        = true;
+  bool multiclass_en = true;
+};
+
+// =============================================================================
+// Pure functions of the datasheet
+// =============================================================================
+
+uint16_t crc16Bits(uint16_t crc, uint64_t data, int bits);
+uint16_t frameCrc(const uint64_t words[kFrameWords]);
+uint16_t crc16Bytes(const uint8_t* data, size_t len);
+uint64_t objectWord(bool present, int type, uint16_t pt, int eta, uint16_t phi, uint32_t quality);
+uint64_t trailerWord(uint16_t tag, int lane, uint16_t crc);
+uint16_t etaKey(uint16_t eta12);
+uint16_t phiKey(uint16_t phi12);
+uint16_t deltaPhi(uint16_t phi_a, uint16_t phi_b);
+uint16_t deltaEta(uint16_t eta_a, uint16_t eta_b);
+int32_t  saturateScore(int64_t value);
+int32_t  signExtend(uint32_t value, int bits);
+int      slotType(int slot);
+
+// =============================================================================
+// Per-event results
+// =============================================================================
+
+struct LaneFlags {
+  bool skew   = false;
+  bool tag    = false;
+  bool crc    = false;
+  bool absent = false;
+  uint32_t nibble() const { return (skew << 3) | (tag << 2) | (crc << 1) | (absent ? 1u : 0u); }
+};
+
+struct Object {
+  bool     valid = false;
+  uint16_t pt    = 0;
+  uint16_t eta   = 0;
+  uint16_t phi   = 0;
+  uint32_t qual  = 0;
+  int      slot  = -1;
+};
+
+struct Feature {
+  bool     valid = false;
+  uint16_t key   = 0;
+};
+
+struct EventResult {
+  uint32_t  number     = 0;
+  uint64_t  marker_edge = 0;
+  uint64_t  record_edge = 0;
+  uint64_t  decision_edge = 0;
+  uint16_t  tag        = 0;
+  int       bank       = 0;
+  bool      run_first  = false;
+  bool      seq_err    = false;
+  bool      lane_good[kLanes] = {};
+  LaneFlags flags[kLanes];
+  uint64_t  words[kSlots] = {};
+  Object    slots[kSlots];
+  Object    lead[kLeadObjects];
+  int       counts[4] = {};
+  Feature   feat[kFeatures];
+  int32_t   scores[kClasses] = {};
+  uint64_t  raw        = 0;
+  uint64_t  prescaled  = 0;
+  bool      vetoed     = false;
+  uint32_t  rule_flags = 0;
+  bool      accept     = false;
+  uint32_t  lane_flag_word() const;
+};
+
+// Result of one host access. A bit clear in check_mask is not predicted.
+struct HostResult {
+  bool     err_known  = true;
+  bool     err        = false;
+  uint32_t value      = 0;
+  uint32_t check_mask = 0xFFFFFFFF;
+};
+
+// A counter the model predicts within a range, because the datasheet leaves
+// the edge of some increments open.
+struct CounterRange {
+  uint32_t lo = 0;
+  uint32_t hi = 0;
+};
+
+// =============================================================================
+// Model
+// =============================================================================
+
+class Model {
+ public:
+  explicit Model(const BuildConfig& config);
+
+  // Per-edge calls, in this order for one edge: hostRead, marker, laneWord,
+  // endEdge, hostWrite. reset replaces all of them at an edge with reset low.
+  void       reset(uint64_t edge);
+  HostResult hostRead(uint64_t edge, uint32_t addr);
+  void       marker(uint64_t edge, uint16_t tag);
+  void       laneWord(uint64_t edge, int lane, bool start, uint64_t data);
+  void       endEdge(uint64_t edge);
+  HostResult hostWrite(uint64_t edge, uint32_t addr, uint32_t data, uint32_t strb);
+
+  // Results in event order
+  bool              pendingResults() const { return !results_.empty(); }
+  const EventResult& frontResult() const { return results_.front(); }
+  void              popResult() { results_.pop_front(); }
+
+  // Table window in word units, inactive bank, no timing
+  bool tableWordMask(uint32_t word, uint32_t* mask) const;
+
+  // State for checks and stimulus
+  bool     runEnabled() const { return run_en_; }
+  int      latency() const { return latency_; }
+  int      bankSel() const { return bank_sel_; }
+  bool     busy(uint64_t edge) const;
+  bool     busyBoundary(uint64_t edge) const;
+  uint64_t lastOpenEdge() const { return last_open_edge_; }
+  bool     runConstantWritable(uint64_t edge) const;
+  CounterRange laneCounter(int lane, int counter) const;
+  uint32_t eventsCounter() const { return events_; }
+  uint32_t acceptsCounter() const { return accepts_; }
+  uint32_t markerDrops() const { return marker_drop_; }
+  uint32_t markerIdles() const { return marker_idle_; }
+  uint32_t tagSeqCounter() const { return tag_seq_; }
+  const BuildConfig& config() const { return config_; }
+
+  // Event evaluation from an aligned read, exposed for the self-test
+  void evaluate(EventResult& result);
+  void prescaleStep(EventResult& result);
+  void finalStep(EventResult& result);
+
+  // Direct table access for the self-test, bypassing the window rules
+  void     pokeTable(int bank, uint32_t word, uint32_t value);
+  uint32_t peekTable(int bank, uint32_t word) const;
+  void     setRegisters(uint64_t veto, uint64_t accept, const uint32_t rules[kRules]);
+
+  std::string error() const { return error_; }
+
+ private:
+  struct Frame {
+    bool     active   = false;
+    bool     discard  = false;
+    uint64_t start    = 0;
+    int      count    = 0;
+    uint64_t words[kFrameWords] = {};
+  };
+
+  struct OpenEvent {
+    uint64_t  marker_edge = 0;
+    uint16_t  tag         = 0;
+    int       bank        = 0;
+    int       latency     = kNaturalLatency;
+    bool      run_first   = false;
+    bool      seq_err     = false;
+    uint32_t  number      = 0;
+    int       held[kLanes] = {};
+    uint64_t  words[kLanes][kFrameWords] = {};
+    LaneFlags flags[kLanes];
+    bool      read_done   = false;
+  };
+
+  struct Decision {
+    uint64_t marker_edge = 0;
+    uint64_t edge        = 0;
+    bool     accept      = false;
+  };
+
+  struct StrayEntry {
+    uint64_t edge    = 0;
+    int      lane    = 0;
+    int      counter = 0;
+    bool     counted = false;
+  };
+
+  uint32_t tableWord(int bank, uint32_t word);
+  void     attribute(uint64_t edge, int lane, const Frame& frame);
+  void     readEvent(OpenEvent& event, uint64_t edge);
+  int      heldFrames(int lane) const;
+  void     countStray(uint64_t edge, int lane, int counter);
+  void     incrementLane(int lane, int counter);
+  HostResult registerRead(uint64_t edge, uint32_t addr);
+  HostResult registerWrite(uint64_t edge, uint32_t addr, uint32_t data);
+  bool     isRunConstant(uint32_t addr) const;
+
+  BuildConfig config_;
+
+  // Tables, both banks, in window word order
+  std::vector<uint32_t> table_[2];
+  std::vector<uint8_t>  known_[2];
+
+  // Registers
+  bool     run_en_      = false;
+  int      latency_     = kNaturalLatency;
+  int      bank_sel_    = 0;
+  uint64_t veto_mask_   = 0;
+  uint64_t accept_mask_ = 0;
+  uint32_t rules_[kRules] = {};
+  uint32_t daq_water_   = 0x0818;
+  uint32_t boundary_    = 0;
+
+  // Run state
+  bool     have_open_       = false;
+  uint64_t last_open_edge_  = 0;
+  bool     run_start_pending_ = false;
+  bool     run_has_event_   = false;
+  bool     have_run_tag_    = false;
+  uint16_t last_run_tag_    = 0;
+  bool     have_last_tag_   = false;
+  uint16_t last_tag_        = 0;
+  uint64_t run_en_change_edge_ = 0;
+  bool     run_en_changed_  = false;
+  uint64_t last_activity_edge_ = 0;
+  std::deque<StrayEntry> stray_log_;
+
+  // Final stage state
+  uint32_t prescale_count_[kTriggers] = {};
+  bool     have_prev_bank_  = false;
+  int      prev_bank_       = 0;
+  std::deque<bool> rule_history_[kRules];
+
+  // Lanes and events
+  Frame                 frame_[kLanes];
+  std::deque<OpenEvent> events_in_flight_;
+  std::deque<Decision>  decisions_;
+  std::deque<EventResult> results_;
+
+  // Counters
+  uint32_t events_      = 0;
+  uint32_t accepts_     = 0;
+  uint32_t marker_drop_ = 0;
+  uint32_t marker_idle_ = 0;
+  uint32_t tag_seq_     = 0;
+  CounterRange lane_cnt_[kLanes][kLaneCounters];
+
+  std::string error_;
+};
+
+}  // namespace gv
+
+#endif

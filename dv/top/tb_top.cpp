@@ -1,0 +1,1028 @@
+// =============================================================================
+// tb_top.cpp : top-level testbench against the reference model
+// =============================================================================
+
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <fstream>
+#include <memory>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "Vgv_top.h"
+#include "Vgv_top___024root.h"
+#include "apb.h"
+#include "lanes.h"
+#include "model/gv_model.h"
+#include "model/model_selftest.h"
+#include "verilated.h"
+
+#ifndef GV_TREE_LANES
+#define GV_TREE_LANES 32
+#endif
+#ifndef GV_PAIRWISE_EN
+#define GV_PAIRWISE_EN 1
+#endif
+#ifndef GV_SPY_EN
+#define GV_SPY_EN 1
+#endif
+#ifndef GV_MULTICLASS_EN
+#define GV_MULTICLASS_EN 1
+#endif
+
+namespace gvtb {
+
+// =============================================================================
+// Options and ensemble files
+// =============================================================================
+
+struct Options {
+  std::string test      = "physics";
+  std::string ensemble;
+  std::string ensemble2;
+  std::string ensdir    = "build/top/ensembles";
+  std::string reset_at  = "clear";
+  int         events    = 200;
+  uint64_t    seed      = 1;
+  int         latency   = gv::kNaturalLatency;
+  uint64_t    max_cycles = 0;
+  double      fault_rate  = 0.45;
+  int         fault_lanes = 2;
+};
+
+std::string plusarg(int argc, char** argv, const char* name, const std::string& fallback) {
+  const std::string prefix = std::string("+") + name + "=";
+  for (int i = 1; i < argc; ++i)
+    if (std::strncmp(argv[i], prefix.c_str(), prefix.size()) == 0) return argv[i] + prefix.size();
+  return fallback;
+}
+
+bool hasPlusarg(int argc, char** argv, const char* name) {
+  const std::string prefix = std::string("+") + name;
+  for (int i = 1; i < argc; ++i)
+    if (std::strncmp(argv[i], prefix.c_str(), prefix.size()) == 0) return true;
+  return false;
+}
+
+struct Ensemble {
+  std::string name;
+  std::vector<std::pair<uint32_t, uint32_t>> words;
+  uint64_t veto_mask = 0;
+  uint64_t accept_mask = 0;
+};
+
+bool loadEnsemble(const std::string& path, Ensemble* ensemble, std::string* error) {
+  std::ifstream file(path);
+  if (!file) {
+    *error = "cannot open ensemble file " + path;
+    return false;
+  }
+  ensemble->name = path;
+  std::string line;
+  int number = 0;
+  while (std::getline(file, line)) {
+    ++number;
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    std::string first, second, extra;
+    fields >> first >> second;
+    if (first.empty() || second.empty() || (fields >> extra)) {
+      *error = path + ":" + std::to_string(number) + ": cannot parse \"" + line + "\"";
+      return false;
+    }
+    char* end = nullptr;
+    const unsigned long long value = std::strtoull(second.c_str(), &end, 0);
+    if (*end != '\0') {
+      *error = path + ":" + std::to_string(number) + ": bad value \"" + second + "\"";
+      return false;
+    }
+    if (first == "veto_mask") {
+      ensemble->veto_mask = value;
+    } else if (first == "accept_mask") {
+      ensemble->accept_mask = value;
+    } else {
+      const unsigned long word = std::strtoul(first.c_str(), &end, 0);
+      if (*end != '\0' || word >= gv::kTableWords || value > 0xFFFFFFFFull) {
+        *error = path + ":" + std::to_string(number) + ": bad table word line \"" + line + "\"";
+        return false;
+      }
+      ensemble->words.emplace_back(uint32_t(word), uint32_t(value));
+    }
+  }
+  if (ensemble->words.empty()) {
+    *error = path + ": no table words";
+    return false;
+  }
+  return true;
+}
+
+// =============================================================================
+// Decision record access
+// =============================================================================
+
+// dec_rec_t packed MSB first: tag, lane flags, rule flags, sequence flag, bank,
+// vetoed, accept, raw, prescaled, scores 3 down to 0
+struct Record {
+  uint32_t tag, lane_flags, rule_flags, seq_err, bank, vetoed, accept;
+  uint64_t raw, prescaled;
+  uint32_t scores[gv::kClasses];
+};
+
+template <class Wide>
+uint64_t wideField(const Wide& wide, int lsb, int width) {
+  uint64_t value = 0;
+  for (int b = 0; b < width; ++b) {
+    const int bit = lsb + b;
+    value |= uint64_t((wide[bit / 32] >> (bit % 32)) & 1) << b;
+  }
+  return value;
+}
+
+template <class Wide>
+Record decodeRecord(const Wide& wide) {
+  Record r;
+  for (int c = 0; c < gv::kClasses; ++c) r.scores[c] = uint32_t(wideField(wide, 24 * c, 24));
+  r.prescaled  = wideField(wide, 96, 64);
+  r.raw        = wideField(wide, 160, 64);
+  r.accept     = uint32_t(wideField(wide, 224, 1));
+  r.vetoed     = uint32_t(wideField(wide, 225, 1));
+  r.bank       = uint32_t(wideField(wide, 226, 1));
+  r.seq_err    = uint32_t(wideField(wide, 227, 1));
+  r.rule_flags = uint32_t(wideField(wide, 228, 4));
+  r.lane_flags = uint32_t(wideField(wide, 232, 32));
+  r.tag        = uint32_t(wideField(wide, 264, 16));
+  return r;
+}
+
+// =============================================================================
+// Bench
+// =============================================================================
+
+struct ExpectedDecision {
+  uint64_t edge        = 0;
+  uint64_t marker_edge = 0;
+  uint32_t number      = 0;
+  uint16_t tag         = 0;
+  bool     accept      = false;
+};
+
+struct Stats {
+  uint64_t events = 0, accepts = 0, vetoed = 0, records = 0, seq_err = 0, discarded = 0;
+  uint64_t lanes_good = 0, lane_flag[4] = {};
+  uint64_t raw_seen = 0, prescaled_seen = 0, saturated = 0;
+  uint64_t latency_min = ~0ull, latency_max = 0;
+};
+
+class Bench {
+ public:
+  Bench(const Options& options, const gv::BuildConfig& config, VerilatedContext* context)
+      : options_(options),
+        model_(config),
+        random_(options.seed * 7919 + 17),
+        traffic_(options.seed, TrafficConfig()) {
+    top_ = std::make_unique<Vgv_top>(context);
+    max_cycles_ = options.max_cycles;
+  }
+
+  ~Bench() { top_->final(); }
+
+  gv::Model& model() { return model_; }
+  Traffic& traffic() { return traffic_; }
+  uint64_t edge() const { return edge_; }
+  Stats& stats() { return stats_; }
+  const Options& options() const { return options_; }
+  void setResetLow(bool low) { rst_n_ = !low; }
+  void abandonApb() { apb_.abandon(); }
+  void setTrafficConfig(const TrafficConfig& config) { traffic_.setConfig(config); }
+  void setMaxCycles(uint64_t cycles) {
+    if (max_cycles_ == 0) max_cycles_ = cycles;
+  }
+
+  [[noreturn]] void fail(const std::string& text) {
+    std::printf("MISMATCH at edge %" PRIu64 ": %s\n", edge_, text.c_str());
+    std::printf("TEST FAILED\n");
+    std::fflush(stdout);
+    top_->final();
+    std::exit(1);
+  }
+
+  void failField(const char* unit, const ExpectedDecision* decision, const char* field, uint64_t expected,
+                 uint64_t seen) {
+    char text[320];
+    if (decision != nullptr) {
+      std::snprintf(text, sizeof text,
+                    "%s of event %u (tag 0x%04x, marker edge %" PRIu64 "): %s expected 0x%" PRIx64 " seen 0x%" PRIx64,
+                    unit, decision->number, decision->tag, decision->marker_edge, field, expected, seen);
+    } else {
+      std::snprintf(text, sizeof text, "%s: %s expected 0x%" PRIx64 " seen 0x%" PRIx64, unit, field, expected,
+                    seen);
+    }
+    fail(text);
+  }
+
+  // ===========================================================================
+  // One clock
+  // ===========================================================================
+
+  void tick() {
+    const uint64_t e = edge_;
+    Vgv_top* top = top_.get();
+    const uint64_t noise = random_.bits();
+
+    // Inputs for this edge
+    top->i_rst_n = rst_n_;
+    top->i_daq_tready = 1;
+    apb_.drive(top, uint32_t(noise), rst_n_);
+
+    traffic_.generate(e, markers_, lanes_);
+    while (!markers_.empty() && markers_.front().first < e) fail("marker scheduled in the past");
+    const bool marker = !markers_.empty() && markers_.front().first == e;
+    const uint16_t tag = marker ? markers_.front().second : uint16_t(noise >> 32);
+    if (marker) markers_.pop_front();
+    top->i_evt_marker = marker;
+    top->i_evt_tag = tag;
+
+    bool valid[gv::kLanes] = {};
+    bool start[gv::kLanes] = {};
+    uint64_t data[gv::kLanes] = {};
+    uint32_t valid_bits = 0, start_bits = 0;
+    for (int l = 0; l < gv::kLanes; ++l) {
+      LaneItem item;
+      if (lanes_[l].next(e, &item)) {
+        valid[l] = true;
+        start[l] = item.start;
+        data[l] = item.data;
+      } else {
+        start[l] = (random_.bits() & 3) == 0;
+        data[l] = random_.bits();
+      }
+      valid_bits |= uint32_t(valid[l]) << l;
+      start_bits |= uint32_t(start[l]) << l;
+      top->i_lane_data[2 * l] = uint32_t(data[l]);
+      top->i_lane_data[2 * l + 1] = uint32_t(data[l] >> 32);
+    }
+    top->i_lane_valid = valid_bits;
+    top->i_lane_start = start_bits;
+
+    top->i_clk = 0;
+    top->eval();
+
+    // Outputs at this edge
+    const bool dec_valid = top->o_dec_valid;
+    const bool dec_accept = top->o_dec_accept;
+    const uint32_t dec_tag = top->o_dec_tag;
+    const bool pready = top->o_apb_pready;
+    const bool pslverr = top->o_apb_pslverr;
+    const uint32_t prdata = top->o_apb_prdata;
+    const bool rec_valid = top->rootp->gv_top__DOT__rec_valid;
+
+    if (e > 0) checkPorts(e, dec_valid, dec_accept, dec_tag, pready, pslverr, prdata);
+
+    // Model at this edge
+    gv::HostResult expected;
+    const bool apb_done = rst_n_ && apb_.completes(pready);
+    const ApbOp op = apb_.current();
+    if (!rst_n_) {
+      model_.reset(e);
+      dropExpectations(e);
+    } else {
+      if (apb_done && !op.write) expected = model_.hostRead(e, op.addr);
+      if (marker) model_.marker(e, tag);
+      for (int l = 0; l < gv::kLanes; ++l)
+        if (valid[l]) model_.laneWord(e, l, start[l], data[l]);
+      model_.endEdge(e);
+      if (apb_done && op.write) expected = model_.hostWrite(e, op.addr, op.data, op.strb);
+      if (!model_.error().empty()) fail("model: " + model_.error());
+      takeResults();
+    }
+
+    if (e > 0 && rst_n_) checkDecision(e, dec_valid, dec_accept, dec_tag);
+    if (e > 0 && rst_n_) checkRecord(e, rec_valid);
+
+    ApbOp finished;
+    if (rst_n_ && apb_.advance(pready, pslverr, prdata, e, &finished)) checkApb(finished, expected);
+    if (apb_.waits() > 16) fail("APB transfer stalled for more than 16 wait states");
+
+    top->i_clk = 1;
+    top->eval();
+    ++edge_;
+    if (max_cycles_ != 0 && edge_ > max_cycles_) fail("watchdog: cycle limit reached");
+  }
+
+  void run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; ++i) tick();
+  }
+
+  // ===========================================================================
+  // Port checks
+  // ===========================================================================
+
+  void checkPorts(uint64_t e, bool dec_valid, bool dec_accept, uint32_t dec_tag, bool pready, bool pslverr,
+                  uint32_t prdata) {
+    (void)e;
+    if (!rst_n_) {
+      if (dec_valid) failField("reset", nullptr, "o_dec_valid while i_rst_n is low", 0, 1);
+      if (pready) failField("reset", nullptr, "o_apb_pready while i_rst_n is low", 0, 1);
+      if (pslverr) failField("reset", nullptr, "o_apb_pslverr while i_rst_n is low", 0, 1);
+    }
+    if (!dec_valid && (dec_accept || dec_tag != 0))
+      failField("decision port", nullptr, "o_dec_accept/o_dec_tag while o_dec_valid is low", 0,
+                (uint64_t(dec_accept) << 16) | dec_tag);
+    const bool write_access = top_->i_apb_psel && top_->i_apb_penable && top_->i_apb_pwrite;
+    if ((!pready || write_access) && prdata != 0)
+      failField("APB", nullptr, "o_apb_prdata while PREADY is low or on a write", 0, prdata);
+    if (!pready && pslverr) failField("APB", nullptr, "o_apb_pslverr while PREADY is low", 0, 1);
+  }
+
+  void checkDecision(uint64_t e, bool valid, bool accept, uint32_t tag) {
+    while (!expected_decisions_.empty() && expected_decisions_.front().edge < e) {
+      const ExpectedDecision lost = expected_decisions_.front();
+      failField("decision", &lost, "expected decision edge already passed", lost.edge, e);
+    }
+    const bool due = !expected_decisions_.empty() && expected_decisions_.front().edge == e;
+    if (!due) {
+      if (valid) failField("decision port", nullptr, "o_dec_valid with no decision due", 0, 1);
+      return;
+    }
+    const ExpectedDecision d = expected_decisions_.front();
+    expected_decisions_.pop_front();
+    if (!valid) failField("decision", &d, "o_dec_valid", 1, 0);
+    if (accept != d.accept) failField("decision", &d, "o_dec_accept", d.accept, accept);
+    if (tag != d.tag) failField("decision", &d, "o_dec_tag", d.tag, tag);
+    const uint64_t latency = e - d.marker_edge;
+    stats_.latency_min = std::min(stats_.latency_min, latency);
+    stats_.latency_max = std::max(stats_.latency_max, latency);
+    if (accept) ++stats_.accepts;
+  }
+
+  void checkRecord(uint64_t e, bool rec_valid) {
+    while (!expected_records_.empty() && expected_records_.front().record_edge < e) {
+      const gv::EventResult& lost = expected_records_.front();
+      ExpectedDecision d{lost.decision_edge, lost.marker_edge, lost.number, lost.tag, lost.accept};
+      failField("record", &d, "expected record edge already passed", lost.record_edge, e);
+    }
+    const bool due = !expected_records_.empty() && expected_records_.front().record_edge == e;
+    if (!due) {
+      if (rec_valid) failField("record", nullptr, "rec_valid with no record due", 0, 1);
+      return;
+    }
+    const gv::EventResult x = expected_records_.front();
+    expected_records_.pop_front();
+    ExpectedDecision d{x.decision_edge, x.marker_edge, x.number, x.tag, x.accept};
+    if (!rec_valid) failField("record", &d, "rec_valid", 1, 0);
+    const Record r = decodeRecord(top_->rootp->gv_top__DOT__rec);
+    if (r.tag != x.tag) failField("record", &d, "tag", x.tag, r.tag);
+    if (r.lane_flags != x.lane_flag_word()) {
+      describe(x);
+      failField("record", &d, "lane flags", x.lane_flag_word(), r.lane_flags);
+    }
+    if (r.bank != uint32_t(x.bank)) failField("record", &d, "bank", x.bank, r.bank);
+    if (r.seq_err != uint32_t(x.seq_err)) failField("record", &d, "tag sequence flag", x.seq_err, r.seq_err);
+    for (int c = 0; c < gv::kClasses; ++c) {
+      const uint32_t want = uint32_t(x.scores[c]) & 0xFFFFFF;
+      if (r.scores[c] != want) {
+        describe(x);
+        char field[32];
+        std::snprintf(field, sizeof field, "score %d", c);
+        failField("record", &d, field, want, r.scores[c]);
+      }
+    }
+    if (r.raw != x.raw) {
+      describe(x);
+      failField("record", &d, "raw bits", x.raw, r.raw);
+    }
+    if (r.prescaled != x.prescaled) failField("record", &d, "prescaled bits", x.prescaled, r.prescaled);
+    if (r.vetoed != uint32_t(x.vetoed)) failField("record", &d, "vetoed", x.vetoed, r.vetoed);
+    if (r.rule_flags != x.rule_flags) failField("record", &d, "rule flags", x.rule_flags, r.rule_flags);
+    if (r.accept != uint32_t(x.accept)) failField("record", &d, "accept", x.accept, r.accept);
+    ++stats_.records;
+  }
+
+  void checkApb(const ApbOp& op, const gv::HostResult& expected) {
+    char what[96];
+    std::snprintf(what, sizeof what, "APB %s of 0x%05x (data 0x%08x, strobes 0x%x)", op.write ? "write" : "read",
+                  op.addr, op.data, op.strb);
+    const bool table = op.addr >= gv::kTableBase && op.addr <= gv::kTableEnd;
+    const bool registers = op.addr < gv::kTableBase;
+    if (registers && op.waits != 0) failField(what, nullptr, "wait states", 0, uint64_t(op.waits));
+    if (table && (op.waits > 4 || (!op.err && op.waits < 1)))
+      failField(what, nullptr, "wait states (1 to 4)", 1, uint64_t(op.waits));
+    if (expected.err_known && op.err != expected.err) failField(what, nullptr, "PSLVERR", expected.err, op.err);
+    if (!op.write) {
+      if (op.err && op.rdata != 0) failField(what, nullptr, "PRDATA of a refused read", 0, op.rdata);
+      if (!op.err && (op.rdata & expected.check_mask) != (expected.value & expected.check_mask))
+        failField(what, nullptr, "PRDATA", expected.value & expected.check_mask, op.rdata & expected.check_mask);
+    }
+    last_apb_ = op;
+    last_apb_expected_ = expected;
+  }
+
+  void describe(const gv::EventResult& x) {
+    std::printf("expected event %u tag 0x%04x bank %d marker edge %" PRIu64 ":\n", x.number, x.tag, x.bank,
+                x.marker_edge);
+    for (int l = 0; l < gv::kLanes; ++l)
+      std::printf("  lane %d good %d flags 0x%x\n", l, x.lane_good[l], x.flags[l].nibble());
+    std::printf("  scores %d %d %d %d raw 0x%016" PRIx64 " prescaled 0x%016" PRIx64 "\n", x.scores[0],
+                x.scores[1], x.scores[2], x.scores[3], x.raw, x.prescaled);
+    std::printf("  counts %d %d %d %d, HT %u\n", x.counts[0], x.counts[1], x.counts[2], x.counts[3],
+                x.feat[52].key);
+  }
+
+  // ===========================================================================
+  // Expectations
+  // ===========================================================================
+
+  void takeResults() {
+    while (model_.pendingResults()) {
+      const gv::EventResult& x = model_.frontResult();
+      ExpectedDecision d{x.decision_edge, x.marker_edge, x.number, x.tag, x.accept};
+      expected_decisions_.push_back(d);
+      expected_records_.push_back(x);
+      ++stats_.events;
+      if (x.vetoed) ++stats_.vetoed;
+      if (x.seq_err) ++stats_.seq_err;
+      for (int l = 0; l < gv::kLanes; ++l) {
+        if (x.lane_good[l]) ++stats_.lanes_good;
+        if (x.flags[l].absent) ++stats_.lane_flag[0];
+        if (x.flags[l].crc) ++stats_.lane_flag[1];
+        if (x.flags[l].tag) ++stats_.lane_flag[2];
+        if (x.flags[l].skew) ++stats_.lane_flag[3];
+      }
+      stats_.raw_seen |= x.raw;
+      stats_.prescaled_seen |= x.prescaled;
+      for (int c = 0; c < gv::kClasses; ++c)
+        if (x.scores[c] == gv::kScoreMax || x.scores[c] == gv::kScoreMin) ++stats_.saturated;
+      model_.popResult();
+    }
+  }
+
+  void dropExpectations(uint64_t reset_edge) {
+    while (!expected_decisions_.empty() && expected_decisions_.back().edge >= reset_edge)
+      expected_decisions_.pop_back();
+    while (!expected_records_.empty() && expected_records_.back().record_edge >= reset_edge) {
+      expected_records_.pop_back();
+      ++stats_.discarded;
+    }
+  }
+
+  bool markerScheduledAt(uint64_t e) const {
+    for (const auto& m : markers_)
+      if (m.first == e) return true;
+    return false;
+  }
+
+  bool decisionDueAt(uint64_t e, bool with_records = true) const {
+    for (const auto& d : expected_decisions_)
+      if (d.edge == e) return true;
+    if (with_records)
+      for (const auto& r : expected_records_)
+        if (r.record_edge == e) return true;
+    return false;
+  }
+
+  bool expectationsEmpty() const { return expected_decisions_.empty() && expected_records_.empty(); }
+
+  // ===========================================================================
+  // Host transfers
+  // ===========================================================================
+
+  ApbOp transfer(const ApbOp& op) {
+    apb_.push(op);
+    uint64_t limit = edge_ + 64;
+    while (!apb_.idle()) {
+      tick();
+      if (edge_ > limit) fail("APB transfer did not complete within 64 clocks");
+    }
+    return last_apb_;
+  }
+
+  ApbOp write(uint32_t addr, uint32_t data, uint32_t strb = 0xF) {
+    ApbOp op;
+    op.write = true;
+    op.addr = addr;
+    op.data = data;
+    op.strb = strb;
+    op.prot = uint32_t(random_.bits() & 7);
+    return transfer(op);
+  }
+
+  ApbOp read(uint32_t addr) {
+    ApbOp op;
+    op.addr = addr;
+    op.prot = uint32_t(random_.bits() & 7);
+    return transfer(op);
+  }
+
+  const gv::HostResult& lastExpected() const { return last_apb_expected_; }
+
+  // Queue without waiting, for back-to-back loads
+  void queue(const ApbOp& op) { apb_.push(op); }
+  void waitApb() {
+    while (!apb_.idle()) tick();
+  }
+  bool apbIdle() const { return apb_.idle(); }
+
+  // ===========================================================================
+  // Traffic
+  // ===========================================================================
+
+  bool stimulusDone() const {
+    if (traffic_.running() || !markers_.empty()) return false;
+    for (const auto& lane : lanes_)
+      if (!lane.empty()) return false;
+    return true;
+  }
+
+  void waitStimulus() {
+    while (!stimulusDone()) tick();
+  }
+
+  void drain() {
+    waitStimulus();
+    uint64_t limit = edge_ + gv::kLatencyMax + 64;
+    while (!expectationsEmpty() || model_.busy(edge_)) {
+      tick();
+      if (edge_ > limit) fail("events still pending long after the last marker");
+    }
+    run(16);
+  }
+
+ private:
+  Options                   options_;
+  gv::Model                 model_;
+  Random                    random_;
+  Traffic                   traffic_;
+  std::unique_ptr<Vgv_top>  top_;
+  ApbMaster                 apb_;
+  LaneDriver                lanes_[gv::kLanes];
+  std::deque<std::pair<uint64_t, uint16_t>> markers_;
+  std::deque<ExpectedDecision> expected_decisions_;
+  std::deque<gv::EventResult>  expected_records_;
+  ApbOp                     last_apb_;
+  gv::HostResult            last_apb_expected_;
+  Stats                     stats_;
+  uint64_t                  edge_ = 0;
+  uint64_t                  max_cycles_ = 0;
+  bool                      rst_n_ = false;
+};
+
+// =============================================================================
+// Scenario steps
+// =============================================================================
+
+void resetFor(Bench& bench, int cycles) {
+  bench.setResetLow(true);
+  bench.run(uint64_t(cycles));
+  bench.setResetLow(false);
+}
+
+void expectRead(Bench& bench, uint32_t addr, uint32_t value) {
+  const ApbOp op = bench.read(addr);
+  if (op.err || op.rdata != value) {
+    char what[64];
+    std::snprintf(what, sizeof what, "read of 0x%05x", addr);
+    bench.failField(what, nullptr, "value", value, op.err ? 0xDEAD0000DEADull : op.rdata);
+  }
+}
+
+void loadTables(Bench& bench, const Ensemble& ensemble) {
+  for (const auto& word : ensemble.words) {
+    ApbOp op;
+    op.write = true;
+    op.addr = gv::kTableBase + 4 * word.first;
+    op.data = word.second;
+    bench.queue(op);
+  }
+  bench.waitApb();
+}
+
+// A sample of the loaded words read back, unused bits included
+void readBack(Bench& bench, const Ensemble& ensemble, int count, uint64_t seed) {
+  Random random(seed);
+  for (int i = 0; i < count; ++i) {
+    const auto& word = ensemble.words[size_t(random.range(0, int(ensemble.words.size()) - 1))];
+    const ApbOp op = bench.read(gv::kTableBase + 4 * word.first);
+    if (op.err) bench.failField("table read back", nullptr, "PSLVERR", 0, 1);
+  }
+}
+
+void configure(Bench& bench, int bank, int latency, uint64_t veto, uint64_t accept) {
+  bench.write(gv::kRegBankSel, uint32_t(bank));
+  bench.write(gv::kRegLatency, uint32_t(latency));
+  bench.write(gv::kRegVetoLo, uint32_t(veto));
+  bench.write(gv::kRegVetoHi, uint32_t(veto >> 32));
+  bench.write(gv::kRegAcceptLo, uint32_t(accept));
+  bench.write(gv::kRegAcceptHi, uint32_t(accept >> 32));
+  for (int r = 0; r < gv::kRules; ++r) bench.write(gv::kRegRule0 + 4 * r, 0);
+  const uint32_t readback[] = {gv::kRegBankSel,   gv::kRegLatency,   gv::kRegVetoLo, gv::kRegVetoHi,
+                               gv::kRegAcceptLo,  gv::kRegAcceptHi,  gv::kRegRule0};
+  for (uint32_t addr : readback) bench.read(addr);
+  if (bench.model().latency() != latency || bench.model().bankSel() != bank)
+    bench.fail("run constants were not taken by the model; the configuration ran while busy");
+}
+
+void enableRun(Bench& bench, bool enable) { bench.write(gv::kRegCtrl, enable ? 1 : 0); }
+
+// CTRL write that completes at a marker edge, so the marker sees the old RUN_EN
+void enableRunOnMarker(Bench& bench, bool enable) {
+  while (!(bench.apbIdle() && bench.markerScheduledAt(bench.edge() + 1))) bench.tick();
+  const uint64_t marker = bench.edge() + 1;
+  const uint32_t events = bench.model().eventsCounter();
+  const uint32_t idle = bench.model().markerIdles();
+  const ApbOp op = bench.write(gv::kRegCtrl, enable ? 1 : 0);
+  if (op.edge != marker) bench.fail("stimulus error: CTRL write did not complete at the marker edge");
+  const bool opened = bench.model().eventsCounter() == events + 1 && bench.model().markerIdles() == idle;
+  const bool idled = bench.model().eventsCounter() == events && bench.model().markerIdles() == idle + 1;
+  if (enable ? !idled : !opened) bench.fail("stimulus error: the marker at the CTRL write edge saw the new RUN_EN");
+}
+
+// Counter registers after the traffic has drained
+void compareCounters(Bench& bench) {
+  bench.run(gv::kQuietEdges + 2);
+  const uint32_t globals[] = {gv::kRegEvents,     gv::kRegAccepts, gv::kRegMarkerDrop,
+                              gv::kRegMarkerIdle, gv::kRegTagSeq,  gv::kRegLastTag};
+  for (uint32_t addr : globals) {
+    bench.read(addr);
+    if (bench.lastExpected().check_mask != 0xFFFFFFFF) bench.fail("counter read while traffic was not quiet");
+  }
+  for (int l = 0; l < gv::kLanes; ++l) {
+    for (int c = 0; c < gv::kLaneCounters; ++c) {
+      const gv::CounterRange range = bench.model().laneCounter(l, c);
+      const ApbOp op = bench.read(gv::kRegLaneCnt0 + gv::kLaneCntStride * l + 4 * c);
+      if (op.err || op.rdata < range.lo || op.rdata > range.hi) {
+        static const char* names[] = {"ABSENT", "CRC", "TAG", "SKEW", "STRAY", "TRUNC"};
+        char what[64];
+        std::snprintf(what, sizeof what, "lane %d %s counter (model %u to %u)", l, names[c], range.lo, range.hi);
+        bench.failField(what, nullptr, "value", range.lo, op.rdata);
+      }
+    }
+  }
+}
+
+void printStats(Bench& bench) {
+  const Stats& s = bench.stats();
+  std::printf("events %" PRIu64 ", records %" PRIu64 ", discarded by reset %" PRIu64 ", accepts %" PRIu64
+              ", vetoed %" PRIu64 ", tag sequence flags %" PRIu64 "\n",
+              s.events, s.records, s.discarded, s.accepts, s.vetoed, s.seq_err);
+  std::printf("good lanes %" PRIu64 " of %" PRIu64 ", flags absent %" PRIu64 " crc %" PRIu64 " tag %" PRIu64
+              " skew %" PRIu64 "\n",
+              s.lanes_good, s.events * gv::kLanes, s.lane_flag[0], s.lane_flag[1], s.lane_flag[2], s.lane_flag[3]);
+  std::printf("raw bits seen 0x%016" PRIx64 ", prescaled bits seen 0x%016" PRIx64 ", saturated scores %" PRIu64
+              "\n",
+              s.raw_seen, s.prescaled_seen, s.saturated);
+  std::printf("marker drops %u, idle markers %u, clocks %" PRIu64 "\n", bench.model().markerDrops(),
+              bench.model().markerIdles(), bench.edge());
+}
+
+Ensemble requireEnsemble(Bench& bench, const std::string& name) {
+  if (name.empty()) bench.fail("no ensemble given (+ensemble=NAME)");
+  std::string path = name;
+  if (path.find('/') == std::string::npos) path = bench.options().ensdir + "/" + name + ".txt";
+  Ensemble ensemble;
+  std::string error;
+  if (!loadEnsemble(path, &ensemble, &error)) bench.fail(error);
+  return ensemble;
+}
+
+// Reset, load the inactive bank, select it and enable the run
+Ensemble bringUp(Bench& bench, int latency, bool check_reset_values) {
+  resetFor(bench, 4);
+  expectRead(bench, gv::kRegId, gv::kIdValue);
+  if (check_reset_values) {
+    const uint32_t registers[] = {gv::kRegBuild,    gv::kRegCtrl,     gv::kRegStatus,    gv::kRegLatency,
+                                  gv::kRegBankSel,  gv::kRegVetoLo,   gv::kRegVetoHi,    gv::kRegAcceptLo,
+                                  gv::kRegAcceptHi, gv::kRegRule0,    gv::kRegRule0 + 4, gv::kRegRule0 + 8,
+                                  gv::kRegRule0 + 12, gv::kRegBoundary, gv::kRegDaqWater, gv::kRegLastTag,
+                                  gv::kRegEvents,   gv::kRegAccepts,  gv::kRegMarkerDrop, gv::kRegMarkerIdle,
+                                  gv::kRegTagSeq};
+    bench.run(gv::kQuietEdges + 2);
+    for (uint32_t addr : registers) bench.read(addr);
+    for (int l = 0; l < gv::kLanes; ++l)
+      for (int c = 0; c < gv::kLaneCounters; ++c) bench.read(gv::kRegLaneCnt0 + gv::kLaneCntStride * l + 4 * c);
+  }
+  const Ensemble ensemble = requireEnsemble(bench, bench.options().ensemble);
+  loadTables(bench, ensemble);
+  readBack(bench, ensemble, 64, bench.options().seed);
+  configure(bench, 1, latency, ensemble.veto_mask, ensemble.accept_mask);
+  enableRun(bench, true);
+  return ensemble;
+}
+
+uint64_t budget(int events, int spacing) { return uint64_t(events) * uint64_t(spacing) + 400000; }
+
+// =============================================================================
+// Tests
+// =============================================================================
+
+TrafficConfig physicsTraffic() { return TrafficConfig(); }
+
+TrafficConfig degradedTraffic(const Options& options) {
+  TrafficConfig config;
+  config.full_rate      = 0.5;
+  config.min_spacing    = 9;
+  config.max_spacing    = 30;
+  config.fault_event    = options.fault_rate;
+  config.max_fault_lanes = options.fault_lanes;
+  config.p_crc          = 3;
+  config.p_tag          = 2;
+  config.p_lane_field   = 1;
+  config.p_late         = 2;
+  config.p_early        = 1;
+  config.p_missing      = 2;
+  config.p_truncate     = 1;
+  config.p_no_start     = 1;
+  config.p_orphan       = 1;
+  config.p_gaps         = 2;
+  config.p_duplicate    = 1;
+  config.p_tag_jump     = 0.03;
+  config.p_close_marker = 0.03;
+  return config;
+}
+
+void requireAllGood(Bench& bench) {
+  const Stats& s = bench.stats();
+  if (s.lanes_good != s.events * gv::kLanes) bench.fail("stimulus error: a lane was not good in a clean test");
+}
+
+void requireDecisions(Bench& bench) {
+  const Stats& s = bench.stats();
+  if (s.events == 0 || s.records + s.discarded != s.events)
+    bench.fail("not every event produced a checked record");
+  if (s.accepts == 0 || s.accepts == s.events)
+    std::printf("note: accept is constant over this run (%" PRIu64 " of %" PRIu64 ")\n", s.accepts, s.events);
+}
+
+int testTraffic(Bench& bench, const TrafficConfig& config, Content content) {
+  const Options& o = bench.options();
+  TrafficConfig traffic = config;
+  traffic.content = content;
+  bench.setTrafficConfig(traffic);
+  bench.setMaxCycles(budget(o.events, 24));
+  bringUp(bench, o.latency, o.test == "powerup");
+  bench.traffic().start(bench.edge() + 20, o.events);
+  bench.drain();
+  compareCounters(bench);
+  printStats(bench);
+  requireDecisions(bench);
+  if (o.test == "latency" || o.test == "physics" || o.test == "powerup" || o.test == "empty") requireAllGood(bench);
+  if (o.test == "latency") {
+    const Stats& s = bench.stats();
+    std::printf("latency: LATENCY %d, marker to o_dec_valid %" PRIu64 " to %" PRIu64 " clocks, variation %" PRIu64
+                " over %" PRIu64 " events\n",
+                o.latency, s.latency_min, s.latency_max, s.latency_max - s.latency_min, s.events);
+    if (o.latency == gv::kNaturalLatency)
+      std::printf("natural latency: %" PRIu64 " clocks (%.1f ns at 533 MHz)\n", s.latency_min,
+                  double(s.latency_min) * 1000.0 / 533.0);
+    if (s.latency_max != s.latency_min || s.latency_min != uint64_t(o.latency)) bench.fail("latency varied");
+  }
+  if (o.test == "degraded") {
+    const Stats& s = bench.stats();
+    const gv::Model& m = bench.model();
+    uint32_t stray = 0, trunc = 0;
+    for (int l = 0; l < gv::kLanes; ++l) {
+      stray += m.laneCounter(l, gv::kCntStray).lo;
+      trunc += m.laneCounter(l, gv::kCntTrunc).lo;
+    }
+    const FaultStats& f = bench.traffic().faults();
+    std::printf("faults: crc %d tag %d lane %d late %d early %d missing %d truncated %d no-start %d orphan %d "
+                "gaps %d duplicate %d tag-jump %d close-marker %d; STRAY %u TRUNC %u\n",
+                f.crc, f.tag, f.lane_field, f.late, f.early, f.missing, f.truncate, f.no_start, f.orphan, f.gaps,
+                f.duplicate, f.tag_jump, f.close_marker, stray, trunc);
+    if (s.lane_flag[0] == 0 || s.lane_flag[1] == 0 || s.lane_flag[2] == 0 || s.lane_flag[3] == 0 ||
+        s.seq_err == 0 || m.markerDrops() == 0 || stray == 0 || trunc == 0)
+      bench.fail("coverage: the degraded run missed a flag, a counter or a marker case");
+  }
+  if (o.test == "powerup") {
+    // Counter clear with the run still enabled
+    bench.write(gv::kRegCtrl, 3);
+    compareCounters(bench);
+    expectRead(bench, gv::kRegEvents, 0);
+  }
+  return 0;
+}
+
+// Reset in mid-traffic, then reprogramming and a new run on the surviving tables
+int testReset(Bench& bench) {
+  const Options& o = bench.options();
+  bench.setTrafficConfig(physicsTraffic());
+  bench.setMaxCycles(budget(o.events * 2, 8));
+  const Ensemble ensemble = bringUp(bench, o.latency, false);
+  bench.traffic().setSkew(0, 0);
+  bench.traffic().start(bench.edge() + 20, 1000000);
+
+  // Let half of the events run, then pick a reset that ends on a marker edge
+  while (bench.stats().events < uint64_t(o.events / 2)) bench.tick();
+  // The reset lasts 2 to 9 clocks, starts while a table read waits for PREADY
+  // and ends on a marker edge. Its first edge either avoids a due decision or,
+  // with +reset_at=decision, meets one.
+  const bool on_decision = o.reset_at == "decision";
+  int reset_cycles = 0;
+  while (reset_cycles == 0) {
+    const uint64_t first = bench.edge() + 2;
+    const bool due = on_decision ? bench.decisionDueAt(first, false) : bench.decisionDueAt(first);
+    if (bench.apbIdle() && due == on_decision) {
+      for (int cycles = 2 + int(o.seed % 8), tries = 0; tries < 8; ++tries, cycles = 2 + (cycles - 1) % 8) {
+        if (bench.markerScheduledAt(first + uint64_t(cycles))) {
+          reset_cycles = cycles;
+          break;
+        }
+      }
+    }
+    if (reset_cycles == 0) bench.tick();
+  }
+  ApbOp held;
+  held.addr = gv::kTableBase + 4 * uint32_t(1 + o.seed % 62);
+  bench.queue(held);
+  bench.run(2);
+  if (bench.apbIdle()) bench.fail("stimulus error: the table read completed before the reset");
+
+  // Lane 0 has skew 0, so its start word meets the marker at the release edge
+  const uint64_t release = bench.edge() + uint64_t(reset_cycles);
+  bench.setResetLow(true);
+  while (bench.edge() < release) bench.tick();
+  bench.abandonApb();
+  bench.setResetLow(false);
+
+  // APB setup phase, marker and lane start word at the first edge after reset
+  ApbOp op;
+  op.addr = gv::kRegLatency;
+  bench.queue(op);
+  bench.waitApb();
+  if (bench.lastExpected().value != uint32_t(gv::kNaturalLatency)) bench.fail("model kept LATENCY over reset");
+  if (bench.model().markerIdles() == 0) bench.fail("stimulus error: no marker at the first edge after reset");
+
+  bench.run(40);
+  const int latency = o.latency == gv::kNaturalLatency ? 80 : gv::kNaturalLatency;
+  configure(bench, 1, latency, ensemble.veto_mask, ensemble.accept_mask);
+  enableRunOnMarker(bench, true);
+  const uint64_t before = bench.stats().events;
+  while (bench.stats().events < before + uint64_t(o.events / 2)) bench.tick();
+  bench.traffic().stop();
+  bench.drain();
+  compareCounters(bench);
+  printStats(bench);
+  requireDecisions(bench);
+  return 0;
+}
+
+// Run constants refused during traffic and while busy, taken when idle
+int testRunConstants(Bench& bench) {
+  const Options& o = bench.options();
+  bench.setTrafficConfig(physicsTraffic());
+  bench.setMaxCycles(budget(o.events * 2, 8) + 400000);
+
+  // Both banks loaded, so BANK_SEL can move
+  resetFor(bench, 4);
+  const Ensemble first = requireEnsemble(bench, o.ensemble);
+  const Ensemble second = requireEnsemble(bench, o.ensemble2.empty() ? o.ensemble : o.ensemble2);
+  loadTables(bench, second);
+  bench.write(gv::kRegBankSel, 1);
+  loadTables(bench, first);
+  configure(bench, 1, o.latency, first.veto_mask, first.accept_mask);
+
+  // Register map corners
+  bench.write(gv::kRegId, 0);
+  bench.write(gv::kRegLatency, 60, 0x7);
+  bench.write(gv::kRegLatency + 1, 60);
+  bench.write(gv::kRegLatency, 56);
+  bench.write(gv::kRegRule0, 0x80010000u);
+  bench.write(gv::kRegRule0 + 4, 0x80010101u);
+  bench.read(0x05C);
+  bench.read(0x10C);
+  bench.read(gv::kRegLaneCnt0 + 0x18);
+  bench.read(0x40000);
+  bench.read(0x80000);
+  bench.read(gv::kTableBase + 4 * 63);
+  bench.write(gv::kTableBase + 4 * 769, 1);
+  bench.write(gv::kTableBase + 4 * (gv::kTrig0 + 3), 1);
+  bench.write(gv::kTableBase + 4 * (gv::kBaseScore0 + 4), 1);
+  expectRead(bench, gv::kRegLatency, uint32_t(o.latency));
+
+  enableRun(bench, true);
+  bench.traffic().start(bench.edge() + 20, 1000000);
+  while (bench.stats().events < uint64_t(o.events / 3)) bench.tick();
+
+  // Writes during traffic
+  const uint32_t constants[] = {gv::kRegLatency,  gv::kRegBankSel,   gv::kRegVetoLo,    gv::kRegVetoHi,
+                                gv::kRegAcceptLo, gv::kRegAcceptHi,  gv::kRegRule0,     gv::kRegRule0 + 4,
+                                gv::kRegRule0 + 8, gv::kRegRule0 + 12};
+  auto new_value = [&](uint32_t addr) -> uint32_t {
+    if (addr == gv::kRegLatency) return uint32_t(bench.model().latency() == 99 ? 100 : 99);
+    if (addr == gv::kRegBankSel) return uint32_t(1 - bench.model().bankSel());
+    if (addr >= gv::kRegRule0) return 0x00050010u;
+    return 0x5A5A0000u ^ addr;
+  };
+  for (uint32_t addr : constants) {
+    if (bench.model().runConstantWritable(bench.edge() + 2)) bench.fail("stimulus error: run constant writable");
+    const ApbOp op = bench.write(addr, new_value(addr));
+    if (!op.err) bench.fail("run constant write during traffic was not refused");
+    bench.read(addr);
+    bench.read(gv::kRegStatus);
+    bench.read(gv::kRegCtrl);
+  }
+
+  // Writes while busy, right after the run is disabled at a marker edge
+  enableRunOnMarker(bench, false);
+  for (uint32_t addr : constants) {
+    if (!bench.model().busy(bench.edge() + 2)) bench.fail("stimulus error: no event in flight");
+    const ApbOp op = bench.write(addr, new_value(addr));
+    if (!op.err) bench.fail("run constant write while busy was not refused");
+  }
+  for (uint32_t addr : constants) bench.read(addr);
+
+  // Idle: the same writes are taken
+  while (bench.model().busy(bench.edge()) || bench.model().busyBoundary(bench.edge())) bench.tick();
+  bench.run(4);
+  bench.read(gv::kRegStatus);
+  uint32_t values[10];
+  for (int i = 0; i < 10; ++i) {
+    values[i] = new_value(constants[i]);
+    if (constants[i] == gv::kRegVetoLo) values[i] = uint32_t(second.veto_mask);
+    if (constants[i] == gv::kRegVetoHi) values[i] = uint32_t(second.veto_mask >> 32);
+    if (constants[i] == gv::kRegAcceptLo) values[i] = uint32_t(second.accept_mask);
+    if (constants[i] == gv::kRegAcceptHi) values[i] = uint32_t(second.accept_mask >> 32);
+    const ApbOp op = bench.write(constants[i], values[i]);
+    if (op.err) bench.fail("run constant write while idle was refused");
+  }
+  for (int i = 0; i < 10; ++i) expectRead(bench, constants[i], values[i]);
+
+  // New run on the other bank with the new constants, enabled at a marker edge
+  enableRunOnMarker(bench, true);
+  const uint64_t before = bench.stats().events;
+  while (bench.stats().events < before + uint64_t(o.events / 2)) bench.tick();
+  bench.traffic().stop();
+  bench.drain();
+  compareCounters(bench);
+  printStats(bench);
+  requireDecisions(bench);
+  return 0;
+}
+
+}  // namespace gvtb
+
+// =============================================================================
+// Main
+// =============================================================================
+
+int main(int argc, char** argv) {
+  using namespace gvtb;
+  Options o;
+  o.test      = plusarg(argc, argv, "test", o.test);
+  o.ensemble  = plusarg(argc, argv, "ensemble", "");
+  o.ensemble2 = plusarg(argc, argv, "ensemble2", "");
+  o.ensdir    = plusarg(argc, argv, "ensdir", o.ensdir);
+  o.reset_at  = plusarg(argc, argv, "reset_at", o.reset_at);
+  o.fault_rate  = std::atof(plusarg(argc, argv, "fault_rate", "0.45").c_str());
+  o.fault_lanes = std::atoi(plusarg(argc, argv, "fault_lanes", "2").c_str());
+  o.events    = std::atoi(plusarg(argc, argv, "events", "200").c_str());
+  o.seed      = std::strtoull(plusarg(argc, argv, "seed", "1").c_str(), nullptr, 0);
+  o.latency   = std::atoi(plusarg(argc, argv, "latency", "57").c_str());
+  o.max_cycles = std::strtoull(plusarg(argc, argv, "maxcycles", "0").c_str(), nullptr, 0);
+
+  std::printf("test %s, seed %" PRIu64 ", events %d, LATENCY %d, build TREE_LANES %d PAIRWISE %d SPY %d "
+              "MULTICLASS %d\n",
+              o.test.c_str(), o.seed, o.events, o.latency, GV_TREE_LANES, GV_PAIRWISE_EN, GV_SPY_EN,
+              GV_MULTICLASS_EN);
+
+  if (!gv::modelSelfTest()) {
+    std::printf("TEST FAILED\n");
+    return 1;
+  }
+  if (o.test == "selftest") {
+    std::printf("TEST PASSED\n");
+    return 0;
+  }
+
+  auto context = std::make_unique<VerilatedContext>();
+  if (!hasPlusarg(argc, argv, "verilator+rand+reset")) context->randReset(2);
+  if (!hasPlusarg(argc, argv, "verilator+seed")) context->randSeed(int(o.seed & 0x7FFFFFFF));
+  context->commandArgs(argc, argv);
+
+  gv::BuildConfig config;
+  config.tree_lanes    = GV_TREE_LANES;
+  config.pairwise_en   = GV_PAIRWISE_EN;
+  config.spy_en        = GV_SPY_EN;
+  config.multiclass_en = GV_MULTICLASS_EN;
+
+  Bench bench(o, config, context.get());
+  if (o.test == "physics" || o.test == "powerup" || o.test == "latency") {
+    testTraffic(bench, physicsTraffic(), Content::kPhysics);
+  } else if (o.test == "empty") {
+    testTraffic(bench, physicsTraffic(), Content::kEmpty);
+  } else if (o.test == "degraded") {
+    testTraffic(bench, degradedTraffic(o), Content::kPhysics);
+  } else if (o.test == "reset") {
+    testReset(bench);
+  } else if (o.test == "runconst") {
+    testRunConstants(bench);
+  } else {
+    std::printf("unknown test \"%s\"\nTEST FAILED\n", o.test.c_str());
+    return 1;
+  }
+  std::printf("TEST PASSED\n");
+  return 0;
+}

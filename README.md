@@ -1,23 +1,108 @@
 # Gravina-BDT
 
-Gravina-BDT is a fixed-latency boosted-decision-tree trigger processor. It evaluates 256 trees of depth six over
-128 fixed-point features, produces up to four class scores and 64 trigger bits, takes a new event every 8 clocks
-and places every accept at the same clock offset from its start-of-event marker. The reference flow is ASAP7 with
-one core clock at 533 MHz.
+Gravina-BDT is a fixed-latency boosted-decision-tree trigger processor for a
+collider experiment's level-1 trigger. It takes an event every 8 clocks from
+eight skewed input lanes, checks and aligns them against the start-of-event
+marker, sorts the objects, builds a 128-entry feature vector, evaluates 256 trees
+of depth six in 32 tree lanes, forms up to four class scores and 64 trigger bits,
+applies prescales, vetoes and the accept mask, and places every decision exactly
+LATENCY clocks after its marker. The block is written in SystemVerilog for one
+533 MHz clock on ASAP7.
+
+The ports, registers and behaviour are specified in `doc/interface.rst`. The
+unit partition and cycle plan are in `doc/design.rst`, the review findings in
+`doc/design_review.rst` and the tests in `doc/test_plan.rst`. Software sees the
+block through `sw/include/gv_regs.h`.
+
+## Block diagram
+
+```
+ marker, tag                                                APB4
+     |                                                        |
+     v                                                        v
+ 8 lanes --> gv_link_align --> gv_unpack --> gv_sort --> gv_feat       gv_csr
+ 64-bit      frames, CRC,      typed         leading     128 keys,       |   \
+             tags, flags,      slots         objects     level copies    |    run constants,
+             read at T+25                                   |            |    counters
+                                                            v            v
+                                            32 x gv_tree_lane <--> gv_model_bank
+                                                            |      (two banks, table window)
+                                                            v            |
+                                                        gv_score --> gv_menu --> gv_final --> decision
+                                                                                   |          at T+LATENCY
+                                                                                   v
+                                                                             decision record
+```
+
+## Features
+
+Built and tested:
+
+- Alignment of eight lanes with four frame stores each, CRC-16, attribution by
+  tag, the skew window, the four lane flags, truncated, stray and duplicate
+  frames, the marker rules and the aligned read at marker + 25.
+- Typed objects, the leading 4 jets, 2 e/gamma, 2 muons and 2 taus, and feature
+  entries 0 to 55 (raw, counts, sums and derived) with six per-level copies.
+- Two banks of every model table, with levels 0 to 2 in flops and levels 3 to 5
+  and the leaf rows behind the RAM wrapper, and the table window on the inactive
+  bank.
+- 32 tree lanes of 8 trees, per-class scores with 24-bit saturation, 64 cuts on
+  scores or features, 64 trigger bits.
+- Integer prescales, veto and accept masks, and the latency line with LATENCY from
+  57 to 255.
+- The APB4 register block with run constants, error counters and the table
+  window, and the C register header.
+
+Not built yet (see the known issues): the model swap on a tag, the pairwise
+feature entries 56 to 127 (delta-eta, delta-phi, mass squared), the trigger
+rules, the DAQ readout stream, the rate counters and the spy buffer.
 
 ## Build and test
 
-The per-commit check is `make ci`, which runs `make lint`, `make test` and `make elab` on the default build and on
-the build without the pairwise feature unit, the spy buffer and multi-class scoring. `make lint-units` lints every
-module of `rtl/gv.f` alone, and `make test T=<name>` runs one test.
+The per-commit check is `make ci`, which runs `make lint`, `make test`,
+`make elab` and `make mutants`:
 
-The tools used are:
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the default build and on the build without the pairwise unit, the spy buffer and multi-class scoring |
+| `make test` | Unit testbenches and top-level harness tests on fixed seeds, from random initial state, with assertions on |
+| `make elab` | Yosys `read_slang` of both builds, failing on any latch, combinational loop, undriven or multiply driven net |
+| `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt` |
+| `make test-full` | The 200,000-event physics run (outside CI) |
 
-- Verilator 5.052 (lint and simulation)
-- slang (lint)
-- Yosys 0.69 with its built-in `read_slang` (elaboration checks)
-- Verible (`verible-verilog-format`, through `make format`)
-- Python 3.11 with NumPy (test runner and reference computations)
-
-`.ci/run` prepares a Python environment in `build/venv`, checks that the tools are present and runs `make ci`.
+`make test T=<name>` runs one test and `make lint-units` lints each module alone.
+`.ci/run` installs the Python packages into `build/venv`, checks the tools
+(Verilator 5.052, slang, Yosys 0.69, Verible, Python 3.11) and runs `make ci`.
 Everything generated goes under `build/`.
+
+## Measured results
+
+The figures below were measured by the make target named with each.
+
+| Target | Requirement | Measured | Target |
+|---|---|---|---|
+| Natural latency, marker to accept | at most 60 clocks, zero variation | 57 clocks (106.9 ns), variation 0 | `make test` (test `latency_57`) |
+| LATENCY at 255 | exact | 255 clocks, variation 0 | `make test` (test `latency_255`) |
+| Sustained rate, one event every 8 clocks | 200,000 events, none dropped | 200,000 events, none dropped, every decision and record matched | `make test-full` |
+
+Timing at 533 MHz, area and layout have not been measured: `make synth` and
+`make pnr` do not exist yet.
+
+## Known issues
+
+- The model swap armed on a tag is not built. SWAP_CTRL arm and cancel writes
+  are refused and SWAP_STATUS reads zero. The swap rules of the interface
+  specification (section 13.2) are settled but untested.
+- The pairwise feature unit is not built. Entries 56 to 127 are invalid in every
+  build, as in the build without it, and the bit-exact mass-squared algorithm is
+  not yet specified. The mass-accuracy and float64 agreement targets are not
+  measured.
+- The trigger rules are not built. The RULE registers are stored and refused as
+  run constants but have no effect, and the rule flags are zero.
+- The DAQ readout is not built. The stream stays idle (`o_daq_tvalid` low) and
+  `o_daq_busy` is low. The tests read the decision record inside the top level.
+- The rate counters, boundary snapshots and the spy buffer are not built. RATE,
+  SNAP_SEQ, SPY_STATUS, DAQ_STATUS and DAQ_DROPS read zero and SPY_CTRL writes are
+  refused.
+- The coverage, formal, synth and pnr targets do not exist yet. No timing figure
+  exists for 533 MHz.
