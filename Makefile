@@ -43,7 +43,7 @@ UNLISTED    := $(filter-out $(RTL_FILES) $(ASAP7_FILES),$(sort $(wildcard rtl/*.
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # =============================================================================
 # Lint

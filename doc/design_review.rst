@@ -66,8 +66,8 @@ that could be missed.
      - Reset clears RUN_EN, markers while the run is disabled open no events,
        and the rule history is loaded as full at run enable (interface sections
        3.1, 10.2 and 16).
-     - Top-level test ``reset``, with an APB access, a marker and a lane word at
-       the first edge after reset.
+     - Top-level tests ``reset`` and ``reset_on_decision``, with an APB access, a
+       marker and a lane word at the first edge after reset.
    * - 5
      - After power-up bank 0 is active with undefined tables, and arming needs
        markers, so the first events of a run use unloaded tables.
@@ -112,9 +112,9 @@ that could be missed.
      - low
      - gv_sort compares all pairs and selects by rank. gv_feat may take a sixth
        stage, which would make the natural latency 58.
-     - Sort unit test ``sort`` for the three-stage depth, natural latency measured
-       by top-level test ``latency``. Slow-corner timing is planned with make
-       synth.
+     - Sort unit test ``sort`` for the three-stage depth, natural latency of 57
+       measured by top-level test ``latency_57``. Slow-corner timing is planned
+       with make synth.
 
 2. Second review
 ================

@@ -13,6 +13,7 @@ module gv_lane_rx
     input  logic                                           i_valid,
     input  logic                                           i_start,
     input  logic        [     LANE_W-1:0]                  i_data,
+    // Entries opened now, open to the checked trailer, read at the next edge, read now
     input  logic        [OPEN_EVENTS-1:0]                  i_ev_alloc,
     input  logic        [OPEN_EVENTS-1:0]                  i_ev_open,
     input  logic        [OPEN_EVENTS-1:0][      TAG_W-1:0] i_ev_tag,
@@ -68,101 +69,79 @@ module gv_lane_rx
   end
 
   // ===========================================================================
-  // State
+  // Event and verdict state
   // ===========================================================================
 
-  // Frame in progress
-  logic                                                     busy_r;
-  logic                                                     busy_nxt;
-  logic                                                     drop_r;
-  logic                                                     drop_nxt;
-  logic        [     SLOT_W-1:0]                            cur_slot_r;
-  logic        [     SLOT_W-1:0]                            cur_slot_nxt;
-  logic        [ WORD_IDX_W-1:0]                            word_cnt_r;
-  logic        [ WORD_IDX_W-1:0]                            word_cnt_nxt;
-  logic        [      CRC_W-1:0]                            crc_r;
-  logic        [      CRC_W-1:0]                            crc_nxt;
+  ev_mask_t                                  early_r;
+  ev_mask_t                                  early_nxt;
+  ev_mask_t                                  crc_flag_r;
+  ev_mask_t                                  crc_flag_nxt;
+  ev_mask_t                                  tag_flag_r;
+  ev_mask_t                                  tag_flag_nxt;
+  ev_mask_t                                  skew_flag_r;
+  ev_mask_t                                  skew_flag_nxt;
+  ev_mask_t                                  held_r;
+  ev_mask_t                                  held_nxt;
+  logic        [OPEN_EVENTS-1:0][SLOT_W-1:0] held_slot_r;
+  logic        [OPEN_EVENTS-1:0][SLOT_W-1:0] held_slot_nxt;
 
-  // Frame slots
-  slot_state_e [FRAME_SLOTS-1:0]                            slot_state_r;
-  slot_state_e [FRAME_SLOTS-1:0]                            slot_state_nxt;
-  logic        [FRAME_SLOTS-1:0][OBJ_WORDS-1:0][LANE_W-1:0] slot_word_r;
-
-  // Per open event
-  ev_mask_t                                                 early_r;
-  ev_mask_t                                                 early_nxt;
-  ev_mask_t                                                 crc_flag_r;
-  ev_mask_t                                                 crc_flag_nxt;
-  ev_mask_t                                                 tag_flag_r;
-  ev_mask_t                                                 tag_flag_nxt;
-  ev_mask_t                                                 skew_flag_r;
-  ev_mask_t                                                 skew_flag_nxt;
-  ev_mask_t                                                 held_r;
-  ev_mask_t                                                 held_nxt;
-  logic        [OPEN_EVENTS-1:0][   SLOT_W-1:0]             held_slot_r;
-  logic        [OPEN_EVENTS-1:0][   SLOT_W-1:0]             held_slot_nxt;
-
-  // Trailer verdict
-  logic                                                     vd_valid_r;
-  logic                                                     vd_valid_nxt;
-  logic        [     SLOT_W-1:0]                            vd_slot_r;
-  logic        [     SLOT_W-1:0]                            vd_slot_nxt;
-  logic                                                     vd_hold_r;
-  logic                                                     vd_hold_nxt;
-  ev_mask_t                                                 vd_crc_set_r;
-  ev_mask_t                                                 vd_crc_set_nxt;
-  ev_mask_t                                                 vd_tag_set_r;
-  ev_mask_t                                                 vd_tag_set_nxt;
-  ev_mask_t                                                 vd_skew_set_r;
-  ev_mask_t                                                 vd_skew_set_nxt;
-  ev_mask_t                                                 vd_hold_set_r;
-  ev_mask_t                                                 vd_hold_set_nxt;
-  logic                                                     vd_rd_crc_r;
-  logic                                                     vd_rd_crc_nxt;
-  logic                                                     vd_rd_tag_r;
-  logic                                                     vd_rd_tag_nxt;
-  logic                                                     vd_rd_skew_r;
-  logic                                                     vd_rd_skew_nxt;
-  logic                                                     vd_rd_hold_r;
-  logic                                                     vd_rd_hold_nxt;
-
-  // Event under read
-  logic                                                     rd_active_r;
-  logic                                                     rd_active_nxt;
-  logic                                                     rd_crc_r;
-  logic                                                     rd_crc_nxt;
-  logic                                                     rd_tag_r;
-  logic                                                     rd_tag_nxt;
-  logic                                                     rd_skew_r;
-  logic                                                     rd_skew_nxt;
-  logic                                                     rd_held_r;
-  logic                                                     rd_held_nxt;
-  logic        [     SLOT_W-1:0]                            rd_slot_r;
-  logic        [     SLOT_W-1:0]                            rd_slot_nxt;
-
-  logic        [     N_LCNT-1:0]                            inc_r;
-  logic        [     N_LCNT-1:0]                            inc_nxt;
+  logic                                      vd_valid_r;
+  logic                                      vd_valid_nxt;
+  logic        [     SLOT_W-1:0]             vd_slot_r;
+  logic        [     SLOT_W-1:0]             vd_slot_nxt;
+  logic                                      vd_hold_r;
+  logic                                      vd_hold_nxt;
+  ev_mask_t                                  vd_crc_set_r;
+  ev_mask_t                                  vd_crc_set_nxt;
+  ev_mask_t                                  vd_tag_set_r;
+  ev_mask_t                                  vd_tag_set_nxt;
+  ev_mask_t                                  vd_skew_set_r;
+  ev_mask_t                                  vd_skew_set_nxt;
+  ev_mask_t                                  vd_hold_set_r;
+  ev_mask_t                                  vd_hold_set_nxt;
+  logic                                      vd_rd_crc_r;
+  logic                                      vd_rd_crc_nxt;
+  logic                                      vd_rd_tag_r;
+  logic                                      vd_rd_tag_nxt;
+  logic                                      vd_rd_skew_r;
+  logic                                      vd_rd_skew_nxt;
+  logic                                      vd_rd_hold_r;
+  logic                                      vd_rd_hold_nxt;
 
   // ===========================================================================
   // Frame assembly
   // ===========================================================================
 
-  logic                                                     start_word;
-  logic                                                     next_word;
-  logic                                                     orphan;
-  logic                                                     obj_word;
-  logic                                                     trailer;
-  logic                                                     truncate;
-  logic                                                     reuse_slot;
-  logic        [FRAME_SLOTS-1:0]                            slot_free;
-  logic                                                     any_free;
-  logic        [     SLOT_W-1:0]                            first_free;
-  logic                                                     new_stored;
-  logic                                                     no_room;
-  logic        [     SLOT_W-1:0]                            new_slot;
-  logic                                                     wr_en;
-  logic        [     SLOT_W-1:0]                            wr_slot;
-  logic        [ WORD_IDX_W-1:0]                            wr_idx;
+  logic                                      busy_r;
+  logic                                      busy_nxt;
+  logic                                      drop_r;
+  logic                                      drop_nxt;
+  logic        [     SLOT_W-1:0]             cur_slot_r;
+  logic        [     SLOT_W-1:0]             cur_slot_nxt;
+  logic        [ WORD_IDX_W-1:0]             word_cnt_r;
+  logic        [ WORD_IDX_W-1:0]             word_cnt_nxt;
+  logic        [      CRC_W-1:0]             crc_r;
+  logic        [      CRC_W-1:0]             crc_nxt;
+
+  slot_state_e [FRAME_SLOTS-1:0]             slot_state_r;
+  slot_state_e [FRAME_SLOTS-1:0]             slot_state_nxt;
+
+  logic                                      start_word;
+  logic                                      next_word;
+  logic                                      orphan;
+  logic                                      obj_word;
+  logic                                      trailer;
+  logic                                      truncate;
+  logic                                      reuse_slot;
+  logic        [FRAME_SLOTS-1:0]             slot_free;
+  logic                                      any_free;
+  logic        [     SLOT_W-1:0]             first_free;
+  logic                                      new_stored;
+  logic                                      no_room;
+  logic        [     SLOT_W-1:0]             new_slot;
+  logic                                      wr_en;
+  logic        [     SLOT_W-1:0]             wr_slot;
+  logic        [ WORD_IDX_W-1:0]             wr_idx;
 
   always_comb begin
     start_word = in_valid_r & in_start_r;
@@ -184,7 +163,9 @@ module gv_lane_rx
       if (slot_free[f]) first_free = SLOT_W'(f);
     end
 
-    // A truncated frame hands its slot to the new one
+    // A truncated frame hands its slot to the new one. With markers at least 8
+    // clocks apart a start finds at most three held frames, so no_room only
+    // guards the specified fallback and is not expected to fire.
     new_stored   = start_word & (reuse_slot | any_free);
     no_room      = start_word & ~new_stored;
     new_slot     = reuse_slot ? cur_slot_r : first_free;
@@ -218,6 +199,8 @@ module gv_lane_rx
   end
 
   // Slot words
+  logic [FRAME_SLOTS-1:0][OBJ_WORDS-1:0][LANE_W-1:0] slot_word_r;
+
   always_ff @(posedge i_clk) begin
     for (int f = 0; f < FRAME_SLOTS; f++) begin
       for (int w = 0; w < OBJ_WORDS; w++) begin
@@ -232,28 +215,33 @@ module gv_lane_rx
   // Trailer check and attribution
   // ===========================================================================
 
-  trailer_t trailer_word;
-  logic     check;
-  logic     crc_ok;
-  logic     lane_ok;
-  ev_mask_t match;
-  ev_mask_t oldest;
-  ev_mask_t window;
-  ev_mask_t older_match;
-  logic     hit;
-  logic     early_hit;
-  logic     dup;
-  logic     by_tag;
-  logic     tag_hold;
-  logic     tag_skew;
-  logic     tag_dup;
+  trailer_t                    trailer_word;
+  logic     [LANE_W-CRC_W-1:0] trailer_data;
+  logic                        check;
+  logic                        crc_ok;
+  logic                        lane_ok;
+  ev_mask_t                    match;
+  ev_mask_t                    oldest;
+  ev_mask_t                    window;
+  ev_mask_t                    older_match;
+  logic                        hit;
+  logic                        early_hit;
+  logic                        dup;
+  logic                        stray_frame;
+  logic                        by_tag;
+  logic                        tag_hold;
+  logic                        tag_skew;
+  logic                        tag_dup;
+  logic                        last_window;
+  logic                        last_oldest;
+  ev_mask_t                    tag_set;
 
   always_comb begin
     trailer_word = trailer_t'(in_data_r);
-    check = trailer & ~drop_r;
-    crc_ok = crc16_trailer(crc_r, {trailer_word.tag, trailer_word.lane, trailer_word.reserved}) ==
-        trailer_word.crc;
-    lane_ok = trailer_word.lane == LANE_ID;
+    trailer_data = {trailer_word.tag, trailer_word.lane, trailer_word.reserved};
+    check        = trailer & ~drop_r;
+    crc_ok       = crc16_trailer(crc_r, trailer_data) == trailer_word.crc;
+    lane_ok      = trailer_word.lane == LANE_ID;
 
     // Oldest open event with the frame's tag
     for (int k = 0; k < OPEN_EVENTS; k++) begin
@@ -265,29 +253,32 @@ module gv_lane_rx
       end
       oldest[k] = match[k] & ~|older_match;
     end
-    hit = |match;
-    early_hit = |(oldest & early_r);
-    dup = |(oldest & held_r);
-    window = i_ev_open & ~early_r;
+    hit             = |match;
+    early_hit       = |(oldest & early_r);
+    dup             = |(oldest & held_r);
+    window          = i_ev_open & ~early_r;
+    last_window     = |(window & i_ev_last);
+    last_oldest     = |(oldest & i_ev_last);
 
-    by_tag = check & lane_ok & hit;
-    tag_skew = by_tag & early_hit;
-    tag_dup = by_tag & ~early_hit & dup;
-    tag_hold = by_tag & ~early_hit & ~dup;
+    stray_frame     = check & ~(lane_ok & hit);
+    by_tag          = check & lane_ok & hit;
+    tag_skew        = by_tag & early_hit;
+    tag_dup         = by_tag & ~early_hit & dup;
+    tag_hold        = by_tag & ~early_hit & ~dup;
+    tag_set         = ({OPEN_EVENTS{stray_frame}} & window) | ({OPEN_EVENTS{tag_dup}} & oldest);
 
     // The CRC result comes last, so it gates the verdict at the end
-    vd_valid_nxt = check;
-    vd_slot_nxt = cur_slot_r;
-    vd_hold_nxt = crc_ok & tag_hold;
-    vd_crc_set_nxt = (check & ~crc_ok) ? window : '0;
-    vd_tag_set_nxt = ~crc_ok ? '0 : (check & ~(lane_ok & hit)) ? window : tag_dup ? oldest : '0;
+    vd_valid_nxt    = check;
+    vd_slot_nxt     = cur_slot_r;
+    vd_hold_nxt     = crc_ok & tag_hold;
+    vd_crc_set_nxt  = (check & ~crc_ok) ? window : '0;
+    vd_tag_set_nxt  = crc_ok ? tag_set : '0;
     vd_skew_set_nxt = (crc_ok & tag_skew) ? oldest : '0;
     vd_hold_set_nxt = (crc_ok & tag_hold) ? oldest : '0;
-    vd_rd_crc_nxt = check & ~crc_ok & |(window & i_ev_last);
-    vd_rd_tag_nxt   = crc_ok & ((check & ~(lane_ok & hit) & |(window & i_ev_last)) |
-                                (tag_dup & |(oldest & i_ev_last)));
-    vd_rd_skew_nxt = crc_ok & tag_skew & |(oldest & i_ev_last);
-    vd_rd_hold_nxt = crc_ok & tag_hold & |(oldest & i_ev_last);
+    vd_rd_crc_nxt   = check & ~crc_ok & last_window;
+    vd_rd_tag_nxt   = crc_ok & ((stray_frame & last_window) | (tag_dup & last_oldest));
+    vd_rd_skew_nxt  = crc_ok & tag_skew & last_oldest;
+    vd_rd_hold_nxt  = crc_ok & tag_hold & last_oldest;
   end
 
   // ===========================================================================
@@ -340,6 +331,19 @@ module gv_lane_rx
   // ===========================================================================
 
   // Snapshot of the event read at the next edge
+  logic              rd_active_r;
+  logic              rd_active_nxt;
+  logic              rd_crc_r;
+  logic              rd_crc_nxt;
+  logic              rd_tag_r;
+  logic              rd_tag_nxt;
+  logic              rd_skew_r;
+  logic              rd_skew_nxt;
+  logic              rd_held_r;
+  logic              rd_held_nxt;
+  logic [SLOT_W-1:0] rd_slot_r;
+  logic [SLOT_W-1:0] rd_slot_nxt;
+
   always_comb begin
     rd_active_nxt = |i_ev_last;
     rd_crc_nxt    = |(crc_flag_nxt & i_ev_last);
@@ -386,13 +390,16 @@ module gv_lane_rx
   // Counter pulses
   // ===========================================================================
 
+  logic [N_LCNT-1:0] inc_r;
+  logic [N_LCNT-1:0] inc_nxt;
+
   always_comb begin
     inc_nxt = '0;
     inc_nxt[LCNT_ABSENT] = o_flags.absent;
     inc_nxt[LCNT_CRC] = o_flags.crc;
     inc_nxt[LCNT_TAG] = o_flags.tag;
     inc_nxt[LCNT_SKEW] = o_flags.skew;
-    inc_nxt[LCNT_STRAY]  = in_run_r & (orphan | no_room | (vd_valid_nxt & crc_ok & ~(lane_ok & hit)));
+    inc_nxt[LCNT_STRAY] = in_run_r & (orphan | no_room | (crc_ok & stray_frame));
     inc_nxt[LCNT_TRUNC] = in_run_r & truncate;
   end
 
@@ -475,12 +482,19 @@ module gv_lane_rx
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
   logic [FRAME_SLOTS-1:0] slot_taken;
+  logic [FRAME_SLOTS-1:0] slot_filling;
   logic [FRAME_SLOTS-1:0][OPEN_EVENTS-1:0] slot_refs;
 
   always_comb begin
     for (int f = 0; f < FRAME_SLOTS; f++) begin
-      slot_taken[f] = slot_state_r[f] != SLOT_FREE;
+      slot_taken[f]   = slot_state_r[f] != SLOT_FREE;
+      slot_filling[f] = slot_state_r[f] == SLOT_FILL;
       for (int k = 0; k < OPEN_EVENTS; k++) begin
         slot_refs[f][k] = held_r[k] & (held_slot_r[k] == SLOT_W'(f));
       end
@@ -488,35 +502,35 @@ module gv_lane_rx
   end
 
   a_slot_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(slot_taken) <= FRAME_SLOTS);
+  assert property ($countones(slot_taken) <= FRAME_SLOTS);
+
+  // Filling slots are the frame in progress and the frame awaiting its verdict
+  a_fill_count :
+  assert property ($countones(slot_filling) == 32'(reuse_slot) + 32'(vd_valid_r));
 
   a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    new_stored && !reuse_slot |-> slot_free[new_slot]);
+  assert property (new_stored && !reuse_slot |-> slot_free[new_slot]);
 
   a_reuse_fill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    busy_r && !drop_r |-> slot_state_r[cur_slot_r] == SLOT_FILL);
+  assert property (busy_r && !drop_r |-> slot_state_r[cur_slot_r] == SLOT_FILL);
 
   for (genvar f = 0; f < FRAME_SLOTS; f++) begin : g_slot_assert
     // A held frame belongs to exactly one event, and a frame held by an event is held
     a_held_owned :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (slot_state_r[f] == SLOT_HELD) == (slot_refs[f] != '0));
+    assert property ((slot_state_r[f] == SLOT_HELD) == (slot_refs[f] != '0));
 
     a_held_once :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_refs[f]));
+    assert property ($onehot0(slot_refs[f]));
   end
 
   // A held frame never outlives its event's read
   for (genvar k = 0; k < OPEN_EVENTS; k++) begin : g_event_assert
     a_held_alive :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      held_r[k] |-> i_ev_open[k] || i_ev_read[k]);
+    assert property (held_r[k] |-> i_ev_open[k] || i_ev_read[k]);
   end
 
   a_verdict_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) vd_valid_r |-> !trailer);
+  assert property (vd_valid_r |-> !trailer);
 `endif
 
 endmodule

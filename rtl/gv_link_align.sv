@@ -33,7 +33,8 @@ module gv_link_align
   localparam int unsigned GAP_W = $clog2(MARKER_SPACING);
   localparam int unsigned AGE_W = $clog2(READ_AT + 1);
 
-  // Event ages as seen by a trailer in the lane input register, one edge late
+  // A trailer is checked one edge after it is sampled, so an event stays open
+  // to it up to age 24 and is read at age 25
   localparam int unsigned AGE_OPEN = TRAILER_LAST + 1;
   localparam int unsigned AGE_LAST = READ_AT - 1;
 
@@ -280,6 +281,11 @@ module gv_link_align
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
   // Opens seen at T+1, shifted to the read at T+25
   logic [READ_AT-2:0] open_hist_r;
 
@@ -292,32 +298,28 @@ module gv_link_align
   end
 
   a_read_per_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_evt.info.valid == open_hist_r[READ_AT-2]);
+  assert property (o_evt.info.valid == open_hist_r[READ_AT-2]);
 
   a_events_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      {o_open, open_hist_r}
-  ) <= OPEN_EVENTS);
+  assert property ($countones({o_open, open_hist_r}) <= OPEN_EVENTS);
 
   a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) marker_open |-> !ev_valid_r[wr_ptr_r]);
+  assert property (marker_open |-> !ev_valid_r[wr_ptr_r]);
 
   a_open_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(ev_open_r) <= OPEN_EVENTS);
+  assert property ($countones(ev_open_r) <= OPEN_EVENTS);
 
   a_read_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt.info.valid |=> !o_evt.info.valid);
+  assert property (o_evt.info.valid |=> !o_evt.info.valid);
+
+  a_last_onehot :
+  assert property ($onehot0(ev_last_r));
 
   a_read_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      ev_last_r
-  ) && $onehot0(
-      ev_read_r
-  ));
+  assert property ($onehot0(ev_read_r));
 
   a_read_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_read_r == (ev_valid_r & ~ev_open_r));
+  assert property (ev_read_r == (ev_valid_r & ~ev_open_r));
 `endif
 
 endmodule

@@ -342,11 +342,11 @@ module gv_top
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  lane_result_aligned_a :
+  a_lane_result_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     leaf_valid == lane_valid[0]);
 
-  lanes_in_step_a :
+  a_lanes_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (&lane_valid) || !(|lane_valid));
 `endif

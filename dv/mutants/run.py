@@ -15,6 +15,7 @@ import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -23,6 +24,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
+PROOFS = ROOT / "dv" / "mutants" / "eqy"
 
 
 def listed(path):
@@ -36,6 +38,30 @@ def load_rows():
     lines = TABLE.read_text().splitlines()
     header = lines[0].split("\t")
     return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def prove_mutant(row, copy, proof, timeout):
+    # The proof reads the gold design from the repository and the gate from the copy
+    with open(copy / "mutant.log", "w") as log:
+        try:
+            proc = subprocess.Popen(["eqy", "-f", "-d", "eqy", str(proof)], cwd=copy, stdout=log,
+                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                    start_new_session=True)
+        except OSError as error:
+            log.write(f"{error}\n")
+            return row, "error", "eqy did not run"
+        try:
+            code = proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            return row, "timeout", "eqy timed out"
+    output = (copy / "mutant.log").read_text(errors="replace")
+    if re.search(r"DONE \(PASS, rc=0\)", output) and code == 0:
+        return row, "equivalent", "eqy proof"
+    if re.search(r"DONE \((FAIL|UNKNOWN)", output):
+        return row, "survived", "eqy found no proof"
+    return row, "error", "eqy gave no verdict"
 
 
 def run_mutant(row, timeout):
@@ -62,6 +88,10 @@ def run_mutant(row, timeout):
     indent = text[number - 1][:len(text[number - 1]) - len(text[number - 1].lstrip())]
     text[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(text))
+
+    proof = PROOFS / f"{row['id']}.eqy"
+    if proof.exists():
+        return prove_mutant(row, copy, proof, timeout)
 
     env = dict(os.environ, JOBS="1", TEST_TIMEOUT=str(timeout))
     result = subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "--test", row["test"]],
@@ -98,12 +128,13 @@ def main():
 
     failed = 0
     for row, verdict, note in results:
-        ok = verdict == "killed" or (verdict == "survived" and row["id"] in waived)
+        ok = verdict in ("killed", "equivalent") or (verdict == "survived" and row["id"] in waived)
         failed += 0 if ok else 1
         print(f"{row['id']}  {row['unit']:10} {verdict:11} {row['test']:12} "
               f"{row['file']}:{row['line']}  {row['op']}  {note}")
     killed = sum(1 for _, verdict, _ in results if verdict == "killed")
-    print(f"{killed} of {len(results)} mutants killed")
+    equivalent = sum(1 for _, verdict, _ in results if verdict == "equivalent")
+    print(f"{killed} of {len(results)} mutants killed, {equivalent} proved equivalent")
     print(f"{len(results) - failed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -2,29 +2,28 @@
 # M14.eqy : reset value of clear_r proved unobservable
 # =============================================================================
 
-# Every setup phase reloads clear_r, and only an access completing after a setup
-# (reg_ready_r) can use it, so its reset value never reaches an output.
+# Every setup phase reloads clear_r, and only an access completing after a
+# setup (reg_ready_r) can use it, so its reset value never reaches an output.
 
-# Run inside the mutated copy: gold is the repository, gate is the copy.
-# Both start from the state after one reset cycle.
+# Gold from the repository, started after one reset cycle
 [gold]
 read_slang ../../../rtl/gv_pkg.sv ../../../rtl/gv_csr.sv --top gv_csr
 prep -top gv_csr
 sim -clock i_clk -resetn i_rst_n -n 1 -w gv_csr
 
+# Gate from the mutated copy, the working directory
 [gate]
 read_slang rtl/gv_pkg.sv rtl/gv_csr.sv --top gv_csr
 prep -top gv_csr
 sim -clock i_clk -resetn i_rst_n -n 1 -w gv_csr
 
-# Ports and registers are matched, except the mutated register and the
-# registers that gate its use
+# Ports and registers, less the mutant and the registers gating its use
 [match gv_csr]
 nodefault
 gold-nomatch clear_r,reg_ready_r,hold_r
 gold-match *_r,i_*,o_*
 
-# The read data and error logic share pready, so it is kept whole in them
+# Read data and error logic share pready, so it is kept whole in them
 [collect gv_csr]
 bind o_pready
 join *
