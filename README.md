@@ -84,6 +84,7 @@ The figures below were measured by the make target named with each.
 | Natural latency, marker to accept | at most 60 clocks, zero variation | 57 clocks (106.9 ns), variation 0 | `make test` (test `latency_57`) |
 | LATENCY at 255 | exact | 255 clocks, variation 0 | `make test` (test `latency_255`) |
 | Sustained rate, one event every 8 clocks | 200,000 events, none dropped | 200,000 events, none dropped, every decision and record matched | `make test-full` |
+| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 24 killed, 4 proved equivalent with eqy, 2 waived | `make mutants` |
 
 Timing at 533 MHz, area and layout have not been measured: `make synth` and
 `make pnr` do not exist yet.
@@ -104,5 +105,16 @@ Timing at 533 MHz, area and layout have not been measured: `make synth` and
 - The rate counters, boundary snapshots and the spy buffer are not built. RATE,
   SNAP_SEQ, SPY_STATUS, DAQ_STATUS and DAQ_DROPS read zero and SPY_CTRL writes are
   refused.
+- BUILD.PAIRWISE and BUILD.SPY report the build options, although neither unit
+  is built yet, and refused SWAP_CTRL writes leave SWAP_STATUS.CODE at zero.
 - The coverage, formal, synth and pnr targets do not exist yet. No timing figure
-  exists for 533 MHz.
+  exists for 533 MHz. Reading the RTL found these paths at risk, none of them
+  measured: the tree-lane compare (RAM output, bank select, 128:1 feature select
+  and 16-bit compare, with each feature copy driving all 32 lanes), the feature
+  cuts in gv_menu, both stages of gv_score, and the table read data gathered from
+  32 lanes. Reset reaches `o_dec_*` and the APB outputs without a register, so the
+  timing constraints must cover those paths.
+- With markers at least 8 clocks apart a lane never holds four frames, so the
+  full-store rule of the alignment is never exercised by a test.
+- The reference model and the RTL are both written from the interface
+  specification, so a misreading that both share would not be found.
