@@ -26,12 +26,8 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 PROOFS = ROOT / "dv" / "mutants" / "eqy"
 
-
-def listed(path):
-    if not path.exists():
-        return []
-    return [line.split("#", 1)[0].strip() for line in path.read_text().splitlines()
-            if line.split("#", 1)[0].strip()]
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import read_list  # noqa: E402
 
 
 def load_rows():
@@ -116,8 +112,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     opts = parser.parse_args()
 
-    units = opts.unit or listed(ROOT / "dv" / "mutants" / "ci_units.txt")
-    waived = {line.split()[0] for line in listed(ROOT / "dv" / "mutants" / "waivers.txt")}
+    units = opts.unit or read_list(ROOT / "dv" / "mutants" / "ci_units.txt")
+    waived = {line.split()[0] for line in read_list(ROOT / "dv" / "mutants" / "waivers.txt")}
     rows = [row for row in load_rows() if row["unit"] in units]
     if not rows:
         print("error: no mutant rows for the selected units")
