@@ -28,8 +28,15 @@ gv_lane_tables      One lane's node, leaf and class storage, both banks
 gv_tree_lane        Eight trees per event, six levels of two stages
 gv_score            Carry-save sum of lane results and base score, saturation
 gv_menu             64 cuts, 64 trigger bits
-gv_final            Prescales, vetoes, accept mask, latency line, record
-gv_csr              APB4 slave, registers, counters, table window requests
+gv_pair             Pairwise delta-eta, delta-phi and mass-squared code of the
+                    24 pairs, five stages inside gv_feat
+gv_final            Prescales, vetoes, trigger rules, accept mask, latency
+                    line, record and event number
+gv_readout          Record FIFO, DAQ stream, busy, drop count
+gv_csr              APB4 slave, registers, counters, table window requests,
+                    swap commands
+gv_rate             64 rate counters, boundary snapshots (under gv_csr)
+gv_spy              512-entry spy buffer (under gv_csr)
 gv_top              Wiring only
 ==================  ==========================================================
 
@@ -307,3 +314,38 @@ specification, including the edge after a marker that opened an event.
      input  logic                          i_tag_seq,
      input  logic [LANES-1:0][N_LCNT-1:0]  i_lane_inc
    );
+
+3.8 New and extended units
+--------------------------
+
+The contracts below extend the units above. Each names the edges at which its
+signals are present.
+
+* ``gv_pair`` sits inside ``gv_feat``. It takes ``i_sorted`` (present at 29) and
+  gives the 72 pairwise entries to the load of copy 0 at edge 33, so the entries
+  are present at 34 with the rest of the vector. With PAIRWISE_EN = 0 it is not
+  instantiated.
+* ``gv_link_align`` gains ``o_marker_open``, combinational and high when the
+  marker sampled at this edge opens an event. ``gv_model_bank`` uses it with
+  ``i_evt_tag`` for the arm check and the bank choice at the marker edge.
+* ``gv_model_bank`` gains the swap: ``i_run_en``, the arm and cancel commands
+  from ``gv_csr`` (valid at the completing edge, with the tag), ``i_open``,
+  ``i_open_tag`` and ``i_open_seq_ok`` (present at T+1) for the commit, the
+  decision strobe for the drain, and the swap state (armed, drain, done,
+  cancelled, code, armed tag, bank select) back to ``gv_csr``. BANK_SEL itself
+  stays in ``gv_csr``, which takes the committed bank from ``gv_model_bank``.
+  The arm and cancel refusal is combinational from ``gv_model_bank`` to the
+  APB completion, because a marker at the completing edge counts as seen.
+* ``gv_final`` gains the rule flags in the record and ``o_rec_number``, the
+  event number of the record present at 56 (records since reset).
+* ``gv_readout`` takes ``o_rec_valid``, ``o_rec`` and ``o_rec_number`` (present
+  at 56), DAQ_WATER and CNT_CLR, drives the DAQ port, and returns the held
+  count, busy and DAQ_DROPS to ``gv_csr``. The beats are formed by
+  ``rec_beat`` of ``gv_pkg``.
+* ``gv_rate`` takes the raw bits with their strobe from ``gv_menu`` (present at
+  55), the BOUNDARY value and its write strobe, and returns the RATE word
+  selected by the read index and SNAP_SEQ.
+* ``gv_spy`` takes the aligned read as ``spy_in_t`` (present at 25), the open
+  strobe (present at T+1), the record with its number (present at 56), and
+  the FREEZE and RELEASE commands from ``gv_csr``. It returns SPY_STATUS and
+  serves spy window reads with a fixed latency of at most four clocks.

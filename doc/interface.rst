@@ -576,13 +576,26 @@ Beat   Bits     Field
 12.2 Readout FIFO and busy
 --------------------------
 
-Records enter a FIFO of 32 records when the event leaves gv_final (T\ :sub:`E` +
-56). A record that finds no room for all three beats is dropped whole and
-increments DAQ_DROPS. Drops never affect decisions. ``o_daq_busy`` rises when the
-FIFO holds at least DAQ_WATER.HIGH records and falls when it holds at most
-DAQ_WATER.LOW records. The stream follows the AXI4-Stream rules: once
-``o_daq_tvalid`` is high it stays high with stable data until
-``i_daq_tready`` is sampled high.
+Records enter a FIFO of 32 records at edge T\ :sub:`E` + 56, when the event
+leaves gv_final. A record is held from that edge until the edge at which its
+beat 2 is taken (``o_daq_tvalid`` and ``i_daq_tready`` both high). A record that
+arrives while 32 records are held is dropped whole and increments DAQ_DROPS at
+its arrival edge. A record whose beat 2 is taken at that same edge still counts
+as held. Drops never affect decisions, and nothing in the readout can delay or
+change a decision.
+
+Records leave in arrival order, each as beats 0, 1 and 2, with ``o_daq_tlast``
+high on beat 2 only. Once ``o_daq_tvalid`` is high it stays high with stable
+``o_daq_tdata`` and ``o_daq_tlast`` until ``i_daq_tready`` is sampled high. A
+record written into an empty FIFO is presented no later than edge T\ :sub:`E`
++ 59. While ``o_daq_tvalid`` is low, ``o_daq_tdata`` and ``o_daq_tlast`` are
+zero.
+
+The number of records held after the updates of edge n is H(n). DAQ_STATUS
+bits 5:0 read H and bit 8 reads busy. Busy is set at edge n when H(n) >=
+DAQ_WATER.HIGH, and cleared at edge n when H(n) <= DAQ_WATER.LOW and H(n) <
+DAQ_WATER.HIGH. ``o_daq_busy`` is the busy flag. DAQ_WATER can be written at any
+time and acts from the next edge.
 
 13. Model banks and swap
 ========================
@@ -605,33 +618,46 @@ BANK_SEL resets to bank 0.
 -----------------------
 
 During a run the host loads the inactive bank and arms a swap with a tag A
-through SWAP_CTRL. An arm is refused (PSLVERR, code in SWAP_STATUS.CODE) when:
+through SWAP_CTRL. An arm is refused (PSLVERR, code in SWAP_STATUS.CODE) when,
+in this order of priority:
 
 * the run is disabled, or no marker has opened an event in this run (NO_MARKER);
 * a swap is armed or draining (BUSY);
 * A is not ahead of the newest event tag, that is (A - newest) mod 2\ :sup:`16`
   is not between 1 and 0x7FFF (NOT_AHEAD).
 
-A marker sampled at the edge that completes the arm counts as already seen, so an
-arm for that marker's tag is refused.
+A marker that opens an event at the edge that completes the arm counts as
+already seen. It is assigned its bank with the swap not armed, and its tag is the
+newest for the check, so an arm for that marker's tag is refused.
 
-While armed, each event's bank is chosen from its own tag: the new bank when
-(tag - A) mod 2\ :sup:`16` < 0x8000, else the old bank. The swap commits at the
-second of two consecutive events whose tags are in sequence and both at or after
-A. At the commit BANK_SEL takes the new bank, SWAP_STATUS.DONE is set, and every
+While armed, each event's bank is chosen from its own tag at its marker edge: the
+new bank when (tag - A) mod 2\ :sup:`16` < 0x8000, else the old bank. The swap
+commits with the second of two consecutive events of the run
+whose tags are in sequence (the second is the first plus one) and both at or
+after A. At the edge after the marker edge of that second event (the commit
+edge) BANK_SEL takes the new bank, ARMED is cleared and DONE is set, and every
 later event uses the new bank. A single corrupt tag therefore moves only its own
 event.
 
-A write with CANCEL ends an armed swap without a commit and sets
-SWAP_STATUS.CANCELLED. Disabling the run cancels an armed swap in the same way. A
-cancel when nothing is armed is refused (NOT_ARMED). A write with both ARM and
-CANCEL is refused (BAD_CMD).
+A write with CANCEL ends an armed swap without a commit, clears ARMED and sets
+CANCELLED at its completing edge. Disabling the run (a CTRL write of RUN_EN 0
+while it is 1) cancels an armed swap in the same way at that edge. A cancel when
+nothing is armed is refused (NOT_ARMED). A write with both ARM and CANCEL is
+refused (BAD_CMD). A write with neither bit changes nothing. A cancel that completes at a
+marker edge leaves that marker assigned with the swap still armed.
 
-Table reads and writes are refused with PSLVERR while a swap is armed and while
-any event in flight uses the bank that the window addresses (SWAP_STATUS.DRAIN).
-After a commit this lasts until the last event of the old bank has been decided.
+DRAIN is 1 while any event in flight uses the bank that the window addresses
+(the bank that is not BANK_SEL). After a commit this lasts until the decision
+edge of the last event of the old bank. A read completing at that decision edge
+still sees DRAIN set. Events that took the new bank while armed and are still in
+flight after a cancel also hold DRAIN.
 
-A bank change also clears the prescale counters (section 10.1).
+Table reads and writes are refused with PSLVERR while ARMED or DRAIN is set at
+the edge that samples their setup phase. A table access whose setup phase is
+sampled at the edge after DRAIN clears is served normally.
+
+A bank change also clears the prescale counters (section 10.1). Reset drops an
+armed swap and ends a drain, because the events in flight are discarded.
 
 14. Host interface
 ==================
@@ -702,7 +728,9 @@ word that caused them.
 
 SWAP_STATUS codes are 0 none, 1 NOT_AHEAD, 2 NO_MARKER, 3 BUSY, 4 NOT_ARMED, 5
 BAD_CMD. CODE holds the code of the last refused SWAP_CTRL write and is cleared by
-an accepted arm. DONE and CANCELLED are cleared by an accepted arm.
+an accepted arm or cancel. DONE and CANCELLED are cleared by an accepted arm.
+SWAP_CTRL reads the tag of the last accepted arm in bits 15:0, and
+SWAP_STATUS.ARMED and DRAIN read as STATUS bits 3 and 4.
 
 14.3 Run constants
 ------------------
@@ -765,27 +793,50 @@ and writes are also refused during a swap (section 13.2).
 15.1 Rate counters
 ------------------
 
-Each trigger bit has a rate counter of raw fires. A fire is counted at edge
-T\ :sub:`E` + 55. When BOUNDARY is not zero, a boundary occurs every BOUNDARY
-clocks, counted from the last boundary or from the last write of BOUNDARY. At a
-boundary edge b each RATE register takes the number of fires counted at edges from
-the previous boundary (inclusive) to b (exclusive), the counter restarts with the
-fires of edge b itself, and SNAP_SEQ is incremented. No fire is lost or counted
-twice. Software reads SNAP_SEQ before and after the 64 RATE registers and repeats
-the read when the two differ. A write of BOUNDARY that completes at a boundary
-edge does not cancel that boundary.
+Each trigger bit has a rate counter of raw fires. The raw bits of event E are
+counted at edge T\ :sub:`E` + 55. When BOUNDARY is P > 0, boundaries occur at the
+edges w + kP (k = 1, 2, ...), where w is the completing edge of the last write of
+BOUNDARY, and continue until BOUNDARY is written again. A write of 0 stops them.
+
+At a boundary edge b each RATE register takes the number of fires counted at
+edges from the previous boundary (inclusive) to b (exclusive), the counter
+restarts with the fires of edge b itself, and SNAP_SEQ is incremented. The first
+period after reset starts at the first edge with reset high. No fire is lost or
+counted twice, and a BOUNDARY write does not restart the running counts. A write
+of BOUNDARY that completes at a boundary edge does not cancel that boundary, and
+the next boundary then falls at that edge plus the new period.
+
+The counters wrap at 2\ :sup:`32`. CNT_CLR does not affect them or SNAP_SEQ.
+Software reads SNAP_SEQ before and after the 64 RATE registers and repeats the
+read when the two differ.
 
 15.2 Spy buffer
 ---------------
 
-The spy buffer keeps the last 512 events: the aligned read of each event (56
-object words, tag, lane flags, bank) and its decision record. A write of
-SPY_CTRL.FREEZE stops input capture: events whose marker edge is after the
-completing edge are not captured. Decision capture goes on until the record of the
-last captured event has been written, and then SPY_STATUS.FROZEN is set. While
-frozen the entries can be read, and SPY_CTRL.RELEASE clears the buffer and
-restarts capture. Entry e (0 to 511) is at 0x80000 + 0x200 e and holds the words
-listed below. Spy reads while not frozen are refused.
+The spy buffer keeps the last 512 events of the run: the aligned read of each
+event (56 object words, tag, lane flags, bank) and its decision record. Object
+words of a lane that is not good for the event read as zero, as at the aligned
+read. The n-th event captured since reset or the last release (n from 0) is
+entry n mod 512, so the buffer wraps and keeps the newest 512.
+
+Capture starts at reset. A write of SPY_CTRL.FREEZE that completes at edge f
+stops input capture: events whose marker edge is after f are not captured, and
+an event whose marker is at f is. FREEZING is set at f. Decision capture goes on
+until the record of the last captured event has been written at its edge
+T\ :sub:`E` + 56. At that edge FREEZING is cleared and FROZEN is set. When no
+captured event is in flight at f, FROZEN is set at f + 1. While frozen the
+entries can be read. A write of SPY_CTRL.RELEASE clears the buffer (entries held
+0), clears FROZEN and restarts capture from the next edge.
+
+SPY_STATUS reads FREEZING (bit 0), FROZEN (bit 1), the entry of the newest
+captured event (bits 24:16, zero when none) and the number of entries held
+(bits 10:0, 0 to 512). FREEZE is refused unless capture is running (neither
+FREEZING nor FROZEN), RELEASE is refused unless FROZEN, and a write with both
+bits or neither is refused.
+
+Entry e (0 to 511) is at 0x80000 + 0x200 e and holds the words listed below.
+Spy reads are refused while not frozen, and so are reads of words 126 to 127 of
+an entry, of an entry not held, and every spy write.
 
 ===========  =================================================================
 Word         Content
@@ -845,6 +896,10 @@ CTRL.RUN_EN write and a marker                The marker sees the old RUN_EN
 Run-constant write and a marker (run off)     The write completes, the marker opens no event
 Swap arm and a marker                         The marker counts as seen before the arm
 Swap cancel and a marker                      The marker is assigned with the swap still armed
+Swap cancel and a commit                      The commit wins, the cancel is refused (NOT_ARMED)
+RUN_EN write of 0 and a commit                The commit wins, CANCELLED stays clear
+FIFO full, a record and a beat-2 handshake    The record is dropped, the handshake frees its place
+Spy RELEASE and a marker                      The marker's event is captured into the cleared buffer
 Table access and a marker or tree read        No contact: the window bank is never read by events, except during a swap, when table access is refused
 Register read and a counter increment         The read returns the value before the increment
 CNT_CLR and a counter increment               The clear wins

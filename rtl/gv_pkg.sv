@@ -307,6 +307,31 @@ package gv_pkg;
 
   localparam int unsigned REC_BEATS = 3;
   localparam int unsigned DAQ_W     = 128;
+  localparam int unsigned EVT_NUM_W = 32;
+
+  // ===========================================================================
+  // Readout, rate counters and spy buffer
+  // ===========================================================================
+
+  localparam int unsigned DAQ_RECORDS     = 32;
+  localparam int unsigned DAQ_COUNT_W     = 6;
+  localparam int unsigned RATE_AT         = 55;
+  localparam int unsigned SPY_ENTRIES     = 512;
+  localparam int unsigned SPY_ENTRY_W     = 9;
+  localparam int unsigned SPY_WORDS       = 126;
+  localparam int unsigned SPY_WORD_TAG    = 112;
+  localparam int unsigned SPY_WORD_FLAGS  = 113;
+  localparam int unsigned SPY_WORD_REC0   = 114;
+  localparam int unsigned SPY_STRIDE      = 'h200;
+
+  // Input half of a spy entry, taken from the aligned read
+  typedef struct packed {
+    logic                          seq_err;
+    logic                          bank;
+    logic [TAG_W-1:0]              tag;
+    lane_flags_t [LANES-1:0]       lane_flags;
+    logic [SLOTS-1:0][LANE_W-1:0]  words;
+  } spy_in_t;
 
   // ===========================================================================
   // Host table window
@@ -395,7 +420,8 @@ package gv_pkg;
     SWAP_NOT_AHEAD   = 3'd1,
     SWAP_NO_MARKER   = 3'd2,
     SWAP_BUSY        = 3'd3,
-    SWAP_NOT_ARMED   = 3'd4
+    SWAP_NOT_ARMED   = 3'd4,
+    SWAP_BAD_CMD     = 3'd5
   } swap_code_e;
 
   // ===========================================================================
@@ -420,6 +446,36 @@ package gv_pkg;
       crc = {crc[14:0], 1'b0} ^ ((crc[15] ^ data[i]) ? CRC_POLY : 16'h0000);
     end
     return crc;
+  endfunction
+
+  // Record beat b of a decision record, with its event number
+  function automatic logic [DAQ_W-1:0] rec_beat(input dec_rec_t rec, input logic [EVT_NUM_W-1:0] number,
+                                                input int unsigned beat);
+    logic [DAQ_W-1:0] data;
+    data = '0;
+    case (beat)
+      0: begin
+        data[127:112] = rec.tag;
+        data[111:80]  = rec.lane_flags;
+        data[79:76]   = rec.rule_veto;
+        data[75]      = rec.seq_err;
+        data[74]      = rec.bank;
+        data[73]      = rec.vetoed;
+        data[72]      = rec.accept;
+        data[63:0]    = rec.raw;
+      end
+      1: begin
+        data[63:0]   = rec.prescaled;
+        data[95:64]  = 32'(signed'(rec.scores[0]));
+        data[127:96] = 32'(signed'(rec.scores[1]));
+      end
+      default: begin
+        data[31:0]  = 32'(signed'(rec.scores[2]));
+        data[63:32] = 32'(signed'(rec.scores[3]));
+        data[95:64] = number;
+      end
+    endcase
+    return data;
   endfunction
 
   // Order-preserving keys

@@ -1,0 +1,19 @@
+# =============================================================================
+# constraint.sdc : clock and port delays of gv_top at 533 MHz
+# =============================================================================
+
+# Units are picoseconds on ASAP7
+set clk_period 1876
+set in_max     [expr {0.30 * $clk_period}]
+set in_min     20
+set out_max    [expr {0.30 * $clk_period}]
+set out_min    20
+
+create_clock -name core_clock -period $clk_period [get_ports i_clk]
+
+set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports i_clk]]
+
+set_input_delay  -clock core_clock -max $in_max  [all_inputs -no_clocks]
+set_input_delay  -clock core_clock -min $in_min  [all_inputs -no_clocks]
+set_output_delay -clock core_clock -max $out_max [all_outputs]
+set_output_delay -clock core_clock -min $out_min [all_outputs]
