@@ -24,6 +24,7 @@ module gv_final
   output logic      [    TAG_W-1:0]                             o_dec_tag,
   output logic                                                  o_rec_valid,
   output dec_rec_t                                              o_rec,
+  output logic      [EVT_NUM_W-1:0]                             o_rec_number,
   output logic                                                  o_busy
 );
 
@@ -103,14 +104,24 @@ module gv_final
     rec_nxt.scores     = i_scores;
   end
 
-  logic     rec_valid_r;
-  dec_rec_t rec_r;
+  logic                     rec_valid_r;
+  dec_rec_t                 rec_r;
+  logic     [EVT_NUM_W-1:0] rec_number_r;
+  logic     [EVT_NUM_W-1:0] rec_count_r;
 
+  // Every event opened since reset reaches this stage once and in order, so the
+  // record count is the event number
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rec_valid_r <= 1'b0;
+      rec_valid_r  <= 1'b0;
+      rec_number_r <= '0;
+      rec_count_r  <= '0;
     end else begin
       rec_valid_r <= i_info.valid;
+      if (i_info.valid) begin
+        rec_number_r <= rec_count_r;
+        rec_count_r  <= rec_count_r + 1'b1;
+      end
     end
   end
 
@@ -118,8 +129,9 @@ module gv_final
     if (i_info.valid) rec_r <= rec_nxt;
   end
 
-  assign o_rec_valid = rec_valid_r;
-  assign o_rec       = rec_r;
+  assign o_rec_valid  = rec_valid_r;
+  assign o_rec        = rec_r;
+  assign o_rec_number = rec_number_r;
 
   // ===========================================================================
   // Latency line

@@ -10,96 +10,97 @@ module gv_top
   parameter bit          SPY_EN        = 1'b1,
   parameter bit          MULTICLASS_EN = 1'b1
 ) (
-  input  logic                         i_clk,
-  input  logic                         i_rst_n,
-  input  logic                         i_evt_marker,
-  input  logic [TAG_W-1:0]             i_evt_tag,
-  input  logic [LANES-1:0][LANE_W-1:0] i_lane_data,
-  input  logic [LANES-1:0]             i_lane_valid,
-  input  logic [LANES-1:0]             i_lane_start,
-  output logic                         o_dec_valid,
-  output logic                         o_dec_accept,
-  output logic [TAG_W-1:0]             o_dec_tag,
-  output logic [DAQ_W-1:0]             o_daq_tdata,
-  output logic                         o_daq_tvalid,
-  input  logic                         i_daq_tready,
-  output logic                         o_daq_tlast,
-  output logic                         o_daq_busy,
-  input  logic                         i_apb_psel,
-  input  logic                         i_apb_penable,
-  input  logic                         i_apb_pwrite,
-  input  logic [APB_ADDR_W-1:0]        i_apb_paddr,
-  input  logic [31:0]                  i_apb_pwdata,
-  input  logic [3:0]                   i_apb_pstrb,
-  input  logic [2:0]                   i_apb_pprot,
-  output logic [31:0]                  o_apb_prdata,
-  output logic                         o_apb_pready,
-  output logic                         o_apb_pslverr
+  input  logic                              i_clk,
+  input  logic                              i_rst_n,
+  input  logic                              i_evt_marker,
+  input  logic [     TAG_W-1:0]             i_evt_tag,
+  input  logic [     LANES-1:0][LANE_W-1:0] i_lane_data,
+  input  logic [     LANES-1:0]             i_lane_valid,
+  input  logic [     LANES-1:0]             i_lane_start,
+  output logic                              o_dec_valid,
+  output logic                              o_dec_accept,
+  output logic [     TAG_W-1:0]             o_dec_tag,
+  output logic [     DAQ_W-1:0]             o_daq_tdata,
+  output logic                              o_daq_tvalid,
+  input  logic                              i_daq_tready,
+  output logic                              o_daq_tlast,
+  output logic                              o_daq_busy,
+  input  logic                              i_apb_psel,
+  input  logic                              i_apb_penable,
+  input  logic                              i_apb_pwrite,
+  input  logic [APB_ADDR_W-1:0]             i_apb_paddr,
+  input  logic [          31:0]             i_apb_pwdata,
+  input  logic [           3:0]             i_apb_pstrb,
+  input  logic [           2:0]             i_apb_pprot,
+  output logic [          31:0]             o_apb_prdata,
+  output logic                              o_apb_pready,
+  output logic                              o_apb_pslverr
 );
 
   // ===========================================================================
   // Control and status
   // ===========================================================================
 
-  logic                                  run_en;
-  logic [LATENCY_W-1:0]                  latency;
-  logic                                  bank_sel;
-  logic [N_TRIG-1:0]                     veto_mask;
-  logic [N_TRIG-1:0]                     accept_mask;
-  rule_t [N_RULES-1:0]                   rule;
-  tbl_req_t                              tbl_req;
-  tbl_rsp_t                              tbl_rsp;
-  logic                                  busy;
+  logic run_en;
+  logic [LATENCY_W-1:0] latency;
+  logic bank_sel;
+  logic [N_TRIG-1:0] veto_mask;
+  logic [N_TRIG-1:0] accept_mask;
+  rule_t [N_RULES-1:0] rule;
+  tbl_req_t tbl_req;
+  tbl_rsp_t tbl_rsp;
+  logic busy;
 
   // Marker and alignment
-  logic                                  evt_bank;
-  logic                                  open;
-  logic [TAG_W-1:0]                      open_tag;
-  logic                                  open_seq_ok;
-  logic                                  open_first;
-  aligned_evt_t                          aligned;
-  logic                                  marker_drop;
-  logic                                  marker_idle;
-  logic                                  tag_seq;
-  logic [LANES-1:0][N_LCNT-1:0]          lane_inc;
+  logic evt_bank;
+  logic open;
+  logic [TAG_W-1:0] open_tag;
+  logic open_seq_ok;
+  logic open_first;
+  aligned_evt_t aligned;
+  logic marker_drop;
+  logic marker_idle;
+  logic tag_seq;
+  logic [LANES-1:0][N_LCNT-1:0] lane_inc;
 
   // Objects and features
-  evt_info_t                             unpack_info;
-  unpacked_evt_t                         unpacked;
-  evt_info_t                             sort_info;
-  sorted_evt_t                           sorted;
-  logic                                  tree_start;
-  logic                                  tree_start_bank;
-  evt_info_t                             feat_info;
-  feat_vec_t [LEVELS-1:0]                feat;
+  evt_info_t unpack_info;
+  unpacked_evt_t unpacked;
+  evt_info_t sort_info;
+  sorted_evt_t sorted;
+  logic tree_start;
+  logic tree_start_bank;
+  evt_info_t feat_info;
+  feat_vec_t [LEVELS-1:0] feat;
 
   // Tree lanes
-  logic [TREE_LANES-1:0][LEVELS-1:0]                       rd_en;
-  logic [TREE_LANES-1:0][LEVELS-1:0]                       rd_bank;
-  logic [TREE_LANES-1:0][LEVELS-1:0][NODE_ADDR_W-1:0]      rd_addr;
-  node_t [TREE_LANES-1:0][LEVELS-1:0]                      rd_node;
-  leaf_row_t [TREE_LANES-1:0]                              rd_leaf;
+  logic [TREE_LANES-1:0][LEVELS-1:0] rd_en;
+  logic [TREE_LANES-1:0][LEVELS-1:0] rd_bank;
+  logic [TREE_LANES-1:0][LEVELS-1:0][NODE_ADDR_W-1:0] rd_addr;
+  node_t [TREE_LANES-1:0][LEVELS-1:0] rd_node;
+  leaf_row_t [TREE_LANES-1:0] rd_leaf;
   logic [TREE_LANES-1:0][1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] lane_class;
-  logic [TREE_LANES-1:0]                                   lane_valid;
-  lane_sum_t [TREE_LANES-1:0]                              lane_sum;
+  logic [TREE_LANES-1:0] lane_valid;
+  lane_sum_t [TREE_LANES-1:0] lane_sum;
 
   // Model-wide tables
-  logic [1:0][N_CLASS-1:0][SCORE_W-1:0]  base;
-  cut_t [1:0][N_CUTS-1:0]                cut;
-  trig_t [1:0][N_TRIG-1:0]               trig;
+  logic [1:0][N_CLASS-1:0][SCORE_W-1:0] base;
+  cut_t [1:0][N_CUTS-1:0] cut;
+  trig_t [1:0][N_TRIG-1:0] trig;
   logic [1:0][N_TRIG-1:0][PRESCALE_W-1:0] prescale;
 
   // Scores, menu, decision
-  evt_info_t                             leaf_info;
-  evt_info_t                             score_info;
-  scores_t                               scores;
-  evt_info_t                             menu_info;
-  scores_t                               menu_scores;
-  logic [N_TRIG-1:0]                     raw;
+  evt_info_t leaf_info;
+  evt_info_t score_info;
+  scores_t scores;
+  evt_info_t menu_info;
+  scores_t menu_scores;
+  logic [N_TRIG-1:0] raw;
 
   // Decision record probe
-  logic     rec_valid  /*verilator public_flat_rd*/;
-  dec_rec_t rec        /*verilator public_flat_rd*/;
+  logic rec_valid  /*verilator public_flat_rd*/;
+  dec_rec_t rec  /*verilator public_flat_rd*/;
+  logic [EVT_NUM_W-1:0] rec_number;
 
   // ===========================================================================
   // Host registers
@@ -324,6 +325,7 @@ module gv_top
     .o_dec_tag    (o_dec_tag),
     .o_rec_valid  (rec_valid),
     .o_rec        (rec),
+    .o_rec_number (rec_number),
     .o_busy       (busy)
   );
 
@@ -335,7 +337,7 @@ module gv_top
 
   // Open-event side outputs used by later units
   logic unused_open;
-  assign unused_open = ^{open_seq_ok, open_first, i_daq_tready, hold_first_data};
+  assign unused_open = ^{open_seq_ok, open_first, i_daq_tready, hold_first_data, rec_number};
 
   // ===========================================================================
   // Assertions
@@ -343,12 +345,10 @@ module gv_top
 
 `ifndef SYNTHESIS
   a_lane_result_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    leaf_valid == lane_valid[0]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leaf_valid == lane_valid[0]);
 
   a_lanes_in_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (&lane_valid) || !(|lane_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (&lane_valid) || !(|lane_valid));
 `endif
 
 endmodule

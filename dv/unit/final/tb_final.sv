@@ -77,6 +77,7 @@ module tb_final;
     .o_dec_tag    (dec_tag),
     .o_rec_valid  (rec_valid),
     .o_rec        (rec),
+    .o_rec_number (),
     .o_busy       (busy)
   );
 
