@@ -706,7 +706,7 @@ Offset  Name          Access  Reset       Fields
 0x040   BOUNDARY      RW      0           31:0 boundary period in clocks, 0 off
 0x044   SNAP_SEQ      RO      0           31:0 boundaries since reset
 0x048   SPY_CTRL      RW      0           0 FREEZE (W1), 1 RELEASE (W1)
-0x04C   SPY_STATUS    RO      0           0 FREEZING, 1 FROZEN, 24:16 newest entry, 10:0 entries held
+0x04C   SPY_STATUS    RO      0           0 FREEZING, 1 FROZEN, 12:2 entries held, 24:16 newest entry
 0x050   DAQ_WATER     RW      0x0818      5:0 HIGH (24), 13:8 LOW (8)
 0x054   DAQ_STATUS    RO      0           5:0 records held, 8 busy
 0x058   DAQ_DROPS     RO      0           31:0 dropped records
@@ -830,13 +830,15 @@ entries can be read. A write of SPY_CTRL.RELEASE clears the buffer (entries held
 
 SPY_STATUS reads FREEZING (bit 0), FROZEN (bit 1), the entry of the newest
 captured event (bits 24:16, zero when none) and the number of entries held
-(bits 10:0, 0 to 512). FREEZE is refused unless capture is running (neither
+(bits 12:2, 0 to 512). An event counts in both fields from its aligned read, so
+a register read completing at T\ :sub:`E` + 26 or later includes it. FREEZE is refused unless capture is running (neither
 FREEZING nor FROZEN), RELEASE is refused unless FROZEN, and a write with both
 bits or neither is refused.
 
 Entry e (0 to 511) is at 0x80000 + 0x200 e and holds the words listed below.
 Spy reads are refused while not frozen, and so are reads of words 126 to 127 of
-an entry, of an entry not held, and every spy write.
+an entry, of an entry not held, and every spy write. FROZEN and the entries held
+are taken at the edge that samples the setup phase.
 
 ===========  =================================================================
 Word         Content

@@ -13,5 +13,7 @@ rtl/gv_tree_lane.sv
 rtl/gv_score.sv
 rtl/gv_menu.sv
 rtl/gv_final.sv
+rtl/gv_rate.sv
+rtl/gv_spy.sv
 rtl/gv_csr.sv
 rtl/gv_top.sv

@@ -1,3 +1,5 @@
+rtl/asap7/fakeram7_2048x39.sv
+rtl/asap7/fakeram7_256x256.sv
 rtl/asap7/fakeram7_256x32.sv
 rtl/asap7/fakeregfile_128x64.sv
 rtl/asap7/fakeregfile_64x64.sv

@@ -37,7 +37,14 @@ module gv_csr
   input  logic                                  i_marker_drop,
   input  logic                                  i_marker_idle,
   input  logic                                  i_tag_seq,
-  input  logic     [     LANES-1:0][N_LCNT-1:0] i_lane_inc
+  input  logic     [     LANES-1:0][N_LCNT-1:0] i_lane_inc,
+  input  logic                                  i_raw_valid,
+  input  logic     [    N_TRIG-1:0]             i_raw,
+  input  logic                                  i_spy_valid,
+  input  spy_in_t                               i_spy_in,
+  input  logic                                  i_rec_valid,
+  input  dec_rec_t                              i_rec,
+  input  logic     [ EVT_NUM_W-1:0]             i_rec_number
 );
 
   // ===========================================================================
@@ -116,6 +123,12 @@ module gv_csr
   localparam int unsigned STATUS_RUN_EVENT = 5;
   localparam int unsigned SWAP_ARM = 16;
   localparam int unsigned SWAP_CANCEL = 17;
+  localparam int unsigned SPY_FREEZE = 0;
+  localparam int unsigned SPY_RELEASE = 1;
+  localparam int unsigned SPY_FREEZING = 0;
+  localparam int unsigned SPY_FROZEN = 1;
+  localparam int unsigned SPY_HELD_LSB = 2;
+  localparam int unsigned SPY_NEWEST_LSB = 16;
   localparam int unsigned RULE_W_LSB = 0;
   localparam int unsigned RULE_N_LSB = 16;
   localparam int unsigned RULE_EN = 31;
@@ -152,6 +165,16 @@ module gv_csr
   logic                    refuse;
   logic [RULE_FIELD_W-1:0] rule_window;
 
+  // Spy state and response, from the spy section below
+  logic                    spy_running;
+  logic                    spy_frozen;
+  logic [  SPY_HELD_W-1:0] spy_held;
+  logic [ SPY_ENTRY_W-1:0] spy_entry;
+  logic [  SPY_WORD_W-1:0] spy_word;
+  logic                    spy_read_ok;
+  logic                    spy_rsp_valid;
+  logic [      WORD_W-1:0] spy_rsp_data;
+
   assign setup       = i_psel && !i_penable;
   assign in_regs     = (i_paddr < TABLE_BASE);
   assign in_table    = (i_paddr >= TABLE_BASE) && (i_paddr <= TABLE_END);
@@ -165,6 +188,16 @@ module gv_csr
   assign page_rate   = in_regs && (page == PAGE_RATE);
 
   assign rule_window = i_pwdata[RULE_W_LSB+:RULE_FIELD_W];
+
+  // Spy reads are checked against the state at the edge that samples the setup phase
+  assign spy_entry   = i_paddr[SPY_WORD_W+2+:SPY_ENTRY_W];
+  assign spy_word    = i_paddr[2+:SPY_WORD_W];
+
+  always_comb begin
+    spy_read_ok = SPY_EN && !i_pwrite && spy_frozen;
+    if (spy_word >= SPY_WORD_W'(SPY_WORDS)) spy_read_ok = 1'b0;
+    if (SPY_HELD_W'(spy_entry) >= spy_held) spy_read_ok = 1'b0;
+  end
 
   // Register map
   always_comb begin
@@ -218,11 +251,11 @@ module gv_csr
           reg_read_only = 1'b0;
           reg_wsel[WR_BOUNDARY] = 1'b1;
         end
-        // Spy commands are refused, the spy buffer is not built
+        // Exactly one of FREEZE and RELEASE, the state is checked at completion
         IDX_SPY_CTRL: begin
           reg_mapped = 1'b1;
           reg_read_only = 1'b0;
-          value_bad = 1'b1;
+          value_bad = !SPY_EN || (i_pwdata[SPY_FREEZE] == i_pwdata[SPY_RELEASE]);
         end
         IDX_DAQ_WATER: begin
           reg_mapped = 1'b1;
@@ -264,7 +297,8 @@ module gv_csr
     if (i_pwrite && (i_pstrb != STRB_FULL)) refuse = 1'b1;
     if (in_regs && !reg_mapped) refuse = 1'b1;
     if (in_regs && i_pwrite && (reg_read_only || value_bad)) refuse = 1'b1;
-    if (!in_regs && !in_table) refuse = 1'b1;
+    if (!in_regs && !in_table && !in_spy) refuse = 1'b1;
+    if (in_spy && !spy_read_ok) refuse = 1'b1;
   end
 
   // ===========================================================================
@@ -327,9 +361,9 @@ module gv_csr
         read_lane_r   <= page_lane;
         index_r       <= index;
 
-        if (in_table && !refuse) begin
+        if ((in_table || in_spy) && !refuse) begin
           tbl_wait_r  <= 1'b1;
-          tbl_valid_r <= 1'b1;
+          tbl_valid_r <= in_table;
         end else if (in_table || in_spy) begin
           hold_r <= 1'b1;
         end else begin
@@ -344,13 +378,14 @@ module gv_csr
     if (!i_rst_n) begin
       rsp_valid_r <= 1'b0;
     end else begin
-      rsp_valid_r <= i_tbl_rsp.valid;
+      rsp_valid_r <= i_tbl_rsp.valid || spy_rsp_valid;
     end
   end
 
+  // Spy responses are never refused
   always_ff @(posedge i_clk) begin
-    rsp_err_r   <= i_tbl_rsp.err;
-    rsp_rdata_r <= i_tbl_rsp.rdata;
+    rsp_err_r   <= i_tbl_rsp.err && !spy_rsp_valid;
+    rsp_rdata_r <= spy_rsp_valid ? spy_rsp_data : i_tbl_rsp.rdata;
   end
 
   always_ff @(posedge i_clk) begin
@@ -382,12 +417,13 @@ module gv_csr
   logic [  N_WR-1:0] wr_en;
   logic              cnt_clr;
   logic [WORD_W-1:0] reg_rdata;
+  logic              spy_cmd_held;
 
   // Run constants are checked against RUN_EN and busy at the completing edge
   assign tbl_done       = tbl_wait_r && rsp_valid_r;
   assign ready          = reg_ready_r || tbl_done;
   assign run_const_held = run_const_r && (run_en_r || i_busy);
-  assign slverr         = tbl_done ? rsp_err_r : (refuse_r || run_const_held);
+  assign slverr         = tbl_done ? rsp_err_r : (refuse_r || run_const_held || spy_cmd_held);
 
   // A register access completes in its first access cycle, and reset clears every target
   assign write_ok       = reg_ready_r && write_r && !refuse_r;
@@ -524,6 +560,132 @@ module gv_csr
   end
 
   // ===========================================================================
+  // Rate counters
+  // ===========================================================================
+
+  logic              read_rate_r;
+  logic [WORD_W-1:0] rate_rdata;
+  logic [WORD_W-1:0] snap_seq;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_rate_r <= 1'b0;
+    end else if (setup) begin
+      read_rate_r <= page_rate;
+    end
+  end
+
+  gv_rate u_rate (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_raw_valid   (i_raw_valid),
+    .i_raw         (i_raw),
+    .i_period_we   (wr_en[WR_BOUNDARY]),
+    .i_period_wdata(i_pwdata),
+    .i_period      (boundary_r),
+    .i_rd_index    (index_r),
+    .o_rate        (rate_rdata),
+    .o_snap_seq    (snap_seq)
+  );
+
+  // ===========================================================================
+  // Spy buffer
+  // ===========================================================================
+
+  logic                   spy_freeze_r;
+  logic                   spy_release_r;
+  logic                   spy_req_r;
+  logic [SPY_ENTRY_W-1:0] spy_req_entry_r;
+  logic [ SPY_WORD_W-1:0] spy_req_word_r;
+  logic                   spy_freeze;
+  logic                   spy_release;
+  logic                   spy_freezing;
+  logic [SPY_ENTRY_W-1:0] spy_newest;
+  logic [     WORD_W-1:0] spy_status_word;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spy_freeze_r  <= 1'b0;
+      spy_release_r <= 1'b0;
+      spy_req_r     <= 1'b0;
+    end else begin
+      spy_req_r <= setup && in_spy && !refuse;
+      if (setup) begin
+        spy_freeze_r  <= page_main && (index == IDX_SPY_CTRL) && i_pwrite && i_pwdata[SPY_FREEZE];
+        spy_release_r <= page_main && (index == IDX_SPY_CTRL) && i_pwrite && i_pwdata[SPY_RELEASE];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      spy_req_entry_r <= spy_entry;
+      spy_req_word_r  <= spy_word;
+    end
+  end
+
+  // FREEZE needs capture running and RELEASE needs FROZEN, at the completing edge
+  assign spy_cmd_held = (spy_freeze_r && !spy_running) || (spy_release_r && !spy_frozen);
+  assign spy_freeze   = write_ok && spy_freeze_r && !spy_cmd_held;
+  assign spy_release  = write_ok && spy_release_r && !spy_cmd_held;
+
+  if (SPY_EN) begin : g_spy
+    gv_spy u_spy (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_open      (i_open),
+      .i_in_valid  (i_spy_valid),
+      .i_in        (i_spy_in),
+      .i_rec_valid (i_rec_valid),
+      .i_rec       (i_rec),
+      .i_rec_number(i_rec_number),
+      .i_freeze    (spy_freeze),
+      .i_release   (spy_release),
+      .i_rd_valid  (spy_req_r),
+      .i_rd_entry  (spy_req_entry_r),
+      .i_rd_word   (spy_req_word_r),
+      .o_rd_valid  (spy_rsp_valid),
+      .o_rd_data   (spy_rsp_data),
+      .o_running   (spy_running),
+      .o_freezing  (spy_freezing),
+      .o_frozen    (spy_frozen),
+      .o_newest    (spy_newest),
+      .o_held      (spy_held)
+    );
+  end else begin : g_no_spy
+    logic unused_spy;
+
+    assign unused_spy = ^{
+      i_spy_valid,
+      i_spy_in,
+      i_rec_valid,
+      i_rec,
+      i_rec_number,
+      spy_freeze,
+      spy_release,
+      spy_req_r,
+      spy_req_entry_r,
+      spy_req_word_r
+    };
+
+    assign spy_rsp_valid = 1'b0;
+    assign spy_rsp_data = '0;
+    assign spy_running = 1'b0;
+    assign spy_freezing = 1'b0;
+    assign spy_frozen = 1'b0;
+    assign spy_newest = '0;
+    assign spy_held = '0;
+  end
+
+  always_comb begin
+    spy_status_word = '0;
+    spy_status_word[SPY_FREEZING] = spy_freezing;
+    spy_status_word[SPY_FROZEN] = spy_frozen;
+    spy_status_word[SPY_HELD_LSB+:SPY_HELD_W] = spy_held;
+    spy_status_word[SPY_NEWEST_LSB+:SPY_ENTRY_W] = spy_newest;
+  end
+
+  // ===========================================================================
   // Read data
   // ===========================================================================
 
@@ -551,26 +713,28 @@ module gv_csr
 
   assign last_tag_word = {15'd0, last_valid_r, last_tag_r};
 
-  // Swap, spy, snapshot and readout registers read as zero
+  // Swap and readout registers read as zero
   always_comb begin
     main_rdata = '0;
     case (index_r)
-      IDX_ID:        main_rdata = ID_VALUE;
-      IDX_BUILD:     main_rdata = BUILD_VALUE;
-      IDX_CTRL:      main_rdata = WORD_W'(run_en_r);
-      IDX_STATUS:    main_rdata = status_word;
-      IDX_LATENCY:   main_rdata = WORD_W'(latency_r);
-      IDX_BANK_SEL:  main_rdata = WORD_W'(bank_sel_r);
-      IDX_VETO_LO:   main_rdata = veto_r[31:0];
-      IDX_VETO_HI:   main_rdata = veto_r[63:32];
-      IDX_ACCEPT_LO: main_rdata = accept_r[31:0];
-      IDX_ACCEPT_HI: main_rdata = accept_r[63:32];
-      IDX_BOUNDARY:  main_rdata = boundary_r;
-      IDX_DAQ_WATER: main_rdata = water_word;
-      IDX_LAST_TAG:  main_rdata = last_tag_word;
-      IDX_EVENTS:    main_rdata = events_r;
-      IDX_ACCEPTS:   main_rdata = accepts_r;
-      default:       main_rdata = '0;
+      IDX_ID:         main_rdata = ID_VALUE;
+      IDX_BUILD:      main_rdata = BUILD_VALUE;
+      IDX_CTRL:       main_rdata = WORD_W'(run_en_r);
+      IDX_STATUS:     main_rdata = status_word;
+      IDX_LATENCY:    main_rdata = WORD_W'(latency_r);
+      IDX_BANK_SEL:   main_rdata = WORD_W'(bank_sel_r);
+      IDX_VETO_LO:    main_rdata = veto_r[31:0];
+      IDX_VETO_HI:    main_rdata = veto_r[63:32];
+      IDX_ACCEPT_LO:  main_rdata = accept_r[31:0];
+      IDX_ACCEPT_HI:  main_rdata = accept_r[63:32];
+      IDX_BOUNDARY:   main_rdata = boundary_r;
+      IDX_SNAP_SEQ:   main_rdata = snap_seq;
+      IDX_SPY_STATUS: main_rdata = spy_status_word;
+      IDX_DAQ_WATER:  main_rdata = water_word;
+      IDX_LAST_TAG:   main_rdata = last_tag_word;
+      IDX_EVENTS:     main_rdata = events_r;
+      IDX_ACCEPTS:    main_rdata = accepts_r;
+      default:        main_rdata = '0;
     endcase
     for (int r = 0; r < N_RULES; r++) begin
       if (index_r == IDX_RULE0 + INDEX_W'(r)) begin
@@ -597,6 +761,7 @@ module gv_csr
     if (read_main_r) reg_rdata = main_rdata;
     if (read_marker_r) reg_rdata = marker_rdata;
     if (read_lane_r) reg_rdata = lane_rdata;
+    if (read_rate_r) reg_rdata = rate_rdata;
   end
 
   // ===========================================================================
@@ -631,7 +796,18 @@ module gv_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req.valid |=> !o_tbl_req.valid);
 
   a_req_per_transfer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(tbl_wait_r) |-> o_tbl_req.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+    tbl_wait_r
+  ) |-> o_tbl_req.valid || spy_req_r);
+
+  a_spy_rsp_for_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spy_req_r |-> !o_tbl_req.valid ##2 spy_rsp_valid);
+
+  a_spy_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spy_rsp_valid |-> tbl_wait_r && !i_tbl_rsp.valid);
+
+  a_spy_cmd_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (spy_freeze || spy_release) |-> !o_pslverr);
 
   a_req_while_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req.valid |-> tbl_wait_r);

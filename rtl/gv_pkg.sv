@@ -318,6 +318,8 @@ package gv_pkg;
   localparam int unsigned RATE_AT         = 55;
   localparam int unsigned SPY_ENTRIES     = 512;
   localparam int unsigned SPY_ENTRY_W     = 9;
+  localparam int unsigned SPY_WORD_W      = 7;
+  localparam int unsigned SPY_HELD_W      = 11;
   localparam int unsigned SPY_WORDS       = 126;
   localparam int unsigned SPY_WORD_TAG    = 112;
   localparam int unsigned SPY_WORD_FLAGS  = 113;

@@ -102,6 +102,17 @@ module gv_top
   dec_rec_t rec  /*verilator public_flat_rd*/;
   logic [EVT_NUM_W-1:0] rec_number;
 
+  // Spy view of the aligned read
+  spy_in_t spy_in;
+
+  always_comb begin
+    spy_in.seq_err    = aligned.info.seq_err;
+    spy_in.bank       = aligned.info.bank;
+    spy_in.tag        = aligned.info.tag;
+    spy_in.lane_flags = aligned.info.lane_flags;
+    spy_in.words      = aligned.words;
+  end
+
   // ===========================================================================
   // Host registers
   // ===========================================================================
@@ -139,7 +150,14 @@ module gv_top
     .i_marker_drop(marker_drop),
     .i_marker_idle(marker_idle),
     .i_tag_seq    (tag_seq),
-    .i_lane_inc   (lane_inc)
+    .i_lane_inc   (lane_inc),
+    .i_raw_valid  (menu_info.valid),
+    .i_raw        (raw),
+    .i_spy_valid  (aligned.info.valid),
+    .i_spy_in     (spy_in),
+    .i_rec_valid  (rec_valid),
+    .i_rec        (rec),
+    .i_rec_number (rec_number)
   );
 
   // ===========================================================================
@@ -337,7 +355,7 @@ module gv_top
 
   // Open-event side outputs used by later units
   logic unused_open;
-  assign unused_open = ^{open_seq_ok, open_first, i_daq_tready, hold_first_data, rec_number};
+  assign unused_open = ^{open_seq_ok, open_first, i_daq_tready, hold_first_data};
 
   // ===========================================================================
   // Assertions
@@ -346,6 +364,13 @@ module gv_top
 `ifndef SYNTHESIS
   a_lane_result_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) leaf_valid == lane_valid[0]);
+
+  a_spy_read_after_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open |-> ##(READ_AT - 1) aligned.info.valid);
+
+  a_record_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aligned.info.valid |-> ##(FINAL_AT - READ_AT) rec_valid);
 
   a_lanes_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (&lane_valid) || !(|lane_valid));

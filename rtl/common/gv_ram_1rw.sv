@@ -21,9 +21,13 @@ module gv_ram_1rw #(
 
 `ifdef GV_ASAP7
   localparam int unsigned FLOP_BITS_MAX = 4096;
-  localparam int unsigned MACRO_DEPTH = 256;
-  localparam int unsigned MACRO_WIDTH = 32;
   localparam bit USE_MACRO = (DEPTH * WIDTH > FLOP_BITS_MAX);
+
+  // Deep arrays take 2048x39, wide ones 256x256 and the rest 256x32
+  localparam bit DEEP = (DEPTH % 2048 == 0);
+  localparam bit WIDE = !DEEP && (WIDTH > 128);
+  localparam int unsigned MACRO_DEPTH = DEEP ? 2048 : 256;
+  localparam int unsigned MACRO_WIDTH = DEEP ? 39 : WIDE ? 256 : 32;
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
@@ -59,35 +63,75 @@ module gv_ram_1rw #(
   // ===========================================================================
 
 `ifdef GV_ASAP7
-  if (USE_MACRO && DEPTH == MACRO_DEPTH) begin : g_macro
+  if (USE_MACRO && (DEPTH % MACRO_DEPTH == 0)) begin : g_macro
+    localparam int unsigned ROWS = DEPTH / MACRO_DEPTH;
     localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned PAD_W = COLUMNS * MACRO_WIDTH;
+    localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
     // Spare bits of the last column are written as zero and never read
-    logic [PAD_W-1:0] wdata_pad;
-    logic [PAD_W-1:0] rdata_pad;
+    logic [PAD_W-1:0]            wdata_pad;
+    logic [ ROWS-1:0][PAD_W-1:0] rdata_row;
+    logic [ROW_W-1:0]            row;
+    logic [ROW_W-1:0]            row_r;
 
     always_comb begin
       wdata_pad = '0;
       wdata_pad[WIDTH-1:0] = i_wdata;
     end
 
-    for (genvar c = 0; c < COLUMNS; c++) begin : g_column
-      fakeram7_256x32 u_macro (
-        .clk    (i_clk),
-        .ce_in  (i_en),
-        .we_in  (i_we),
-        .addr_in(i_addr),
-        .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
-        .rd_out (rdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH])
-      );
+    if (ROWS > 1) begin : g_rows
+      assign row = i_addr[ADDR_W-1:MACRO_ADDR_W];
+    end else begin : g_one_row
+      assign row = '0;
     end
 
-    assign o_rdata = rdata_pad[WIDTH-1:0];
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        if (DEEP) begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+            .clk    (i_clk),
+            .ce_in  (i_en && (row == ROW_W'(r))),
+            .we_in  (i_we),
+            .addr_in(i_addr[MACRO_ADDR_W-1:0]),
+            .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (WIDE) begin : g_256x256
+          fakeram7_256x256 u_macro (
+            .clk    (i_clk),
+            .ce_in  (i_en && (row == ROW_W'(r))),
+            .we_in  (i_we),
+            .addr_in(i_addr[MACRO_ADDR_W-1:0]),
+            .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_256x32
+          fakeram7_256x32 u_macro (
+            .clk    (i_clk),
+            .ce_in  (i_en && (row == ROW_W'(r))),
+            .we_in  (i_we),
+            .addr_in(i_addr[MACRO_ADDR_W-1:0]),
+            .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
+      end
+    end
+
+    // The row of the last enabled access selects the held read data
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        row_r <= row;
+      end
+    end
+
+    assign o_rdata = rdata_row[row_r][WIDTH-1:0];
 
     if (PAD_W > WIDTH) begin : g_spare
       logic [PAD_W-WIDTH-1:0] unused_rdata;
-      assign unused_rdata = rdata_pad[PAD_W-1:WIDTH];
+      assign unused_rdata = rdata_row[row_r][PAD_W-1:WIDTH];
     end
   end else if (USE_MACRO) begin : g_unsupported
     $fatal(1, "gv_ram_1rw: no ASAP7 macro for %0dx%0d", DEPTH, WIDTH);

@@ -96,7 +96,14 @@ module tb_csr;
     .i_marker_drop(marker_drop),
     .i_marker_idle(marker_idle),
     .i_tag_seq    (tag_seq),
-    .i_lane_inc   (lane_inc)
+    .i_lane_inc   (lane_inc),
+    .i_raw_valid  (1'b0),
+    .i_raw        ('0),
+    .i_spy_valid  (1'b0),
+    .i_spy_in     ('0),
+    .i_rec_valid  (1'b0),
+    .i_rec        ('0),
+    .i_rec_number ('0)
   );
 
   // ===========================================================================
@@ -120,21 +127,31 @@ module tb_csr;
   // Reference model of the register map
   // ===========================================================================
 
-  bit        m_run_en;
-  bit [ 7:0] m_latency;
-  bit        m_bank;
-  bit [63:0] m_veto;
-  bit [63:0] m_accept;
-  bit [31:0] m_rule       [4];
-  bit [31:0] m_boundary;
-  bit [31:0] m_water;
-  bit        m_run_event;
-  bit        m_last_valid;
-  bit [15:0] m_last_tag;
-  bit [31:0] m_events;
-  bit [31:0] m_accepts;
-  bit [31:0] m_marker     [3];
-  bit [31:0] m_lane       [8] [6];
+  bit            m_run_en;
+  bit     [ 7:0] m_latency;
+  bit            m_bank;
+  bit     [63:0] m_veto;
+  bit     [63:0] m_accept;
+  bit     [31:0] m_rule          [4];
+  bit     [31:0] m_boundary;
+  bit     [31:0] m_water;
+  bit            m_run_event;
+  bit            m_last_valid;
+  bit     [15:0] m_last_tag;
+  bit     [31:0] m_events;
+  bit     [31:0] m_accepts;
+  bit     [31:0] m_marker        [3];
+  bit     [31:0] m_lane          [8] [6];
+
+  // Boundaries and spy state. No raw fire, aligned read or record reaches the
+  // unit here, so RATE stays zero, no entry is held and a captured open leaves
+  // the spy's flight 24 edges later.
+  bit     [31:0] m_snap;
+  longint        m_next_boundary;
+  bit            m_spy_freezing;
+  bit            m_spy_frozen;
+  bit            m_spy_mark;
+  longint        m_spy_last_open;
 
   function automatic bit [31:0] build_word();
     return {8'd1, 8'd57, 5'd0, MULTICLASS_EN, SPY_EN, PAIRWISE_EN, 8'(TREE_LANES)};
@@ -156,6 +173,16 @@ module tb_csr;
     m_accepts = '0;
     foreach (m_marker[c]) m_marker[c] = '0;
     foreach (m_lane[l, c]) m_lane[l][c] = '0;
+    m_snap = '0;
+    m_next_boundary = -1;
+    m_spy_freezing = 1'b0;
+    m_spy_frozen = 1'b0;
+    m_spy_mark = 1'b1;
+    m_spy_last_open = -100;
+  endfunction
+
+  function automatic bit [31:0] spy_status();
+    return {30'd0, m_spy_frozen, m_spy_freezing};
   endfunction
 
   function automatic bit is_run_const(input bit [19:0] addr);
@@ -184,7 +211,9 @@ module tb_csr;
       20'h00C: data = {26'd0, m_run_event, 2'b00, m_bank, busy_now, m_run_en};
       20'h010: data = 32'(m_latency);
       20'h014: data = 32'(m_bank);
-      20'h018, 20'h01C, 20'h044, 20'h048, 20'h04C, 20'h054, 20'h058: data = '0;
+      20'h018, 20'h01C, 20'h048, 20'h054, 20'h058: data = '0;
+      20'h044: data = m_snap;
+      20'h04C: data = spy_status();
       20'h020: data = m_veto[31:0];
       20'h024: data = m_veto[63:32];
       20'h028: data = m_accept[31:0];
@@ -214,6 +243,10 @@ module tb_csr;
       20'h008, 20'h014, 20'h020, 20'h024, 20'h028, 20'h02C, 20'h040, 20'h050: return 1'b1;
       20'h010: return (data >= 57) && (data <= 255);
       20'h018: return !data[16] && !data[17];
+      20'h048: begin
+        if (!SPY_EN || data[0] == data[1]) return 1'b0;
+        return data[0] ? !(m_spy_freezing || m_spy_frozen) : m_spy_frozen;
+      end
       default: return 1'b0;
     endcase
   endfunction
@@ -234,7 +267,14 @@ module tb_csr;
       20'h024: m_veto[63:32] = data;
       20'h028: m_accept[31:0] = data;
       20'h02C: m_accept[63:32] = data;
-      20'h040: m_boundary = data;
+      20'h040: begin
+        m_boundary = data;
+        m_next_boundary = (data == 0) ? -1 : cycle + longint'(data);
+      end
+      20'h048: begin
+        if (data[0]) m_spy_freezing = 1'b1;
+        if (data[1]) m_spy_frozen = 1'b0;
+      end
       20'h050: m_water = data & 32'h0000_3F3F;
       default: ;
     endcase
@@ -398,6 +438,8 @@ module tb_csr;
     bit        run_en_next;
     bit        ok;
     bit [31:0] data;
+    bit        spy_running;
+    bit        spy_command;
 
     check_outputs();
     check_request(req_taken, req_err, req_rdata);
@@ -448,7 +490,19 @@ module tb_csr;
     end else begin
       run_en_next = m_run_en;
       clear = 1'b0;
+      spy_running = !(m_spy_freezing || m_spy_frozen);
+      if (m_next_boundary == cycle) begin
+        m_snap++;
+        m_next_boundary = cycle + longint'(m_boundary);
+      end
+      if (open && m_spy_mark) m_spy_last_open = cycle;
+      spy_command = write_now && (xfer_addr == 20'h048);
       if (write_now) model_write(xfer_addr, xfer_wdata, clear, run_en_next);
+      if (!spy_command && m_spy_freezing && m_spy_last_open < cycle - 23) begin
+        m_spy_freezing = 1'b0;
+        m_spy_frozen   = 1'b1;
+      end
+      m_spy_mark = spy_running || (spy_command && xfer_wdata[1]);
       m_run_event = run_en_next && (m_run_event || (open && m_run_en));
       m_run_en = run_en_next;
       if (open) begin
@@ -1000,9 +1054,15 @@ module tb_csr;
     rd_expect(20'h038, 32'h8000_0001);
     rd_expect(20'h03C, 32'h0000_01FF);
 
-    // Spy and swap commands
-    wr(20'h048, 32'h1, 1'b1);
+    // Spy commands, with nothing in flight the freeze ends at the next edge
     wr(20'h048, 32'h2, 1'b1);
+    wr(20'h048, 32'h1, !SPY_EN);
+    rd_expect(20'h04C, SPY_EN ? 32'h2 : 32'h0);
+    wr(20'h048, 32'h1, 1'b1);
+    wr(20'h048, 32'h3, 1'b1);
+    rd_expect(20'h80000, 32'h0, 1'b1);
+    wr(20'h048, 32'h2, !SPY_EN);
+    rd_expect(20'h04C, 32'h0);
     wr(20'h048, 32'h0, 1'b1);
     wr(20'h018, 32'h0001_0005, 1'b1);
     wr(20'h018, 32'h0002_0000, 1'b1);

@@ -1,0 +1,3 @@
+// The wrap test preloads the counters with force, which Verilator reports as
+// a second driver of their always_ff.
+-Wno-MULTIDRIVEN

@@ -1,0 +1,364 @@
+// =============================================================================
+// gv_spy.sv : 512-event spy buffer of inputs and decisions
+// =============================================================================
+
+module gv_spy
+  import gv_pkg::*;
+(
+  input  logic                       i_clk,
+  input  logic                       i_rst_n,
+  input  logic                       i_open,
+  input  logic                       i_in_valid,
+  input  spy_in_t                    i_in,
+  input  logic                       i_rec_valid,
+  input  dec_rec_t                   i_rec,
+  input  logic     [  EVT_NUM_W-1:0] i_rec_number,
+  input  logic                       i_freeze,
+  input  logic                       i_release,
+  input  logic                       i_rd_valid,
+  input  logic     [SPY_ENTRY_W-1:0] i_rd_entry,
+  input  logic     [ SPY_WORD_W-1:0] i_rd_word,
+  output logic                       o_rd_valid,
+  output logic     [           31:0] o_rd_data,
+  output logic                       o_running,
+  output logic                       o_freezing,
+  output logic                       o_frozen,
+  output logic     [SPY_ENTRY_W-1:0] o_newest,
+  output logic     [ SPY_HELD_W-1:0] o_held
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam int unsigned WORD_W = 32;
+
+  // The input half is written in four phases. Phase q holds the spy words
+  // 4j + q (slot j), so a read finds its word in one RAM row.
+  localparam int unsigned PHASES = 4;
+  localparam int unsigned PHASE_W = 2;
+  localparam int unsigned IN_WORDS = SPY_WORD_REC0;
+  localparam int unsigned SLOTS_PER_PHASE = (IN_WORDS + PHASES - 1) / PHASES;
+  localparam int unsigned IN_ROW_W = SLOTS_PER_PHASE * WORD_W;
+  localparam int unsigned IN_DEPTH = SPY_ENTRIES * PHASES;
+  localparam int unsigned SLOT_W = SPY_WORD_W - PHASE_W;
+
+  // The decision half is the three record beats, written in one clock
+  localparam int unsigned REC_WORDS = REC_BEATS * DAQ_W / WORD_W;
+  localparam int unsigned REC_ROW_W = REC_BEATS * DAQ_W;
+  localparam int unsigned REC_IDX_W = $clog2(REC_WORDS);
+
+  // Clocks from the open strobe to the aligned read, and from there to the record
+  localparam int unsigned OPEN_TO_READ = READ_AT - 1;
+  localparam int unsigned READ_TO_REC = FINAL_AT - READ_AT;
+
+  localparam logic [SPY_HELD_W-1:0] HELD_MAX = SPY_HELD_W'(SPY_ENTRIES);
+
+  // ===========================================================================
+  // Capture state
+  // ===========================================================================
+
+  logic running_r;
+  logic freezing_r;
+  logic frozen_r;
+  logic mark_r;
+
+  // mark_r says whether a marker at the previous edge is captured: capture was
+  // running before that edge, or a release completed at it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_r <= 1'b1;
+    end else begin
+      mark_r <= running_r || i_release;
+    end
+  end
+
+  // ===========================================================================
+  // Captured events in flight
+  // ===========================================================================
+
+  logic                    open_cap;
+  logic [OPEN_TO_READ-1:0] to_read_r;
+  logic [OPEN_TO_READ-1:0] to_read_nxt;
+  logic                    in_write;
+  logic [ READ_TO_REC-1:0] to_rec_r;
+  logic [ READ_TO_REC-1:0] to_rec_nxt;
+  logic                    rec_write;
+  logic                    in_flight_nxt;
+
+  assign open_cap      = i_open && mark_r;
+  assign in_write      = to_read_r[OPEN_TO_READ-1] && i_in_valid;
+  assign rec_write     = to_rec_r[READ_TO_REC-1] && i_rec_valid;
+
+  assign to_read_nxt   = {to_read_r[OPEN_TO_READ-2:0], open_cap};
+  assign to_rec_nxt    = {to_rec_r[READ_TO_REC-2:0], in_write};
+  assign in_flight_nxt = (|to_read_nxt) || (|to_rec_nxt);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      to_read_r <= '0;
+      to_rec_r  <= '0;
+    end else begin
+      to_read_r <= to_read_nxt;
+      to_rec_r  <= to_rec_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Freeze and release
+  // ===========================================================================
+
+  // FROZEN follows the edge that writes the last captured record, or the edge
+  // after the freeze when nothing captured is in flight.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r  <= 1'b1;
+      freezing_r <= 1'b0;
+      frozen_r   <= 1'b0;
+    end else if (i_freeze) begin
+      running_r  <= 1'b0;
+      freezing_r <= 1'b1;
+    end else if (i_release) begin
+      running_r <= 1'b1;
+      frozen_r  <= 1'b0;
+    end else if (freezing_r && !in_flight_nxt) begin
+      freezing_r <= 1'b0;
+      frozen_r   <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Entry pointers and status
+  // ===========================================================================
+
+  logic [SPY_ENTRY_W-1:0] in_entry_r;
+  logic [SPY_ENTRY_W-1:0] rec_entry_r;
+  logic [SPY_ENTRY_W-1:0] newest_r;
+  logic [ SPY_HELD_W-1:0] held_r;
+
+  // An entry counts as held from the write of its input half
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_release) begin
+      in_entry_r  <= '0;
+      rec_entry_r <= '0;
+      newest_r    <= '0;
+      held_r      <= '0;
+    end else begin
+      if (in_write) begin
+        in_entry_r <= in_entry_r + SPY_ENTRY_W'(1);
+        newest_r   <= in_entry_r;
+        if (held_r != HELD_MAX) held_r <= held_r + SPY_HELD_W'(1);
+      end
+      if (rec_write) begin
+        rec_entry_r <= rec_entry_r + SPY_ENTRY_W'(1);
+      end
+    end
+  end
+
+  assign o_running  = running_r;
+  assign o_freezing = freezing_r;
+  assign o_frozen   = frozen_r;
+  assign o_newest   = newest_r;
+  assign o_held     = held_r;
+
+  // ===========================================================================
+  // Input half
+  // ===========================================================================
+
+  logic [   IN_WORDS-1:0][  WORD_W-1:0] in_word;
+  logic [     PHASES-1:0][IN_ROW_W-1:0] in_row;
+  logic [     PHASES-1:0][IN_ROW_W-1:0] stage_r;
+  logic                                 stage_busy_r;
+  logic [    PHASE_W-1:0]               phase_r;
+  logic [SPY_ENTRY_W-1:0]               stage_entry_r;
+
+  // Spy words of the aligned read
+  always_comb begin
+    for (int k = 0; k < SPY_WORD_TAG; k++) begin
+      in_word[k] = i_in.words[k/2][(k%2)*WORD_W+:WORD_W];
+    end
+    in_word[SPY_WORD_TAG]   = WORD_W'({i_in.seq_err, i_in.bank, i_in.tag});
+    in_word[SPY_WORD_FLAGS] = i_in.lane_flags;
+  end
+
+  always_comb begin
+    in_row = '0;
+    for (int q = 0; q < PHASES; q++) begin
+      for (int j = 0; j < SLOTS_PER_PHASE; j++) begin
+        if (PHASES * j + q < IN_WORDS) begin
+          in_row[q][j*WORD_W+:WORD_W] = in_word[PHASES*j+q];
+        end
+      end
+    end
+  end
+
+  // The staged rows shift down one phase per write
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_busy_r  <= 1'b0;
+      phase_r       <= '0;
+      stage_entry_r <= '0;
+    end else if (in_write) begin
+      stage_busy_r  <= 1'b1;
+      phase_r       <= '0;
+      stage_entry_r <= in_entry_r;
+    end else if (stage_busy_r) begin
+      phase_r <= phase_r + PHASE_W'(1);
+      if (phase_r == PHASE_W'(PHASES - 1)) stage_busy_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (in_write) begin
+      stage_r <= in_row;
+    end else begin
+      stage_r <= {IN_ROW_W'(0), stage_r[PHASES-1:1]};
+    end
+  end
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+
+  logic                        rd_in;
+  logic                        rd_rec;
+  logic [$clog2(IN_DEPTH)-1:0] in_addr;
+  logic [        IN_ROW_W-1:0] in_rdata;
+  logic [       REC_ROW_W-1:0] rec_wdata;
+  logic [       REC_ROW_W-1:0] rec_rdata;
+
+  // Reads come only while frozen, when no captured event is being written
+  assign rd_in   = i_rd_valid && (i_rd_word < SPY_WORD_W'(SPY_WORD_REC0));
+  assign rd_rec  = i_rd_valid && !rd_in;
+  assign in_addr = stage_busy_r ? {stage_entry_r, phase_r} : {i_rd_entry, i_rd_word[PHASE_W-1:0]};
+
+  gv_ram_1rw #(
+    .DEPTH(IN_DEPTH),
+    .WIDTH(IN_ROW_W)
+  ) u_in_ram (
+    .i_clk  (i_clk),
+    .i_en   (stage_busy_r || rd_in),
+    .i_we   (stage_busy_r),
+    .i_addr (in_addr),
+    .i_wdata(stage_r[0]),
+    .o_rdata(in_rdata)
+  );
+
+  always_comb begin
+    for (int b = 0; b < REC_BEATS; b++) begin
+      rec_wdata[b*DAQ_W+:DAQ_W] = rec_beat(i_rec, i_rec_number, b);
+    end
+  end
+
+  gv_ram_1rw #(
+    .DEPTH(SPY_ENTRIES),
+    .WIDTH(REC_ROW_W)
+  ) u_rec_ram (
+    .i_clk  (i_clk),
+    .i_en   (rec_write || rd_rec),
+    .i_we   (rec_write),
+    .i_addr (rec_write ? rec_entry_r : i_rd_entry),
+    .i_wdata(rec_wdata),
+    .o_rdata(rec_rdata)
+  );
+
+  // ===========================================================================
+  // Read data
+  // ===========================================================================
+
+  logic                  rd_valid_r;
+  logic                  rd_in_r;
+  logic [SPY_WORD_W-1:0] rd_word_r;
+  logic [    SLOT_W-1:0] rd_slot;
+  logic [ REC_IDX_W-1:0] rd_rec_word;
+  logic [    WORD_W-1:0] rd_word_data;
+  logic                  out_valid_r;
+  logic [    WORD_W-1:0] out_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r  <= 1'b0;
+      out_valid_r <= 1'b0;
+    end else begin
+      rd_valid_r  <= i_rd_valid;
+      out_valid_r <= rd_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_valid) begin
+      rd_in_r   <= rd_in;
+      rd_word_r <= i_rd_word;
+    end
+  end
+
+  assign rd_slot     = rd_word_r[SPY_WORD_W-1:PHASE_W];
+  assign rd_rec_word = REC_IDX_W'(rd_word_r - SPY_WORD_W'(SPY_WORD_REC0));
+
+  always_comb begin
+    rd_word_data = '0;
+    if (rd_in_r) begin
+      if (32'(rd_slot) < SLOTS_PER_PHASE) rd_word_data = in_rdata[rd_slot*WORD_W+:WORD_W];
+    end else if (32'(rd_rec_word) < REC_WORDS) begin
+      rd_word_data = rec_rdata[rd_rec_word*WORD_W+:WORD_W];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_valid_r) begin
+      out_data_r <= rd_word_data;
+    end
+  end
+
+  assign o_rd_valid = out_valid_r;
+  assign o_rd_data  = out_valid_r ? out_data_r : '0;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n); a_one_state :
+  assert property ($onehot({running_r, freezing_r, frozen_r}));
+
+  a_freeze_while_running :
+  assert property (i_freeze |-> running_r && !i_release);
+
+  a_release_while_frozen :
+  assert property (i_release |-> frozen_r);
+
+  a_nothing_in_flight_at_release :
+  assert property (i_release |-> !(|to_read_r) && !(|to_rec_r) && !stage_busy_r);
+
+  a_no_capture_while_frozen :
+  assert property (frozen_r |-> !(|to_read_r) && !(|to_rec_r));
+
+  a_read_while_frozen :
+  assert property (i_rd_valid |-> frozen_r && !i_release);
+
+  a_read_of_held_entry :
+  assert property (i_rd_valid |-> ({2'b00, i_rd_entry} < held_r) && (i_rd_word < SPY_WORD_W'(SPY_WORDS)));
+
+  a_no_port_clash :
+  assert property (!(stage_busy_r && rd_in) && !(rec_write && rd_rec));
+
+  a_stage_free_at_read :
+  assert property (in_write |-> !stage_busy_r);
+
+  a_read_latency :
+  assert property (i_rd_valid |-> ##2 o_rd_valid);
+
+  a_held_range :
+  assert property (held_r <= HELD_MAX);
+
+  a_record_after_input :
+  assert property (rec_write |-> held_r != '0);
+
+  a_known :
+  assert property (!$isunknown({running_r, freezing_r, frozen_r, held_r, newest_r, o_rd_valid}));
+`endif
+
+endmodule
