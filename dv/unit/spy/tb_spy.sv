@@ -1,0 +1,698 @@
+// =============================================================================
+// tb_spy.sv : spy buffer unit test through the register block
+// =============================================================================
+
+module tb_spy;
+  import gv_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 3000000;
+  localparam int unsigned MAX_WAITS = 8;
+  localparam int unsigned ENTRIES = 512;
+  localparam int unsigned WORDS = 126;
+
+  // Event timing, edges after the marker
+  localparam int unsigned OPEN_AT = 1;
+  localparam int unsigned IN_AT = 25;
+  localparam int unsigned REC_AT = 56;
+
+  localparam logic [19:0] A_SPY_CTRL = 20'h048;
+  localparam logic [19:0] A_SPY_STATUS = 20'h04C;
+  localparam logic [19:0] A_SPY = 20'h80000;
+  localparam bit [31:0] FREEZE = 32'h1;
+  localparam bit [31:0] RELEASE = 32'h2;
+
+  // ===========================================================================
+  // Clock and DUT
+  // ===========================================================================
+
+  logic                      clk;
+  logic                      rst_n;
+  logic                      psel;
+  logic                      penable;
+  logic                      pwrite;
+  logic     [APB_ADDR_W-1:0] paddr;
+  logic     [          31:0] pwdata;
+  logic     [          31:0] prdata;
+  logic                      pready;
+  logic                      pslverr;
+  logic                      run_en;
+  logic     [ LATENCY_W-1:0] latency;
+  logic                      bank_sel;
+  logic     [    N_TRIG-1:0] veto_mask;
+  logic     [    N_TRIG-1:0] accept_mask;
+  rule_t    [   N_RULES-1:0] rule;
+  tbl_req_t                  tbl_req;
+  logic                      open;
+  logic                      in_valid;
+  spy_in_t                   in_data;
+  logic                      rec_valid;
+  dec_rec_t                  rec;
+  logic     [ EVT_NUM_W-1:0] rec_number;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  gv_csr dut (
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_psel       (psel),
+    .i_penable    (penable),
+    .i_pwrite     (pwrite),
+    .i_paddr      (paddr),
+    .i_pwdata     (pwdata),
+    .i_pstrb      (4'hF),
+    .i_pprot      (3'b000),
+    .o_prdata     (prdata),
+    .o_pready     (pready),
+    .o_pslverr    (pslverr),
+    .o_run_en     (run_en),
+    .o_latency    (latency),
+    .o_bank_sel   (bank_sel),
+    .o_veto_mask  (veto_mask),
+    .o_accept_mask(accept_mask),
+    .o_rule       (rule),
+    .o_tbl_req    (tbl_req),
+    .i_tbl_rsp    ('0),
+    .i_busy       (1'b0),
+    .i_open       (open),
+    .i_open_tag   ('0),
+    .i_accept     (1'b0),
+    .i_marker_drop(1'b0),
+    .i_marker_idle(1'b0),
+    .i_tag_seq    (1'b0),
+    .i_lane_inc   ('0),
+    .i_raw_valid  (1'b0),
+    .i_raw        ('0),
+    .i_spy_valid  (in_valid),
+    .i_spy_in     (in_data),
+    .i_rec_valid  (rec_valid),
+    .i_rec        (rec),
+    .i_rec_number (rec_number)
+  );
+
+  // ===========================================================================
+  // Random numbers
+  // ===========================================================================
+
+  bit [31:0] rng_state;
+
+  function automatic bit [31:0] rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic bit chance(input int unsigned percent);
+    return (rnd() % 100) < percent;
+  endfunction
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
+
+  typedef struct {
+    longint             marker;
+    spy_in_t            in;
+    dec_rec_t           rec;
+    bit [EVT_NUM_W-1:0] number;
+    bit                 captured;
+    int                 entry;
+  } event_t;
+
+  event_t        events       [$];
+  int            event_at     [longint];  // marker edge to event index
+  bit     [31:0] event_number;
+
+  function automatic spy_in_t random_in();
+    bit [$bits(spy_in_t)+31:0] bits;
+    for (int b = 0; b < $bits(spy_in_t); b += 32) bits[b+:32] = rnd();
+    return spy_in_t'(bits[$bits(spy_in_t)-1:0]);
+  endfunction
+
+  function automatic dec_rec_t random_rec();
+    bit [$bits(dec_rec_t)+31:0] bits;
+    for (int b = 0; b < $bits(dec_rec_t); b += 32) bits[b+:32] = rnd();
+    return dec_rec_t'(bits[$bits(dec_rec_t)-1:0]);
+  endfunction
+
+  function automatic event_t new_event(input longint marker);
+    event_t e;
+    e.marker = marker;
+    e.in = random_in();
+    e.rec = random_rec();
+    e.number = event_number;
+    e.captured = 1'b0;
+    e.entry = -1;
+    return e;
+  endfunction
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  longint cycle;  // number of the next rising edge
+  bit     m_running;
+  bit     m_freezing;
+  bit     m_frozen;
+  longint m_frozen_at;
+  int     m_captured;
+  int     m_held;
+  int     m_newest;
+  int     m_entry_event                            [ENTRIES];
+  bit     m_entry_rec                              [ENTRIES];
+
+  function automatic void model_reset();
+    m_running = 1'b1;
+    m_freezing = 1'b0;
+    m_frozen = 1'b0;
+    m_frozen_at = -1;
+    m_captured = 0;
+    m_held = 0;
+    m_newest = 0;
+    foreach (m_entry_event[e]) m_entry_event[e] = -1;
+    foreach (m_entry_rec[e]) m_entry_rec[e] = 1'b0;
+  endfunction
+
+  function automatic bit [31:0] model_status();
+    return {7'd0, 9'(m_newest), 3'd0, 11'(m_held), m_frozen, m_freezing};
+  endfunction
+
+  // Record beat from the record table of the interface specification
+  function automatic bit [127:0] beat(input dec_rec_t r, input bit [31:0] number, input int b);
+    bit [127:0] d;
+    d = '0;
+    case (b)
+      0: begin
+        d[127:112] = r.tag;
+        d[111:80] = r.lane_flags;
+        d[79:76] = r.rule_veto;
+        d[75] = r.seq_err;
+        d[74] = r.bank;
+        d[73] = r.vetoed;
+        d[72] = r.accept;
+        d[63:0] = r.raw;
+      end
+      1: begin
+        d[63:0]   = r.prescaled;
+        d[95:64]  = {{8{r.scores[0][23]}}, r.scores[0]};
+        d[127:96] = {{8{r.scores[1][23]}}, r.scores[1]};
+      end
+      default: begin
+        d[31:0]  = {{8{r.scores[2][23]}}, r.scores[2]};
+        d[63:32] = {{8{r.scores[3][23]}}, r.scores[3]};
+        d[95:64] = number;
+      end
+    endcase
+    return d;
+  endfunction
+
+  function automatic bit [31:0] entry_word(input int entry, input int word);
+    event_t e;
+    e = events[m_entry_event[entry]];
+    if (word < 112) return e.in.words[word/2][(word%2)*32+:32];
+    if (word == 112) return {14'd0, e.in.seq_err, e.in.bank, e.in.tag};
+    if (word == 113) return e.in.lane_flags;
+    return beat(e.rec, e.number, (word - 114) / 4) [((word-114)%4)*32+:32];
+  endfunction
+
+  // Spy read as the model sees it at the setup edge
+  function automatic bit model_spy_read(input bit [19:0] addr, output bit [31:0] data);
+    int entry;
+    int word;
+    entry = int'(addr[17:9]);
+    word  = int'(addr[8:2]);
+    data  = '0;
+    if (!m_frozen || word >= WORDS || entry >= m_held) return 1'b0;
+    if (m_entry_event[entry] < 0 || !m_entry_rec[entry])
+      $fatal(1, "model: held entry %0d empty", entry);
+    data = entry_word(entry, word);
+    return 1'b1;
+  endfunction
+
+  function automatic bit model_command_ok(input bit [31:0] data);
+    if (data[0] == data[1]) return 1'b0;
+    return data[0] ? m_running : m_frozen;
+  endfunction
+
+  // Model update at one edge, with any accepted command completing at it
+  function automatic void model_edge(input bit freeze, input bit release_cmd);
+    longint last;
+    bit     running_before;
+    running_before = m_running;
+
+    if (release_cmd) begin
+      m_running = 1'b1;
+      m_frozen = 1'b0;
+      m_captured = 0;
+      m_held = 0;
+      m_newest = 0;
+      foreach (m_entry_event[e]) m_entry_event[e] = -1;
+      foreach (m_entry_rec[e]) m_entry_rec[e] = 1'b0;
+    end
+
+    // A marker here is captured when capture was running before the edge or restarts at it
+    if (event_at.exists(cycle) && (running_before || release_cmd)) begin
+      events[event_at[cycle]].captured = 1'b1;
+      events[event_at[cycle]].entry = m_captured % ENTRIES;
+      m_captured++;
+    end
+    if (event_at.exists(cycle - IN_AT) && events[event_at[cycle-IN_AT]].captured) begin
+      m_newest = events[event_at[cycle-IN_AT]].entry;
+      m_entry_event[m_newest] = event_at[cycle-IN_AT];
+      m_entry_rec[m_newest] = 1'b0;
+      if (m_held < ENTRIES) m_held++;
+    end
+    if (event_at.exists(cycle - REC_AT) && events[event_at[cycle-REC_AT]].captured) begin
+      m_entry_rec[events[event_at[cycle-REC_AT]].entry] = 1'b1;
+    end
+
+    if (freeze) begin
+      m_running = 1'b0;
+      m_freezing = 1'b1;
+      last = cycle + 1;
+      foreach (event_at[t]) begin
+        if (t <= cycle && t + REC_AT > cycle && events[event_at[t]].captured) begin
+          if (t + REC_AT > last) last = t + REC_AT;
+        end
+      end
+      m_frozen_at = last;
+    end else if (m_freezing && cycle == m_frozen_at) begin
+      m_freezing = 1'b0;
+      m_frozen   = 1'b1;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Traffic and per-edge checker
+  // ===========================================================================
+
+  bit                 traffic;
+  int unsigned        spacing_min;
+  int unsigned        spacing_max;
+  longint             next_marker;
+  longint             last_marker;
+  bit                 xfer_active;
+  bit                 xfer_done;
+  bit                 xfer_write;
+  bit          [19:0] xfer_addr;
+  bit          [31:0] xfer_wdata;
+  bit          [31:0] xfer_rdata;
+  bit                 xfer_err;
+  bit                 xfer_ok;
+  bit          [31:0] xfer_expected;
+  longint             xfer_edge;
+  bit                 model_valid;
+  int                 reads_checked;
+  int                 markers_at_freeze;
+
+  function automatic void fail(input string what);
+    $fatal(1, "[edge %0d] %s", cycle, what);
+  endfunction
+
+  // Strobes for the coming edge from the events in flight
+  function automatic void drive_events();
+    open = 1'b0;
+    in_valid = 1'b0;
+    in_data = random_in();
+    rec_valid = 1'b0;
+    rec = random_rec();
+    rec_number = rnd();
+    if (!rst_n) return;
+    if (traffic && cycle >= next_marker) begin
+      last_marker = cycle;
+      event_at[cycle] = events.size();
+      events.push_back(new_event(cycle));
+      event_number++;
+      next_marker = cycle + longint'(spacing_min + rnd() % (spacing_max - spacing_min + 1));
+    end
+    open = event_at.exists(cycle - OPEN_AT);
+    if (event_at.exists(cycle - IN_AT)) begin
+      in_valid = 1'b1;
+      in_data  = events[event_at[cycle-IN_AT]].in;
+    end
+    if (event_at.exists(cycle - REC_AT)) begin
+      rec_valid  = 1'b1;
+      rec        = events[event_at[cycle-REC_AT]].rec;
+      rec_number = events[event_at[cycle-REC_AT]].number;
+    end
+  endfunction
+
+  // The spy window is checked at the setup edge, registers at the completing edge
+  function automatic void edge_update();
+    bit freeze;
+    bit release_cmd;
+    freeze = 1'b0;
+    release_cmd = 1'b0;
+    if (!rst_n && (pready || pslverr)) fail("PREADY in reset");
+    if (rst_n && xfer_active && psel && !penable && xfer_addr >= A_SPY) begin
+      xfer_ok = model_spy_read(xfer_addr, xfer_expected) && !xfer_write;
+    end
+    if (rst_n && xfer_active && psel && penable && pready) begin
+      if (xfer_addr == A_SPY_STATUS && !xfer_write) begin
+        xfer_ok = 1'b1;
+        xfer_expected = model_status();
+      end else if (xfer_addr == A_SPY_CTRL && xfer_write) begin
+        xfer_ok = model_command_ok(xfer_wdata);
+        xfer_expected = '0;
+        freeze = xfer_ok && xfer_wdata[0];
+        release_cmd = xfer_ok && xfer_wdata[1];
+      end
+      if (pslverr !== !xfer_ok || prdata !== (xfer_ok && !xfer_write ? xfer_expected : 32'h0)) begin
+        fail($sformatf(
+             "%s 0x%05h data 0x%08h: expected PSLVERR %b PRDATA 0x%08h, seen %b 0x%08h",
+             xfer_write ? "write" : "read",
+             xfer_addr,
+             xfer_wdata,
+             !xfer_ok,
+             xfer_expected,
+             pslverr,
+             prdata
+             ));
+      end
+      if (xfer_addr >= A_SPY && xfer_ok) reads_checked++;
+      xfer_done  = 1'b1;
+      xfer_rdata = prdata;
+      xfer_err   = pslverr;
+      xfer_edge  = cycle;
+    end
+    if (!rst_n) begin
+      model_reset();
+      model_valid = 1'b1;
+      event_at.delete();
+    end else begin
+      model_edge(freeze, release_cmd);
+    end
+    cycle++;
+  endfunction
+
+  always begin
+    @(negedge clk);
+    #1;
+    drive_events();
+    #3;
+    edge_update();
+  end
+
+  // ===========================================================================
+  // APB master
+  // ===========================================================================
+
+  task automatic apb(input bit write, input bit [19:0] addr, input bit [31:0] wdata,
+                     output bit [31:0] rdata, input longint setup_edge = 0);
+    int unsigned waits;
+    if (setup_edge == 0) @(negedge clk);
+    while (cycle < setup_edge) @(negedge clk);
+    if (setup_edge != 0 && cycle != setup_edge) fail("setup edge already passed");
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = wdata;
+    xfer_active = 1'b1;
+    xfer_done = 1'b0;
+    xfer_write = write;
+    xfer_addr = addr;
+    xfer_wdata = wdata;
+    xfer_ok = 1'b0;
+    xfer_expected = '0;
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    while (!xfer_done) begin
+      @(negedge clk);
+      waits++;
+      if (waits > MAX_WAITS) fail("transfer never completes");
+    end
+    if (addr < A_SPY && waits != 1)
+      fail($sformatf("register access with %0d wait states", waits - 1));
+    if (addr >= A_SPY && (waits < 2 || waits > 5)) begin
+      fail($sformatf("spy access with %0d wait states", waits - 1));
+    end
+    psel = 1'b0;
+    penable = 1'b0;
+    xfer_active = 1'b0;
+    rdata = xfer_rdata;
+  endtask
+
+  task automatic wr(input bit [19:0] addr, input bit [31:0] data, input longint setup_edge = 0);
+    bit [31:0] unused;
+    apb(1'b1, addr, data, unused, setup_edge);
+  endtask
+
+  task automatic rd(input bit [19:0] addr, output bit [31:0] data, input longint setup_edge = 0);
+    apb(1'b0, addr, '0, data, setup_edge);
+  endtask
+
+  task automatic expect_err(input bit refused);
+    if (xfer_err !== refused) fail($sformatf("PSLVERR %b, expected %b", xfer_err, refused));
+  endtask
+
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic reset_for(input int unsigned cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    traffic = 1'b0;
+    last_marker = -100;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic start_traffic(input int unsigned low, input int unsigned high);
+    spacing_min = low;
+    spacing_max = high;
+    next_marker = cycle + 2;
+    if (next_marker < last_marker + longint'(low)) next_marker = last_marker + longint'(low);
+    traffic = 1'b1;
+  endtask
+
+  function automatic bit [19:0] spy_addr(input int entry, input int word);
+    return 20'(A_SPY + 32'h200 * entry + 4 * word);
+  endfunction
+
+  // Polls SPY_STATUS until FROZEN
+  task automatic wait_frozen();
+    bit [31:0] status;
+    int        polls;
+    polls = 0;
+    do begin
+      rd(A_SPY_STATUS, status);
+      polls++;
+      if (polls > 400) fail("FROZEN never set");
+    end while (!status[1]);
+  endtask
+
+  // Every word of some entries, a few words of every held entry, and the refusals
+  task automatic read_frozen(input int full_entries);
+    bit [31:0] data;
+    int        held;
+    held = m_held;
+    if (!m_frozen) fail("read_frozen while not frozen");
+    for (int n = 0; n < full_entries && held > 0; n++) begin
+      int entry;
+      entry = (n == 0) ? m_newest : (n == 1) ? (m_newest + 1) % held : int'(rnd() % held);
+      for (int w = 0; w < WORDS + 2; w++) rd(spy_addr(entry, w), data);
+    end
+    for (int entry = 0; entry < held; entry++) begin
+      rd(spy_addr(entry, 112), data);
+      rd(spy_addr(entry, 122), data);
+      rd(spy_addr(entry, int'(rnd() % WORDS)), data);
+    end
+    if (held < ENTRIES) begin
+      rd(spy_addr(held, 0), data);
+      expect_err(1'b1);
+      rd(spy_addr(ENTRIES - 1, 113), data);
+      expect_err(1'b1);
+    end
+    wr(spy_addr(0, 0), 32'h1234_5678);
+    expect_err(1'b1);
+    wr(A_SPY_CTRL, FREEZE);
+    expect_err(1'b1);
+  endtask
+
+  // ===========================================================================
+  // Directed tests
+  // ===========================================================================
+
+  task automatic test_refusals_running();
+    bit [31:0] data;
+    rd(A_SPY_STATUS, data);
+    rd(spy_addr(0, 0), data);
+    expect_err(1'b1);
+    wr(A_SPY_CTRL, RELEASE);
+    expect_err(1'b1);
+    wr(A_SPY_CTRL, 32'h3);
+    expect_err(1'b1);
+    wr(A_SPY_CTRL, 32'h0);
+    expect_err(1'b1);
+    wr(spy_addr(3, 5), 32'h1);
+    expect_err(1'b1);
+  endtask
+
+  // Freeze after about a hundred events, with the buffer not yet full
+  task automatic test_freeze_partial();
+    bit [31:0] data;
+    start_traffic(8, 14);
+    while (events.size() < 100) begin
+      rd(A_SPY_STATUS, data);
+      idle(rnd() % 20);
+    end
+    wr(A_SPY_CTRL, FREEZE);
+    expect_err(1'b0);
+    rd(spy_addr(0, 0), data);
+    expect_err(1'b1);
+    wait_frozen();
+    if (m_held < 90 || m_held >= ENTRIES) fail($sformatf("unexpected held count %0d", m_held));
+    read_frozen(4);
+  endtask
+
+  // Release on a marker edge, then fill past the wrap at full occupancy and
+  // freeze on a marker edge or the edge before it
+  task automatic test_full(input bit on_marker);
+    longint    m;
+    bit [31:0] data;
+    traffic = 1'b0;
+    idle(2);
+    next_marker = cycle + 6;
+    if (next_marker < last_marker + 8) next_marker = last_marker + 8;
+    spacing_min = 8;
+    spacing_max = 8;
+    traffic = 1'b1;
+    wr(A_SPY_CTRL, RELEASE, next_marker - 1);
+    if (xfer_edge != events[events.size()-1].marker) fail("release not on a marker edge");
+    expect_err(1'b0);
+    while (events.size() < markers_at_freeze) idle(8);
+    while (next_marker < cycle + 3) idle(1);
+    m = next_marker;
+    wr(A_SPY_CTRL, FREEZE, on_marker ? m - 1 : m - 2);
+    expect_err(1'b0);
+    idle(2);
+    if (events[event_at[m]].captured != on_marker) fail("marker at the freeze edge misclassified");
+    if (!events[event_at[m-8]].captured) fail("marker before the freeze not captured");
+    rd(A_SPY_STATUS, data);
+    wait_frozen();
+    if (m_held != ENTRIES) fail($sformatf("held %0d at full occupancy", m_held));
+    read_frozen(6);
+  endtask
+
+  // With nothing in flight FROZEN follows one edge after the freeze
+  task automatic test_freeze_idle();
+    bit [31:0] data;
+    longint    f;
+    traffic = 1'b0;
+    idle(80);
+    wr(A_SPY_CTRL, RELEASE);
+    expect_err(1'b0);
+    idle(4);
+    wr(A_SPY_CTRL, FREEZE);
+    f = xfer_edge;
+    rd(A_SPY_STATUS, data, f + 1);
+    if (data != 32'h2) fail($sformatf("SPY_STATUS at f+2: 0x%08h", data));
+    rd(spy_addr(0, 0), data);
+    expect_err(1'b1);
+    wr(A_SPY_CTRL, RELEASE);
+    expect_err(1'b0);
+  endtask
+
+  // Reset while freezing and while frozen, then capture again from entry 0
+  task automatic test_reset();
+    bit [31:0] data;
+    start_traffic(8, 11);
+    idle(300);
+    wr(A_SPY_CTRL, FREEZE);
+    idle(20);
+    if (!m_freezing) fail("not freezing before the reset");
+    reset_for(3);
+    rd(A_SPY_STATUS, data);
+    if (data != 0) fail("SPY_STATUS not cleared by reset");
+    start_traffic(8, 11);
+    idle(500);
+    wr(A_SPY_CTRL, FREEZE);
+    wait_frozen();
+    reset_for(2);
+    rd(A_SPY_STATUS, data);
+    start_traffic(8, 9);
+    idle(400);
+    traffic = 1'b0;
+    wr(A_SPY_CTRL, FREEZE);
+    wait_frozen();
+    read_frozen(3);
+  endtask
+
+  // Status reads and commands at random under traffic
+  task automatic test_random(input int ops);
+    bit [31:0] data;
+    int        kind;
+    start_traffic(8, 16);
+    for (int n = 0; n < ops; n++) begin
+      kind = int'(rnd() % 100);
+      if (kind < 40) begin
+        rd(A_SPY_STATUS, data);
+      end else if (kind < 60) begin
+        rd(spy_addr(int'(rnd() % ENTRIES), int'(rnd() % 128)), data);
+      end else if (kind < 65) begin
+        if (m_frozen && m_held > 0) rd(spy_addr(int'(rnd() % m_held), int'(rnd() % 128)), data);
+      end else if (kind < 75) begin
+        wr(A_SPY_CTRL, chance(80) ? (chance(50) ? FREEZE : RELEASE) : rnd() % 4);
+      end else if (kind < 99) begin
+        idle(1 + rnd() % 40);
+      end else begin
+        reset_for(1 + rnd() % 3);
+        start_traffic(8, 16);
+      end
+    end
+    traffic = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 32'h6C07_8965 ^ (seed * 32'h0100_0193);
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    traffic = 1'b0;
+    spacing_min = 8;
+    spacing_max = 8;
+    next_marker = 0;
+    last_marker = -100;
+    xfer_active = 1'b0;
+    model_valid = 1'b0;
+    cycle = 0;
+    event_number = 0;
+    reads_checked = 0;
+    markers_at_freeze = 0;
+    model_reset();
+
+    reset_for(4);
+    test_refusals_running();
+    test_freeze_partial();
+    markers_at_freeze = events.size() + 600;
+    test_full(1'b1);
+    markers_at_freeze = events.size() + 530;
+    test_full(1'b0);
+    test_freeze_idle();
+    test_reset();
+    test_random(1500);
+
+    $display("%0d events, %0d spy words checked", events.size(), reads_checked);
+    $display("TEST PASSED (%0d cycles)", cycle);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+endmodule
