@@ -349,3 +349,36 @@ signals are present.
   strobe (present at T+1), the record with its number (present at 56), and
   the FREEZE and RELEASE commands from ``gv_csr``. It returns SPY_STATUS and
   serves spy window reads with a fixed latency of at most four clocks.
+
+3.9 Rate counters and spy buffer
+--------------------------------
+
+The boundary timer of ``gv_rate`` is a 32-bit down counter loaded with the
+period by a BOUNDARY write and reloaded at each boundary. The boundary flag is
+registered one edge ahead, so the 64 counters and snapshot registers see a flop
+and no 32-bit compare. The counters and snapshots are flops (4,096 bits each).
+
+``gv_spy`` carries one capture bit per edge from the open strobe to the aligned
+read (24 stages) and from there to the record (31 stages). Input capture stops
+for markers after the FREEZE edge. FROZEN is set at the first edge after the
+freeze at which neither line holds a captured event. The entry pointers advance
+on captured writes only and restart at RELEASE, which is accepted only while
+nothing captured is in flight.
+
+The two halves of an entry are written at different edges and sit in separate
+RAMs, listed below for the ASAP7 mapping of the RAM wrapper.
+
+==============  =============  ================  ==============================
+RAM             Shape          Macros            Write
+==============  =============  ================  ==============================
+Input half      2048 x 928     24 x 2048x39      Four rows per entry at T+26 to
+                                                 T+29 from a 3,712-bit stage
+Decision half   512 x 384      4 x 256x256       One row at T+56, straight from
+                                                 the record
+==============  =============  ================  ==============================
+
+Row q of an input entry holds spy words 4j + q, so every spy word is read from
+one row. A spy read is registered in ``gv_csr`` (present at setup + 1), reads
+the RAM at that edge, is selected into the ``gv_spy`` output register and is
+registered again in ``gv_csr``, so it completes with three wait states. Writes
+and reads never meet on a port, because reads are served only while frozen.

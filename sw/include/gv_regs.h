@@ -171,7 +171,10 @@
 #define GV_RULE_EN_MASK                  0x80000000u
 #define GV_RULE_W_MAX                    256u
 
-/* SPY_CTRL */
+/* BOUNDARY, period in clocks */
+#define GV_BOUNDARY_OFF                  0u
+
+/* SPY_CTRL, exactly one bit per write */
 #define GV_SPY_CTRL_FREEZE_SHIFT         0u
 #define GV_SPY_CTRL_FREEZE_MASK          0x00000001u
 #define GV_SPY_CTRL_RELEASE_SHIFT        1u
@@ -310,7 +313,8 @@
 #define GV_SPY_ENTRY(e)                  (GV_SPY_BASE + GV_SPY_ENTRY_STRIDE * (unsigned)(e))
 #define GV_SPY_WORD(e, w)                (GV_SPY_ENTRY(e) + 4u * (unsigned)(w))
 
-/* Words of an entry */
+/* Words of an entry, 0 to GV_SPY_WORDS - 1 */
+#define GV_SPY_WORDS                     126u
 #define GV_SPY_OBJ_LO(s)                 (2u * (unsigned)(s))
 #define GV_SPY_OBJ_HI(s)                 (2u * (unsigned)(s) + 1u)
 #define GV_SPY_INFO                      112u
