@@ -90,14 +90,16 @@ that could be missed.
      - Two-step freeze: input capture stops after the freeze, decision capture
        goes on until the last captured event's record is written (interface
        section 15.2).
-     - Planned: spy freeze test at full occupancy with LATENCY 57 and 255.
+     - Spy unit test ``spy`` (freeze at full occupancy, on a marker edge and
+       the edge before). The top-level freeze with LATENCY 57 and 255 is planned.
    * - 8
      - A snapshot boundary at the edge of a raw fire loses the fire, and a read of
        64 registers across a boundary mixes periods.
      - medium
      - The counter restarts with that edge's fires, and SNAP_SEQ is read before
        and after (interface section 15.1).
-     - Planned: rate-counter test with the boundary on a fire edge.
+     - Rate unit test ``rate`` (fire and boundary at one edge, SNAP_SEQ read
+       around the 64 RATE registers under traffic).
    * - 9
      - make pnr on the 8-lane default build, about 140,000 cells and 70 macros,
        needs about 40 GB and over five hours of routing.
