@@ -1,5 +1,5 @@
 // =============================================================================
-// gv_final.sv : prescales, vetoes, record and latency line
+// gv_final.sv : prescales, vetoes, trigger rules and latency line
 // =============================================================================
 
 module gv_final
@@ -10,10 +10,7 @@ module gv_final
   input  logic      [LATENCY_W-1:0]                             i_latency,
   input  logic      [   N_TRIG-1:0]                             i_veto_mask,
   input  logic      [   N_TRIG-1:0]                             i_accept_mask,
-  // Trigger rules are not implemented yet, so every rule flag is zero
-  /* verilator lint_off UNUSEDSIGNAL */
   input  rule_t     [  N_RULES-1:0]                             i_rule,
-  /* verilator lint_on UNUSEDSIGNAL */
   input  logic      [          1:0][N_TRIG-1:0][PRESCALE_W-1:0] i_prescale,
   input  logic                                                  i_open,
   input  evt_info_t                                             i_info,
@@ -81,20 +78,94 @@ module gv_final
   end
 
   // ===========================================================================
-  // Vetoes, accept mask and record
+  // Vetoes, accept mask and trigger rules
   // ===========================================================================
 
-  logic     vetoed;
-  logic     accept;
-  dec_rec_t rec_nxt;
+  localparam int unsigned RULE_CNT_W = $bits(i_rule[0].window);
+  localparam int unsigned HISTORY_IDX_W = $clog2(RULE_W_MAX);
 
-  assign vetoed = (i_raw & i_veto_mask) != '0;
-  assign accept = ((prescaled & i_accept_mask) != '0) && !vetoed;
+  logic                                  vetoed;
+  logic                                  candidate;
+  logic                                  restart;
+  logic                                  restart_r;
+  logic [   N_RULES-1:0]                 rule_stop;
+  logic [   N_RULES-1:0]                 rule_veto;
+  logic                                  accept;
+  logic [RULE_W_MAX-1:0]                 history_r;
+  logic [   N_RULES-1:0][RULE_CNT_W-1:0] rule_count_r;
+  logic [   N_RULES-1:0][RULE_CNT_W-1:0] rule_full;
+  logic [   N_RULES-1:0]                 rule_leave_r;
+  logic                                  rule_enter_r;
+  logic                                  rule_shift_r;
+  logic                                  rule_step_r;
+
+  assign vetoed    = (i_raw & i_veto_mask) != '0;
+  assign candidate = ((prescaled & i_accept_mask) != '0) && !vetoed;
+
+  // The first event after reset sees a full history, as the first event of a
+  // run does
+  assign restart   = i_info.run_first || restart_r;
+
+  // Count of accepts among the previous W - 1 events. A full history holds
+  // W - 1, so the stop test at a restart reduces to W > N.
+  for (genvar r = 0; r < N_RULES; r++) begin : g_rule
+    assign rule_full[r] = i_rule[r].window - 1'b1;
+    assign rule_stop[r] = restart ? (i_rule[r].window > i_rule[r].max_accepts) :
+        (rule_count_r[r] >= i_rule[r].max_accepts);
+    assign rule_veto[r] = i_rule[r].enable && candidate && rule_stop[r];
+  end
+
+  assign accept = candidate && (rule_veto == '0);
+
+  // History bit k is the accept of the event k + 1 before the next one. It
+  // shifts at the decision, and the counts follow over the next two clocks:
+  // the entering and leaving bits are registered first, then the count moves
+  // by their difference. Events are 8 clocks apart, so the count is settled
+  // long before the next decision.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_r    <= 1'b1;
+      history_r    <= '1;
+      rule_count_r <= '0;
+      rule_shift_r <= 1'b0;
+      rule_step_r  <= 1'b0;
+    end else begin
+      rule_shift_r <= i_info.valid;
+      rule_step_r  <= rule_shift_r;
+      if (i_info.valid) begin
+        restart_r <= 1'b0;
+        history_r <= {restart ? {(RULE_W_MAX - 1) {1'b1}} : history_r[RULE_W_MAX-2:0], accept};
+        if (restart) rule_count_r <= rule_full;
+      end else if (rule_step_r) begin
+        for (int r = 0; r < N_RULES; r++) begin
+          rule_count_r[r] <= rule_count_r[r] + RULE_CNT_W'(rule_enter_r) -
+              RULE_CNT_W'(rule_leave_r[r]);
+        end
+      end
+    end
+  end
+
+  // The bit that leaves rule r's window is W - 1 back after the shift
+  always_ff @(posedge i_clk) begin
+    if (rule_shift_r) begin
+      rule_enter_r <= history_r[0];
+      for (int r = 0; r < N_RULES; r++) begin
+        rule_leave_r[r] <= history_r[rule_full[r][HISTORY_IDX_W-1:0]];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Record
+  // ===========================================================================
+
+  dec_rec_t rec_nxt;
 
   always_comb begin
     rec_nxt            = '0;
     rec_nxt.tag        = i_info.tag;
     rec_nxt.lane_flags = i_info.lane_flags;
+    rec_nxt.rule_veto  = rule_veto;
     rec_nxt.seq_err    = i_info.seq_err;
     rec_nxt.bank       = i_info.bank;
     rec_nxt.vetoed     = vetoed;
@@ -291,6 +362,54 @@ module gv_final
 
   a_info_known :
   assert property (!$isunknown({o_dec_valid, o_rec_valid, o_busy}));
+
+  // Trigger rules, checked against direct counts of the history and of a
+  // shadow history of the run's own accepts
+  function automatic int unsigned window_count(input logic [RULE_W_MAX-1:0] bits,
+                                               input int unsigned length);
+    int unsigned total;
+    total = 0;
+    for (int k = 0; k < RULE_W_MAX; k++) begin
+      if (k < length && bits[k]) total++;
+    end
+    return total;
+  endfunction
+
+  logic [RULE_W_MAX-1:0] run_history_r;
+  logic [RULE_W_MAX-1:0] run_history;
+
+  assign run_history = restart ? '0 : run_history_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_info.valid) run_history_r <= {run_history[RULE_W_MAX-2:0], accept};
+  end
+
+  a_rule_settled :
+  assert property (i_info.valid |-> !rule_shift_r && !rule_step_r);
+
+  for (genvar r = 0; r < N_RULES; r++) begin : g_rule_check
+    int unsigned window;
+    int unsigned in_window;
+
+    assign window = int'(i_rule[r].window);
+    assign in_window = window_count(run_history, window - 1) + int'(accept);
+
+    a_rule_legal :
+    assert property (i_info.valid && i_rule[r].enable |-> (window >= 1) && (window <= RULE_W_MAX));
+
+    a_rule_count :
+    assert property (i_info.valid && !restart && (window >= 1) && (window <= RULE_W_MAX) |->
+      (int'(rule_count_r[r]) == window_count(
+      history_r, window - 1
+    )));
+
+    a_rule_window :
+    assert property (i_info.valid && i_rule[r].enable |->
+      (in_window <= int'(i_rule[r].max_accepts)));
+
+    a_rule_flag :
+    assert property (i_info.valid && rule_veto[r] |-> i_rule[r].enable && candidate && !accept);
+  end
 `endif
 
 endmodule

@@ -1,11 +1,11 @@
 // =============================================================================
-// tb_final.sv : prescales, vetoes and latency line unit test
+// tb_final.sv : prescales, vetoes, rules and latency line unit test
 // =============================================================================
 
 module tb_final;
   import gv_pkg::*;
 
-  localparam int unsigned PHASES = 10;
+  localparam int unsigned PHASES = 16;
   localparam int unsigned RESET_LEN = 3;
   localparam int unsigned WATCHDOG = 400000;
 
@@ -21,6 +21,7 @@ module tb_final;
     logic [N_TRIG-1:0]                      accept;
     logic [1:0][N_TRIG-1:0][PRESCALE_W-1:0] prescale;
     int                                     fire_percent[N_TRIG];
+    rule_t [N_RULES-1:0]                    rules;
   } phase_t;
 
   typedef struct {
@@ -96,11 +97,45 @@ module tb_final;
   int n_vetoed;
   int n_accept;
 
+  // Rule history, newest first: 0 not accepted, 1 accepted, 2 counted as
+  // accepted because it lies before the run or the reset
+  localparam int unsigned VIRTUAL = 2;
+
+  int history[$];
+  bit history_fresh;
+  int n_rule_stop[N_RULES];
+  int n_rule_pass[N_RULES];
+  int n_stop_virtual;
+  int n_multi_flag;
+  int n_w1;
+  int n_w256;
+  int n_n0;
+  int n_n_ge_w;
+  int n_reset_window;
+
+  function automatic void history_fill();
+    history.delete();
+    for (int k = 0; k < RULE_W_MAX; k++) history.push_back(VIRTUAL);
+  endfunction
+
   task automatic model_reset();
     for (int i = 0; i < N_TRIG; i++) count[i] = 0;
     have_last = 1'b0;
     last_bank = 1'b0;
+    history_fresh = 1'b1;
   endtask
+
+  // Accepts among the previous W - 1 events, and whether a virtual one counted
+  function automatic int rule_count(input int window, output int virtual_held);
+    int total;
+    total = 0;
+    virtual_held = 0;
+    for (int k = 0; k < window - 1; k++) begin
+      if (history[k] != 0) total++;
+      if (history[k] == VIRTUAL) virtual_held++;
+    end
+    return total;
+  endfunction
 
   task automatic model_event(inout event_t ev, input phase_t ph);
     logic [N_TRIG-1:0] passed;
@@ -137,6 +172,41 @@ module tb_final;
     ev.rec.raw        = ev.raw;
     ev.rec.prescaled  = passed;
     ev.rec.scores     = ev.scores;
+
+    // Trigger rules
+    if (ev.info.run_first || history_fresh) begin
+      if (!ev.info.run_first) begin
+        for (int k = 0; k < history.size(); k++) if (history[k] == 1) n_reset_window++;
+      end
+      history_fill();
+      history_fresh = 1'b0;
+    end
+    for (int r = 0; r < N_RULES; r++) begin
+      int window;
+      int limit;
+      int held;
+      int virtual_held;
+      if (!ph.rules[r].enable) continue;
+      window = int'(ph.rules[r].window);
+      limit  = int'(ph.rules[r].max_accepts);
+      held   = rule_count(window, virtual_held);
+      if (window == 1) n_w1++;
+      if (window == RULE_W_MAX) n_w256++;
+      if (limit == 0) n_n0++;
+      if (limit >= window) n_n_ge_w++;
+      if (ev.rec.accept && held >= limit) begin
+        ev.rec.rule_veto[r] = 1'b1;
+        n_rule_stop[r]++;
+        if (held - virtual_held < limit) n_stop_virtual++;
+      end else if (ev.rec.accept) begin
+        n_rule_pass[r]++;
+      end
+    end
+    if ($countones(ev.rec.rule_veto) > 1) n_multi_flag++;
+    if (ev.rec.rule_veto != '0) ev.rec.accept = 1'b0;
+    history.push_front(int'(ev.rec.accept));
+    void'(history.pop_back());
+
     if (ev.rec.vetoed) n_vetoed++;
     if (ev.rec.accept) n_accept++;
   endtask
@@ -172,14 +242,101 @@ module tb_final;
     endcase
   endfunction
 
+  // Rule settings: W from 1 to 256 with the ends often, N from 0 to 511 around W
+  function automatic rule_t rand_rule();
+    rule_t rule;
+    int    window;
+    int    limit;
+    case ($urandom_range(
+      0, 5
+    ))
+      0: window = 1;
+      1: window = RULE_W_MAX;
+      2: window = $urandom_range(2, 16);
+      default: window = $urandom_range(1, RULE_W_MAX);
+    endcase
+    case ($urandom_range(
+      0, 6
+    ))
+      0: limit = 0;
+      1: limit = 1;
+      2: limit = window;
+      3: limit = (window > 1) ? window - 1 : 0;
+      4: limit = $urandom_range(window, 511);
+      default: limit = $urandom_range(0, window);
+    endcase
+    rule.enable      = 1'b1;
+    rule.window      = 9'(window);
+    rule.max_accepts = 9'(limit);
+    return rule;
+  endfunction
+
+  function automatic rule_t fixed_rule(input int window, input int limit);
+    rule_t rule;
+    rule.enable      = 1'b1;
+    rule.window      = 9'(window);
+    rule.max_accepts = 9'(limit);
+    return rule;
+  endfunction
+
+  task automatic make_rules(input int p);
+    // Disabled rules carry any value, refused or not
+    for (int r = 0; r < N_RULES; r++) begin
+      phases[p].rules[r]        = rule_t'($urandom);
+      phases[p].rules[r].enable = 1'b0;
+    end
+    case (p)
+      0: ;
+      1: phases[p].rules[$urandom_range(0, N_RULES-1)] = rand_rule();
+      3: phases[p].rules[0] = fixed_rule(1, 0);
+      4: phases[p].rules[3] = fixed_rule(RULE_W_MAX, $urandom_range(1, 40));
+      5: begin
+        phases[p].rules[1] = fixed_rule(50, 50);
+        phases[p].rules[2] = fixed_rule(20, 511);
+        phases[p].rules[3] = fixed_rule(1, 1);
+      end
+      10: begin
+        phases[p].rules[0] = fixed_rule(2, 1);
+        phases[p].rules[2] = fixed_rule(1, 1);
+      end
+      11: begin
+        phases[p].rules[0] = fixed_rule(RULE_W_MAX, 200);
+        phases[p].rules[1] = fixed_rule(7, 2);
+        phases[p].rules[2] = fixed_rule(1, 1);
+        phases[p].rules[3] = fixed_rule(64, 10);
+      end
+      12: begin
+        phases[p].rules[1] = fixed_rule(RULE_W_MAX, 0);
+        phases[p].rules[3] = rand_rule();
+      end
+      15: begin
+        phases[p].rules[0] = fixed_rule(32, 8);
+        phases[p].rules[2] = fixed_rule(200, 60);
+      end
+      default: begin
+        for (int r = 0; r < N_RULES; r++) begin
+          if ($urandom_range(0, 3) != 0) phases[p].rules[r] = rand_rule();
+        end
+      end
+    endcase
+  endtask
+
+  // Candidates on most events: bit 1 passes every fire and is never vetoed
+  task automatic busy_candidates(input int p);
+    phases[p].accept[1] = 1'b1;
+    phases[p].veto[1]   = 1'b0;
+    for (int b = 0; b < 2; b++) phases[p].prescale[b][1] = 16'd1;
+    phases[p].fire_percent[1] = 85;
+  endtask
+
   task automatic make_phase(input int p);
-    int lat_list[PHASES] = '{57, 100, 255, 57, 255, 0, 0, 100, 57, 255};
+    int lat_list[PHASES] = '{57, 100, 255, 57, 255, 0, 0, 100, 57, 255, 57, 0, 255, 57, 100, 0};
     phases[p].latency     = (lat_list[p] != 0) ? lat_list[p] : $urandom_range(57, 255);
     phases[p].events      = (p < 3) ? 3000 : 1200;
     phases[p].spacing_max = (p < 3 || p >= 8) ? MARKER_SPACING : 40;
-    phases[p].reset_event = (p >= 7) ? 600 + $urandom_range(0, 20) : -1;
+    phases[p].reset_event = (p >= 7 && p <= 9 || p == 15) ? 600 + $urandom_range(0, 20) : -1;
     phases[p].bank_flip   = (p < 3) ? 1000 : 150;
-    phases[p].run_start   = (p < 3) ? 1500 : 250;
+    phases[p].run_start   = (p < 3) ? 1500 : (p == 13 || p == 14) ? 40 : 250;
     case (p % 4)
       0: phases[p].veto = '0;
       1: phases[p].veto = sparse_mask(1);
@@ -208,6 +365,8 @@ module tb_final;
     phases[p].fire_percent[0] = 100;
     phases[p].fire_percent[1] = 50;
     phases[p].fire_percent[2] = 100;
+    make_rules(p);
+    if (p != 0 && p != 6) busy_candidates(p);
   endtask
 
   // Events of one phase, with a bank that changes now and then and an
@@ -307,7 +466,6 @@ module tb_final;
     info        = '0;
     raw         = '0;
     scores      = '0;
-    rule        = '0;
     phase_now   = 0;
     first_ev    = 0;
     decisions   = 0;
@@ -316,6 +474,7 @@ module tb_final;
     veto_mask   = phases[0].veto;
     accept_mask = phases[0].accept;
     prescale    = phases[0].prescale;
+    rule        = phases[0].rules;
 
     // Inputs and checks for edge n are placed at the falling edge before it
     for (int n = 0; n <= last_edge; n++) begin
@@ -389,6 +548,7 @@ module tb_final;
         veto_mask   = phases[phase_now].veto;
         accept_mask = phases[phase_now].accept;
         prescale    = phases[phase_now].prescale;
+        rule        = phases[phase_now].rules;
       end
 
       // Open pulse, record inputs, noise elsewhere
@@ -399,7 +559,6 @@ module tb_final;
       info.tag = TAG_W'($urandom);
       raw    = {$urandom, $urandom};
       scores = {$urandom, $urandom, $urandom};
-      for (int r = 0; r < N_RULES; r++) rule[r] = rule_t'($urandom);
       for (int e = first_ev; e < events.size() && events[e].marker < n; e++) begin
         if (!live(events[e], n)) continue;
         if (n == events[e].marker + 1) open = 1'b1;
@@ -419,17 +578,31 @@ module tb_final;
     end
 
     if (n_pass_p0 == 0 || n_pass_p1 == 0 || n_pass_big == 0 || n_bank_clear == 0 ||
-        n_run_clear == 0 || n_vetoed == 0 || n_accept == 0 || reset_edges.size() < 3) begin
+        n_run_clear == 0 || n_vetoed == 0 || n_accept == 0 || reset_edges.size() < 4) begin
       $fatal(1,
              "coverage hole: p0 %0d p1 %0d big %0d bank %0d run %0d veto %0d accept %0d reset %0d",
              n_pass_p0, n_pass_p1, n_pass_big, n_bank_clear, n_run_clear, n_vetoed, n_accept,
              reset_edges.size());
+    end
+    for (int r = 0; r < N_RULES; r++) begin
+      if (n_rule_stop[r] == 0 || n_rule_pass[r] == 0) begin
+        $fatal(1, "coverage hole: rule %0d stopped %0d passed %0d", r, n_rule_stop[r],
+               n_rule_pass[r]);
+      end
+    end
+    if (n_stop_virtual == 0 || n_multi_flag == 0 || n_w1 == 0 || n_w256 == 0 || n_n0 == 0 ||
+        n_n_ge_w == 0 || n_reset_window == 0) begin
+      $fatal(1,
+             "coverage hole: run start %0d multi %0d W=1 %0d W=256 %0d N=0 %0d N>=W %0d reset %0d",
+             n_stop_virtual, n_multi_flag, n_w1, n_w256, n_n0, n_n_ge_w, n_reset_window);
     end
     $display("%0d events, %0d decisions, %0d accepts, %0d resets", events.size(), decisions,
              accepts, reset_edges.size());
     $display("fires on P=0 %0d, passes on P=1 %0d, on P>=100 %0d", n_pass_p0, n_pass_p1,
              n_pass_big);
     $display("bank clears %0d, run clears %0d, vetoed %0d", n_bank_clear, n_run_clear, n_vetoed);
+    $display("rule stops %0d %0d %0d %0d, at run start %0d, several flags %0d", n_rule_stop[0],
+             n_rule_stop[1], n_rule_stop[2], n_rule_stop[3], n_stop_virtual, n_multi_flag);
     $display("TEST PASSED");
     $finish(0);
   end
