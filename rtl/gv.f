@@ -13,5 +13,6 @@ rtl/gv_tree_lane.sv
 rtl/gv_score.sv
 rtl/gv_menu.sv
 rtl/gv_final.sv
+rtl/gv_readout.sv
 rtl/gv_csr.sv
 rtl/gv_top.sv

@@ -10,34 +10,40 @@ module gv_csr
   parameter bit          SPY_EN        = 1'b1,
   parameter bit          MULTICLASS_EN = 1'b1
 ) (
-  input  logic                                  i_clk,
-  input  logic                                  i_rst_n,
-  input  logic                                  i_psel,
-  input  logic                                  i_penable,
-  input  logic                                  i_pwrite,
-  input  logic     [APB_ADDR_W-1:0]             i_paddr,
-  input  logic     [          31:0]             i_pwdata,
-  input  logic     [           3:0]             i_pstrb,
-  input  logic     [           2:0]             i_pprot,
-  output logic     [          31:0]             o_prdata,
-  output logic                                  o_pready,
-  output logic                                  o_pslverr,
-  output logic                                  o_run_en,
-  output logic     [ LATENCY_W-1:0]             o_latency,
-  output logic                                  o_bank_sel,
-  output logic     [    N_TRIG-1:0]             o_veto_mask,
-  output logic     [    N_TRIG-1:0]             o_accept_mask,
-  output rule_t    [   N_RULES-1:0]             o_rule,
-  output tbl_req_t                              o_tbl_req,
-  input  tbl_rsp_t                              i_tbl_rsp,
-  input  logic                                  i_busy,
-  input  logic                                  i_open,
-  input  logic     [     TAG_W-1:0]             i_open_tag,
-  input  logic                                  i_accept,
-  input  logic                                  i_marker_drop,
-  input  logic                                  i_marker_idle,
-  input  logic                                  i_tag_seq,
-  input  logic     [     LANES-1:0][N_LCNT-1:0] i_lane_inc
+  input  logic                                   i_clk,
+  input  logic                                   i_rst_n,
+  input  logic                                   i_psel,
+  input  logic                                   i_penable,
+  input  logic                                   i_pwrite,
+  input  logic     [ APB_ADDR_W-1:0]             i_paddr,
+  input  logic     [           31:0]             i_pwdata,
+  input  logic     [            3:0]             i_pstrb,
+  input  logic     [            2:0]             i_pprot,
+  output logic     [           31:0]             o_prdata,
+  output logic                                   o_pready,
+  output logic                                   o_pslverr,
+  output logic                                   o_run_en,
+  output logic     [  LATENCY_W-1:0]             o_latency,
+  output logic                                   o_bank_sel,
+  output logic     [     N_TRIG-1:0]             o_veto_mask,
+  output logic     [     N_TRIG-1:0]             o_accept_mask,
+  output rule_t    [    N_RULES-1:0]             o_rule,
+  output tbl_req_t                               o_tbl_req,
+  input  tbl_rsp_t                               i_tbl_rsp,
+  input  logic                                   i_busy,
+  input  logic                                   i_open,
+  input  logic     [      TAG_W-1:0]             i_open_tag,
+  input  logic                                   i_accept,
+  input  logic                                   i_marker_drop,
+  input  logic                                   i_marker_idle,
+  input  logic                                   i_tag_seq,
+  input  logic     [      LANES-1:0][N_LCNT-1:0] i_lane_inc,
+  output logic     [DAQ_COUNT_W-1:0]             o_water_high,
+  output logic     [DAQ_COUNT_W-1:0]             o_water_low,
+  output logic                                   o_cnt_clr,
+  input  logic     [DAQ_COUNT_W-1:0]             i_daq_held,
+  input  logic                                   i_daq_busy,
+  input  logic     [      CNT_W-1:0]             i_daq_drops
 );
 
   // ===========================================================================
@@ -125,6 +131,7 @@ module gv_csr
   localparam int unsigned WATER_LOW_LSB = 8;
   localparam logic [WATER_W-1:0] WATER_HIGH_RESET = 6'd24;
   localparam logic [WATER_W-1:0] WATER_LOW_RESET = 6'd8;
+  localparam int unsigned DAQ_STATUS_BUSY = 8;
   localparam logic [LATENCY_W-1:0] LATENCY_RESET = LATENCY_W'(NATURAL_LATENCY);
 
   // Table word address of the window base
@@ -461,6 +468,10 @@ module gv_csr
   assign o_accept_mask = accept_r;
   assign o_rule        = rule_r;
 
+  assign o_water_high  = water_high_r;
+  assign o_water_low   = water_low_r;
+  assign o_cnt_clr     = cnt_clr;
+
   // ===========================================================================
   // Run and event status
   // ===========================================================================
@@ -533,6 +544,7 @@ module gv_csr
   logic [WORD_W-1:0]             lane_rdata;
   logic [WORD_W-1:0]             status_word;
   logic [WORD_W-1:0]             water_word;
+  logic [WORD_W-1:0]             daq_status_word;
   logic [WORD_W-1:0]             last_tag_word;
 
   always_comb begin
@@ -549,9 +561,15 @@ module gv_csr
     water_word[WATER_LOW_LSB+:WATER_W] = water_low_r;
   end
 
+  always_comb begin
+    daq_status_word = '0;
+    daq_status_word[DAQ_COUNT_W-1:0] = i_daq_held;
+    daq_status_word[DAQ_STATUS_BUSY] = i_daq_busy;
+  end
+
   assign last_tag_word = {15'd0, last_valid_r, last_tag_r};
 
-  // Swap, spy, snapshot and readout registers read as zero
+  // Swap, spy and snapshot registers read as zero
   always_comb begin
     main_rdata = '0;
     case (index_r)
@@ -572,6 +590,8 @@ module gv_csr
       IDX_ACCEPTS:   main_rdata = accepts_r;
       default:       main_rdata = '0;
     endcase
+    if (index_r == IDX_DAQ_STATUS) main_rdata = daq_status_word;
+    if (index_r == IDX_DAQ_DROPS) main_rdata = i_daq_drops;
     for (int r = 0; r < N_RULES; r++) begin
       if (index_r == IDX_RULE0 + INDEX_W'(r)) begin
         main_rdata = '0;

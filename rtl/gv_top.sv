@@ -102,6 +102,13 @@ module gv_top
   dec_rec_t rec  /*verilator public_flat_rd*/;
   logic [EVT_NUM_W-1:0] rec_number;
 
+  // Readout
+  logic [DAQ_COUNT_W-1:0] daq_water_high;
+  logic [DAQ_COUNT_W-1:0] daq_water_low;
+  logic cnt_clr;
+  logic [DAQ_COUNT_W-1:0] daq_held;
+  logic [CNT_W-1:0] daq_drops;
+
   // ===========================================================================
   // Host registers
   // ===========================================================================
@@ -139,7 +146,13 @@ module gv_top
     .i_marker_drop(marker_drop),
     .i_marker_idle(marker_idle),
     .i_tag_seq    (tag_seq),
-    .i_lane_inc   (lane_inc)
+    .i_lane_inc   (lane_inc),
+    .o_water_high (daq_water_high),
+    .o_water_low  (daq_water_low),
+    .o_cnt_clr    (cnt_clr),
+    .i_daq_held   (daq_held),
+    .i_daq_busy   (o_daq_busy),
+    .i_daq_drops  (daq_drops)
   );
 
   // ===========================================================================
@@ -329,15 +342,31 @@ module gv_top
     .o_busy       (busy)
   );
 
-  // DAQ stream not built yet
-  assign o_daq_tdata  = '0;
-  assign o_daq_tvalid = 1'b0;
-  assign o_daq_tlast  = 1'b0;
-  assign o_daq_busy   = 1'b0;
+  // ===========================================================================
+  // Readout
+  // ===========================================================================
+
+  gv_readout u_readout (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_rec_valid (rec_valid),
+    .i_rec       (rec),
+    .i_rec_number(rec_number),
+    .i_water_high(daq_water_high),
+    .i_water_low (daq_water_low),
+    .i_cnt_clr   (cnt_clr),
+    .o_tdata     (o_daq_tdata),
+    .o_tvalid    (o_daq_tvalid),
+    .i_tready    (i_daq_tready),
+    .o_tlast     (o_daq_tlast),
+    .o_busy      (o_daq_busy),
+    .o_held      (daq_held),
+    .o_drops     (daq_drops)
+  );
 
   // Open-event side outputs used by later units
   logic unused_open;
-  assign unused_open = ^{open_seq_ok, open_first, i_daq_tready, hold_first_data, rec_number};
+  assign unused_open = ^{open_seq_ok, open_first, hold_first_data};
 
   // ===========================================================================
   // Assertions

@@ -62,29 +62,38 @@ module gv_ram_1r1w #(
   // ===========================================================================
 
 `ifdef GV_ASAP7
-  if (USE_MACRO && (DEPTH == 128 || DEPTH == 64)) begin : g_macro
+  // A depth up to 128 takes the next macro depth, and the words above DEPTH
+  // are never addressed
+  if (USE_MACRO && DEPTH <= 128) begin : g_macro
     localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned PAD_W = COLUMNS * MACRO_WIDTH;
+    localparam int unsigned MACRO_DEPTH = (DEPTH <= 64) ? 64 : 128;
+    localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
 
     // Spare bits of the last column are written as zero and never read
-    logic [PAD_W-1:0] wdata_pad;
-    logic [PAD_W-1:0] rdata_pad;
+    logic [       PAD_W-1:0] wdata_pad;
+    logic [       PAD_W-1:0] rdata_pad;
+    logic [MACRO_ADDR_W-1:0] raddr_pad;
+    logic [MACRO_ADDR_W-1:0] waddr_pad;
 
     always_comb begin
       wdata_pad = '0;
       wdata_pad[WIDTH-1:0] = i_wdata;
     end
 
+    assign raddr_pad = MACRO_ADDR_W'(i_raddr);
+    assign waddr_pad = MACRO_ADDR_W'(i_waddr);
+
     for (genvar c = 0; c < COLUMNS; c++) begin : g_column
-      if (DEPTH == 128) begin : g_128
+      if (MACRO_DEPTH == 128) begin : g_128
         fakeregfile_128x64 u_macro (
           .rclk     (i_clk),
           .ren_in   (i_re),
-          .raddr_in (i_raddr),
+          .raddr_in (raddr_pad),
           .rdata_out(rdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
           .wclk     (i_clk),
           .wen_in   (i_we),
-          .waddr_in (i_waddr),
+          .waddr_in (waddr_pad),
           .wdata_in (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
           .wmask_in ({MACRO_WIDTH{1'b1}})
         );
@@ -92,11 +101,11 @@ module gv_ram_1r1w #(
         fakeregfile_64x64 u_macro (
           .rclk     (i_clk),
           .ren_in   (i_re),
-          .raddr_in (i_raddr),
+          .raddr_in (raddr_pad),
           .rdata_out(rdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
           .wclk     (i_clk),
           .wen_in   (i_we),
-          .waddr_in (i_waddr),
+          .waddr_in (waddr_pad),
           .wdata_in (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
           .wmask_in ({MACRO_WIDTH{1'b1}})
         );

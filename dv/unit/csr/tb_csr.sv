@@ -31,34 +31,40 @@ module tb_csr;
   // Clock and DUT
   // ===========================================================================
 
-  logic                                  clk;
-  logic                                  rst_n;
-  logic                                  psel;
-  logic                                  penable;
-  logic                                  pwrite;
-  logic     [APB_ADDR_W-1:0]             paddr;
-  logic     [          31:0]             pwdata;
-  logic     [           3:0]             pstrb;
-  logic     [           2:0]             pprot;
-  logic     [          31:0]             prdata;
-  logic                                  pready;
-  logic                                  pslverr;
-  logic                                  run_en;
-  logic     [ LATENCY_W-1:0]             latency;
-  logic                                  bank_sel;
-  logic     [    N_TRIG-1:0]             veto_mask;
-  logic     [    N_TRIG-1:0]             accept_mask;
-  rule_t    [   N_RULES-1:0]             rule;
-  tbl_req_t                              tbl_req;
-  tbl_rsp_t                              tbl_rsp;
-  logic                                  busy;
-  logic                                  open;
-  logic     [     TAG_W-1:0]             open_tag;
-  logic                                  accept;
-  logic                                  marker_drop;
-  logic                                  marker_idle;
-  logic                                  tag_seq;
-  logic     [     LANES-1:0][N_LCNT-1:0] lane_inc;
+  logic                                   clk;
+  logic                                   rst_n;
+  logic                                   psel;
+  logic                                   penable;
+  logic                                   pwrite;
+  logic     [ APB_ADDR_W-1:0]             paddr;
+  logic     [           31:0]             pwdata;
+  logic     [            3:0]             pstrb;
+  logic     [            2:0]             pprot;
+  logic     [           31:0]             prdata;
+  logic                                   pready;
+  logic                                   pslverr;
+  logic                                   run_en;
+  logic     [  LATENCY_W-1:0]             latency;
+  logic                                   bank_sel;
+  logic     [     N_TRIG-1:0]             veto_mask;
+  logic     [     N_TRIG-1:0]             accept_mask;
+  rule_t    [    N_RULES-1:0]             rule;
+  tbl_req_t                               tbl_req;
+  tbl_rsp_t                               tbl_rsp;
+  logic                                   busy;
+  logic                                   open;
+  logic     [      TAG_W-1:0]             open_tag;
+  logic                                   accept;
+  logic                                   marker_drop;
+  logic                                   marker_idle;
+  logic                                   tag_seq;
+  logic     [      LANES-1:0][N_LCNT-1:0] lane_inc;
+  logic     [DAQ_COUNT_W-1:0]             water_high;
+  logic     [DAQ_COUNT_W-1:0]             water_low;
+  logic                                   cnt_clr;
+  logic     [DAQ_COUNT_W-1:0]             daq_held;
+  logic                                   daq_busy;
+  logic     [      CNT_W-1:0]             daq_drops;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -96,7 +102,13 @@ module tb_csr;
     .i_marker_drop(marker_drop),
     .i_marker_idle(marker_idle),
     .i_tag_seq    (tag_seq),
-    .i_lane_inc   (lane_inc)
+    .i_lane_inc   (lane_inc),
+    .o_water_high (water_high),
+    .o_water_low  (water_low),
+    .o_cnt_clr    (cnt_clr),
+    .i_daq_held   (daq_held),
+    .i_daq_busy   (daq_busy),
+    .i_daq_drops  (daq_drops)
   );
 
   // ===========================================================================
@@ -184,7 +196,9 @@ module tb_csr;
       20'h00C: data = {26'd0, m_run_event, 2'b00, m_bank, busy_now, m_run_en};
       20'h010: data = 32'(m_latency);
       20'h014: data = 32'(m_bank);
-      20'h018, 20'h01C, 20'h044, 20'h048, 20'h04C, 20'h054, 20'h058: data = '0;
+      20'h018, 20'h01C, 20'h044, 20'h048, 20'h04C: data = '0;
+      20'h054: data = {23'd0, daq_busy, 2'd0, daq_held};
+      20'h058: data = daq_drops;
       20'h020: data = m_veto[31:0];
       20'h024: data = m_veto[63:32];
       20'h028: data = m_accept[31:0];
@@ -326,6 +340,12 @@ module tb_csr;
       set_pulses(level, 16'(rnd()));
     end
     if (busy_auto && chance(10)) busy = !busy;
+
+    // Readout status at its reset value unless the pulses run
+    daq_held  = pulse_auto ? DAQ_COUNT_W'(rnd() % 33) : '0;
+    daq_busy  = pulse_auto && chance(50);
+    daq_drops = pulse_auto ? rnd() : '0;
+
     if (busy_plan) busy = (phase == PHASE_ACCESS) ? busy_in_access : busy_in_setup;
   endfunction
 
@@ -350,6 +370,10 @@ module tb_csr;
       fail("o_accept_mask", $sformatf("%h", m_accept), $sformatf("%h", accept_mask));
     end
     if (rule !== rule_exp) fail("o_rule", $sformatf("%h", rule_exp), $sformatf("%h", rule));
+    if (water_high !== m_water[5:0] || water_low !== m_water[13:8]) begin
+      fail("DAQ water outputs", $sformatf("%h", m_water), $sformatf("%h %h", water_low, water_high
+           ));
+    end
     if (pslverr && !pready) fail("PSLVERR without PREADY", "0", "1");
     if (pready && phase != PHASE_ACCESS) fail("PREADY outside an access phase", "0", "1");
     if ((!pready || pwrite) && prdata !== '0) begin
@@ -437,6 +461,10 @@ module tb_csr;
         if (xfer_class == XFER_TABLE) count_table++;
         if (write_now && is_run_const(xfer_addr)) count_run_const++;
       end
+    end
+
+    if (rst_n && cnt_clr !== (write_now && xfer_addr == 20'h008 && xfer_wdata[1])) begin
+      fail("CNT_CLR strobe", $sformatf("%b", !cnt_clr), $sformatf("%b", cnt_clr));
     end
 
     // Model update at the edge

@@ -1,0 +1,1 @@
+rtl/gv_readout.sv
