@@ -349,3 +349,70 @@ signals are present.
   strobe (present at T+1), the record with its number (present at 56), and
   the FREEZE and RELEASE commands from ``gv_csr``. It returns SPY_STATUS and
   serves spy window reads with a fixed latency of at most four clocks.
+
+3.9 Trigger rules
+-----------------
+
+Each rule keeps a running count of the accepts among the previous W - 1 events,
+and the four rules share one 256-bit accept history, newest event in bit 0. The
+decision registered at edge 55 makes one 9-bit compare of the count against N
+per rule, in parallel with the prescale compare, so the rules add one gate to
+the accept path. The counts are updated between events as listed below, with D
+the edge that registers the decision.
+
+======  ==============================================================
+Edge    Step
+======  ==============================================================
+D       History shifts in the accept. A restart loads the count with W - 1.
+D+1     Entering bit (history bit 0) and leaving bit (history bit W - 1) registered
+D+2     Count moves by the entering bit less the leaving bit
+======  ==============================================================
+
+The next decision is at D+8 at the earliest, so every count has settled five
+clocks before it is used. A restart is the first event of a run or the first
+event after reset. It sees a full history, so its stop test is W > N, and the
+history is loaded with ones under its own accept. Because the rules are run
+constants and every run begins with a restart, a count never carries over from
+another W. W = 1 needs no special case, because the entering and the leaving bit
+are then the same bit.
+
+Two assertions check the rules from outside the count. One compares every count
+with a direct population count of the history. The other keeps a shadow history
+of the run's own accepts, with nothing before the first event of the run, and
+checks that no window of W consecutive events of a run holds more than N
+accepts.
+
+3.10 Readout FIFO
+-----------------
+
+The records are kept in one RAM of 96 words of 128 bits behind
+``gv_ram_1r1w``, record slot k in words 3k to 3k + 2. On ASAP7 this maps to two
+``fakeregfile_128x64`` macros side by side, and words 96 to 127 are never
+addressed. Write and read pointers count words and wrap at 96, so no multiply is
+needed.
+
+``o_rec`` and ``o_rec_number`` of gv_final hold from edge 56 until the next
+record, at least 8 clocks later. The readout writes beat 0 at the arrival edge
+and beats 1 and 2 at the next two edges straight from them, without a copy. A
+record that finds 32 held is not written at all.
+
+Read data is taken at the edge after its read into a two-place output queue
+whose head drives the stream, so nothing relies on the RAM holding its output.
+A read is started only when the queue still has a free place after the edge,
+which keeps one beat per clock moving while ``i_daq_tready`` is high. The edges
+of a record written into an empty FIFO are listed below.
+
+======  ==============================================================
+Edge    Step
+======  ==============================================================
+T+56    Record arrives, beat 0 written
+T+57    Beat 1 written, beat 0 read
+T+58    Beat 2 written, beat 0 into the head, beat 1 read
+T+59    Beat 0 presented, ``o_daq_tvalid`` high
+======  ==============================================================
+
+A written beat is presented no more than three edges after its write unless the
+stream is stalled, and the unit test checks this bound on every beat. A RAM word
+is rewritten only for a new record, which needs fewer than 32 records held, so
+the slot it reuses was taken whole before.
+

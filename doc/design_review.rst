@@ -56,8 +56,9 @@ that could be missed.
      - Rule parameters, LATENCY, BANK_SEL and the veto and accept masks are run
        constants, refused while the run is enabled or an event is in flight
        (interface section 14.3).
-     - Top-level test ``runconst`` and the register unit test ``csr``. The
-       rule-window assertion is planned with the trigger rules.
+     - Top-level test ``runconst``, the register unit test ``csr``, and the
+       unit test ``final`` with new rule settings between runs, checked by the
+       rule-count and rule-window assertions of gv_final.
    * - 4
      - Reset under traffic. LATENCY returns to its reset value, markers keep
        events in flight so it can never be rewritten, and the rule history is
@@ -67,7 +68,8 @@ that could be missed.
        and the rule history is loaded as full at run enable (interface sections
        3.1, 10.2 and 16).
      - Top-level tests ``reset`` and ``reset_on_decision``, with an APB access, a
-       marker and a lane word at the first edge after reset.
+       marker and a lane word at the first edge after reset, and the unit test
+       ``final`` with reset in mid-window.
    * - 5
      - After power-up bank 0 is active with undefined tables, and arming needs
        markers, so the first events of a run use unloaded tables.

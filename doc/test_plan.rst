@@ -48,9 +48,21 @@ score        Carry-save score sums, saturation at both ends, class splits,
              single-class build
 menu         Cut ops, invalid-feature cuts, empty masks, AND and OR, both banks
 final        Prescales (P 0 and 1, run start and bank change in mid-sequence),
-             vetoes, accept mask, LATENCY 57, 100 and 255, reset under traffic
+             vetoes, accept mask, LATENCY 57, 100 and 255, reset under traffic.
+             Trigger rules against the testbench's own window model: random
+             settings at full occupancy with most events candidates, W = 1,
+             W = 256, N = 0, N >= W, all four rules at once, the first W - N
+             events of a run, new settings between runs, disabled rules with
+             refused values, reset in mid-window.
 csr          APB behaviour, every register's reset value and access, every
              refusal, run constants, counters, table window wait states
+readout      Record FIFO and DAQ stream against the testbench's own record
+             model: tready always high, random at 8, 20, 50 and 80%, long
+             stalls, tready low for 4000 events (overflow and drop count),
+             busy hysteresis under changing DAQ_WATER (LOW above HIGH, HIGH 0
+             and above 32), CNT_CLR meeting a drop, the full FIFO meeting a
+             beat-2 handshake, reset in mid-record, a record at the first edge
+             after reset, the T+59 bound and the AXI4-Stream rules at every edge
 ===========  ===================================================================
 
 3. Top-level tests
@@ -75,9 +87,8 @@ part is built.
 * Pairwise features. Mass accuracy against NumPy float64 over random pairs, both
   extreme pairs, and delta-phi across the wrap, and fixed-point accept agreement
   against onnxruntime on at least 99.8% of events.
-* Trigger rules. Rule windows never exceeded, checked by an assertion over every
-  run, and the full history at run enable.
-* Readout. Records on the DAQ stream with backpressure, busy hysteresis and
-  overflow counting.
+* Trigger rules and readout at the top level. Rules enabled under traffic in
+  the harness, and the records read from the DAQ stream instead of the record
+  inside the top level.
 * Rate counters with a boundary on a fire edge, and the spy freeze at full
   occupancy with LATENCY 57 and 255.
