@@ -385,6 +385,26 @@ accepts.
 3.10 Readout FIFO
 -----------------
 
+.. code-block:: systemverilog
+
+   module gv_readout (
+     input  logic                   i_clk,
+     input  logic                   i_rst_n,
+     input  logic                   i_rec_valid,    // present at 56
+     input  dec_rec_t               i_rec,          // holds until the next record
+     input  logic [EVT_NUM_W-1:0]   i_rec_number,
+     input  logic [DAQ_COUNT_W-1:0] i_water_high,   // DAQ_WATER, acts at the next edge
+     input  logic [DAQ_COUNT_W-1:0] i_water_low,
+     input  logic                   i_cnt_clr,      // CTRL.CNT_CLR at its completing edge
+     output logic [DAQ_W-1:0]       o_tdata,
+     output logic                   o_tvalid,
+     input  logic                   i_tready,
+     output logic                   o_tlast,
+     output logic                   o_busy,
+     output logic [DAQ_COUNT_W-1:0] o_held,         // DAQ_STATUS
+     output logic [CNT_W-1:0]       o_drops         // DAQ_DROPS
+   );
+
 The records are kept in one RAM of 96 words of 128 bits behind
 ``gv_ram_1r1w``, record slot k in words 3k to 3k + 2. On ASAP7 this maps to two
 ``fakeregfile_128x64`` macros side by side, and words 96 to 127 are never
