@@ -15,5 +15,6 @@ rtl/gv_menu.sv
 rtl/gv_final.sv
 rtl/gv_rate.sv
 rtl/gv_spy.sv
+rtl/gv_readout.sv
 rtl/gv_csr.sv
 rtl/gv_top.sv

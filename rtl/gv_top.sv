@@ -113,6 +113,13 @@ module gv_top
     spy_in.words      = aligned.words;
   end
 
+  // Readout
+  logic [DAQ_COUNT_W-1:0] daq_water_high;
+  logic [DAQ_COUNT_W-1:0] daq_water_low;
+  logic cnt_clr;
+  logic [DAQ_COUNT_W-1:0] daq_held;
+  logic [CNT_W-1:0] daq_drops;
+
   // ===========================================================================
   // Host registers
   // ===========================================================================
@@ -157,7 +164,13 @@ module gv_top
     .i_spy_in     (spy_in),
     .i_rec_valid  (rec_valid),
     .i_rec        (rec),
-    .i_rec_number (rec_number)
+    .i_rec_number (rec_number),
+    .o_water_high (daq_water_high),
+    .o_water_low  (daq_water_low),
+    .o_cnt_clr    (cnt_clr),
+    .i_daq_held   (daq_held),
+    .i_daq_busy   (o_daq_busy),
+    .i_daq_drops  (daq_drops)
   );
 
   // ===========================================================================
@@ -347,15 +360,31 @@ module gv_top
     .o_busy       (busy)
   );
 
-  // DAQ stream not built yet
-  assign o_daq_tdata  = '0;
-  assign o_daq_tvalid = 1'b0;
-  assign o_daq_tlast  = 1'b0;
-  assign o_daq_busy   = 1'b0;
+  // ===========================================================================
+  // Readout
+  // ===========================================================================
+
+  gv_readout u_readout (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_rec_valid (rec_valid),
+    .i_rec       (rec),
+    .i_rec_number(rec_number),
+    .i_water_high(daq_water_high),
+    .i_water_low (daq_water_low),
+    .i_cnt_clr   (cnt_clr),
+    .o_tdata     (o_daq_tdata),
+    .o_tvalid    (o_daq_tvalid),
+    .i_tready    (i_daq_tready),
+    .o_tlast     (o_daq_tlast),
+    .o_busy      (o_daq_busy),
+    .o_held      (daq_held),
+    .o_drops     (daq_drops)
+  );
 
   // Open-event side outputs used by later units
   logic unused_open;
-  assign unused_open = ^{open_seq_ok, open_first, i_daq_tready, hold_first_data};
+  assign unused_open = ^{open_seq_ok, open_first, hold_first_data};
 
   // ===========================================================================
   // Assertions
