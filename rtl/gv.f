@@ -8,6 +8,7 @@ rtl/gv_unpack.sv
 rtl/gv_sort.sv
 rtl/gv_feat.sv
 rtl/gv_lane_tables.sv
+rtl/gv_swap.sv
 rtl/gv_model_bank.sv
 rtl/gv_tree_lane.sv
 rtl/gv_score.sv

@@ -10,34 +10,39 @@ module gv_csr
   parameter bit          SPY_EN        = 1'b1,
   parameter bit          MULTICLASS_EN = 1'b1
 ) (
-  input  logic                                  i_clk,
-  input  logic                                  i_rst_n,
-  input  logic                                  i_psel,
-  input  logic                                  i_penable,
-  input  logic                                  i_pwrite,
-  input  logic     [APB_ADDR_W-1:0]             i_paddr,
-  input  logic     [          31:0]             i_pwdata,
-  input  logic     [           3:0]             i_pstrb,
-  input  logic     [           2:0]             i_pprot,
-  output logic     [          31:0]             o_prdata,
-  output logic                                  o_pready,
-  output logic                                  o_pslverr,
-  output logic                                  o_run_en,
-  output logic     [ LATENCY_W-1:0]             o_latency,
-  output logic                                  o_bank_sel,
-  output logic     [    N_TRIG-1:0]             o_veto_mask,
-  output logic     [    N_TRIG-1:0]             o_accept_mask,
-  output rule_t    [   N_RULES-1:0]             o_rule,
-  output tbl_req_t                              o_tbl_req,
-  input  tbl_rsp_t                              i_tbl_rsp,
-  input  logic                                  i_busy,
-  input  logic                                  i_open,
-  input  logic     [     TAG_W-1:0]             i_open_tag,
-  input  logic                                  i_accept,
-  input  logic                                  i_marker_drop,
-  input  logic                                  i_marker_idle,
-  input  logic                                  i_tag_seq,
-  input  logic     [     LANES-1:0][N_LCNT-1:0] i_lane_inc
+  input  logic                                     i_clk,
+  input  logic                                     i_rst_n,
+  input  logic                                     i_psel,
+  input  logic                                     i_penable,
+  input  logic                                     i_pwrite,
+  input  logic        [APB_ADDR_W-1:0]             i_paddr,
+  input  logic        [          31:0]             i_pwdata,
+  input  logic        [           3:0]             i_pstrb,
+  input  logic        [           2:0]             i_pprot,
+  output logic        [          31:0]             o_prdata,
+  output logic                                     o_pready,
+  output logic                                     o_pslverr,
+  output logic                                     o_run_en,
+  output logic        [ LATENCY_W-1:0]             o_latency,
+  output logic                                     o_bank_sel,
+  output logic        [    N_TRIG-1:0]             o_veto_mask,
+  output logic        [    N_TRIG-1:0]             o_accept_mask,
+  output rule_t       [   N_RULES-1:0]             o_rule,
+  output tbl_req_t                                 o_tbl_req,
+  input  tbl_rsp_t                                 i_tbl_rsp,
+  input  logic                                     i_busy,
+  input  logic                                     i_open,
+  input  logic        [     TAG_W-1:0]             i_open_tag,
+  input  logic                                     i_accept,
+  input  logic                                     i_marker_drop,
+  input  logic                                     i_marker_idle,
+  input  logic                                     i_tag_seq,
+  input  logic        [     LANES-1:0][N_LCNT-1:0] i_lane_inc,
+  output logic                                     o_run_stop,
+  output swap_cmd_t                                o_swap_cmd,
+  input  logic                                     i_swap_refuse,
+  input  logic                                     i_swap_commit,
+  input  swap_state_t                              i_swap_state
 );
 
   // ===========================================================================
@@ -113,9 +118,17 @@ module gv_csr
   localparam int unsigned STATUS_RUN_EN = 0;
   localparam int unsigned STATUS_BUSY = 1;
   localparam int unsigned STATUS_BANK = 2;
+  localparam int unsigned STATUS_ARMED = 3;
+  localparam int unsigned STATUS_DRAIN = 4;
   localparam int unsigned STATUS_RUN_EVENT = 5;
   localparam int unsigned SWAP_ARM = 16;
   localparam int unsigned SWAP_CANCEL = 17;
+  localparam int unsigned SWAP_ST_ARMED = 0;
+  localparam int unsigned SWAP_ST_DRAIN = 1;
+  localparam int unsigned SWAP_ST_DONE = 2;
+  localparam int unsigned SWAP_ST_CANCELLED = 3;
+  localparam int unsigned SWAP_ST_CODE_LSB = 4;
+  localparam int unsigned SWAP_ST_TAG_LSB = 16;
   localparam int unsigned RULE_W_LSB = 0;
   localparam int unsigned RULE_N_LSB = 16;
   localparam int unsigned RULE_EN = 31;
@@ -151,6 +164,7 @@ module gv_csr
   logic                    value_bad;
   logic                    refuse;
   logic [RULE_FIELD_W-1:0] rule_window;
+  logic                    swap_lock;
 
   assign setup       = i_psel && !i_penable;
   assign in_regs     = (i_paddr < TABLE_BASE);
@@ -165,6 +179,9 @@ module gv_csr
   assign page_rate   = in_regs && (page == PAGE_RATE);
 
   assign rule_window = i_pwdata[RULE_W_LSB+:RULE_FIELD_W];
+
+  // The table window is closed while a swap is armed or draining
+  assign swap_lock   = i_swap_state.armed || i_swap_state.drain;
 
   // Register map
   always_comb begin
@@ -198,11 +215,9 @@ module gv_csr
           reg_run_const = 1'b1;
           reg_wsel[WR_BANK_SEL] = 1'b1;
         end
-        // Arm and cancel are refused, the swap logic is not built
         IDX_SWAP_CTRL: begin
           reg_mapped = 1'b1;
           reg_read_only = 1'b0;
-          value_bad = i_pwdata[SWAP_ARM] || i_pwdata[SWAP_CANCEL];
         end
         IDX_VETO_LO, IDX_VETO_HI, IDX_ACCEPT_LO, IDX_ACCEPT_HI: begin
           reg_mapped = 1'b1;
@@ -265,6 +280,7 @@ module gv_csr
     if (in_regs && !reg_mapped) refuse = 1'b1;
     if (in_regs && i_pwrite && (reg_read_only || value_bad)) refuse = 1'b1;
     if (!in_regs && !in_table) refuse = 1'b1;
+    if (in_table && swap_lock) refuse = 1'b1;
   end
 
   // ===========================================================================
@@ -386,8 +402,8 @@ module gv_csr
   // Run constants are checked against RUN_EN and busy at the completing edge
   assign tbl_done       = tbl_wait_r && rsp_valid_r;
   assign ready          = reg_ready_r || tbl_done;
-  assign run_const_held = run_const_r && (run_en_r || i_busy);
-  assign slverr         = tbl_done ? rsp_err_r : (refuse_r || run_const_held);
+  assign run_const_held = run_const_r && (run_en_r || i_busy || i_swap_state.drain);
+  assign slverr         = tbl_done ? rsp_err_r : (refuse_r || run_const_held || i_swap_refuse);
 
   // A register access completes in its first access cycle, and reset clears every target
   assign write_ok       = reg_ready_r && write_r && !refuse_r;
@@ -417,6 +433,7 @@ module gv_csr
   logic  [  WATER_W-1:0] water_high_r;
   logic  [  WATER_W-1:0] water_low_r;
   logic                  run_en_nxt;
+  logic                  bank_sel_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -432,7 +449,7 @@ module gv_csr
     end else begin
       run_en_r <= run_en_nxt;
       if (wr_en[WR_LATENCY]) latency_r <= i_pwdata[LATENCY_W-1:0];
-      if (wr_en[WR_BANK_SEL]) bank_sel_r <= i_pwdata[0];
+      bank_sel_r <= bank_sel_nxt;
       if (wr_en[WR_VETO_LO]) veto_r[31:0] <= i_pwdata;
       if (wr_en[WR_VETO_HI]) veto_r[63:32] <= i_pwdata;
       if (wr_en[WR_ACCEPT_LO]) accept_r[31:0] <= i_pwdata;
@@ -453,6 +470,7 @@ module gv_csr
   end
 
   assign run_en_nxt    = wr_en[WR_CTRL] ? i_pwdata[CTRL_RUN_EN] : run_en_r;
+  assign o_run_stop    = run_en_r && !run_en_nxt;
 
   assign o_run_en      = run_en_r;
   assign o_latency     = latency_r;
@@ -534,12 +552,15 @@ module gv_csr
   logic [WORD_W-1:0]             status_word;
   logic [WORD_W-1:0]             water_word;
   logic [WORD_W-1:0]             last_tag_word;
+  logic [WORD_W-1:0]             swap_status_word;
 
   always_comb begin
     status_word = '0;
     status_word[STATUS_RUN_EN] = run_en_r;
     status_word[STATUS_BUSY] = i_busy;
     status_word[STATUS_BANK] = bank_sel_r;
+    status_word[STATUS_ARMED] = i_swap_state.armed;
+    status_word[STATUS_DRAIN] = i_swap_state.drain;
     status_word[STATUS_RUN_EVENT] = run_event_r;
   end
 
@@ -551,7 +572,7 @@ module gv_csr
 
   assign last_tag_word = {15'd0, last_valid_r, last_tag_r};
 
-  // Swap, spy, snapshot and readout registers read as zero
+  // Spy, snapshot and readout registers read as zero
   always_comb begin
     main_rdata = '0;
     case (index_r)
@@ -580,6 +601,8 @@ module gv_csr
         main_rdata[RULE_N_LSB+:RULE_FIELD_W] = rule_r[r].max_accepts;
       end
     end
+    if (index_r == IDX_SWAP_CTRL) main_rdata = WORD_W'(i_swap_state.tag);
+    if (index_r == IDX_SWAP_STATUS) main_rdata = swap_status_word;
   end
 
   always_comb begin
@@ -597,6 +620,56 @@ module gv_csr
     if (read_main_r) reg_rdata = main_rdata;
     if (read_marker_r) reg_rdata = marker_rdata;
     if (read_lane_r) reg_rdata = lane_rdata;
+  end
+
+  // ===========================================================================
+  // Model swap
+  // ===========================================================================
+
+  logic             swap_wr_r;
+  logic             swap_arm_r;
+  logic             swap_cancel_r;
+  logic [TAG_W-1:0] swap_tag_r;
+
+  // Command and tag are taken at the setup phase, so only the marker at the
+  // completing edge is left on the refusal path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      swap_wr_r <= 1'b0;
+    end else if (setup) begin
+      swap_wr_r <= page_main && i_pwrite && (index == IDX_SWAP_CTRL);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      swap_arm_r    <= i_pwdata[SWAP_ARM];
+      swap_cancel_r <= i_pwdata[SWAP_CANCEL];
+      swap_tag_r    <= i_pwdata[TAG_W-1:0];
+    end
+  end
+
+  always_comb begin
+    o_swap_cmd.arm    = write_ok && swap_wr_r && swap_arm_r;
+    o_swap_cmd.cancel = write_ok && swap_wr_r && swap_cancel_r;
+    o_swap_cmd.tag    = swap_tag_r;
+  end
+
+  // The run-constant rules keep a write away from a commit
+  always_comb begin
+    bank_sel_nxt = bank_sel_r;
+    if (wr_en[WR_BANK_SEL]) bank_sel_nxt = i_pwdata[0];
+    if (i_swap_commit) bank_sel_nxt = !bank_sel_r;
+  end
+
+  always_comb begin
+    swap_status_word = '0;
+    swap_status_word[SWAP_ST_ARMED] = i_swap_state.armed;
+    swap_status_word[SWAP_ST_DRAIN] = i_swap_state.drain;
+    swap_status_word[SWAP_ST_DONE] = i_swap_state.done;
+    swap_status_word[SWAP_ST_CANCELLED] = i_swap_state.cancelled;
+    swap_status_word[SWAP_ST_CODE_LSB+:3] = i_swap_state.code;
+    swap_status_word[SWAP_ST_TAG_LSB+:TAG_W] = i_swap_state.tag;
   end
 
   // ===========================================================================
@@ -649,21 +722,30 @@ module gv_csr
   a_refused_writes_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> (wr_en == '0) && !cnt_clr);
 
+  // BANK_SEL can still take a commit at that edge, see a_bank_sel_source
   a_refused_keeps_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pslverr && i_psel && i_penable |=> $stable(
-    {
-      run_en_r,
-      latency_r,
-      bank_sel_r,
-      veto_r,
-      accept_r,
-      rule_r,
-      boundary_r,
-      water_high_r,
-      water_low_r
-    }
+    {run_en_r, latency_r, veto_r, accept_r, rule_r, boundary_r, water_high_r, water_low_r}
   ));
+
+  a_bank_sel_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (bank_sel_nxt != bank_sel_r) |-> i_swap_commit || wr_en[WR_BANK_SEL]);
+
+  a_commit_apart_from_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_swap_commit && wr_en[WR_BANK_SEL]));
+
+  a_swap_cmd_at_completion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_swap_cmd.arm || o_swap_cmd.cancel |-> o_pready && i_psel && i_penable && i_pwrite);
+
+  a_swap_refuse_with_cmd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_swap_refuse |-> o_swap_cmd.arm || o_swap_cmd.cancel);
+
+  a_table_closed_in_swap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req.valid |-> !swap_lock);
 
   a_latency_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) latency_r >= LATENCY_RESET);

@@ -14,6 +14,7 @@ module gv_link_align
     input  logic         [LANES-1:0][LANE_W-1:0] i_lane_data,
     input  logic         [LANES-1:0]             i_lane_valid,
     input  logic         [LANES-1:0]             i_lane_start,
+    output logic                                 o_marker_open,
     output logic                                 o_open,
     output logic         [TAG_W-1:0]             o_open_tag,
     output logic                                 o_open_seq_ok,
@@ -81,6 +82,8 @@ module gv_link_align
 
     tag_next_nxt = marker_open ? i_evt_tag + TAG_W'(1) : tag_next_r;
   end
+
+  assign o_marker_open = marker_open;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

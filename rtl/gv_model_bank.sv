@@ -13,11 +13,19 @@ module gv_model_bank
     input  logic                                                                     i_bank_sel,
     input  tbl_req_t                                                                 i_tbl_req,
     output tbl_rsp_t                                                                 o_tbl_rsp,
-    // The tag is unused until the swap logic is added
-    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                                                     i_run_en,
+    input  logic                                                                     i_run_stop,
+    input  logic                                                                     i_marker_open,
     input  logic      [     TAG_W-1:0]                                               i_evt_tag,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                                                     o_evt_bank,
+    input  logic                                                                     i_open,
+    input  logic      [     TAG_W-1:0]                                               i_open_tag,
+    input  logic                                                                     i_open_seq_ok,
+    input  logic                                                                     i_dec_valid,
+    input  swap_cmd_t                                                                i_swap_cmd,
+    output logic                                                                     o_swap_refuse,
+    output logic                                                                     o_swap_commit,
+    output swap_state_t                                                              o_swap_state,
     input  logic      [TREE_LANES-1:0][ LEVELS-1:0]                                  i_rd_en,
     input  logic      [TREE_LANES-1:0][ LEVELS-1:0]                                  i_rd_bank,
     input  logic      [TREE_LANES-1:0][ LEVELS-1:0][   NODE_ADDR_W-1:0]              i_rd_addr,
@@ -46,10 +54,27 @@ module gv_model_bank
   localparam logic [1:0] TRIG_MODE = 2'd2;
 
   // ===========================================================================
-  // Bank choice
+  // Bank choice and swap
   // ===========================================================================
 
-  assign o_evt_bank = i_bank_sel;
+  gv_swap u_swap (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_bank_sel   (i_bank_sel),
+      .i_run_en     (i_run_en),
+      .i_run_stop   (i_run_stop),
+      .i_marker_open(i_marker_open),
+      .i_evt_tag    (i_evt_tag),
+      .o_evt_bank   (o_evt_bank),
+      .i_open       (i_open),
+      .i_open_tag   (i_open_tag),
+      .i_open_seq_ok(i_open_seq_ok),
+      .i_dec_valid  (i_dec_valid),
+      .i_cmd        (i_swap_cmd),
+      .o_refuse     (o_swap_refuse),
+      .o_commit     (o_swap_commit),
+      .o_state      (o_swap_state)
+  );
 
   // ===========================================================================
   // Window decode
@@ -369,6 +394,43 @@ module gv_model_bank
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Bank of each opened event, carried to its tree start
+  logic [START_AT:1] hist_open_r;
+  logic [START_AT:1] hist_bank_r;
+  logic              start_due;
+  logic              start_bank;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hist_open_r <= '0;
+      hist_bank_r <= '0;
+    end else begin
+      hist_open_r <= {hist_open_r[START_AT-1:1], i_marker_open};
+      hist_bank_r <= {hist_bank_r[START_AT-1:1], o_evt_bank};
+    end
+  end
+
+  assign start_due  = hist_open_r[START_AT];
+  assign start_bank = hist_bank_r[START_AT];
+
+  // Every lane starts the event on the bank given at its marker. Each lane
+  // keeps that bank for all levels of the event (checked in gv_tree_lane).
+  for (genvar l = 0; l < TREE_LANES; l++) begin : g_check_lane
+    a_start_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_due |-> i_rd_en[l][0] && (i_rd_bank[l][0] == start_bank));
+
+    for (genvar k = 0; k < LEVELS; k++) begin : g_level
+      a_host_apart :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        req_valid_r && i_rd_en[l][k] |-> (i_rd_bank[l][k] != req_bank_r));
+    end
+  end
+
+  a_host_not_in_swap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tbl_req.valid |-> !o_swap_state.armed && !o_swap_state.drain);
+
   a_rsp_follows_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tbl_req.valid |-> ##2 o_tbl_rsp.valid);
 

@@ -424,6 +424,23 @@ package gv_pkg;
     SWAP_BAD_CMD     = 3'd5
   } swap_code_e;
 
+  // Swap command, valid at the completing edge of a SWAP_CTRL write
+  typedef struct packed {
+    logic             arm;
+    logic             cancel;
+    logic [TAG_W-1:0] tag;
+  } swap_cmd_t;
+
+  // Swap state as seen by the registers
+  typedef struct packed {
+    logic             armed;
+    logic             drain;
+    logic             done;
+    logic             cancelled;
+    swap_code_e       code;
+    logic [TAG_W-1:0] tag;
+  } swap_state_t;
+
   // ===========================================================================
   // Functions
   // ===========================================================================

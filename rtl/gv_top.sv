@@ -97,6 +97,14 @@ module gv_top
   scores_t menu_scores;
   logic [N_TRIG-1:0] raw;
 
+  // Model swap
+  logic run_stop;
+  logic marker_open;
+  swap_cmd_t swap_cmd;
+  logic swap_refuse;
+  logic swap_commit;
+  swap_state_t swap_state;
+
   // Decision record probe
   logic rec_valid  /*verilator public_flat_rd*/;
   dec_rec_t rec  /*verilator public_flat_rd*/;
@@ -139,7 +147,12 @@ module gv_top
     .i_marker_drop(marker_drop),
     .i_marker_idle(marker_idle),
     .i_tag_seq    (tag_seq),
-    .i_lane_inc   (lane_inc)
+    .i_lane_inc   (lane_inc),
+    .o_run_stop   (run_stop),
+    .o_swap_cmd   (swap_cmd),
+    .i_swap_refuse(swap_refuse),
+    .i_swap_commit(swap_commit),
+    .i_swap_state (swap_state)
   );
 
   // ===========================================================================
@@ -156,6 +169,7 @@ module gv_top
     .i_lane_data  (i_lane_data),
     .i_lane_valid (i_lane_valid),
     .i_lane_start (i_lane_start),
+    .o_marker_open(marker_open),
     .o_open       (open),
     .o_open_tag   (open_tag),
     .o_open_seq_ok(open_seq_ok),
@@ -205,23 +219,34 @@ module gv_top
     .TREE_LANES   (TREE_LANES),
     .MULTICLASS_EN(MULTICLASS_EN)
   ) u_model_bank (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_bank_sel(bank_sel),
-    .i_tbl_req (tbl_req),
-    .o_tbl_rsp (tbl_rsp),
-    .i_evt_tag (i_evt_tag),
-    .o_evt_bank(evt_bank),
-    .i_rd_en   (rd_en),
-    .i_rd_bank (rd_bank),
-    .i_rd_addr (rd_addr),
-    .o_rd_node (rd_node),
-    .o_rd_leaf (rd_leaf),
-    .o_class   (lane_class),
-    .o_base    (base),
-    .o_cut     (cut),
-    .o_trig    (trig),
-    .o_prescale(prescale)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_bank_sel   (bank_sel),
+    .i_tbl_req    (tbl_req),
+    .o_tbl_rsp    (tbl_rsp),
+    .i_run_en     (run_en),
+    .i_run_stop   (run_stop),
+    .i_marker_open(marker_open),
+    .i_evt_tag    (i_evt_tag),
+    .o_evt_bank   (evt_bank),
+    .i_open       (open),
+    .i_open_tag   (open_tag),
+    .i_open_seq_ok(open_seq_ok),
+    .i_dec_valid  (o_dec_valid),
+    .i_swap_cmd   (swap_cmd),
+    .o_swap_refuse(swap_refuse),
+    .o_swap_commit(swap_commit),
+    .o_swap_state (swap_state),
+    .i_rd_en      (rd_en),
+    .i_rd_bank    (rd_bank),
+    .i_rd_addr    (rd_addr),
+    .o_rd_node    (rd_node),
+    .o_rd_leaf    (rd_leaf),
+    .o_class      (lane_class),
+    .o_base       (base),
+    .o_cut        (cut),
+    .o_trig       (trig),
+    .o_prescale   (prescale)
   );
 
   for (genvar lane = 0; lane < TREE_LANES; lane++) begin : g_lane
@@ -337,7 +362,7 @@ module gv_top
 
   // Open-event side outputs used by later units
   logic unused_open;
-  assign unused_open = ^{open_seq_ok, open_first, i_daq_tready, hold_first_data, rec_number};
+  assign unused_open = ^{open_first, i_daq_tready, hold_first_data, rec_number};
 
   // ===========================================================================
   // Assertions

@@ -31,34 +31,38 @@ module tb_csr;
   // Clock and DUT
   // ===========================================================================
 
-  logic                                  clk;
-  logic                                  rst_n;
-  logic                                  psel;
-  logic                                  penable;
-  logic                                  pwrite;
-  logic     [APB_ADDR_W-1:0]             paddr;
-  logic     [          31:0]             pwdata;
-  logic     [           3:0]             pstrb;
-  logic     [           2:0]             pprot;
-  logic     [          31:0]             prdata;
-  logic                                  pready;
-  logic                                  pslverr;
-  logic                                  run_en;
-  logic     [ LATENCY_W-1:0]             latency;
-  logic                                  bank_sel;
-  logic     [    N_TRIG-1:0]             veto_mask;
-  logic     [    N_TRIG-1:0]             accept_mask;
-  rule_t    [   N_RULES-1:0]             rule;
-  tbl_req_t                              tbl_req;
-  tbl_rsp_t                              tbl_rsp;
-  logic                                  busy;
-  logic                                  open;
-  logic     [     TAG_W-1:0]             open_tag;
-  logic                                  accept;
-  logic                                  marker_drop;
-  logic                                  marker_idle;
-  logic                                  tag_seq;
-  logic     [     LANES-1:0][N_LCNT-1:0] lane_inc;
+  logic                                     clk;
+  logic                                     rst_n;
+  logic                                     psel;
+  logic                                     penable;
+  logic                                     pwrite;
+  logic        [APB_ADDR_W-1:0]             paddr;
+  logic        [          31:0]             pwdata;
+  logic        [           3:0]             pstrb;
+  logic        [           2:0]             pprot;
+  logic        [          31:0]             prdata;
+  logic                                     pready;
+  logic                                     pslverr;
+  logic                                     run_en;
+  logic        [ LATENCY_W-1:0]             latency;
+  logic                                     bank_sel;
+  logic        [    N_TRIG-1:0]             veto_mask;
+  logic        [    N_TRIG-1:0]             accept_mask;
+  rule_t       [   N_RULES-1:0]             rule;
+  tbl_req_t                                 tbl_req;
+  tbl_rsp_t                                 tbl_rsp;
+  logic                                     busy;
+  logic                                     open;
+  logic        [     TAG_W-1:0]             open_tag;
+  logic                                     accept;
+  logic                                     marker_drop;
+  logic                                     marker_idle;
+  logic                                     tag_seq;
+  logic        [     LANES-1:0][N_LCNT-1:0] lane_inc;
+  logic                                     run_stop;
+  swap_cmd_t                                swap_cmd;
+  logic                                     swap_refuse;
+  swap_state_t                              swap_state;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -96,8 +100,18 @@ module tb_csr;
     .i_marker_drop(marker_drop),
     .i_marker_idle(marker_idle),
     .i_tag_seq    (tag_seq),
-    .i_lane_inc   (lane_inc)
+    .i_lane_inc   (lane_inc),
+    .o_run_stop   (run_stop),
+    .o_swap_cmd   (swap_cmd),
+    .i_swap_refuse(swap_refuse),
+    .i_swap_commit(1'b0),
+    .i_swap_state (swap_state)
   );
+
+  // The swap unit is not in this bench. Its stand-in refuses every arm and
+  // cancel and stays idle, and the swap bench covers the rest.
+  assign swap_refuse = swap_cmd.arm || swap_cmd.cancel;
+  assign swap_state  = '0;
 
   // ===========================================================================
   // Stimulus random source
@@ -394,6 +408,8 @@ module tb_csr;
     bit        req_err;
     bit [31:0] req_rdata;
     bit        write_now;
+    bit        cmd_due;
+    bit        stop_due;
     bit        clear;
     bit        run_en_next;
     bit        ok;
@@ -402,6 +418,8 @@ module tb_csr;
     check_outputs();
     check_request(req_taken, req_err, req_rdata);
     write_now = 1'b0;
+    cmd_due   = 1'b0;
+    stop_due  = 1'b0;
 
     // Completion
     if (phase == PHASE_ACCESS && rst_n) begin
@@ -422,6 +440,8 @@ module tb_csr;
           ok = model_write_ok(xfer_addr, xfer_wdata, xfer_strb, busy);
           data = '0;
           write_now = ok;
+          cmd_due = (xfer_addr == 20'h018) && (xfer_strb == 4'hF);
+          stop_due = ok && (xfer_addr == 20'h008) && m_run_en && !xfer_wdata[0];
         end else begin
           ok = model_read(xfer_addr, busy, data);
         end
@@ -436,6 +456,24 @@ module tb_csr;
         if (pslverr) count_refused++;
         if (xfer_class == XFER_TABLE) count_table++;
         if (write_now && is_run_const(xfer_addr)) count_run_const++;
+      end
+    end
+
+    // Swap command and run stop, at the completing edge only
+    if (rst_n && model_valid) begin
+      if (swap_cmd.arm !== (cmd_due && xfer_wdata[16]) ||
+          swap_cmd.cancel !== (cmd_due && xfer_wdata[17]) ||
+          (cmd_due && swap_cmd.tag !== xfer_wdata[15:0])) begin
+        fail("swap command", $sformatf(
+             "arm %b cancel %b tag 0x%04h",
+             cmd_due && xfer_wdata[16],
+             cmd_due && xfer_wdata[17],
+             xfer_wdata[15:0]
+             ), $sformatf("arm %b cancel %b tag 0x%04h", swap_cmd.arm, swap_cmd.cancel, swap_cmd.tag
+             ));
+      end
+      if (run_stop !== stop_due) begin
+        fail("run stop", $sformatf("%b", stop_due), $sformatf("%b", run_stop));
       end
     end
 

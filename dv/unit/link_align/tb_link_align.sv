@@ -27,6 +27,7 @@ module tb_link_align;
   logic [LANES-1:0][LANE_W-1:0]      lane_data;
   logic [LANES-1:0]                  lane_valid;
   logic [LANES-1:0]                  lane_start;
+  logic                              marker_open;
   logic                              open;
   logic [TAG_W-1:0]                  open_tag;
   logic                              open_seq_ok;
@@ -47,6 +48,7 @@ module tb_link_align;
     .i_lane_data   (lane_data),
     .i_lane_valid  (lane_valid),
     .i_lane_start  (lane_start),
+    .o_marker_open (marker_open),
     .o_open        (open),
     .o_open_tag    (open_tag),
     .o_open_seq_ok (open_seq_ok),
@@ -60,6 +62,10 @@ module tb_link_align;
 
   initial clk = 1'b0;
   always #(PERIOD / 2) clk = !clk;
+
+  // The marker that opens an event is flagged at its own edge
+  a_marker_open :
+  assert property (@(posedge clk) rst_n && $past(rst_n) |-> (open == $past(marker_open)));
 
   // ===========================================================================
   // Checker state

@@ -48,29 +48,43 @@ module tb_tree_env
   logic                                                                     start_bank;
   feat_vec_t [    LEVELS-1:0]                                               feat;
   logic      [TREE_LANES-1:0]                                               lane_valid;
+  logic                                                                     swap_refuse;
+  logic                                                                     swap_commit;
+  swap_state_t                                                              swap_state;
   lane_sum_t [TREE_LANES-1:0]                                               lane_sum;
 
   gv_model_bank #(
       .TREE_LANES   (TREE_LANES),
       .MULTICLASS_EN(MULTICLASS_EN)
   ) u_bank (
-      .i_clk     (i_clk),
-      .i_rst_n   (rst_n),
-      .i_bank_sel(bank_sel),
-      .i_tbl_req (tbl_req),
-      .o_tbl_rsp (tbl_rsp),
-      .i_evt_tag (evt_tag),
-      .o_evt_bank(evt_bank),
-      .i_rd_en   (rd_en),
-      .i_rd_bank (rd_bank),
-      .i_rd_addr (rd_addr),
-      .o_rd_node (rd_node),
-      .o_rd_leaf (rd_leaf),
-      .o_class   (class_out),
-      .o_base    (base_out),
-      .o_cut     (cut_out),
-      .o_trig    (trig_out),
-      .o_prescale(prescale_out)
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n),
+      .i_bank_sel   (bank_sel),
+      .i_tbl_req    (tbl_req),
+      .o_tbl_rsp    (tbl_rsp),
+      .i_run_en     (1'b0),
+      .i_run_stop   (1'b0),
+      .i_marker_open(1'b0),
+      .i_evt_tag    (evt_tag),
+      .o_evt_bank   (evt_bank),
+      .i_open       (1'b0),
+      .i_open_tag   ('0),
+      .i_open_seq_ok(1'b0),
+      .i_dec_valid  (1'b0),
+      .i_swap_cmd   ('0),
+      .o_swap_refuse(swap_refuse),
+      .o_swap_commit(swap_commit),
+      .o_swap_state (swap_state),
+      .i_rd_en      (rd_en),
+      .i_rd_bank    (rd_bank),
+      .i_rd_addr    (rd_addr),
+      .o_rd_node    (rd_node),
+      .o_rd_leaf    (rd_leaf),
+      .o_class      (class_out),
+      .o_base       (base_out),
+      .o_cut        (cut_out),
+      .o_trig       (trig_out),
+      .o_prescale   (prescale_out)
   );
 
   for (genvar l = 0; l < TREE_LANES; l++) begin : g_lane

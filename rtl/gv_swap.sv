@@ -1,0 +1,245 @@
+// =============================================================================
+// gv_swap.sv : model swap armed on an event tag
+// =============================================================================
+
+module gv_swap
+  import gv_pkg::*;
+(
+  input  logic                    i_clk,
+  input  logic                    i_rst_n,
+  input  logic                    i_bank_sel,
+  input  logic                    i_run_en,
+  input  logic                    i_run_stop,
+  input  logic                    i_marker_open,
+  input  logic        [TAG_W-1:0] i_evt_tag,
+  output logic                    o_evt_bank,
+  input  logic                    i_open,
+  input  logic        [TAG_W-1:0] i_open_tag,
+  input  logic                    i_open_seq_ok,
+  input  logic                    i_dec_valid,
+  input  swap_cmd_t               i_cmd,
+  output logic                    o_refuse,
+  output logic                    o_commit,
+  output swap_state_t             o_state
+);
+
+  // Events in flight after an edge: marker at or before it, decision after it
+  localparam int unsigned FLIGHT_MAX = (LATENCY_MAX + MARKER_SPACING - 1) / MARKER_SPACING;
+  localparam int unsigned FLIGHT_W = $clog2(FLIGHT_MAX + 1);
+  localparam logic [TAG_W-1:0] HALF_RANGE = TAG_W'(1) << (TAG_W - 1);
+
+  // Tag at or after the base, within half the tag space
+  function automatic logic at_or_after(input logic [TAG_W-1:0] tag, input logic [TAG_W-1:0] base);
+    logic [TAG_W-1:0] diff;
+    diff = tag - base;
+    return diff < HALF_RANGE;
+  endfunction
+
+  // Armed tag strictly ahead of the newest tag
+  function automatic logic ahead(input logic [TAG_W-1:0] armed, input logic [TAG_W-1:0] newest);
+    logic [TAG_W-1:0] diff;
+    diff = armed - newest;
+    return (diff != '0) && (diff < HALF_RANGE);
+  endfunction
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  logic                                    armed_r;
+  logic                                    done_r;
+  logic                                    cancelled_r;
+  swap_code_e                              code_r;
+  logic       [   TAG_W-1:0]               tag_r;
+  logic                                    seen_r;
+  logic       [   TAG_W-1:0]               newest_r;
+  logic                                    prev_after_r;
+  logic       [FLIGHT_W-1:0]               flight_r;
+  logic       [         1:0][FLIGHT_W-1:0] last_pos_r;
+
+  logic                                    armed_nxt;
+  logic                                    done_nxt;
+  logic                                    cancelled_nxt;
+  swap_code_e                              code_nxt;
+  logic       [   TAG_W-1:0]               tag_nxt;
+  logic                                    seen_nxt;
+  logic       [   TAG_W-1:0]               newest_nxt;
+  logic                                    prev_after_nxt;
+  logic       [FLIGHT_W-1:0]               flight_nxt;
+  logic       [         1:0][FLIGHT_W-1:0] last_pos_nxt;
+
+  // ===========================================================================
+  // Bank choice and commit
+  // ===========================================================================
+
+  logic                                    evt_new;
+  logic                                    commit;
+  logic                                    drain;
+
+  assign evt_new = armed_r && at_or_after(i_evt_tag, tag_r);
+  assign o_evt_bank = i_bank_sel ^ evt_new;
+
+  // Second of two in-sequence events at or after the armed tag, one edge after its marker
+  assign commit = armed_r && i_open && i_open_seq_ok && prev_after_r && at_or_after(
+    i_open_tag, tag_r
+  );
+  assign o_commit = commit;
+
+  // An event in flight on the window bank
+  assign drain = (last_pos_r[!i_bank_sel] != '0);
+
+  // ===========================================================================
+  // Commands
+  // ===========================================================================
+
+  swap_code_e code;
+  logic       cmd_valid;
+  logic       ahead_marker;
+  logic       ahead_newest;
+  logic       arm_ok;
+  logic       cancel_ok;
+  logic       stop_cancel;
+
+  // The tag compares are kept apart so that a marker at the completing edge
+  // only selects between them on its way to PSLVERR.
+  assign cmd_valid    = i_cmd.arm || i_cmd.cancel;
+  assign ahead_marker = ahead(i_cmd.tag, i_evt_tag);
+  assign ahead_newest = ahead(i_cmd.tag, newest_r);
+
+  always_comb begin
+    code = SWAP_OK;
+    if (i_cmd.arm && i_cmd.cancel) begin
+      code = SWAP_BAD_CMD;
+    end else if (i_cmd.arm) begin
+      if (!i_run_en || !(seen_r || i_marker_open)) begin
+        code = SWAP_NO_MARKER;
+      end else if (armed_r || drain) begin
+        code = SWAP_BUSY;
+      end else if (i_marker_open ? !ahead_marker : !ahead_newest) begin
+        code = SWAP_NOT_AHEAD;
+      end
+    end else if (i_cmd.cancel) begin
+      if (!armed_r || commit) begin
+        code = SWAP_NOT_ARMED;
+      end
+    end
+  end
+
+  assign o_refuse    = (code != SWAP_OK);
+  assign arm_ok      = i_cmd.arm && !o_refuse;
+  assign cancel_ok   = i_cmd.cancel && !o_refuse;
+  assign stop_cancel = i_run_stop && armed_r && !commit;
+
+  // ===========================================================================
+  // Next state
+  // ===========================================================================
+
+  always_comb begin
+    armed_nxt      = arm_ok || (armed_r && !commit && !cancel_ok && !stop_cancel);
+    done_nxt       = commit || (done_r && !arm_ok);
+    cancelled_nxt  = cancel_ok || stop_cancel || (cancelled_r && !arm_ok);
+    code_nxt       = cmd_valid ? code : code_r;
+    tag_nxt        = arm_ok ? i_cmd.tag : tag_r;
+    seen_nxt       = !i_run_stop && (seen_r || i_marker_open);
+    newest_nxt     = i_marker_open ? i_evt_tag : newest_r;
+
+    // The newest event at an accepted arm is before the armed tag
+    prev_after_nxt = prev_after_r;
+    if (arm_ok) begin
+      prev_after_nxt = 1'b0;
+    end else if (i_open) begin
+      prev_after_nxt = at_or_after(i_open_tag, tag_r);
+    end
+  end
+
+  // Decisions leave in marker order, so the position of the newest event of
+  // each bank counted from the oldest in flight says when that bank is free.
+  always_comb begin
+    flight_nxt = flight_r + FLIGHT_W'(i_marker_open) - FLIGHT_W'(i_dec_valid);
+    for (int b = 0; b < 2; b++) begin
+      last_pos_nxt[b] = last_pos_r[b];
+      if (i_dec_valid && (last_pos_r[b] != '0)) begin
+        last_pos_nxt[b] = last_pos_r[b] - FLIGHT_W'(1);
+      end
+      if (i_marker_open && (o_evt_bank == 1'(b))) begin
+        last_pos_nxt[b] = flight_nxt;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      armed_r      <= 1'b0;
+      done_r       <= 1'b0;
+      cancelled_r  <= 1'b0;
+      code_r       <= SWAP_OK;
+      tag_r        <= '0;
+      seen_r       <= 1'b0;
+      newest_r     <= '0;
+      prev_after_r <= 1'b0;
+      flight_r     <= '0;
+      last_pos_r   <= '0;
+    end else begin
+      armed_r      <= armed_nxt;
+      done_r       <= done_nxt;
+      cancelled_r  <= cancelled_nxt;
+      code_r       <= code_nxt;
+      tag_r        <= tag_nxt;
+      seen_r       <= seen_nxt;
+      newest_r     <= newest_nxt;
+      prev_after_r <= prev_after_nxt;
+      flight_r     <= flight_nxt;
+      last_pos_r   <= last_pos_nxt;
+    end
+  end
+
+  always_comb begin
+    o_state.armed     = armed_r;
+    o_state.drain     = drain;
+    o_state.done      = done_r;
+    o_state.cancelled = cancelled_r;
+    o_state.code      = code_r;
+    o_state.tag       = tag_r;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n); a_flight_max :
+  assert property (flight_r <= FLIGHT_W'(FLIGHT_MAX));
+
+  a_decision_in_flight :
+  assert property (i_dec_valid |-> (flight_r != '0) || i_marker_open);
+
+  a_last_pos_in_flight :
+  assert property ((last_pos_r[0] <= flight_r) && (last_pos_r[1] <= flight_r));
+
+  // The newest event in flight holds the larger position
+  a_last_pos_newest :
+  assert property ((flight_r != '0) |-> (last_pos_r[0] == flight_r) || (last_pos_r[1] == flight_r));
+
+  a_armed_in_run :
+  assert property (armed_r |-> i_run_en);
+
+  a_unarmed_bank :
+  assert property (!armed_r |-> (o_evt_bank == i_bank_sel));
+
+  a_commit_ends_arm :
+  assert property (commit |=> !armed_r && done_r);
+
+  a_refuse_with_cmd :
+  assert property (o_refuse |-> cmd_valid);
+
+  a_one_outcome :
+  assert property ($onehot0({arm_ok, cancel_ok, o_refuse}));
+
+  a_state_known :
+  assert property (!$isunknown({o_refuse, o_commit, o_evt_bank, o_state}));
+`endif
+
+endmodule
