@@ -25,6 +25,8 @@ gv_feat             Feature vector, held copy per tree level
 gv_model_bank       Both banks of every table, host window, per-lane read
                     ports, bank choice at the marker
 gv_lane_tables      One lane's node, leaf and class storage, both banks
+gv_swap             Swap state, bank choice at the marker, commit, drain
+                    (under gv_model_bank)
 gv_tree_lane        Eight trees per event, six levels of two stages
 gv_score            Carry-save sum of lane results and base score, saturation
 gv_menu             64 cuts, 64 trigger bits
@@ -328,7 +330,8 @@ signals are present.
 * ``gv_link_align`` gains ``o_marker_open``, combinational and high when the
   marker sampled at this edge opens an event. ``gv_model_bank`` uses it with
   ``i_evt_tag`` for the arm check and the bank choice at the marker edge.
-* ``gv_model_bank`` gains the swap: ``i_run_en``, the arm and cancel commands
+* ``gv_model_bank`` gains the swap: ``i_run_en``, ``i_run_stop`` (a CTRL write
+  of RUN_EN 0 completing while the run is enabled), the arm and cancel commands
   from ``gv_csr`` (valid at the completing edge, with the tag), ``i_open``,
   ``i_open_tag`` and ``i_open_seq_ok`` (present at T+1) for the commit, the
   decision strobe for the drain, and the swap state (armed, drain, done,
@@ -336,6 +339,12 @@ signals are present.
   stays in ``gv_csr``, which takes the committed bank from ``gv_model_bank``.
   The arm and cancel refusal is combinational from ``gv_model_bank`` to the
   APB completion, because a marker at the completing edge counts as seen.
+  The tag is taken at the setup phase, so the marker only selects between two
+  precomputed compares on that path, which runs from ``i_evt_marker`` and
+  ``i_evt_tag`` to ``o_apb_pslverr``. The swap logic sits in ``gv_swap``. It
+  tracks the events in flight with a count and, per bank, the position of the
+  newest event on that bank counted from the oldest, because decisions leave
+  in marker order. DRAIN is a nonzero position on the window bank.
 * ``gv_final`` gains the rule flags in the record and ``o_rec_number``, the
   event number of the record present at 56 (records since reset).
 * ``gv_readout`` takes ``o_rec_valid``, ``o_rec`` and ``o_rec_number`` (present

@@ -51,6 +51,14 @@ final        Prescales (P 0 and 1, run start and bank change in mid-sequence),
              vetoes, accept mask, LATENCY 57, 100 and 255, reset under traffic
 csr          APB behaviour, every register's reset value and access, every
              refusal, run constants, counters, table window wait states
+swap         gv_csr, gv_link_align and gv_model_bank against a model of the
+             swap rules: every refusal code, arms for the newest tag, the newest
+             plus one and across the tag wrap, arms completing at the marker
+             edges of X-1, X and X+1, a corrupt tag while armed, commit, DONE,
+             DRAIN to the last old-bank decision at LATENCY 57 and 255, window
+             accesses at the drain edges, cancels, a cancel or a run disable
+             at the commit edge, resets while armed and draining, STATUS bits,
+             and random traffic with corrupt tags and close markers
 ===========  ===================================================================
 
 3. Top-level tests
@@ -62,16 +70,18 @@ in ``dv/top/tests_full.txt`` and runs with ``make test-full``.
 4. Planned tests
 ================
 
-The tests below belong to parts that are not built yet. Each is written when its
-part is built.
+The tests below belong to parts that are not built yet, except the first, which
+waits for the swap rules in the reference model. Each is written when its part
+is built.
 
-* Swap. Arm under traffic with every event before the tag on the old bank and
-  every event from it on the new one. The arm completing on the marker edge of
-  tags X-1, X and X+1. A swap armed for an event already in the pipeline. One
-  corrupt tag before the armed tag (it moves only its own event). The run
-  disabled with a swap armed, then the other bank loaded and selected. Table reads
-  and writes during the arm and the drain (refused). Prescale counters cleared at
-  the first event of the new bank.
+* Swap at the top level, with every score and decision checked against the
+  reference model. Arm under traffic with every event before the tag on the old
+  bank and every event from it on the new one. The arm completing on the marker
+  edge of tags X-1, X and X+1. A swap armed for an event already in the
+  pipeline. One corrupt tag before the armed tag (it moves only its own event).
+  The run disabled with a swap armed, then the other bank loaded and selected.
+  Table reads and writes during the arm and the drain (refused). Prescale
+  counters cleared at the first event of the new bank.
 * Pairwise features. Mass accuracy against NumPy float64 over random pairs, both
   extreme pairs, and delta-phi across the wrap, and fixed-point accept agreement
   against onnxruntime on at least 99.8% of events.

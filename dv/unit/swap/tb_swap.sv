@@ -885,6 +885,10 @@ module tb_swap;
     rd_expect(A_SWAP_STATUS, {16'h3008, 9'd0, C_NONE, 4'b0110});
     rd_expect(A_STATUS, 32'h0000_0037);
 
+    // Nothing armed, but draining
+    wr(A_SWAP_CTRL, ARM | 32'h3100, 1'b1);
+    rd_expect(A_SWAP_STATUS, {16'h3008, 9'd0, C_BUSY, 4'b0110});
+
     // Last old-bank event is 0x3007, decided at its marker + LATENCY
     last_old = marker_edge(16'h3009) - 16;
     clear_at = last_old + longint'(latency_value);
@@ -893,7 +897,7 @@ module tb_swap;
     wr_at(clear_at + 1, A_PRESCALE0 + 8, 32'h0000_0022, 1'b1);
     wait_edge(clear_at);
     wr(A_PRESCALE0 + 12, 32'h0000_0044);
-    rd_expect(A_SWAP_STATUS, {16'h3008, 9'd0, C_NONE, 4'b0100});
+    rd_expect(A_SWAP_STATUS, {16'h3008, 9'd0, C_BUSY, 4'b0100});
 
     // The window now addresses bank 0, so bank 1's word is out of view
     rd(A_PRESCALE0 + 8);
@@ -960,6 +964,14 @@ module tb_swap;
     end else begin
       wr_at(at, A_CTRL, 32'h0, 1'b0);
       rd_expect(A_SWAP_STATUS, {16'h8002, 9'd0, C_NONE, 4'b0110});
+
+      // Run constants stay refused through the drain with the run disabled
+      wr(A_BANK_SEL, 32'h0, 1'b1);
+      wr(A_LATENCY, 32'd99, 1'b1);
+      rd_expect(A_STATUS, 32'h0000_0016);
+      wait_idle();
+      rd_expect(A_STATUS, 32'h0000_0004);
+      wr(A_LATENCY, 32'd99);
     end
     rd_expect(A_BANK_SEL, 32'h1);
   endtask
