@@ -77,7 +77,18 @@ module tb_rate;
     .i_spy_in     ('0),
     .i_rec_valid  (1'b0),
     .i_rec        ('0),
-    .i_rec_number ('0)
+    .i_rec_number ('0),
+    .o_water_high (),
+    .o_water_low  (),
+    .o_cnt_clr    (),
+    .i_daq_held   ('0),
+    .i_daq_busy   (1'b0),
+    .i_daq_drops  ('0),
+    .o_run_stop   (),
+    .o_swap_cmd   (),
+    .i_swap_refuse(1'b0),
+    .i_swap_commit(1'b0),
+    .i_swap_state ('0)
   );
 
   // ===========================================================================

@@ -87,7 +87,18 @@ module tb_spy;
     .i_spy_in     (in_data),
     .i_rec_valid  (rec_valid),
     .i_rec        (rec),
-    .i_rec_number (rec_number)
+    .i_rec_number (rec_number),
+    .o_water_high (),
+    .o_water_low  (),
+    .o_cnt_clr    (),
+    .i_daq_held   ('0),
+    .i_daq_busy   (1'b0),
+    .i_daq_drops  ('0),
+    .o_run_stop   (),
+    .o_swap_cmd   (),
+    .i_swap_refuse(1'b0),
+    .i_swap_commit(1'b0),
+    .i_swap_state ('0)
   );
 
   // ===========================================================================
