@@ -47,8 +47,8 @@ that could be missed.
      - high
      - A marker at the completing edge of the arm counts as seen, so the arm is
        refused (interface section 13.2).
-     - Planned: top-level swap test with the arm completing on the marker edge of
-       tags X-1, X and X+1.
+     - Top-level test ``swap_marker``, with the arm completing on the marker
+       edge of tags X-1, X and X+1.
    * - 3
      - A trigger rule window rewritten under traffic (W from 3 to 6) leaves the
        incremental count with a lasting offset.
@@ -57,7 +57,8 @@ that could be missed.
        constants, refused while the run is enabled or an event is in flight
        (interface section 14.3).
      - Top-level test ``runconst`` and the register unit test ``csr``. The
-       rule-window assertion is planned with the trigger rules.
+       rule windows are checked at the decision port in every top-level test
+       and by the ``rules_*`` tests.
    * - 4
      - Reset under traffic. LATENCY returns to its reset value, markers keep
        events in flight so it can never be rewritten, and the rule history is
@@ -140,8 +141,8 @@ Each was worked by hand and held for the plan as it stood.
      - Disabling the run cancels an armed swap, a swap already draining
        finishes, and SWAP_CTRL has a CANCEL command. SWAP_STATUS reports the
        cancellation (interface section 13.2).
-     - Planned: top-level swap test that disables the run with a swap armed, then
-       loads and selects the other bank.
+     - Top-level test ``swap_disable``, which disables the run with a swap
+       armed, then loads and selects the other bank.
    * - 12
      - One corrupt marker tag (0x4101 among tags near 0x0100, swap armed for
        0x1000) lands in the "at or after" half range and moves every later event
@@ -150,7 +151,7 @@ Each was worked by hand and held for the plan as it stood.
      - While armed, each event's bank follows its own tag. The swap commits only
        at two consecutive in-sequence tags at or after the armed tag (interface
        section 13.2).
-     - Planned: top-level swap test with one corrupt tag before the armed tag.
+     - Top-level test ``swap_corrupt``, with one corrupt tag before the armed tag.
    * - 13
      - Two frames with a correct CRC can carry the same tag on one lane (the
        previous event's frame sent with the wrong tag). Both fit the window, so a
@@ -166,7 +167,8 @@ Each was worked by hand and held for the plan as it stood.
      - high
      - Table reads are refused as well as writes while a swap is armed or
        draining (interface section 13.2).
-     - Planned: top-level swap test with table reads during the drain.
+     - Top-level test ``swap_table``, with table reads and writes during the
+       arm and the drain.
    * - 15
      - The prescale counter state at a bank change or a run start is undefined,
        and a restart, a greater-or-equal compare and an equality compare all give

@@ -59,24 +59,61 @@ csr          APB behaviour, every register's reset value and access, every
 The top-level tests are listed in ``dv/top/tests.txt``. The 200,000-event run is
 in ``dv/top/tests_full.txt`` and runs with ``make test-full``.
 
+Every top-level test runs a trigger rule checker on the decision port. It follows
+the rule registers, LATENCY and RUN_EN through the host writes that completed
+without an error, and at every accept counts the accepts among the last W events
+of each enabled rule, with the events before the run counted as accepted. More
+than N fails the test. The swap tests check the bank of every event against the
+use case (old bank before the armed tag, new bank from it) as well as against the
+model, and the two ensembles of a swap test must give different scores on at
+least 90% of the events.
+
+The swap and trigger rule tests are listed below.
+
+================  ==============================================================
+Test              Content
+================  ==============================================================
+swap_57           Four swaps back to back under full occupancy at LATENCY 57,
+                  arms refused while armed and draining, a table read at the
+                  last drain edge and a table write after it
+swap_255          The same at LATENCY 255
+swap_min          The same in the minimum build
+swap_marker       Arms for events in the pipeline, at newest + 0x7FFF and
+                  newest + 0x8000, and completing at the marker edge of X (for
+                  X, refused), X - 1 (for X) and X (for X + 1)
+swap_wrap         Newest 0xFFF0 armed for 0x0005, with no event between the arm
+                  and the tag and with traffic through the wrap, and newest + 1
+                  after an idle gap
+swap_corrupt      One tag in the new half before the armed tag and one in the
+                  old half between the armed tag and the next
+swap_disable      The run disabled while armed, a new run from tag 0 on the
+                  other bank, and a run disable completing at the commit edge
+swap_table        Back-to-back table reads and writes while armed and draining,
+                  the last drain edge refused and the edge after it served
+swap_cancel       NO_MARKER, NOT_ARMED, BAD_CMD, a write with neither bit, an
+                  arm at the first marker of a run, and a cancel before the
+                  tag, at the marker edge of the armed tag and at the commit edge
+swap_reset        Reset while armed and while draining, then a table read at
+                  the first edge after reset and a new run
+rules_random      Four runs with random rule settings at full occupancy, every
+                  event a candidate
+rules_w1          W = 1 with N = 0 and N = 1
+rules_w256        W = 256 with N = 10 and N = 200
+rules_n0          N = 0
+rules_n_ge_w      N = W and N > W, up to N = 511
+rules_all4        All four rules at once, LATENCY 200
+rules_reset       Reset in mid-window, then a new run
+================  ==============================================================
+
 4. Planned tests
 ================
 
 The tests below belong to parts that are not built yet. Each is written when its
 part is built.
 
-* Swap. Arm under traffic with every event before the tag on the old bank and
-  every event from it on the new one. The arm completing on the marker edge of
-  tags X-1, X and X+1. A swap armed for an event already in the pipeline. One
-  corrupt tag before the armed tag (it moves only its own event). The run
-  disabled with a swap armed, then the other bank loaded and selected. Table reads
-  and writes during the arm and the drain (refused). Prescale counters cleared at
-  the first event of the new bank.
 * Pairwise features. Mass accuracy against NumPy float64 over random pairs, both
   extreme pairs, and delta-phi across the wrap, and fixed-point accept agreement
   against onnxruntime on at least 99.8% of events.
-* Trigger rules. Rule windows never exceeded, checked by an assertion over every
-  run, and the full history at run enable.
 * Readout. Records on the DAQ stream with backpressure, busy hysteresis and
   overflow counting.
 * Rate counters with a boundary on a fire edge, and the spy freeze at full

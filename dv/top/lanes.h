@@ -129,6 +129,8 @@ class Traffic {
     running_ = events > 0;
   }
   void stop() { running_ = false; remaining_ = 0; }
+  void setNextTag(uint16_t tag) { tag_ = uint16_t(tag - 1); }
+  uint16_t lastTag() const { return tag_; }
   bool running() const { return running_; }
   uint64_t nextMarker() const { return next_marker_; }
   int generated() const { return generated_; }

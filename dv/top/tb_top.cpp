@@ -8,6 +8,7 @@
 #include <cstring>
 #include <deque>
 #include <fstream>
+#include <functional>
 #include <memory>
 #include <sstream>
 #include <string>
@@ -19,6 +20,7 @@
 #include "lanes.h"
 #include "model/gv_model.h"
 #include "model/model_selftest.h"
+#include "rule_check.h"
 #include "verilated.h"
 
 #ifndef GV_TREE_LANES
@@ -288,8 +290,10 @@ class Bench {
     const ApbOp op = apb_.current();
     if (!rst_n_) {
       model_.reset(e);
+      rule_check_.reset();
       dropExpectations(e);
     } else {
+      if (apb_.phase() == ApbMaster::kSetup) model_.hostSetup(e, op.addr);
       if (apb_done && !op.write) expected = model_.hostRead(e, op.addr);
       if (marker) model_.marker(e, tag);
       for (int l = 0; l < gv::kLanes; ++l)
@@ -301,10 +305,17 @@ class Bench {
     }
 
     if (e > 0 && rst_n_) checkDecision(e, dec_valid, dec_accept, dec_tag);
+    if (e > 0 && rst_n_ && dec_valid) {
+      const std::string rule_error = rule_check_.decision(e, dec_accept);
+      if (!rule_error.empty()) fail("trigger rule checker: " + rule_error);
+    }
     if (e > 0 && rst_n_) checkRecord(e, rec_valid);
 
     ApbOp finished;
-    if (rst_n_ && apb_.advance(pready, pslverr, prdata, e, &finished)) checkApb(finished, expected);
+    if (rst_n_ && apb_.advance(pready, pslverr, prdata, e, &finished)) {
+      rule_check_.hostDone(finished);
+      checkApb(finished, expected);
+    }
     if (apb_.waits() > 16) fail("APB transfer stalled for more than 16 wait states");
 
     top->i_clk = 1;
@@ -452,6 +463,7 @@ class Bench {
         if (x.flags[l].tag) ++stats_.lane_flag[2];
         if (x.flags[l].skew) ++stats_.lane_flag[3];
       }
+      if (result_hook_) result_hook_(x);
       stats_.raw_seen |= x.raw;
       stats_.prescaled_seen |= x.prescaled;
       for (int c = 0; c < gv::kClasses; ++c)
@@ -468,6 +480,10 @@ class Bench {
       ++stats_.discarded;
     }
   }
+
+  const std::deque<std::pair<uint64_t, uint16_t>>& scheduledMarkers() const { return markers_; }
+  void setResultHook(std::function<void(const gv::EventResult&)> hook) { result_hook_ = std::move(hook); }
+  const RuleChecker& ruleChecker() const { return rule_check_; }
 
   bool markerScheduledAt(uint64_t e) const {
     for (const auto& m : markers_)
@@ -565,6 +581,8 @@ class Bench {
   ApbOp                     last_apb_;
   gv::HostResult            last_apb_expected_;
   Stats                     stats_;
+  RuleChecker               rule_check_;
+  std::function<void(const gv::EventResult&)> result_hook_;
   uint64_t                  edge_ = 0;
   uint64_t                  max_cycles_ = 0;
   bool                      rst_n_ = false;
@@ -964,6 +982,9 @@ int testRunConstants(Bench& bench) {
 
 }  // namespace gvtb
 
+#include "tb_rules.h"
+#include "tb_swap.h"
+
 // =============================================================================
 // Main
 // =============================================================================
@@ -1019,6 +1040,7 @@ int main(int argc, char** argv) {
     testReset(bench);
   } else if (o.test == "runconst") {
     testRunConstants(bench);
+  } else if (gvtb::runSwapTest(bench, argc, argv) || gvtb::runRuleTest(bench, argc, argv)) {
   } else {
     std::printf("unknown test \"%s\"\nTEST FAILED\n", o.test.c_str());
     return 1;

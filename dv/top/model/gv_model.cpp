@@ -137,6 +137,7 @@ void Model::reset(uint64_t edge) {
   for (auto& lane : lane_cnt_)
     for (auto& counter : lane) counter = CounterRange();
   last_activity_edge_ = edge;
+  swapReset();
 }
 
 // =============================================================================
@@ -235,6 +236,7 @@ void Model::marker(uint64_t edge, uint16_t tag) {
   event.run_first   = run_start_pending_;
   event.seq_err     = !event.run_first && have_run_tag_ && tag != uint16_t(last_run_tag_ + 1);
   if (event.seq_err && tag_seq_ != 0xFFFFFFFF) ++tag_seq_;
+  event.bank = swapBank(edge, tag, !event.run_first && !event.seq_err);
 
   run_start_pending_ = false;
   run_has_event_     = true;
@@ -361,6 +363,7 @@ void Model::attribute(uint64_t edge, int lane, const Frame& frame) {
 // =============================================================================
 
 void Model::endEdge(uint64_t edge) {
+  swapEndEdge(edge);
   for (auto& e : events_in_flight_) {
     if (e.marker_edge + kTrailerLast == edge) {
       for (int l = 0; l < kLanes; ++l)
@@ -438,7 +441,7 @@ bool Model::busyBoundary(uint64_t edge) const {
   return false;
 }
 
-bool Model::runConstantWritable(uint64_t edge) const { return !run_en_ && !busy(edge); }
+bool Model::runConstantWritable(uint64_t edge) const { return !run_en_ && !busy(edge) && !swapDrain(edge); }
 
 CounterRange Model::laneCounter(int lane, int counter) const { return lane_cnt_[lane][counter]; }
 
@@ -460,7 +463,7 @@ HostResult Model::hostRead(uint64_t edge, uint32_t addr) {
   if (addr >= kTableBase && addr <= kTableEnd) {
     const uint32_t word = (addr - kTableBase) / 4;
     uint32_t mask = 0;
-    if (!tableWordMask(word, &mask)) {
+    if (!tableWordMask(word, &mask) || swap_.table_blocked) {
       result.err = true;
       return result;
     }
@@ -480,6 +483,7 @@ HostResult Model::registerRead(uint64_t edge, uint32_t addr) {
   HostResult result;
   const bool quiet = edge > last_activity_edge_ + kQuietEdges;
   const uint32_t counter_mask = quiet ? 0xFFFFFFFF : 0;
+  if (addr == kRegSwapCtrl || addr == kRegSwapStatus) return swapRead(edge, addr);
 
   if (addr >= kRegLaneCnt0 && addr < kRegLaneCnt0 + kLanes * kLaneCntStride) {
     const uint32_t lane = (addr - kRegLaneCnt0) / kLaneCntStride;
@@ -508,7 +512,7 @@ HostResult Model::registerRead(uint64_t edge, uint32_t addr) {
     case kRegStatus: {
       const bool busy_now = busy(edge);
       result.value = (run_en_ ? 1u : 0u) | (busy_now ? 2u : 0u) | (uint32_t(bank_sel_) << 2) |
-                     (run_has_event_ ? 0x20u : 0u);
+                     (run_has_event_ ? 0x20u : 0u) | swapStatusBits(edge);
       result.check_mask = 0x1D;
       if (!busyBoundary(edge)) result.check_mask |= 0x02;
       if (run_en_ && (!run_has_event_ || edge > last_open_edge_ + 2)) result.check_mask |= 0x20;
@@ -557,7 +561,7 @@ HostResult Model::hostWrite(uint64_t edge, uint32_t addr, uint32_t data, uint32_
   if (addr >= kTableBase && addr <= kTableEnd) {
     const uint32_t word = (addr - kTableBase) / 4;
     uint32_t mask = 0;
-    if (!tableWordMask(word, &mask)) {
+    if (!tableWordMask(word, &mask) || swap_.table_blocked) {
       result.err = true;
       return result;
     }
@@ -576,6 +580,8 @@ HostResult Model::hostWrite(uint64_t edge, uint32_t addr, uint32_t data, uint32_
 HostResult Model::registerWrite(uint64_t edge, uint32_t addr, uint32_t data) {
   HostResult result;
   result.check_mask = 0;
+  if (addr == kRegSwapCtrl) return swapWrite(edge, data);
+  if (addr == kRegCtrl && !(data & 1) && run_en_) swapRunDisabled();
 
   if (isRunConstant(addr)) {
     if (!runConstantWritable(edge)) {

@@ -11,6 +11,8 @@
 #include <string>
 #include <vector>
 
+#include "gv_model_swap.h"
+
 namespace gv {
 
 // =============================================================================
@@ -241,6 +243,14 @@ class Model {
 
   std::string error() const { return error_; }
 
+  // Model swap, in gv_model_swap.cpp. hostSetup is called at the edge that
+  // samples a setup phase, before hostRead.
+  void     hostSetup(uint64_t edge, uint32_t addr);
+  bool     swapArmed() const { return swap_.armed; }
+  bool     swapDrain(uint64_t edge) const;
+  uint64_t swapDrainEnd(uint64_t edge) const;
+  const SwapState& swapState() const { return swap_; }
+
  private:
   struct Frame {
     bool     active   = false;
@@ -286,6 +296,13 @@ class Model {
   HostResult registerRead(uint64_t edge, uint32_t addr);
   HostResult registerWrite(uint64_t edge, uint32_t addr, uint32_t data);
   bool     isRunConstant(uint32_t addr) const;
+  int        swapBank(uint64_t edge, uint16_t tag, bool in_sequence);
+  void       swapEndEdge(uint64_t edge);
+  void       swapReset();
+  void       swapRunDisabled();
+  uint32_t   swapStatusBits(uint64_t edge) const;
+  HostResult swapRead(uint64_t edge, uint32_t addr) const;
+  HostResult swapWrite(uint64_t edge, uint32_t data);
 
   BuildConfig config_;
 
@@ -338,6 +355,9 @@ class Model {
   CounterRange lane_cnt_[kLanes][kLaneCounters];
 
   std::string error_;
+
+  SwapState           swap_;
+  std::deque<BankUse> bank_use_;
 };
 
 }  // namespace gv
