@@ -341,6 +341,15 @@ int testSwapMarker(SwapTest& t) {
     t.expectCode(gv::kSwapNotAhead);
   }
 
+  // Arm for X completing at the marker edge of X + 1
+  {
+    const uint16_t x = uint16_t(bench.traffic().lastTag() + 3);
+    const uint64_t m = t.markerEdgeOf(uint16_t(x + 1));
+    const ApbOp op = t.writeAt(m, gv::kRegSwapCtrl, t.swapCommand(x, true, false));
+    if (!op.err) bench.fail("arm for tag X completing at the marker edge of X + 1 was accepted");
+    t.expectCode(gv::kSwapNotAhead);
+  }
+
   // Arm for X + 1 at the marker edge of X, then for X at the marker edge of X - 1
   for (int round = 0; round < 4; ++round) {
     const uint16_t x = uint16_t(bench.traffic().lastTag() + 3);
@@ -411,8 +420,10 @@ int testSwapWrap(SwapTest& t) {
   traffic.setNextTag(0xFFF1);
   traffic.start(bench.edge() + 5, 60);
   t.waitCommit();
+  bench.waitStimulus();
+  t.waitDrain();
   t.printPlan("wrap with traffic");
-  if (t.plan().old_events < 20) bench.fail("coverage: too few events before the armed tag");
+  if (t.plan().old_events < 20 || t.plan().new_events < 20) bench.fail("coverage: too few events around the armed tag");
   t.finish();
   return 0;
 }
