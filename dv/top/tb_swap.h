@@ -592,6 +592,28 @@ int testSwapTable(SwapTest& t) {
     t.printPlan("table window");
   }
   std::printf("table accesses refused %" PRIu64 ", served at the drain end %" PRIu64 "\n", refused, served);
+
+  // An arm completing at the last drain edge is refused, one at the edge
+  // after it is taken
+  for (int round = 0; round < 2; ++round) {
+    const uint16_t tag = uint16_t(bench.traffic().lastTag() + 10);
+    t.planSwap(tag);
+    t.arm(tag, true);
+    t.waitCommit();
+    const uint64_t end = t.model().swapDrainEnd(bench.edge());
+    const uint16_t next = uint16_t(bench.traffic().lastTag() + 60);
+    while (bench.edge() + 2 < end) bench.tick();
+    if (round == 1) t.planSwap(next);
+    const ApbOp op = t.writeAt(round == 0 ? end - 1 : end, gv::kRegSwapCtrl, t.swapCommand(next, true, false));
+    if (op.err != (round == 0)) bench.fail(round == 0 ? "arm at the last drain edge was accepted"
+                                                      : "arm at the first edge after the drain was refused");
+    t.expectCode(round == 0 ? gv::kSwapBusy : gv::kSwapNone);
+    if (round == 1) {
+      t.waitCommit();
+      t.waitDrain();
+    }
+    t.printPlan(round == 0 ? "arm at the last drain edge" : "arm after the drain");
+  }
   t.finish();
   return 0;
 }
