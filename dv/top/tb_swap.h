@@ -134,6 +134,16 @@ class SwapTest {
     return op;
   }
 
+  // Register read whose access phase completes at edge, checked by the model
+  ApbOp readAt(uint64_t edge, uint32_t addr) {
+    if (edge < bench_.edge() + 1) bench_.fail("stimulus error: completing edge already passed");
+    while (bench_.edge() + 1 < edge) bench_.tick();
+    if (!bench_.apbIdle()) bench_.fail("stimulus error: host port busy before a timed read");
+    const ApbOp op = bench_.read(addr);
+    if (op.edge != edge) bench_.fail("stimulus error: timed read completed at another edge");
+    return op;
+  }
+
   // Access whose setup phase is sampled at edge
   ApbOp tableAccessAt(uint64_t edge, bool write, uint32_t word, uint32_t data) {
     while (bench_.edge() < edge) bench_.tick();
@@ -359,7 +369,14 @@ int testSwapMarker(SwapTest& t) {
     t.planSwap(armed);
     const ApbOp op = t.writeAt(m, gv::kRegSwapCtrl, t.swapCommand(armed, true, false));
     if (op.err) bench.fail("arm one tag ahead of the marker at its completing edge was refused");
-    t.readSwapRegisters();
+
+    // DRAIN as the first new-bank event opens, and the commit edge, read at
+    // those edges in two rounds and at the edges after them in the others
+    const uint64_t late = round < 2 ? 0 : 1;
+    const uint64_t first_new = t.markerEdgeOf(armed);
+    t.readAt(first_new + late, gv::kRegStatus);
+    const uint64_t commit = t.markerEdgeOf(uint16_t(armed + 1)) + 1;
+    t.readAt(commit + late, gv::kRegSwapStatus);
     t.waitCommit();
     t.waitDrain();
     t.readSwapRegisters();
@@ -505,6 +522,11 @@ int testSwapDisable(SwapTest& t) {
   t.planSwap(0x9000);
   t.arm(0x9000, true);
   t.runEvents(5);
+
+  // CODE belongs to SWAP_CTRL writes, so a refused arm's code outlives the
+  // cancel by the run disable
+  t.arm(0x9001, false);
+  t.expectCode(gv::kSwapBusy);
   enableRun(bench, false);
   t.readSwapRegisters();
   if (t.model().swapArmed() || !t.model().swapState().cancelled) bench.fail("stimulus error: run disable kept the swap");
