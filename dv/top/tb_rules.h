@@ -16,7 +16,6 @@ namespace gvtb {
 // Shared steps
 // =============================================================================
 
-
 // Trigger 63 on cut 63, a jet count >= 0, fires on every event. Its prescale
 // sets the candidate rate when it is the only bit in the accept mask.
 constexpr int kAlwaysBit = 63;
