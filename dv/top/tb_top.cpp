@@ -14,8 +14,8 @@
 #include <vector>
 
 #include "Vgv_top.h"
-#include "Vgv_top___024root.h"
 #include "apb.h"
+#include "daq_sink.h"
 #include "lanes.h"
 #include "model/gv_model.h"
 #include "model/model_selftest.h"
@@ -46,6 +46,8 @@ struct Options {
   std::string ensemble2;
   std::string ensdir    = "build/top/ensembles";
   std::string reset_at  = "clear";
+  std::string daq       = "always";
+  std::string spy       = "full";
   int         events    = 200;
   uint64_t    seed      = 1;
   int         latency   = gv::kNaturalLatency;
@@ -121,44 +123,6 @@ bool loadEnsemble(const std::string& path, Ensemble* ensemble, std::string* erro
 }
 
 // =============================================================================
-// Decision record access
-// =============================================================================
-
-// dec_rec_t packed MSB first: tag, lane flags, rule flags, sequence flag, bank,
-// vetoed, accept, raw, prescaled, scores 3 down to 0
-struct Record {
-  uint32_t tag, lane_flags, rule_flags, seq_err, bank, vetoed, accept;
-  uint64_t raw, prescaled;
-  uint32_t scores[gv::kClasses];
-};
-
-template <class Wide>
-uint64_t wideField(const Wide& wide, int lsb, int width) {
-  uint64_t value = 0;
-  for (int b = 0; b < width; ++b) {
-    const int bit = lsb + b;
-    value |= uint64_t((wide[bit / 32] >> (bit % 32)) & 1) << b;
-  }
-  return value;
-}
-
-template <class Wide>
-Record decodeRecord(const Wide& wide) {
-  Record r;
-  for (int c = 0; c < gv::kClasses; ++c) r.scores[c] = uint32_t(wideField(wide, 24 * c, 24));
-  r.prescaled  = wideField(wide, 96, 64);
-  r.raw        = wideField(wide, 160, 64);
-  r.accept     = uint32_t(wideField(wide, 224, 1));
-  r.vetoed     = uint32_t(wideField(wide, 225, 1));
-  r.bank       = uint32_t(wideField(wide, 226, 1));
-  r.seq_err    = uint32_t(wideField(wide, 227, 1));
-  r.rule_flags = uint32_t(wideField(wide, 228, 4));
-  r.lane_flags = uint32_t(wideField(wide, 232, 32));
-  r.tag        = uint32_t(wideField(wide, 264, 16));
-  return r;
-}
-
-// =============================================================================
 // Bench
 // =============================================================================
 
@@ -171,7 +135,7 @@ struct ExpectedDecision {
 };
 
 struct Stats {
-  uint64_t events = 0, accepts = 0, vetoed = 0, records = 0, seq_err = 0, discarded = 0;
+  uint64_t events = 0, accepts = 0, vetoed = 0, records = 0, seq_err = 0, discarded = 0, dropped = 0;
   uint64_t lanes_good = 0, lane_flag[4] = {};
   uint64_t raw_seen = 0, prescaled_seen = 0, saturated = 0;
   uint64_t latency_min = ~0ull, latency_max = 0;
@@ -183,7 +147,8 @@ class Bench {
       : options_(options),
         model_(config),
         random_(options.seed * 7919 + 17),
-        traffic_(options.seed, TrafficConfig()) {
+        traffic_(options.seed, TrafficConfig()),
+        daq_(daqMode(options.daq), options.seed) {
     top_ = std::make_unique<Vgv_top>(context);
     max_cycles_ = options.max_cycles;
   }
@@ -192,6 +157,7 @@ class Bench {
 
   gv::Model& model() { return model_; }
   Traffic& traffic() { return traffic_; }
+  DaqSink& daq() { return daq_; }
   uint64_t edge() const { return edge_; }
   Stats& stats() { return stats_; }
   const Options& options() const { return options_; }
@@ -235,7 +201,8 @@ class Bench {
 
     // Inputs for this edge
     top->i_rst_n = rst_n_;
-    top->i_daq_tready = 1;
+    const bool daq_ready = daq_.ready();
+    top->i_daq_tready = daq_ready;
     apb_.drive(top, uint32_t(noise), rst_n_);
 
     traffic_.generate(e, markers_, lanes_);
@@ -278,9 +245,18 @@ class Bench {
     const bool pready = top->o_apb_pready;
     const bool pslverr = top->o_apb_pslverr;
     const uint32_t prdata = top->o_apb_prdata;
-    const bool rec_valid = top->rootp->gv_top__DOT__rec_valid;
+    DaqPort daq;
+    daq.valid = top->o_daq_tvalid;
+    daq.last  = top->o_daq_tlast;
+    daq.busy  = top->o_daq_busy;
+    daq.ready = daq_ready;
+    for (int j = 0; j < gv::kBeatWords; ++j) daq.data[j] = top->o_daq_tdata[j];
 
     if (e > 0) checkPorts(e, dec_valid, dec_accept, dec_tag, pready, pslverr, prdata);
+    if (e > 0) {
+      const std::string problem = rst_n_ ? daq_.edge(e, daq, model_.readout()) : daq_.resetEdge(daq);
+      if (!problem.empty()) fail("DAQ port: " + problem);
+    }
 
     // Model at this edge
     gv::HostResult expected;
@@ -299,9 +275,11 @@ class Bench {
       if (!model_.error().empty()) fail("model: " + model_.error());
       takeResults();
     }
+    stats_.records   = daq_.stats().records;
+    stats_.dropped   = model_.readout().dropsTotal();
+    stats_.discarded = model_.readout().discarded();
 
     if (e > 0 && rst_n_) checkDecision(e, dec_valid, dec_accept, dec_tag);
-    if (e > 0 && rst_n_) checkRecord(e, rec_valid);
 
     ApbOp finished;
     if (rst_n_ && apb_.advance(pready, pslverr, prdata, e, &finished)) checkApb(finished, expected);
@@ -359,54 +337,12 @@ class Bench {
     if (accept) ++stats_.accepts;
   }
 
-  void checkRecord(uint64_t e, bool rec_valid) {
-    while (!expected_records_.empty() && expected_records_.front().record_edge < e) {
-      const gv::EventResult& lost = expected_records_.front();
-      ExpectedDecision d{lost.decision_edge, lost.marker_edge, lost.number, lost.tag, lost.accept};
-      failField("record", &d, "expected record edge already passed", lost.record_edge, e);
-    }
-    const bool due = !expected_records_.empty() && expected_records_.front().record_edge == e;
-    if (!due) {
-      if (rec_valid) failField("record", nullptr, "rec_valid with no record due", 0, 1);
-      return;
-    }
-    const gv::EventResult x = expected_records_.front();
-    expected_records_.pop_front();
-    ExpectedDecision d{x.decision_edge, x.marker_edge, x.number, x.tag, x.accept};
-    if (!rec_valid) failField("record", &d, "rec_valid", 1, 0);
-    const Record r = decodeRecord(top_->rootp->gv_top__DOT__rec);
-    if (r.tag != x.tag) failField("record", &d, "tag", x.tag, r.tag);
-    if (r.lane_flags != x.lane_flag_word()) {
-      describe(x);
-      failField("record", &d, "lane flags", x.lane_flag_word(), r.lane_flags);
-    }
-    if (r.bank != uint32_t(x.bank)) failField("record", &d, "bank", x.bank, r.bank);
-    if (r.seq_err != uint32_t(x.seq_err)) failField("record", &d, "tag sequence flag", x.seq_err, r.seq_err);
-    for (int c = 0; c < gv::kClasses; ++c) {
-      const uint32_t want = uint32_t(x.scores[c]) & 0xFFFFFF;
-      if (r.scores[c] != want) {
-        describe(x);
-        char field[32];
-        std::snprintf(field, sizeof field, "score %d", c);
-        failField("record", &d, field, want, r.scores[c]);
-      }
-    }
-    if (r.raw != x.raw) {
-      describe(x);
-      failField("record", &d, "raw bits", x.raw, r.raw);
-    }
-    if (r.prescaled != x.prescaled) failField("record", &d, "prescaled bits", x.prescaled, r.prescaled);
-    if (r.vetoed != uint32_t(x.vetoed)) failField("record", &d, "vetoed", x.vetoed, r.vetoed);
-    if (r.rule_flags != x.rule_flags) failField("record", &d, "rule flags", x.rule_flags, r.rule_flags);
-    if (r.accept != uint32_t(x.accept)) failField("record", &d, "accept", x.accept, r.accept);
-    ++stats_.records;
-  }
-
   void checkApb(const ApbOp& op, const gv::HostResult& expected) {
     char what[96];
     std::snprintf(what, sizeof what, "APB %s of 0x%05x (data 0x%08x, strobes 0x%x)", op.write ? "write" : "read",
                   op.addr, op.data, op.strb);
-    const bool table = op.addr >= gv::kTableBase && op.addr <= gv::kTableEnd;
+    const bool table = (op.addr >= gv::kTableBase && op.addr <= gv::kTableEnd) ||
+                       (op.addr >= gv::kSpyBase && op.addr <= gv::kSpyEnd);
     const bool registers = op.addr < gv::kTableBase;
     if (registers && op.waits != 0) failField(what, nullptr, "wait states", 0, uint64_t(op.waits));
     if (table && (op.waits > 4 || (!op.err && op.waits < 1)))
@@ -441,7 +377,6 @@ class Bench {
       const gv::EventResult& x = model_.frontResult();
       ExpectedDecision d{x.decision_edge, x.marker_edge, x.number, x.tag, x.accept};
       expected_decisions_.push_back(d);
-      expected_records_.push_back(x);
       ++stats_.events;
       if (x.vetoed) ++stats_.vetoed;
       if (x.seq_err) ++stats_.seq_err;
@@ -463,10 +398,6 @@ class Bench {
   void dropExpectations(uint64_t reset_edge) {
     while (!expected_decisions_.empty() && expected_decisions_.back().edge >= reset_edge)
       expected_decisions_.pop_back();
-    while (!expected_records_.empty() && expected_records_.back().record_edge >= reset_edge) {
-      expected_records_.pop_back();
-      ++stats_.discarded;
-    }
   }
 
   bool markerScheduledAt(uint64_t e) const {
@@ -478,13 +409,10 @@ class Bench {
   bool decisionDueAt(uint64_t e, bool with_records = true) const {
     for (const auto& d : expected_decisions_)
       if (d.edge == e) return true;
-    if (with_records)
-      for (const auto& r : expected_records_)
-        if (r.record_edge == e) return true;
-    return false;
+    return with_records && model_.readout().arrivalAt(e);
   }
 
-  bool expectationsEmpty() const { return expected_decisions_.empty() && expected_records_.empty(); }
+  bool expectationsEmpty() const { return expected_decisions_.empty() && model_.readout().daqIdle(); }
 
   // ===========================================================================
   // Host transfers
@@ -541,14 +469,18 @@ class Bench {
     while (!stimulusDone()) tick();
   }
 
+  // The DAQ sink takes every beat while draining, then returns to its mode
   void drain() {
     waitStimulus();
-    uint64_t limit = edge_ + gv::kLatencyMax + 64;
+    const DaqMode mode = daq_.mode();
+    daq_.setMode(DaqMode::kAlways);
+    uint64_t limit = edge_ + gv::kLatencyMax + 64 + 4 * gv::kDaqRecords;
     while (!expectationsEmpty() || model_.busy(edge_)) {
       tick();
-      if (edge_ > limit) fail("events still pending long after the last marker");
+      if (edge_ > limit) fail("events or records still pending long after the last marker");
     }
     run(16);
+    daq_.setMode(mode);
   }
 
  private:
@@ -557,11 +489,11 @@ class Bench {
   Random                    random_;
   Traffic                   traffic_;
   std::unique_ptr<Vgv_top>  top_;
+  DaqSink                   daq_;
   ApbMaster                 apb_;
   LaneDriver                lanes_[gv::kLanes];
   std::deque<std::pair<uint64_t, uint16_t>> markers_;
   std::deque<ExpectedDecision> expected_decisions_;
-  std::deque<gv::EventResult>  expected_records_;
   ApbOp                     last_apb_;
   gv::HostResult            last_apb_expected_;
   Stats                     stats_;
@@ -569,6 +501,13 @@ class Bench {
   uint64_t                  max_cycles_ = 0;
   bool                      rst_n_ = false;
 };
+
+// Readout checks and scenarios, defined with the tests
+void compareReadout(Bench& bench);
+void printReadout(Bench& bench);
+void requireReadout(Bench& bench);
+int  testRate(Bench& bench);
+int  testSpy(Bench& bench);
 
 // =============================================================================
 // Scenario steps
@@ -649,6 +588,7 @@ void compareCounters(Bench& bench) {
     bench.read(addr);
     if (bench.lastExpected().check_mask != 0xFFFFFFFF) bench.fail("counter read while traffic was not quiet");
   }
+  compareReadout(bench);
   for (int l = 0; l < gv::kLanes; ++l) {
     for (int c = 0; c < gv::kLaneCounters; ++c) {
       const gv::CounterRange range = bench.model().laneCounter(l, c);
@@ -676,6 +616,7 @@ void printStats(Bench& bench) {
               s.raw_seen, s.prescaled_seen, s.saturated);
   std::printf("marker drops %u, idle markers %u, clocks %" PRIu64 "\n", bench.model().markerDrops(),
               bench.model().markerIdles(), bench.edge());
+  printReadout(bench);
 }
 
 Ensemble requireEnsemble(Bench& bench, const std::string& name) {
@@ -698,7 +639,8 @@ Ensemble bringUp(Bench& bench, int latency, bool check_reset_values) {
                                   gv::kRegAcceptHi, gv::kRegRule0,    gv::kRegRule0 + 4, gv::kRegRule0 + 8,
                                   gv::kRegRule0 + 12, gv::kRegBoundary, gv::kRegDaqWater, gv::kRegLastTag,
                                   gv::kRegEvents,   gv::kRegAccepts,  gv::kRegMarkerDrop, gv::kRegMarkerIdle,
-                                  gv::kRegTagSeq};
+                                  gv::kRegTagSeq,   gv::kRegSnapSeq,  gv::kRegSpyCtrl,   gv::kRegSpyStatus,
+                                  gv::kRegDaqStatus, gv::kRegDaqDrops, gv::kRegRate0,    gv::kRegRate0 + 252};
     bench.run(gv::kQuietEdges + 2);
     for (uint32_t addr : registers) bench.read(addr);
     for (int l = 0; l < gv::kLanes; ++l)
@@ -750,8 +692,9 @@ void requireAllGood(Bench& bench) {
 
 void requireDecisions(Bench& bench) {
   const Stats& s = bench.stats();
-  if (s.events == 0 || s.records + s.discarded != s.events)
-    bench.fail("not every event produced a checked record");
+  if (s.events == 0 || s.records + s.dropped + s.discarded != s.events)
+    bench.fail("not every event produced a checked record, a counted drop or a discard by reset");
+  requireReadout(bench);
   if (s.accepts == 0 || s.accepts == s.events)
     std::printf("note: accept is constant over this run (%" PRIu64 " of %" PRIu64 ")\n", s.accepts, s.events);
 }
@@ -964,6 +907,8 @@ int testRunConstants(Bench& bench) {
 
 }  // namespace gvtb
 
+#include "tests_readout.h"
+
 // =============================================================================
 // Main
 // =============================================================================
@@ -976,6 +921,8 @@ int main(int argc, char** argv) {
   o.ensemble2 = plusarg(argc, argv, "ensemble2", "");
   o.ensdir    = plusarg(argc, argv, "ensdir", o.ensdir);
   o.reset_at  = plusarg(argc, argv, "reset_at", o.reset_at);
+  o.daq       = plusarg(argc, argv, "daq", o.daq);
+  o.spy       = plusarg(argc, argv, "spy", o.spy);
   o.fault_rate  = std::atof(plusarg(argc, argv, "fault_rate", "0.45").c_str());
   o.fault_lanes = std::atoi(plusarg(argc, argv, "fault_lanes", "2").c_str());
   o.events    = std::atoi(plusarg(argc, argv, "events", "200").c_str());
@@ -987,6 +934,13 @@ int main(int argc, char** argv) {
               "MULTICLASS %d\n",
               o.test.c_str(), o.seed, o.events, o.latency, GV_TREE_LANES, GV_PAIRWISE_EN, GV_SPY_EN,
               GV_MULTICLASS_EN);
+
+  DaqMode daq_mode;
+  if (!parseDaqMode(o.daq, &daq_mode)) {
+    std::printf("unknown +daq=%s (always, random, stall or block)\nTEST FAILED\n", o.daq.c_str());
+    return 1;
+  }
+  if (o.daq != "always") std::printf("DAQ backpressure: %s\n", o.daq.c_str());
 
   if (!gv::modelSelfTest()) {
     std::printf("TEST FAILED\n");
@@ -1019,6 +973,10 @@ int main(int argc, char** argv) {
     testReset(bench);
   } else if (o.test == "runconst") {
     testRunConstants(bench);
+  } else if (o.test == "rate") {
+    testRate(bench);
+  } else if (o.test == "spy") {
+    testSpy(bench);
   } else {
     std::printf("unknown test \"%s\"\nTEST FAILED\n", o.test.c_str());
     return 1;

@@ -93,7 +93,7 @@ uint32_t EventResult::lane_flag_word() const {
 // Construction and reset
 // =============================================================================
 
-Model::Model(const BuildConfig& config) : config_(config) {
+Model::Model(const BuildConfig& config) : config_(config), readout_(config.spy_en) {
   for (int b = 0; b < 2; ++b) {
     table_[b].assign(kTableWords, 0);
     known_[b].assign(kTableWords, 0);
@@ -108,8 +108,7 @@ void Model::reset(uint64_t edge) {
   veto_mask_   = 0;
   accept_mask_ = 0;
   for (auto& rule : rules_) rule = 0;
-  daq_water_   = 0x0818;
-  boundary_    = 0;
+  readout_.reset(edge);
 
   have_open_         = false;
   run_start_pending_ = false;
@@ -231,7 +230,7 @@ void Model::marker(uint64_t edge, uint16_t tag) {
   event.tag         = tag;
   event.bank        = bank_sel_;
   event.latency     = latency_;
-  event.number      = events_;
+  event.number      = readout_.open(edge);
   event.run_first   = run_start_pending_;
   event.seq_err     = !event.run_first && have_run_tag_ && tag != uint16_t(last_run_tag_ + 1);
   if (event.seq_err && tag_seq_ != 0xFFFFFFFF) ++tag_seq_;
@@ -378,6 +377,8 @@ void Model::endEdge(uint64_t edge) {
     decisions_.pop_front();
     last_activity_edge_ = edge;
   }
+
+  readout_.endEdge(edge);
 }
 
 void Model::readEvent(OpenEvent& event, uint64_t edge) {
@@ -413,6 +414,7 @@ void Model::readEvent(OpenEvent& event, uint64_t edge) {
   evaluate(result);
   prescaleStep(result);
   finalStep(result);
+  readout_.read(result);
 
   Decision decision;
   decision.marker_edge = event.marker_edge;
@@ -469,10 +471,7 @@ HostResult Model::hostRead(uint64_t edge, uint32_t addr) {
     result.check_mask = known_[bank][word] ? 0xFFFFFFFF : ~mask;
     return result;
   }
-  if (addr >= 0x80000 && addr <= 0xBFFFF) {
-    result.err = true;
-    return result;
-  }
+  if (addr >= kSpyBase && addr <= kSpyEnd) return readout_.spyRead(edge, addr);
   return registerRead(edge, addr);
 }
 
@@ -480,6 +479,7 @@ HostResult Model::registerRead(uint64_t edge, uint32_t addr) {
   HostResult result;
   const bool quiet = edge > last_activity_edge_ + kQuietEdges;
   const uint32_t counter_mask = quiet ? 0xFFFFFFFF : 0;
+  if (readout_.registerRead(edge, addr, &result)) return result;
 
   if (addr >= kRegLaneCnt0 && addr < kRegLaneCnt0 + kLanes * kLaneCntStride) {
     const uint32_t lane = (addr - kRegLaneCnt0) / kLaneCntStride;
@@ -491,10 +491,6 @@ HostResult Model::registerRead(uint64_t edge, uint32_t addr) {
     const CounterRange range = lane_cnt_[lane][index];
     result.value = range.lo;
     result.check_mask = (quiet && range.lo == range.hi) ? 0xFFFFFFFF : 0;
-    return result;
-  }
-  if (addr >= kRegRate0 && addr < kRegRate0 + 4 * kTriggers) {
-    result.check_mask = 0;
     return result;
   }
 
@@ -524,15 +520,8 @@ HostResult Model::registerRead(uint64_t edge, uint32_t addr) {
     case kRegRule0 + 4:
     case kRegRule0 + 8:
     case kRegRule0 + 12: result.value = rules_[(addr - kRegRule0) / 4] & 0x81FF01FF; break;
-    case kRegBoundary: result.value = boundary_; break;
-    case kRegDaqWater: result.value = daq_water_; break;
     case kRegSwapCtrl:
-    case kRegSwapStatus:
-    case kRegSnapSeq:
-    case kRegSpyCtrl:
-    case kRegSpyStatus:
-    case kRegDaqStatus:
-    case kRegDaqDrops: result.check_mask = 0; break;
+    case kRegSwapStatus: result.check_mask = 0; break;
     case kRegLastTag:
       result.value = have_last_tag_ ? (0x10000u | last_tag_) : 0;
       result.check_mask = counter_mask;
@@ -566,8 +555,8 @@ HostResult Model::hostWrite(uint64_t edge, uint32_t addr, uint32_t data, uint32_
     known_[bank][word] = 1;
     return result;
   }
-  if (addr >= 0x80000 && addr <= 0xBFFFF) {
-    result.err_known = false;
+  if (addr >= kSpyBase && addr <= kSpyEnd) {
+    result.err = true;
     return result;
   }
   return registerWrite(edge, addr, data);
@@ -611,6 +600,7 @@ HostResult Model::registerWrite(uint64_t edge, uint32_t addr, uint32_t data) {
     return result;
   }
 
+  if (readout_.registerWrite(edge, addr, data, &result)) return result;
   switch (addr) {
     case kRegCtrl: {
       const bool enable = data & 1;
@@ -640,15 +630,10 @@ HostResult Model::registerWrite(uint64_t edge, uint32_t addr, uint32_t data) {
         tag_seq_ = 0;
         for (auto& lane : lane_cnt_)
           for (auto& counter : lane) counter = CounterRange();
+        readout_.countClear();
       }
       break;
     }
-    case kRegBoundary: boundary_ = data; break;
-    case kRegDaqWater: daq_water_ = data & 0x3F3F; break;
-    case kRegSpyCtrl:
-      if (!config_.spy_en) result.err = true;
-      else result.err_known = false;
-      break;
     case kRegSwapCtrl: result.err_known = false; break;
     default: result.err = true; break;
   }

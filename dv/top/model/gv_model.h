@@ -11,6 +11,8 @@
 #include <string>
 #include <vector>
 
+#include "gv_model_readout.h"
+
 namespace gv {
 
 // =============================================================================
@@ -228,6 +230,8 @@ class Model {
   uint32_t markerIdles() const { return marker_idle_; }
   uint32_t tagSeqCounter() const { return tag_seq_; }
   const BuildConfig& config() const { return config_; }
+  Readout&       readout() { return readout_; }
+  const Readout& readout() const { return readout_; }
 
   // Event evaluation from an aligned read, exposed for the self-test
   void evaluate(EventResult& result);
@@ -300,8 +304,6 @@ class Model {
   uint64_t veto_mask_   = 0;
   uint64_t accept_mask_ = 0;
   uint32_t rules_[kRules] = {};
-  uint32_t daq_water_   = 0x0818;
-  uint32_t boundary_    = 0;
 
   // Run state
   bool     have_open_       = false;
@@ -336,6 +338,8 @@ class Model {
   uint32_t marker_idle_ = 0;
   uint32_t tag_seq_     = 0;
   CounterRange lane_cnt_[kLanes][kLaneCounters];
+
+  Readout readout_;
 
   std::string error_;
 };
