@@ -942,7 +942,7 @@ int main(int argc, char** argv) {
   }
   if (o.daq != "always") std::printf("DAQ backpressure: %s\n", o.daq.c_str());
 
-  if (!gv::modelSelfTest()) {
+  if (!gv::modelSelfTest() || !gv::readoutSelfTest()) {
     std::printf("TEST FAILED\n");
     return 1;
   }

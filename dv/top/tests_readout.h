@@ -201,15 +201,20 @@ ApbOp spyCtrl(Bench& bench, uint32_t data, bool refused) {
   return op;
 }
 
+// SPY_STATUS cannot show FROZEN apart from the entry count, so the spy reads
+// polled here, each checked against the model, show when the buffer froze.
 void waitFrozen(Bench& bench) {
+  const gv::Readout& readout = bench.model().readout();
   const uint64_t limit = bench.edge() + 400;
-  while (true) {
-    const ApbOp op = bench.read(gv::kRegSpyStatus);
-    if (op.rdata & 2) break;
-    if (bench.edge() > limit) bench.fail("SPY_STATUS.FROZEN not set within 400 clocks of the freeze");
+  while (!readout.spyFrozen()) {
+    ApbOp op;
+    op.addr = gv::kSpyBase + 4 * uint32_t(gv::kSpyWordTag);
+    bench.queue(op);
+    bench.waitApb();
+    if (bench.edge() > limit) bench.fail("stimulus error: model not frozen within 400 clocks of the freeze");
   }
-  if (!bench.model().readout().spyFrozen()) bench.fail("stimulus error: model not frozen");
   bench.run(8);
+  bench.read(gv::kRegSpyStatus);
 }
 
 // Every word of the listed entries, plus the refused words after each

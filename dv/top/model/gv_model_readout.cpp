@@ -259,10 +259,13 @@ bool Readout::registerRead(uint64_t edge, uint32_t addr, HostResult* result) con
     case kRegSnapSeq: result->value = snap_seq_; return true;
     case kRegSpyCtrl: result->value = 0; return true;
     case kRegSpyStatus:
+      // Bits 10:0 (entries held) overlap FREEZING and FROZEN in the register
+      // map, so they are left unchecked while the spy exists. The newest entry
+      // may follow a captured marker by one or two edges.
       result->value = spyStatus();
-      // The entry count may follow a captured marker by one or two edges
-      if (any_capture_ && edge > last_capture_ && edge <= last_capture_ + 2)
-        result->check_mask = ~(0x01FF0000u | 0x7FFu);
+      if (spy_en_) result->check_mask = ~0x7FFu;
+      if (spy_en_ && any_capture_ && edge > last_capture_ && edge <= last_capture_ + 2)
+        result->check_mask &= ~0x01FF0000u;
       return true;
     case kRegDaqWater: result->value = daq_water_; return true;
     case kRegDaqStatus: result->value = uint32_t(fifo_.size()) | (busy_ ? 0x100u : 0u); return true;

@@ -42,6 +42,7 @@ struct DaqRecord {
 };
 
 void recordBeats(const EventResult& result, uint32_t beat[kRecordBeats][kBeatWords]);
+bool readoutSelfTest();
 
 class Readout {
  public:
