@@ -59,6 +59,29 @@ csr          APB behaviour, every register's reset value and access, every
 The top-level tests are listed in ``dv/top/tests.txt``. The 200,000-event run is
 in ``dv/top/tests_full.txt`` and runs with ``make test-full``.
 
+Every decision record is taken from the DAQ stream by a sink in the harness and
+compared in order with the model, with the handshake rules, ``o_daq_busy``,
+DAQ_STATUS and DAQ_DROPS. The sink's ready follows one of the modes below,
+chosen with ``+daq=``.
+
+======  ====================================================================
+Mode    Ready
+======  ====================================================================
+always  High on every clock. No record may be dropped.
+random  High on half of the clocks at random
+stall   Mostly high, with stalls of 40 to 600 clocks
+block   Low for 16,000 to 26,000 clocks at a time, so the FIFO stays full
+        and drops records for thousands of events
+======  ====================================================================
+
+The rate tests put every boundary of a period on the edge of a raw fire, write
+BOUNDARY at a boundary edge, use periods of 1 and 0 and periods shorter than the
+64 RATE reads, and read SNAP_SEQ before and after the RATE registers under
+traffic. The spy tests read every word of every entry frozen at full occupancy
+with LATENCY 57 and 255, freeze at a marker edge and one edge before it, freeze
+before 512 events were captured, release at a marker edge and refill, reset
+while freezing and while frozen, and check every refusal.
+
 4. Planned tests
 ================
 
@@ -77,7 +100,3 @@ part is built.
   against onnxruntime on at least 99.8% of events.
 * Trigger rules. Rule windows never exceeded, checked by an assertion over every
   run, and the full history at run enable.
-* Readout. Records on the DAQ stream with backpressure, busy hysteresis and
-  overflow counting.
-* Rate counters with a boundary on a fire edge, and the spy freeze at full
-  occupancy with LATENCY 57 and 255.

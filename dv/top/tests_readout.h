@@ -319,9 +319,8 @@ int testSpy(Bench& bench) {
     spyCtrl(bench, 3, true);
     spyCtrl(bench, 2, true);
     uint64_t marker = nextMarkerAfter(bench, bench.edge() + 3);
-    const uint32_t number = readout.spyCaptured();
     writeAt(bench, gv::kRegSpyCtrl, 1, marker);
-    if (readout.spyCaptured() != number + 1) bench.fail("stimulus error: freeze-edge marker not captured");
+    if (readout.spyLastCapture() != marker) bench.fail("stimulus error: freeze-edge marker not captured");
     spyCtrl(bench, 2, true);
     spyRefusals(bench);
     waitFrozen(bench);
@@ -341,11 +340,10 @@ int testSpy(Bench& bench) {
 
     // Refill past the wrap, then freeze one edge before a marker, which is not captured
     runEvents(uint32_t(gv::kSpyEntries) + uint32_t(random.range(10, 300)));
-    marker = nextMarkerAfter(bench, bench.edge() + 3);
-    const uint32_t before = readout.spyCaptured();
+    marker = nextMarkerAfter(bench, bench.edge() + 4);
     writeAt(bench, gv::kRegSpyCtrl, 1, marker - 1);
     bench.run(2);
-    if (readout.spyCaptured() != before) bench.fail("stimulus error: marker after the freeze was captured");
+    if (readout.spyLastCapture() >= marker) bench.fail("stimulus error: marker after the freeze was captured");
     waitFrozen(bench);
     readEntries(bench, sampleHeld(bench, 48, o.seed));
     spyCtrl(bench, 2, false);

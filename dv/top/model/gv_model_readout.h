@@ -86,6 +86,7 @@ class Readout {
   bool     spyFreezing() const { return freezing_; }
   bool     spyFrozen() const { return frozen_; }
   uint32_t spyCaptured() const { return captured_; }
+  uint64_t spyLastCapture() const { return any_capture_ ? last_capture_ : 0; }
   uint32_t spyHeld() const { return captured_ < uint32_t(kSpyEntries) ? captured_ : uint32_t(kSpyEntries); }
   uint32_t spyStatus() const;
   uint32_t spyWord(int entry, int word) const { return spy_[size_t(entry)][size_t(word)]; }
