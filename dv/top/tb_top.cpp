@@ -204,6 +204,7 @@ class Bench {
     const bool daq_ready = daq_.ready();
     top->i_daq_tready = daq_ready;
     apb_.drive(top, uint32_t(noise), rst_n_);
+    if (rst_n_ && apb_.phase() == ApbMaster::kSetup) model_.readout().noteSetup();
 
     traffic_.generate(e, markers_, lanes_);
     while (!markers_.empty() && markers_.front().first < e) fail("marker scheduled in the past");

@@ -149,7 +149,7 @@ int testRate(Bench& bench) {
   uint64_t running = 400;
   for (int k = 0; k < 3; ++k) {
     const uint64_t edge = boundaryAhead(bench, running);
-    running = uint64_t(97 + 40 * k);
+    running = uint64_t(311 + 50 * k);
     writeAt(bench, gv::kRegBoundary, uint32_t(running), edge);
     if (readout.lastBoundary() != edge || readout.nextBoundary() != edge + running)
       bench.fail("model: the boundary at a BOUNDARY write edge was lost");

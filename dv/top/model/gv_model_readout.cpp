@@ -66,9 +66,11 @@ void Readout::reset(uint64_t edge) {
   frozen_at_     = 0;
   frozen_change_ = 0;
   captured_      = 0;
+  counted_       = 0;
+  setup_frozen_  = false;
+  setup_held_    = 0;
   any_capture_   = false;
   spy_.assign(kSpyEntries, std::array<uint32_t, kSpyWords>{});
-  spy_number_.assign(kSpyEntries, 0);
 }
 
 uint32_t Readout::open(uint64_t edge) {
@@ -98,6 +100,7 @@ void Readout::read(const EventResult& result) {
 
   for (const auto& event : in_flight_) {
     if (event.number != result.number || !event.captured) continue;
+    ++counted_;
     auto& words = spy_[size_t(event.entry)];
     for (int s = 0; s < kSlots; ++s) {
       words[size_t(2 * s)]     = uint32_t(result.words[s]);
@@ -107,7 +110,6 @@ void Readout::read(const EventResult& result) {
     words[kSpyWordFlags] = result.lane_flag_word();
     for (int b = 0; b < kRecordBeats; ++b)
       for (int j = 0; j < kBeatWords; ++j) words[size_t(kSpyWordRec0 + kBeatWords * b + j)] = record.beat[b][j];
-    spy_number_[size_t(event.entry)] = result.number;
   }
 }
 
@@ -199,6 +201,7 @@ void Readout::release(uint64_t edge) {
   frozen_        = false;
   frozen_change_ = edge;
   captured_      = 0;
+  counted_       = 0;
   any_capture_   = false;
   spy_.assign(kSpyEntries, std::array<uint32_t, kSpyWords>{});
   if (!in_flight_.empty() && in_flight_.back().marker_edge == edge && !in_flight_.back().captured) {
@@ -212,19 +215,13 @@ void Readout::release(uint64_t edge) {
 
 uint32_t Readout::spyStatus() const {
   if (!spy_en_) return 0;
-  const uint32_t newest = captured_ == 0 ? 0 : (captured_ - 1) % kSpyEntries;
-  return (freezing_ ? 1u : 0u) | (frozen_ ? 2u : 0u) | (newest << 16) | spyHeld();
+  const uint32_t newest = counted_ == 0 ? 0 : (counted_ - 1) % kSpyEntries;
+  return (freezing_ ? 1u : 0u) | (frozen_ ? 2u : 0u) | (spyHeld() << 2) | (newest << 16);
 }
 
-int Readout::spyEntryOf(uint32_t number) const {
-  for (int e = 0; e < int(spyHeld()); ++e)
-    if (spy_number_[size_t(e)] == number) return e;
-  return -1;
-}
-
-// Refusal while not frozen is decided inside the transfer, so a read whose
-// transfer spans a FROZEN change is not predicted.
+// FROZEN and the entries held are those seen by the setup phase (noteSetup)
 HostResult Readout::spyRead(uint64_t edge, uint32_t addr) const {
+  (void)edge;
   HostResult result;
   if (!spy_en_) {
     result.err = true;
@@ -233,12 +230,7 @@ HostResult Readout::spyRead(uint64_t edge, uint32_t addr) const {
   const uint32_t offset = addr - kSpyBase;
   const uint32_t entry = offset / kSpyStride;
   const uint32_t word = (offset % kSpyStride) / 4;
-  const bool served = frozen_ && word < uint32_t(kSpyWords) && entry < spyHeld();
-  if (frozen_change_ != 0 && edge <= frozen_change_ + 6) {
-    result.err_known = false;
-    result.check_mask = 0;
-    return result;
-  }
+  const bool served = setup_frozen_ && word < uint32_t(kSpyWords) && entry < setup_held_;
   result.err = !served;
   if (served) result.value = spy_[entry][word];
   return result;
@@ -249,6 +241,7 @@ HostResult Readout::spyRead(uint64_t edge, uint32_t addr) const {
 // =============================================================================
 
 bool Readout::registerRead(uint64_t edge, uint32_t addr, HostResult* result) const {
+  (void)edge;
   *result = HostResult();
   if (addr >= kRegRate0 && addr < kRegRate0 + 4 * 64) {
     result->value = snapshot_[(addr - kRegRate0) / 4];
@@ -258,15 +251,7 @@ bool Readout::registerRead(uint64_t edge, uint32_t addr, HostResult* result) con
     case kRegBoundary: result->value = boundary_; return true;
     case kRegSnapSeq: result->value = snap_seq_; return true;
     case kRegSpyCtrl: result->value = 0; return true;
-    case kRegSpyStatus:
-      // Bits 10:0 (entries held) overlap FREEZING and FROZEN in the register
-      // map, so they are left unchecked while the spy exists. The newest entry
-      // may follow a captured marker by one or two edges.
-      result->value = spyStatus();
-      if (spy_en_) result->check_mask = ~0x7FFu;
-      if (spy_en_ && any_capture_ && edge > last_capture_ && edge <= last_capture_ + 2)
-        result->check_mask &= ~0x01FF0000u;
-      return true;
+    case kRegSpyStatus: result->value = spyStatus(); return true;
     case kRegDaqWater: result->value = daq_water_; return true;
     case kRegDaqStatus: result->value = uint32_t(fifo_.size()) | (busy_ ? 0x100u : 0u); return true;
     case kRegDaqDrops: result->value = drops_; return true;

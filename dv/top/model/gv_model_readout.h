@@ -86,11 +86,11 @@ class Readout {
   bool     spyFreezing() const { return freezing_; }
   bool     spyFrozen() const { return frozen_; }
   uint32_t spyCaptured() const { return captured_; }
+  void     noteSetup() { setup_frozen_ = frozen_; setup_held_ = spyHeld(); }
   uint64_t spyLastCapture() const { return any_capture_ ? last_capture_ : 0; }
-  uint32_t spyHeld() const { return captured_ < uint32_t(kSpyEntries) ? captured_ : uint32_t(kSpyEntries); }
+  uint32_t spyHeld() const { return counted_ < uint32_t(kSpyEntries) ? counted_ : uint32_t(kSpyEntries); }
   uint32_t spyStatus() const;
   uint32_t spyWord(int entry, int word) const { return spy_[size_t(entry)][size_t(word)]; }
-  int      spyEntryOf(uint32_t number) const;
 
  private:
   struct InFlight {
@@ -142,10 +142,12 @@ class Readout {
   uint64_t frozen_at_      = 0;
   uint64_t frozen_change_  = 0;
   uint32_t captured_       = 0;
+  uint32_t counted_        = 0;
+  bool     setup_frozen_   = false;
+  uint32_t setup_held_     = 0;
   uint64_t last_capture_   = 0;
   bool     any_capture_    = false;
   std::vector<std::array<uint32_t, kSpyWords>> spy_;
-  std::vector<uint32_t> spy_number_;
 };
 
 }  // namespace gv

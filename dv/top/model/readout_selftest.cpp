@@ -188,7 +188,8 @@ bool readoutSelfTest() {
     d.marker();
     d.write(kRegSpyCtrl, 2);   // release at a marker edge
     check.equal("release accepted", d.step(), 0);
-    check.equal("release-edge marker captured", d.readout.spyHeld(), 1);
+    check.equal("release-edge marker captured", d.readout.spyCaptured(), 1);
+    check.equal("entries held cleared by release", d.read(kRegSpyStatus), 0);
     check.equal("not frozen after release", d.readout.spyFrozen(), 0);
     d.run(kRecordAt + 8);
     d.write(kRegSpyCtrl, 1);   // nothing captured in flight
