@@ -467,7 +467,27 @@ class Bench {
   }
 
   void waitStimulus() {
-    while (!stimulusDone()) tick();
+    while (!stimulusDone()) {
+      tick();
+      daqChores();
+    }
+  }
+
+  // Under backpressure, DAQ_STATUS and DAQ_DROPS are read during traffic, and
+  // DAQ_WATER moves under the random and stall modes
+  void daqChores() {
+    if (daq_.mode() == DaqMode::kAlways || !apb_.idle() || edge_ % 2048 != 0) return;
+    ApbOp op;
+    op.addr = gv::kRegDaqStatus;
+    apb_.push(op);
+    op.addr = gv::kRegDaqDrops;
+    apb_.push(op);
+    if (daq_.mode() == DaqMode::kBlock || edge_ % 8192 != 0) return;
+    const uint32_t high = uint32_t(random_.range(4, 32));
+    op.write = true;
+    op.addr = gv::kRegDaqWater;
+    op.data = (edge_ % 16384 == 0) ? gv::kDaqWaterReset : (uint32_t(random_.range(0, int(high))) << 8) | high;
+    apb_.push(op);
   }
 
   // The DAQ sink takes every beat while draining, then returns to its mode
