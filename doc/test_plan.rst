@@ -90,7 +90,7 @@ least 90% of the events.
 
 The swap and trigger rule tests are listed below.
 
-================  ==============================================================
+================  =======================================================
 Test              Content
 ================  ==============================================================
 swap_57           Four swaps back to back under full occupancy at LATENCY 57,
@@ -124,6 +124,29 @@ rules_n_ge_w      N = W and N > W, up to N = 511
 rules_all4        All four rules at once, LATENCY 200
 rules_reset       Reset in mid-window, then a new run
 ================  ==============================================================
+=======
+Every decision record is taken from the DAQ stream by a sink in the harness and
+compared in order with the model, with the handshake rules, ``o_daq_busy``,
+DAQ_STATUS and DAQ_DROPS. The sink's ready follows one of the modes below,
+chosen with ``+daq=``.
+
+======  ====================================================================
+Mode    Ready
+======  ====================================================================
+always  High on every clock. No record may be dropped.
+random  High on half of the clocks at random
+stall   Mostly high, with stalls of 40 to 600 clocks
+block   Low for 16,000 to 26,000 clocks at a time, so the FIFO stays full
+        and drops records for thousands of events
+======  ====================================================================
+
+The rate tests put every boundary of a period on the edge of a raw fire, write
+BOUNDARY at a boundary edge, use periods of 1 and 0 and periods shorter than the
+64 RATE reads, and read SNAP_SEQ before and after the RATE registers under
+traffic. The spy tests read every word of every entry frozen at full occupancy
+with LATENCY 57 and 255, freeze at a marker edge and one edge before it, freeze
+before 512 events were captured, release at a marker edge and refill, reset
+while freezing and while frozen, and check every refusal.
 
 4. Planned tests
 ================
@@ -139,3 +162,6 @@ is built.
   overflow counting.
 * Rate counters with a boundary on a fire edge, and the spy freeze at full
   occupancy with LATENCY 57 and 255.
+
+* Trigger rules. Rule windows never exceeded, checked by an assertion over every
+  run, and the full history at run enable.

@@ -41,77 +41,77 @@ module gv_top
   // Control and status
   // ===========================================================================
 
-  logic run_en;
-  logic [LATENCY_W-1:0] latency;
-  logic bank_sel;
-  logic [N_TRIG-1:0] veto_mask;
-  logic [N_TRIG-1:0] accept_mask;
-  rule_t [N_RULES-1:0] rule;
-  tbl_req_t tbl_req;
-  tbl_rsp_t tbl_rsp;
-  logic busy;
+  logic                                                                         run_en;
+  logic          [ LATENCY_W-1:0]                                               latency;
+  logic                                                                         bank_sel;
+  logic          [    N_TRIG-1:0]                                               veto_mask;
+  logic          [    N_TRIG-1:0]                                               accept_mask;
+  rule_t         [   N_RULES-1:0]                                               rule;
+  tbl_req_t                                                                     tbl_req;
+  tbl_rsp_t                                                                     tbl_rsp;
+  logic                                                                         busy;
 
   // Marker and alignment
-  logic evt_bank;
-  logic open;
-  logic [TAG_W-1:0] open_tag;
-  logic open_seq_ok;
-  logic open_first;
-  aligned_evt_t aligned;
-  logic marker_drop;
-  logic marker_idle;
-  logic tag_seq;
-  logic [LANES-1:0][N_LCNT-1:0] lane_inc;
+  logic                                                                         evt_bank;
+  logic                                                                         open;
+  logic          [     TAG_W-1:0]                                               open_tag;
+  logic                                                                         open_seq_ok;
+  logic                                                                         open_first;
+  aligned_evt_t                                                                 aligned;
+  logic                                                                         marker_drop;
+  logic                                                                         marker_idle;
+  logic                                                                         tag_seq;
+  logic          [     LANES-1:0][ N_LCNT-1:0]                                  lane_inc;
 
   // Objects and features
-  evt_info_t unpack_info;
-  unpacked_evt_t unpacked;
-  evt_info_t sort_info;
-  sorted_evt_t sorted;
-  logic tree_start;
-  logic tree_start_bank;
-  evt_info_t feat_info;
-  feat_vec_t [LEVELS-1:0] feat;
+  evt_info_t                                                                    unpack_info;
+  unpacked_evt_t                                                                unpacked;
+  evt_info_t                                                                    sort_info;
+  sorted_evt_t                                                                  sorted;
+  logic                                                                         tree_start;
+  logic                                                                         tree_start_bank;
+  evt_info_t                                                                    feat_info;
+  feat_vec_t     [    LEVELS-1:0]                                               feat;
 
   // Tree lanes
-  logic [TREE_LANES-1:0][LEVELS-1:0] rd_en;
-  logic [TREE_LANES-1:0][LEVELS-1:0] rd_bank;
-  logic [TREE_LANES-1:0][LEVELS-1:0][NODE_ADDR_W-1:0] rd_addr;
-  node_t [TREE_LANES-1:0][LEVELS-1:0] rd_node;
-  leaf_row_t [TREE_LANES-1:0] rd_leaf;
-  logic [TREE_LANES-1:0][1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] lane_class;
-  logic [TREE_LANES-1:0] lane_valid;
-  lane_sum_t [TREE_LANES-1:0] lane_sum;
+  logic          [TREE_LANES-1:0][ LEVELS-1:0]                                  rd_en;
+  logic          [TREE_LANES-1:0][ LEVELS-1:0]                                  rd_bank;
+  logic          [TREE_LANES-1:0][ LEVELS-1:0][   NODE_ADDR_W-1:0]              rd_addr;
+  node_t         [TREE_LANES-1:0][ LEVELS-1:0]                                  rd_node;
+  leaf_row_t     [TREE_LANES-1:0]                                               rd_leaf;
+  logic          [TREE_LANES-1:0][        1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] lane_class;
+  logic          [TREE_LANES-1:0]                                               lane_valid;
+  lane_sum_t     [TREE_LANES-1:0]                                               lane_sum;
 
   // Model-wide tables
-  logic [1:0][N_CLASS-1:0][SCORE_W-1:0] base;
-  cut_t [1:0][N_CUTS-1:0] cut;
-  trig_t [1:0][N_TRIG-1:0] trig;
-  logic [1:0][N_TRIG-1:0][PRESCALE_W-1:0] prescale;
+  logic          [           1:0][N_CLASS-1:0][       SCORE_W-1:0]              base;
+  cut_t          [           1:0][ N_CUTS-1:0]                                  cut;
+  trig_t         [           1:0][ N_TRIG-1:0]                                  trig;
+  logic          [           1:0][ N_TRIG-1:0][    PRESCALE_W-1:0]              prescale;
 
   // Scores, menu, decision
-  evt_info_t leaf_info;
-  evt_info_t score_info;
-  scores_t scores;
-  evt_info_t menu_info;
-  scores_t menu_scores;
-  logic [N_TRIG-1:0] raw;
+  evt_info_t                                                                    leaf_info;
+  evt_info_t                                                                    score_info;
+  scores_t                                                                      scores;
+  evt_info_t                                                                    menu_info;
+  scores_t                                                                      menu_scores;
+  logic          [    N_TRIG-1:0]                                               raw;
 
   // Model swap
-  logic run_stop;
-  logic marker_open;
-  swap_cmd_t swap_cmd;
-  logic swap_refuse;
-  logic swap_commit;
-  swap_state_t swap_state;
+  logic                                                                         run_stop;
+  logic                                                                         marker_open;
+  swap_cmd_t                                                                    swap_cmd;
+  logic                                                                         swap_refuse;
+  logic                                                                         swap_commit;
+  swap_state_t                                                                  swap_state;
 
-  // Decision record probe
-  logic rec_valid  /*verilator public_flat_rd*/;
-  dec_rec_t rec  /*verilator public_flat_rd*/;
-  logic [EVT_NUM_W-1:0] rec_number;
+  // Decision record
+  logic                                                                         rec_valid;
+  dec_rec_t                                                                     rec;
+  logic          [ EVT_NUM_W-1:0]                                               rec_number;
 
   // Spy view of the aligned read
-  spy_in_t spy_in;
+  spy_in_t                                                                      spy_in;
 
   always_comb begin
     spy_in.seq_err    = aligned.info.seq_err;
