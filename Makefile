@@ -39,7 +39,7 @@ SV_FILES     = $(shell find rtl dv -name '*.sv' | sort)
 # Units not yet in the file list, linted by lint-units only
 UNLISTED    := $(filter-out $(RTL_FILES) $(ASAP7_FILES),$(sort $(wildcard rtl/*.sv rtl/common/*.sv)))
 
-.PHONY: all ci lint lint-units test test-full mutants elab format format-check clean check-top check-files
+.PHONY: all ci lint lint-units test test-full agreement mutants elab format format-check clean check-top check-files
 
 all: ci
 
@@ -99,6 +99,10 @@ test:
 # The 200,000-event physics run, outside the per-commit CI
 test-full:
 	$(PYTHON) dv/run_tests.py --full
+
+# Float64 agreement of the accept bits over at least 100,000 events
+agreement:
+	TEST_TIMEOUT=5400 $(PYTHON) dv/run_tests.py --test agreement --agreement full
 
 # Deliberate one-line faults of the units listed in dv/mutants/ci_units.txt
 mutants:

@@ -156,6 +156,17 @@ def top_tests(builds, runs, listing):
                         + ["+verilator+rand+reset+2"], build))
 
 
+def agreement_test(builds, runs, scale):
+    """Float64 agreement of the accept bits, on the default build's harness."""
+    build = next((b for b in builds if b.name == "top_default"), None)
+    if build is None:
+        raise SystemExit("error: the agreement test needs the default top-level build")
+    out = ROOT / "build" / "agreement" / scale
+    runs.append(Run("agreement", "agreement",
+                    [sys.executable, "dv/scripts/agreement.py", "--harness", str(build.dir / "Vgv_top"),
+                     "--scale", scale, "--out", str(out)], build))
+
+
 # =============================================================================
 # Main
 # =============================================================================
@@ -165,6 +176,8 @@ def main():
     parser.add_argument("--test", help="run only the test of this name")
     parser.add_argument("--full", action="store_true",
                         help="run the long top-level tests of dv/top/tests_full.txt only")
+    parser.add_argument("--agreement", choices=["quick", "full"], default="quick",
+                        help="event count of the float64 agreement test")
     opts = parser.parse_args()
 
     jobs = int(os.environ.get("JOBS", "4"))
@@ -177,6 +190,8 @@ def main():
     unit_count = len(runs)
     listing = "tests_full.txt" if opts.full else "tests.txt"
     top_tests(builds, runs, ROOT / "dv" / "top" / listing)
+    if not opts.full:
+        agreement_test(builds, runs, opts.agreement)
     print(f"{unit_count} unit runs, {len(runs) - unit_count} top runs")
     unit_names = {run.test for run in runs[:unit_count]}
     top_names = [run.test for run in runs[unit_count:]]

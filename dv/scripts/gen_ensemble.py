@@ -14,6 +14,8 @@ import sys
 
 import numpy as np
 
+import features
+
 LANES = 32
 TREES = 8
 LEVELS = 6
@@ -40,6 +42,9 @@ RECIPES = {
     "deep_uniform": dict(depths=(6, 6), classes="uniform", leaf_sigma=800, base_sigma=20000),
     "shallow_skewed": dict(depths=(1, 2), classes="skewed", leaf_sigma=2000, base_sigma=100000),
     "saturate": dict(depths=(1, 6), classes="skewed", leaf_sigma=None, base_sigma=None),
+    "pair_uniform": dict(depths=(1, 6), classes="uniform", leaf_sigma=400, base_sigma=20000, pair_share=0.5),
+    "pair_deep": dict(depths=(6, 6), classes="skewed", leaf_sigma=800, base_sigma=20000, pair_share=0.35),
+    "pair_shallow": dict(depths=(1, 3), classes="skewed", leaf_sigma=2000, base_sigma=100000, pair_share=0.6),
 }
 
 CLASS_SPLITS = {
@@ -94,17 +99,34 @@ def sample_key(rng, feature):
     return int(rng.integers(0, 65536))
 
 
-def sample_threshold(rng, feature):
+def sample_pair_key(rng, feature):
+    """A delta-eta, delta-phi or mass code near the values of the generated pairs."""
+    kind = (feature - RAW_FEATURES) % 3
+    if kind == 0:
+        return int(abs(rng.integers(-1300, 1301) - rng.integers(-1300, 1301)))
+    if kind == 1:
+        return int(rng.integers(0, 2049))
+    return int(features.mass_code(2.0 ** rng.uniform(-4.0, 34.0)))
+
+
+def sample_threshold(rng, feature, pair_keys=False):
     pick = rng.random()
     if pick < 0.03:
         return 0
     if pick < 0.05:
         return 0xFFFF
+    if pair_keys and feature >= RAW_FEATURES:
+        return sample_pair_key(rng, feature)
     return sample_key(rng, feature) & 0xFFFF
 
 
-def sample_feature(rng):
-    if rng.random() < 0.85:
+def sample_feature(rng, pair_share=None):
+    """A feature index, pairwise with the given share (15% by default)."""
+    if pair_share is None:
+        raw = rng.random() < 0.85
+    else:
+        raw = rng.random() >= pair_share
+    if raw:
         return int(rng.integers(0, RAW_FEATURES))
     return int(rng.integers(RAW_FEATURES, FEATURES))
 
@@ -135,8 +157,9 @@ def make_tree(rng, recipe, depth):
     for level in range(LEVELS):
         for _ in range(1 << level):
             if level < depth:
-                feature = sample_feature(rng)
-                nodes.append((int(rng.integers(0, 2)), feature, sample_threshold(rng, feature)))
+                feature = sample_feature(rng, recipe.get("pair_share"))
+                dflt = int(rng.integers(0, 2))
+                nodes.append((dflt, feature, sample_threshold(rng, feature, "pair_share" in recipe)))
             else:
                 nodes.append((1, int(rng.integers(0, FEATURES)), 0))
     real = [leaf_value(rng, recipe) for _ in range(1 << depth)]
@@ -197,8 +220,8 @@ def generate(recipe_name, seed):
             index = cls | (int(rng.integers(0, 32)) << 2)
             source = 0
         else:
-            index = sample_feature(rng)
-            threshold = sample_threshold(rng, index)
+            index = sample_feature(rng, recipe.get("pair_share"))
+            threshold = sample_threshold(rng, index, "pair_share" in recipe)
             source = 1
         op = int(rng.integers(0, 2))
         words.append((CUT0 + 2 * j, (threshold & 0xFFFFFF) | junk(rng, 0xFFFFFF)))

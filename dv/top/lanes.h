@@ -6,6 +6,7 @@
 #define GV_TB_LANES_H
 
 #include <algorithm>
+#include <array>
 #include <cstdint>
 #include <deque>
 #include <random>
@@ -134,6 +135,9 @@ class Traffic {
   int generated() const { return generated_; }
   const FaultStats& faults() const { return faults_; }
 
+  // Object words taken in turn from a list of events instead of drawn
+  void setObjects(const std::vector<std::array<uint64_t, gv::kSlots>>& events) { objects_ = events; }
+
   // Queue markers and frames whose marker is within the lookahead
   void generate(uint64_t edge, std::deque<std::pair<uint64_t, uint16_t>>& markers, LaneDriver* lanes) {
     while (running_ && next_marker_ <= edge + kLookahead) {
@@ -199,9 +203,13 @@ class Traffic {
 
     for (int l = 0; l < gv::kLanes; ++l) {
       uint64_t words[gv::kFrameWords];
-      for (int w = 0; w < gv::kObjWords; ++w) words[w] = objectFor(gv::kObjWords * l + w);
+      for (int w = 0; w < gv::kObjWords; ++w) {
+        const int slot = gv::kObjWords * l + w;
+        words[w] = objects_.empty() ? objectFor(slot) : objects_[object_event_ % objects_.size()][size_t(slot)];
+      }
       makeFrame(marker_edge, tag, l, words, fault_lane[l], lanes[l]);
     }
+    ++object_event_;
   }
 
   void makeFrame(uint64_t marker_edge, uint16_t tag, int lane, uint64_t* words, bool fault, LaneDriver& driver) {
@@ -285,6 +293,8 @@ class Traffic {
   int           last_pt_type_ = -1;
   uint16_t      last_pt_ = 0;
   FaultStats    faults_;
+  std::vector<std::array<uint64_t, gv::kSlots>> objects_;
+  size_t        object_event_ = 0;
 };
 
 }  // namespace gvtb

@@ -2,12 +2,14 @@
 // tb_top.cpp : top-level testbench against the reference model
 // =============================================================================
 
+#include <array>
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <deque>
 #include <fstream>
+#include <map>
 #include <memory>
 #include <sstream>
 #include <string>
@@ -52,6 +54,8 @@ struct Options {
   uint64_t    max_cycles = 0;
   double      fault_rate  = 0.45;
   int         fault_lanes = 2;
+  std::string dump;
+  std::string objects;
 };
 
 std::string plusarg(int argc, char** argv, const char* name, const std::string& fallback) {
@@ -115,6 +119,45 @@ bool loadEnsemble(const std::string& path, Ensemble* ensemble, std::string* erro
   }
   if (ensemble->words.empty()) {
     *error = path + ": no table words";
+    return false;
+  }
+  return true;
+}
+
+// Object words of whole events, 56 hex words a line, for +objects=FILE
+bool loadObjects(const std::string& path, std::vector<std::array<uint64_t, gv::kSlots>>* events,
+                 std::string* error) {
+  std::ifstream file(path);
+  if (!file) {
+    *error = "cannot open object file " + path;
+    return false;
+  }
+  std::string line;
+  int number = 0;
+  while (std::getline(file, line)) {
+    ++number;
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    std::array<uint64_t, gv::kSlots> words{};
+    std::string field;
+    int count = 0;
+    while (fields >> field) {
+      char* end = nullptr;
+      const unsigned long long value = std::strtoull(field.c_str(), &end, 16);
+      if (*end != '\0' || count >= gv::kSlots) {
+        *error = path + ":" + std::to_string(number) + ": bad object line";
+        return false;
+      }
+      words[size_t(count++)] = value;
+    }
+    if (count != gv::kSlots) {
+      *error = path + ":" + std::to_string(number) + ": expected 56 object words";
+      return false;
+    }
+    events->push_back(words);
+  }
+  if (events->empty()) {
+    *error = path + ": no events";
     return false;
   }
   return true;
@@ -186,9 +229,13 @@ class Bench {
         traffic_(options.seed, TrafficConfig()) {
     top_ = std::make_unique<Vgv_top>(context);
     max_cycles_ = options.max_cycles;
+    if (!options.dump.empty()) openDump(config);
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    if (dump_ != nullptr) std::fclose(dump_);
+  }
 
   gv::Model& model() { return model_; }
   Traffic& traffic() { return traffic_; }
@@ -207,6 +254,7 @@ class Bench {
     std::printf("TEST FAILED\n");
     std::fflush(stdout);
     top_->final();
+    if (dump_ != nullptr) std::fclose(dump_);
     std::exit(1);
   }
 
@@ -353,6 +401,7 @@ class Bench {
     if (!valid) failField("decision", &d, "o_dec_valid", 1, 0);
     if (accept != d.accept) failField("decision", &d, "o_dec_accept", d.accept, accept);
     if (tag != d.tag) failField("decision", &d, "o_dec_tag", d.tag, tag);
+    if (dump_ != nullptr) dumpDecision(d, accept);
     const uint64_t latency = e - d.marker_edge;
     stats_.latency_min = std::min(stats_.latency_min, latency);
     stats_.latency_max = std::max(stats_.latency_max, latency);
@@ -433,6 +482,33 @@ class Bench {
   }
 
   // ===========================================================================
+  // Decision dump
+  // ===========================================================================
+
+  // One line per decided event: number, tag, the accept seen at the port, the
+  // good lanes and the 56 object words of the aligned read
+  void openDump(const gv::BuildConfig& config) {
+    dump_ = std::fopen(options_.dump.c_str(), "w");
+    if (dump_ == nullptr) fail("cannot write the decision dump " + options_.dump);
+    std::fprintf(dump_, "# Gravina-BDT decision dump\n");
+    std::fprintf(dump_, "build tree_lanes %d pairwise %d multiclass %d\n", config.tree_lanes,
+                 int(config.pairwise_en), int(config.multiclass_en));
+    std::fprintf(dump_, "ensemble %s\n", options_.ensemble.c_str());
+  }
+
+  void dumpDecision(const ExpectedDecision& d, bool accept) {
+    const auto found = dump_inputs_.find(d.number);
+    if (found == dump_inputs_.end()) fail("decision dump: no inputs recorded for the event");
+    const gv::EventResult& x = found->second;
+    uint32_t good = 0;
+    for (int l = 0; l < gv::kLanes; ++l) good |= uint32_t(x.lane_good[l]) << l;
+    std::fprintf(dump_, "event %u %04x %d %02x %d", x.number, x.tag, int(accept), good, int(x.run_first));
+    for (int s = 0; s < gv::kSlots; ++s) std::fprintf(dump_, " %016" PRIx64, x.words[s]);
+    std::fprintf(dump_, "\n");
+    dump_inputs_.erase(found);
+  }
+
+  // ===========================================================================
   // Expectations
   // ===========================================================================
 
@@ -452,6 +528,7 @@ class Bench {
         if (x.flags[l].tag) ++stats_.lane_flag[2];
         if (x.flags[l].skew) ++stats_.lane_flag[3];
       }
+      if (dump_ != nullptr) dump_inputs_[x.number] = x;
       stats_.raw_seen |= x.raw;
       stats_.prescaled_seen |= x.prescaled;
       for (int c = 0; c < gv::kClasses; ++c)
@@ -568,6 +645,8 @@ class Bench {
   uint64_t                  edge_ = 0;
   uint64_t                  max_cycles_ = 0;
   bool                      rst_n_ = false;
+  FILE*                     dump_ = nullptr;
+  std::map<uint32_t, gv::EventResult> dump_inputs_;
 };
 
 // =============================================================================
@@ -762,6 +841,12 @@ int testTraffic(Bench& bench, const TrafficConfig& config, Content content) {
   traffic.content = content;
   bench.setTrafficConfig(traffic);
   bench.setMaxCycles(budget(o.events, 24));
+  if (!o.objects.empty()) {
+    std::vector<std::array<uint64_t, gv::kSlots>> events;
+    std::string error;
+    if (!loadObjects(o.objects, &events, &error)) bench.fail(error);
+    bench.traffic().setObjects(events);
+  }
   bringUp(bench, o.latency, o.test == "powerup");
   bench.traffic().start(bench.edge() + 20, o.events);
   bench.drain();
@@ -982,6 +1067,8 @@ int main(int argc, char** argv) {
   o.seed      = std::strtoull(plusarg(argc, argv, "seed", "1").c_str(), nullptr, 0);
   o.latency   = std::atoi(plusarg(argc, argv, "latency", "57").c_str());
   o.max_cycles = std::strtoull(plusarg(argc, argv, "maxcycles", "0").c_str(), nullptr, 0);
+  o.dump      = plusarg(argc, argv, "dump", "");
+  o.objects   = plusarg(argc, argv, "objects", "");
 
   std::printf("test %s, seed %" PRIu64 ", events %d, LATENCY %d, build TREE_LANES %d PAIRWISE %d SPY %d "
               "MULTICLASS %d\n",

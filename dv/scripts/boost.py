@@ -1,0 +1,323 @@
+#!/usr/bin/env python3
+# =============================================================================
+# boost.py : boosted ensemble fitted on synthetic collider events
+# =============================================================================
+"""Fit a gradient-boosted ensemble with NumPy and write it as block tables.
+
+Signal events hold a heavy resonance that decays to two jets or to two leptons,
+on top of QCD-like jets. Background events hold QCD-like jets only, with a few
+soft fake leptons. The ensemble is fitted with the logistic loss on the float
+features of section 7, its split values taken from dequantized key thresholds
+so that each split is exactly one key compare, and its leaves are rounded to
+integer score units. A separate sample of events that the fit did not use is
+written as object words for the testbench.
+"""
+
+import argparse
+import math
+import sys
+
+import numpy as np
+
+import features
+import gen_ensemble
+
+SCALE = 256.0          # score units per unit of log-odds
+FIT_TREES = 64
+FIT_DEPTH = 5
+LEARNING_RATE = 0.3
+L2 = 5.0
+MIN_HESSIAN = 2.0
+CANDIDATES = 48
+TRAIN_EVENTS = 24000
+SIGNAL_SHARE = 0.4
+MASS = 1200.0          # resonance mass in pT LSB
+
+SLOT_FIRST = {1: 0, 2: 16, 3: 32, 4: 40}
+SLOT_COUNT = {1: 16, 2: 16, 3: 8, 4: 8}
+
+
+# =============================================================================
+# Synthetic events
+# =============================================================================
+
+def object_word(kind, pt, eta, phi, quality):
+    pt = int(min(max(round(pt), 0), 65535))
+    eta = int(min(max(round(eta * 256.0), -2048), 2047))
+    phi = int(round((phi % (2.0 * math.pi)) / features.PHI_LSB)) % 4096
+    return (1 << 63) | (kind << 60) | (pt << 44) | ((eta & 0xFFF) << 32) | (phi << 20) | (quality & 0xFFFFF)
+
+
+def qcd_jets(rng, count):
+    pt = 25.0 * rng.random(count) ** (-1.0 / 2.2)
+    eta = rng.normal(0.0, 1.8, count).clip(-4.7, 4.7)
+    phi = rng.uniform(0.0, 2.0 * math.pi, count)
+    if count >= 2:
+        phi[1] = phi[0] + math.pi + rng.normal(0.0, 0.3)
+    return [(p, e, f) for p, e, f in zip(pt, eta, phi)]
+
+
+def decay(rng, mass):
+    """Two massless daughters of a resonance, as (pT, eta, phi) in the lab."""
+    pt = rng.exponential(40.0)
+    rapidity = rng.normal(0.0, 1.0)
+    azimuth = rng.uniform(0.0, 2.0 * math.pi)
+    transverse_mass = math.hypot(mass, pt)
+    energy = transverse_mass * math.cosh(rapidity)
+    momentum = np.array([pt * math.cos(azimuth), pt * math.sin(azimuth), transverse_mass * math.sinh(rapidity)])
+    beta = momentum / energy
+    gamma = energy / mass
+    cos_theta = rng.uniform(-1.0, 1.0)
+    sin_theta = math.sqrt(1.0 - cos_theta ** 2)
+    angle = rng.uniform(0.0, 2.0 * math.pi)
+    direction = np.array([sin_theta * math.cos(angle), sin_theta * math.sin(angle), cos_theta])
+    out = []
+    for sign in (1.0, -1.0):
+        p = sign * direction * mass / 2.0
+        e = mass / 2.0
+        along = np.dot(beta, p)
+        beta2 = np.dot(beta, beta)
+        p_lab = p + ((gamma - 1.0) * along / beta2 + gamma * e) * beta
+        pt_lab = math.hypot(p_lab[0], p_lab[1])
+        out.append((pt_lab, math.asinh(p_lab[2] / max(pt_lab, 1e-9)), math.atan2(p_lab[1], p_lab[0])))
+    return out
+
+
+def make_event(rng, signal):
+    objects = {1: [], 2: [], 3: [], 4: []}
+    if signal:
+        channel = rng.integers(0, 3)
+        daughters = decay(rng, rng.normal(MASS, 30.0))
+        objects[(1, 2, 3)[channel]].extend(daughters)
+        objects[1].extend(qcd_jets(rng, int(rng.poisson(1.5))))
+    else:
+        objects[1].extend(qcd_jets(rng, 2 + int(rng.poisson(2.0))))
+    for kind, rate, scale in ((2, 0.4, 15.0), (3, 0.1, 10.0), (4, 0.3, 20.0)):
+        for _ in range(int(rng.poisson(rate))):
+            objects[kind].append((5.0 + rng.exponential(scale), rng.normal(0.0, 1.2), rng.uniform(0, 2 * math.pi)))
+
+    words = [0] * features.SLOTS
+    for kind, items in objects.items():
+        slots = rng.permutation(SLOT_COUNT[kind])[:len(items)]
+        for slot, (pt, eta, phi) in zip(slots, items):
+            quality = int(rng.integers(0, 1 << 20))
+            words[SLOT_FIRST[kind] + int(slot)] = object_word(kind, pt, eta, phi, quality)
+
+    # Energy sums from the objects
+    jets = objects[1]
+    every = [o for items in objects.values() for o in items]
+    mht_x = -sum(p * math.cos(f) for p, _, f in jets)
+    mht_y = -sum(p * math.sin(f) for p, _, f in jets)
+    sums = [
+        (sum(p for p, _, _ in every) + rng.exponential(30.0), 0.0),
+        (sum(p for p, _, _ in jets if p > 30.0), 0.0),
+        (rng.exponential(20.0), rng.uniform(0.0, 2.0 * math.pi)),
+        (math.hypot(mht_x, mht_y), math.atan2(mht_y, mht_x)),
+        (sum(p for p, _, _ in objects[2]), 0.0),
+        (sum(p for p, e, _ in jets if abs(e) > 3.0), 0.0),
+    ]
+    for k, (value, phi) in enumerate(sums):
+        words[48 + k] = object_word(5, value, 0.0, phi, 0)
+    return words
+
+
+def make_events(rng, count, signal_share):
+    labels = rng.random(count) < signal_share
+    words = np.array([make_event(rng, bool(s)) for s in labels], dtype=np.uint64)
+    return words, labels
+
+
+# =============================================================================
+# Boosting
+# =============================================================================
+
+def candidates(x):
+    """Per feature, the key thresholds tried and their float split values."""
+    keys, splits = [], []
+    for f in range(features.FEATURES):
+        column = x[:, f]
+        column = column[~np.isnan(column)]
+        if column.size == 0 or column.min() == column.max():
+            keys.append(np.zeros(0, dtype=np.int64))
+            splits.append(np.zeros(0))
+            continue
+        quantiles = np.quantile(column, np.linspace(0.02, 0.98, CANDIDATES))
+        key = np.unique(features.quantize(f, quantiles))
+        key = key[key > 0]
+        keys.append(key)
+        splits.append(features.dequantize(f, key))
+    return keys, splits
+
+
+def fit(x, labels):
+    keys, splits = candidates(x)
+    events = x.shape[0]
+    bins = np.zeros(x.shape, dtype=np.int64)
+    width = CANDIDATES + 2
+    for f in range(features.FEATURES):
+        column = x[:, f]
+        # Bins 0..k by the splits at or below the value, bin width-1 for invalid
+        bins[:, f] = np.where(np.isnan(column), width - 1,
+                              np.searchsorted(splits[f], np.nan_to_num(column), side="right"))
+    prior = labels.mean()
+    base = math.log(prior / (1.0 - prior))
+    score = np.full(events, round(base * SCALE) / SCALE)
+    trees = []
+    for _ in range(FIT_TREES):
+        p = 1.0 / (1.0 + np.exp(-score))
+        grad = p - labels
+        hess = np.maximum(p * (1.0 - p), 1e-6)
+        node = np.zeros(events, dtype=np.int64)
+        nodes = []
+        for level in range(FIT_DEPTH):
+            count = 1 << level
+            best = [(0.0, None)] * count
+            g_node = np.bincount(node, grad, count)
+            h_node = np.bincount(node, hess, count)
+            parent = g_node ** 2 / (h_node + L2)
+            for f in range(features.FEATURES):
+                k = len(keys[f])
+                if k == 0:
+                    continue
+                index = node * width + bins[:, f]
+                g = np.bincount(index, grad, count * width).reshape(count, width)
+                h = np.bincount(index, hess, count * width).reshape(count, width)
+                g_left = np.cumsum(g[:, :k], axis=1)
+                h_left = np.cumsum(h[:, :k], axis=1)
+                for missing_left in (False, True):
+                    gl = g_left + (g[:, -1:] if missing_left else 0.0)
+                    hl = h_left + (h[:, -1:] if missing_left else 0.0)
+                    gr = g_node[:, None] - gl
+                    hr = h_node[:, None] - hl
+                    gain = gl ** 2 / (hl + L2) + gr ** 2 / (hr + L2) - parent[:, None]
+                    gain = np.where((hl >= MIN_HESSIAN) & (hr >= MIN_HESSIAN), gain, 0.0)
+                    j = np.argmax(gain, axis=1)
+                    for n in range(count):
+                        if gain[n, j[n]] > best[n][0]:
+                            best[n] = (gain[n, j[n]], (f, int(keys[f][j[n]]), float(splits[f][j[n]]),
+                                                       missing_left))
+            go_right = np.ones(events, dtype=bool)
+            for n in range(count):
+                choice = best[n][1]
+                if choice is None:
+                    # Pass-through node, every event goes right
+                    nodes.append((1, 0, 0))
+                    continue
+                f, key, split, missing_left = choice
+                nodes.append((0 if missing_left else 1, f, key))
+                here = node == n
+                column = x[here, f]
+                go_right[here] = np.where(np.isnan(column), not missing_left, column >= split)
+            node = 2 * node + go_right
+        leaves_count = 1 << FIT_DEPTH
+        g_leaf = np.bincount(node, grad, leaves_count)
+        h_leaf = np.bincount(node, hess, leaves_count)
+        leaves = np.round(-LEARNING_RATE * g_leaf / (h_leaf + L2) * SCALE).clip(-32768, 32767).astype(int)
+        score = score + leaves[node] / SCALE
+        trees.append((nodes, leaves.tolist()))
+    return round(base * SCALE), trees
+
+
+# =============================================================================
+# Tables
+# =============================================================================
+
+def pad(nodes, leaves):
+    """A depth-5 tree as the block's full depth-6 tree."""
+    full = list(nodes) + [(1, 0, 0)] * 32
+    full_leaves = [leaves[n // 2] for n in range(64)]
+    return full, full_leaves
+
+
+def cut(index, threshold, op_less=False, feature=True):
+    return threshold & 0xFFFFFF, (int(op_less) << 8) | (int(feature) << 7) | index
+
+
+def tables(base, trees):
+    words = []
+    zero_tree = ([(1, 0, 0)] * 63, [0] * 64)
+    for lane in range(gen_ensemble.LANES):
+        block = lane * gen_ensemble.LANE_WORDS
+        for t in range(gen_ensemble.TREES):
+            g = lane * gen_ensemble.TREES + t
+            nodes, leaves = pad(*trees[g]) if g < len(trees) else zero_tree
+            for h, (dflt, f, key) in enumerate(nodes):
+                words.append((block + 64 * t + h, (dflt << 23) | (f << 16) | key))
+            for row in range(32):
+                value = (leaves[2 * row] & 0xFFFF) | ((leaves[2 * row + 1] & 0xFFFF) << 16)
+                words.append((block + gen_ensemble.LEAF_ROW0 + 32 * t + row, value))
+        words.append((block + gen_ensemble.CLASS_WORD, 0))
+    for c in range(4):
+        words.append((gen_ensemble.BASE_SCORE0 + c, (base if c == 0 else 0) & 0xFFFFFF))
+
+    # Menu: BDT working points, a jet and a lepton threshold, pair masses, a rare veto
+    mass_cut = int(features.quantize(58, (0.7 * MASS) ** 2))
+    menu_cuts = [
+        cut(0, 2 * int(SCALE), feature=False),
+        cut(0, 0, feature=False),
+        cut(0, -int(SCALE), feature=False),
+        cut(0, 150),
+        cut(53, 120),
+        cut(58, mass_cut),
+        cut(58 + 3 * 6, mass_cut),
+        cut(58 + 3 * 7, mass_cut),
+        cut(52, 3000),
+        cut(40, 6),
+    ]
+    for j in range(gen_ensemble.CUTS):
+        threshold, config = menu_cuts[j] if j < len(menu_cuts) else (0, 0)
+        words.append((gen_ensemble.CUT0 + 2 * j, threshold))
+        words.append((gen_ensemble.CUT0 + 2 * j + 1, config))
+    triggers = {0: ([0], 0, 1), 1: ([1, 3], 0, 1), 2: ([2], 0, 10), 3: ([5, 6, 7], 1, 1),
+                4: ([4], 0, 3), 5: ([8, 9], 0, 1)}
+    for i in range(gen_ensemble.TRIGGERS):
+        members, mode, prescale = triggers.get(i, ([], 0, 1))
+        mask = sum(1 << j for j in members)
+        words.append((gen_ensemble.TRIG0 + 4 * i, mask & 0xFFFFFFFF))
+        words.append((gen_ensemble.TRIG0 + 4 * i + 1, mask >> 32))
+        words.append((gen_ensemble.TRIG0 + 4 * i + 2, mode))
+        words.append((gen_ensemble.PRESCALE0 + i, prescale))
+    return words, 1 << 5, 0b11111
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def build(ensemble_path, events_path, seed, events):
+    """Fit on one sample and write the ensemble and a separate test sample."""
+    train_rng = np.random.default_rng([seed, 1])
+    test_rng = np.random.default_rng([seed, 2])
+    train_words, train_labels = make_events(train_rng, TRAIN_EVENTS, 0.5)
+    x = features.float_features(train_words, np.full(TRAIN_EVENTS, 0xFF))
+    base, trees = fit(x, train_labels.astype(np.float64))
+    words, veto, accept = tables(base, trees)
+    test_words, test_labels = make_events(test_rng, events, SIGNAL_SHARE)
+    with open(ensemble_path, "w", encoding="ascii") as out:
+        out.write("# Gravina-BDT ensemble, fitted by boost.py\n")
+        out.write(f"# seed {seed}, {len(trees)} trees of depth {FIT_DEPTH}, {TRAIN_EVENTS} training events\n")
+        out.write(f"veto_mask 0x{veto:016x}\n")
+        out.write(f"accept_mask 0x{accept:016x}\n")
+        for word, value in words:
+            out.write(f"0x{word:04x} 0x{value:08x}\n")
+    with open(events_path, "w", encoding="ascii") as out:
+        out.write("# Gravina-BDT object words, written by boost.py, not used by the fit\n")
+        for row, label in zip(test_words, test_labels):
+            out.write(f"# {'signal' if label else 'background'}\n")
+            out.write(" ".join(f"{int(w):016x}" for w in row) + "\n")
+    return test_labels
+
+
+def main(argv):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, default=108)
+    parser.add_argument("--events", type=int, default=2000)
+    parser.add_argument("--ensemble", required=True)
+    parser.add_argument("--objects", required=True)
+    args = parser.parse_args(argv)
+    build(args.ensemble, args.objects, args.seed, args.events)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))

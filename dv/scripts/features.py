@@ -1,0 +1,238 @@
+# =============================================================================
+# features.py : float and key feature vectors of lane object words
+# =============================================================================
+"""Feature vectors of events given as the 56 object words of the aligned read.
+
+float_features() gives the physical quantities in float64 (pT and sums in LSB,
+eta in eta units, phi and delta-phi in radians, delta-eta in eta units, mass
+squared in pT LSB squared), with NaN for an invalid entry. key_features() gives
+the 16-bit keys of the interface specification (section 7.1), with the mass code
+rounded from the exact mass squared.
+"""
+
+import math
+
+import numpy as np
+
+FEATURES = 128
+SLOTS = 56
+OBJ_WORDS = 7
+LEAD = 10
+PHI_LSB = 2.0 * math.pi / 4096.0
+ETA_LSB = 1.0 / 256.0
+
+# Slot type per slot, and the leading-object selection per type
+SLOT_TYPE = np.array([1] * 16 + [2] * 16 + [3] * 8 + [4] * 8 + [5] * 8)
+TYPE_BLOCKS = [(0, 16, 4), (16, 16, 2), (32, 8, 2), (40, 8, 2)]
+
+# Pair table as leading-object numbers (j0-j3 0-3, e0 e1 4 5, m0 m1 6 7, t0 t1 8 9)
+PAIRS = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3), (4, 5), (6, 7), (8, 9),
+         (0, 4), (0, 5), (1, 4), (1, 5), (0, 6), (0, 7), (1, 6), (1, 7), (0, 8),
+         (1, 8), (4, 6), (4, 7), (5, 6), (4, 8), (6, 8)]
+
+
+def kind(feature):
+    """Physical kind of a feature entry."""
+    if feature < 40:
+        return ("pt", "eta", "phi", "quality")[feature % 4]
+    if feature < 44:
+        return "count"
+    if feature < 54:
+        return "pt"
+    if feature < 56:
+        return "phi"
+    return ("deta", "dphi", "mass")[(feature - 56) % 3]
+
+
+KINDS = [kind(f) for f in range(FEATURES)]
+
+
+# =============================================================================
+# Mass-squared code
+# =============================================================================
+
+def mass_code(m2):
+    """Code of section 7.6, rounded to 9 mantissa bits, ties away from zero."""
+    m2 = np.asarray(m2, dtype=np.float64)
+    fraction, exponent = np.frexp(np.where(m2 > 0, m2, 1.0))
+    mantissa = np.floor((2.0 * fraction - 1.0) * 512.0 + 0.5).astype(np.int64)
+    exponent = exponent.astype(np.int64) - 1 + 64
+    carry = mantissa == 512
+    mantissa = np.where(carry, 0, mantissa)
+    exponent = np.where(carry, exponent + 1, exponent)
+    code = (np.clip(exponent, 1, 127) << 9) | mantissa
+    return np.where(m2 > 0, code, 0)
+
+
+def mass_value(code):
+    """Value of a mass code. A code with exponent 0 and a nonzero mantissa is
+    not written by the encoder. As a threshold it lies between zero and the
+    smallest nonzero code, so it is given a value in that gap."""
+    code = np.asarray(code, dtype=np.int64)
+    exponent = code >> 9
+    mantissa = code & 511
+    value = (512.0 + mantissa) / 512.0 * np.exp2(exponent.astype(np.float64) - 64.0)
+    return np.where(exponent > 0, value, mantissa * 2.0 ** -80)
+
+
+# =============================================================================
+# Thresholds
+# =============================================================================
+
+def dequantize(feature, key):
+    """Float threshold of a key threshold, so that key < t matches x < value."""
+    key = np.asarray(key, dtype=np.int64)
+    kind_name = KINDS[feature]
+    if kind_name == "eta":
+        return (key - 2048) * ETA_LSB
+    if kind_name in ("phi", "dphi"):
+        return key * PHI_LSB
+    if kind_name == "deta":
+        return key * ETA_LSB
+    if kind_name == "mass":
+        return mass_value(key)
+    return key.astype(np.float64)
+
+
+def quantize(feature, value):
+    """Smallest key whose float threshold is at least value, within 0 to 65535."""
+    value = np.asarray(value, dtype=np.float64)
+    kind_name = KINDS[feature]
+    if kind_name == "eta":
+        key = np.ceil(value / ETA_LSB) + 2048
+    elif kind_name in ("phi", "dphi"):
+        key = np.ceil(value / PHI_LSB)
+    elif kind_name == "deta":
+        key = np.ceil(value / ETA_LSB)
+    elif kind_name == "mass":
+        key = mass_code(value).astype(np.float64)
+        key = np.where(mass_value(key) < value, key + 1, key)
+    else:
+        key = np.ceil(value)
+    return np.clip(key, 0, 65535).astype(np.int64)
+
+
+# =============================================================================
+# Objects
+# =============================================================================
+
+def decode(words, lane_good):
+    """Valid bits and integer fields of every slot.
+
+    words is an (events, 56) uint64 array, lane_good an (events,) mask of good
+    lanes, one bit per lane."""
+    words = np.asarray(words, dtype=np.uint64)
+    lanes = np.arange(SLOTS) // OBJ_WORDS
+    good = ((np.asarray(lane_good, dtype=np.int64)[:, None] >> lanes[None, :]) & 1) == 1
+    present = ((words >> np.uint64(63)) & np.uint64(1)) == 1
+    types = ((words >> np.uint64(60)) & np.uint64(7)).astype(np.int64)
+    valid = good & present & (types == SLOT_TYPE[None, :])
+    pt = ((words >> np.uint64(44)) & np.uint64(0xFFFF)).astype(np.int64)
+    eta = ((words >> np.uint64(32)) & np.uint64(0xFFF)).astype(np.int64)
+    eta = np.where(eta >= 2048, eta - 4096, eta)
+    phi = ((words >> np.uint64(20)) & np.uint64(0xFFF)).astype(np.int64)
+    quality = (words & np.uint64(0xFFFF)).astype(np.int64)
+    zero = ~valid
+    return dict(valid=valid, pt=np.where(zero, 0, pt), eta=np.where(zero, 0, eta),
+                phi=np.where(zero, 0, phi), quality=np.where(zero, 0, quality))
+
+
+def leading(objects):
+    """Leading objects (events, 10) per field and the counts (events, 4)."""
+    valid, pt = objects["valid"], objects["pt"]
+    events = valid.shape[0]
+    rows = np.arange(events)[:, None]
+    picks, counts = [], []
+    for first, count, keep in TYPE_BLOCKS:
+        slots = np.arange(first, first + count)
+        # Valid first, then pT down, then slot up
+        rank = (valid[:, slots].astype(np.int64) << 22) | (pt[:, slots] << 6) | (63 - slots)[None, :]
+        order = np.argsort(-rank, axis=1, kind="stable")[:, :keep]
+        picks.append(first + order)
+        counts.append(valid[:, slots].sum(axis=1))
+    slot = np.concatenate(picks, axis=1)
+    lead = {name: objects[name][rows, slot] for name in ("valid", "pt", "eta", "phi", "quality")}
+    return lead, np.stack(counts, axis=1)
+
+
+# =============================================================================
+# Feature vectors
+# =============================================================================
+
+def pair_quantities(lead):
+    """Delta-eta, wrapped delta-phi and mass squared of the 24 pairs, in float."""
+    a = np.array([p[0] for p in PAIRS])
+    b = np.array([p[1] for p in PAIRS])
+    eta = lead["eta"] * ETA_LSB
+    phi = lead["phi"] * PHI_LSB
+    pt = lead["pt"].astype(np.float64)
+    deta = np.abs(eta[:, a] - eta[:, b])
+    dphi = np.abs(phi[:, a] - phi[:, b])
+    dphi = np.where(dphi > math.pi, 2.0 * math.pi - dphi, dphi)
+    m2 = 4.0 * pt[:, a] * pt[:, b] * (np.sinh(deta / 2.0) ** 2 + np.sin(dphi / 2.0) ** 2)
+    valid = lead["valid"][:, a] & lead["valid"][:, b]
+    return deta, dphi, m2, valid
+
+
+def float_features(words, lane_good, pairwise=True):
+    """(events, 128) float64 features, NaN where the entry is invalid."""
+    objects = decode(words, lane_good)
+    lead, counts = leading(objects)
+    events = counts.shape[0]
+    x = np.full((events, FEATURES), np.nan)
+    lv = lead["valid"]
+    x[:, 0:40:4] = np.where(lv, lead["pt"], np.nan)
+    x[:, 1:40:4] = np.where(lv, lead["eta"] * ETA_LSB, np.nan)
+    x[:, 2:40:4] = np.where(lv, lead["phi"] * PHI_LSB, np.nan)
+    x[:, 3:40:4] = np.where(lv, lead["quality"], np.nan)
+    x[:, 40:44] = counts
+    sums = np.arange(48, 56)
+    x[:, 44:52] = np.where(objects["valid"][:, sums], objects["pt"][:, sums], np.nan)
+    x[:, 52] = np.where(lv[:, 0:4], lead["pt"][:, 0:4], 0).sum(axis=1)
+    x[:, 53] = np.where(lv[:, 4:8], lead["pt"][:, 4:8], 0).sum(axis=1)
+    for entry, slot in ((54, 50), (55, 51)):
+        x[:, entry] = np.where(objects["valid"][:, slot], objects["phi"][:, slot] * PHI_LSB, np.nan)
+    if pairwise:
+        deta, dphi, m2, valid = pair_quantities(lead)
+        x[:, 56::3] = np.where(valid, deta, np.nan)
+        x[:, 57::3] = np.where(valid, dphi, np.nan)
+        x[:, 58::3] = np.where(valid, m2, np.nan)
+    return x
+
+
+def key_features(words, lane_good, pairwise=True):
+    """(events, 128) keys and valid bits of section 7, the mass code rounded
+    from the exact mass squared."""
+    objects = decode(words, lane_good)
+    lead, counts = leading(objects)
+    events = counts.shape[0]
+    keys = np.zeros((events, FEATURES), dtype=np.int64)
+    valid = np.zeros((events, FEATURES), dtype=bool)
+    lv = lead["valid"]
+    for field, values in enumerate((lead["pt"], lead["eta"] + 2048, lead["phi"], lead["quality"])):
+        keys[:, field:40:4] = values
+        valid[:, field:40:4] = lv
+    keys[:, 40:44] = counts
+    valid[:, 40:44] = True
+    sums = np.arange(48, 56)
+    keys[:, 44:52] = objects["pt"][:, sums]
+    valid[:, 44:52] = objects["valid"][:, sums]
+    keys[:, 52] = np.minimum(np.where(lv[:, 0:4], lead["pt"][:, 0:4], 0).sum(axis=1), 65535)
+    keys[:, 53] = np.minimum(np.where(lv[:, 4:8], lead["pt"][:, 4:8], 0).sum(axis=1), 65535)
+    valid[:, 52:54] = True
+    for entry, slot in ((54, 50), (55, 51)):
+        keys[:, entry] = objects["phi"][:, slot]
+        valid[:, entry] = objects["valid"][:, slot]
+    if pairwise:
+        a = np.array([p[0] for p in PAIRS])
+        b = np.array([p[1] for p in PAIRS])
+        dphi = (lead["phi"][:, a] - lead["phi"][:, b]) % 4096
+        dphi = np.where(dphi > 2048, 4096 - dphi, dphi)
+        _, _, m2, pair_valid = pair_quantities(lead)
+        keys[:, 56::3] = np.abs(lead["eta"][:, a] - lead["eta"][:, b])
+        keys[:, 57::3] = dphi
+        keys[:, 58::3] = mass_code(m2)
+        for offset in range(3):
+            valid[:, 56 + offset::3] = pair_valid
+    keys = np.where(valid, keys, 0)
+    return keys, valid
