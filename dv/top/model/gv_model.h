@@ -148,6 +148,34 @@ struct Feature {
   uint16_t key   = 0;
 };
 
+// =============================================================================
+// Pairwise entries
+// =============================================================================
+
+struct MassEntry {
+  int64_t base  = 0;
+  int64_t slope = 0;
+  int64_t curve = 0;
+  int     exp   = 0;
+};
+
+struct MassTable {
+  std::vector<MassEntry> segment;
+  std::vector<MassEntry> direct;
+};
+
+struct MassTerm {
+  uint64_t mantissa = 0;
+  int      exp      = 0;
+};
+
+const MassTable& sinhTable();
+const MassTable& sinTable();
+MassTerm massTerm(const MassTable& table, uint32_t argument);
+uint16_t massCode(uint16_t pt_a, uint16_t pt_b, uint16_t deta, uint16_t dphi);
+double   massValue(uint16_t code);
+void     pairFeatures(const Object lead[kLeadObjects], bool pairwise_en, Feature* out);
+
 struct EventResult {
   uint32_t  number     = 0;
   uint64_t  marker_edge = 0;

@@ -4,8 +4,11 @@
 
 #include "model_selftest.h"
 
+#include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstring>
+#include <string>
 
 #include "gv_model.h"
 
@@ -95,6 +98,122 @@ void checkKeys(Checker& check) {
   check.equal("saturate high", saturateScore(8388608), kScoreMax);
   check.equal("saturate low", saturateScore(-8388609), kScoreMin);
   check.equal("no saturation at the limit", saturateScore(8388607), 8388607);
+}
+
+// Mass code worked examples, directed pairs and the accuracy bound
+void checkPairwise(Checker& check) {
+  struct Example {
+    uint16_t pt_a, pt_b, deta, dphi;
+    uint64_t m_s;
+    int k_s;
+    uint64_t m_c;
+    int k_c;
+    uint16_t code;
+  };
+  const Example examples[] = {
+      {100, 200, 300, 1000, 50390, 30, 63123, 30, 0xA01D},  {9, 9, 0, 1, 0, 0, 40426, 11, 0x671F},
+      {65535, 65535, 4095, 2048, 69150, 52, 32768, 32, 0xEE1C}, {1000, 3, 2047, 17, 47479, 41, 45634, 19, 0xAE1F},
+      {12345, 678, 31, 32, 61579, 23, 40418, 21, 0xA22F},   {40, 25, 0, 2048, 0, 0, 32768, 32, 0x97E8},
+      {1, 1, 1, 0, 32768, 14, 0, 0, 0x6000}};
+  char what[96];
+  for (const Example& x : examples) {
+    const MassTerm eta_term = massTerm(sinhTable(), x.deta);
+    const MassTerm phi_term = massTerm(sinTable(), x.dphi);
+    std::snprintf(what, sizeof what, "mass example %u %u %u %u", x.pt_a, x.pt_b, x.deta, x.dphi);
+    check.equal((std::string(what) + " M_S").c_str(), static_cast<long long>(eta_term.mantissa),
+                static_cast<long long>(x.m_s));
+    check.equal((std::string(what) + " K_S").c_str(), eta_term.exp, x.k_s);
+    check.equal((std::string(what) + " M_C").c_str(), static_cast<long long>(phi_term.mantissa),
+                static_cast<long long>(x.m_c));
+    check.equal((std::string(what) + " K_C").c_str(), phi_term.exp, x.k_c);
+    check.equal((std::string(what) + " code").c_str(), massCode(x.pt_a, x.pt_b, x.deta, x.dphi), x.code);
+  }
+
+  // Table fields within their widths, curve signed
+  for (const MassTable* table : {&sinhTable(), &sinTable()}) {
+    for (const auto* entries : {&table->segment, &table->direct}) {
+      for (size_t i = 0; i < entries->size(); ++i) {
+        const MassEntry& entry = (*entries)[i];
+        const bool fits = entry.base >= 0 && entry.base < (1 << 17) && entry.slope >= 0 &&
+                          entry.slope < (1 << 20) && entry.curve >= -(1 << 14) && entry.curve < (1 << 14) &&
+                          entry.exp >= 0 && entry.exp < 64;
+        std::snprintf(what, sizeof what, "%s %s entry %zu fits its fields", table == &sinhTable() ? "sinh" : "sin",
+                      entries == &table->segment ? "segment" : "direct", i);
+        check.equal(what, fits, 1);
+      }
+    }
+  }
+
+  // Directed pairs through the pairwise entries of j0 and j1 (pair 0)
+  struct Pair {
+    const char* name;
+    bool valid_a, valid_b;
+    uint16_t pt_a, eta_a, phi_a, pt_b, eta_b, phi_b;
+    bool valid;
+    uint16_t deta, dphi, code;
+  };
+  const Pair pairs[] = {
+      {"dphi across the wrap", true, true, 100, 0, 4095, 50, 0, 1, true, 0, 2, massCode(100, 50, 0, 2)},
+      {"dphi at pi", true, true, 100, 0, 0, 50, 0, 2048, true, 0, 2048, massCode(100, 50, 0, 2048)},
+      {"dphi 2047 past the wrap", true, true, 100, 0, 1, 50, 0, 2050, true, 0, 2047, massCode(100, 50, 0, 2047)},
+      {"deta extreme", true, true, 30, 0x800, 7, 40, 0x7FF, 7, true, 4095, 0, massCode(30, 40, 4095, 0)},
+      {"deta extreme reversed", true, true, 30, 0x7FF, 7, 40, 0x800, 7, true, 4095, 0, massCode(30, 40, 4095, 0)},
+      {"pT 0", true, true, 0, 10, 20, 500, 300, 900, true, 290, 880, 0},
+      {"pT 9 9 at dphi 1 LSB", true, true, 9, 0, 100, 9, 0, 101, true, 0, 1, 0x671F},
+      {"pT 65535 65535 at deta 4095 dphi pi", true, true, 65535, 0x800, 0, 65535, 0x7FF, 2048, true, 4095, 2048,
+       0xEE1C},
+      {"collinear", true, true, 500, 0x123, 77, 700, 0x123, 77, true, 0, 0, 0},
+      {"object b invalid", true, false, 100, 0, 0, 0, 0, 0, false, 0, 0, 0},
+      {"object a invalid", false, true, 0, 0, 0, 100, 5, 5, false, 0, 0, 0},
+  };
+  for (const Pair& x : pairs) {
+    Object lead[kLeadObjects];
+    lead[0].valid = x.valid_a;
+    lead[0].pt = x.pt_a;
+    lead[0].eta = x.eta_a;
+    lead[0].phi = x.phi_a;
+    lead[1].valid = x.valid_b;
+    lead[1].pt = x.pt_b;
+    lead[1].eta = x.eta_b;
+    lead[1].phi = x.phi_b;
+    for (int build = 0; build < 2; ++build) {
+      Feature feat[kFeatures];
+      pairFeatures(lead, build == 1, feat);
+      const bool valid = x.valid && build == 1;
+      const uint16_t keys[3] = {x.deta, x.dphi, x.code};
+      for (int k = 0; k < 3; ++k) {
+        std::snprintf(what, sizeof what, "%s, entry %d, %s", x.name, 56 + k,
+                      build ? "pairwise build" : "build without the pairwise unit");
+        check.equal((std::string(what) + " valid").c_str(), feat[56 + k].valid, valid);
+        check.equal((std::string(what) + " key").c_str(), feat[56 + k].key, valid ? keys[k] : 0);
+      }
+      // Every other pair has an invalid object
+      for (int e = 59; e < kFeatures; ++e)
+        if (feat[e].valid) check.equal("pair entry without objects", e, -1);
+    }
+  }
+
+  // Relative error at most 2^-7 with both pT above 8 LSB
+  uint64_t state = 0x9E3779B97F4A7C15ull;
+  auto next = [&state]() {
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return state;
+  };
+  double worst = 0.0;
+  for (int i = 0; i < 20000; ++i) {
+    const uint64_t bits = next();
+    const uint16_t pt_a = uint16_t(9 + (bits % 65527));
+    const uint16_t pt_b = uint16_t(9 + ((bits >> 16) % 65527));
+    const uint16_t deta = uint16_t((bits >> 32) % 4096);
+    const uint16_t dphi = uint16_t((bits >> 44) % 2049);
+    if (deta == 0 && dphi == 0) continue;
+    const double exact =
+        4.0 * pt_a * pt_b * (std::pow(std::sinh(deta / 512.0), 2) + std::pow(std::sin(3.14159265358979323846 * dphi / 4096.0), 2));
+    worst = std::max(worst, std::fabs(massValue(massCode(pt_a, pt_b, deta, dphi)) - exact) / exact);
+  }
+  check.equal("mass code relative error within 2^-7", worst <= 1.0 / 128.0, 1);
 }
 
 // Two events through the tree and menu path of a one-lane model
@@ -380,6 +499,7 @@ bool modelSelfTest() {
   Checker check;
   checkCrcAndWords(check);
   checkKeys(check);
+  checkPairwise(check);
   checkTreesAndMenu(check);
   checkPrescalesAndRules(check);
   checkAlignment(check);
