@@ -65,51 +65,58 @@ def mass_code(m2):
 
 
 def mass_value(code):
-    """Value of a mass code. A code with exponent 0 and a nonzero mantissa is
-    not written by the encoder. As a threshold it lies between zero and the
-    smallest nonzero code, so it is given a value in that gap."""
+    """Value of a mass code, zero for exponent 0."""
     code = np.asarray(code, dtype=np.int64)
     exponent = code >> 9
-    mantissa = code & 511
-    value = (512.0 + mantissa) / 512.0 * np.exp2(exponent.astype(np.float64) - 64.0)
-    return np.where(exponent > 0, value, mantissa * 2.0 ** -80)
+    value = (512.0 + (code & 511)) / 512.0 * np.exp2(exponent.astype(np.float64) - 64.0)
+    return np.where(exponent > 0, value, 0.0)
 
 
 # =============================================================================
 # Thresholds
 # =============================================================================
 
+# Every key but the mass code is an exact multiple of its LSB, so the float
+# threshold of key t sits half an LSB below t, where no value can lie. The
+# mass threshold T sits where exact rounding moves from code T - 1 to T. A
+# code with exponent 0 and a nonzero mantissa is never written, so such a
+# threshold lies between zero and the smallest nonzero code.
+
+LSB = {"eta": ETA_LSB, "phi": PHI_LSB, "dphi": PHI_LSB, "deta": ETA_LSB}
+OFFSET = {"eta": 2048}
+
+
+def mass_threshold(key):
+    key = np.asarray(key, dtype=np.int64)
+    lower = mass_value(np.maximum(key - 1, 0))
+    boundary = (lower + mass_value(key)) / 2.0
+    tiny = (key & 511) * 2.0 ** -80
+    return np.where(key == 0, -1.0, np.where(key >> 9 == 0, tiny, boundary))
+
+
 def dequantize(feature, key):
     """Float threshold of a key threshold, so that key < t matches x < value."""
     key = np.asarray(key, dtype=np.int64)
     kind_name = KINDS[feature]
-    if kind_name == "eta":
-        return (key - 2048) * ETA_LSB
-    if kind_name in ("phi", "dphi"):
-        return key * PHI_LSB
-    if kind_name == "deta":
-        return key * ETA_LSB
     if kind_name == "mass":
-        return mass_value(key)
-    return key.astype(np.float64)
+        return mass_threshold(key)
+    return (key - OFFSET.get(kind_name, 0) - 0.5) * LSB.get(kind_name, 1.0)
 
 
 def quantize(feature, value):
     """Smallest key whose float threshold is at least value, within 0 to 65535."""
     value = np.asarray(value, dtype=np.float64)
     kind_name = KINDS[feature]
-    if kind_name == "eta":
-        key = np.ceil(value / ETA_LSB) + 2048
-    elif kind_name in ("phi", "dphi"):
-        key = np.ceil(value / PHI_LSB)
-    elif kind_name == "deta":
-        key = np.ceil(value / ETA_LSB)
-    elif kind_name == "mass":
-        key = mass_code(value).astype(np.float64)
-        key = np.where(mass_value(key) < value, key + 1, key)
+    if kind_name == "mass":
+        tiny = np.ceil(np.clip(value, -1.0, 511.0 * 2.0 ** -80) * 2.0 ** 80)
+        key = np.where(value <= 511.0 * 2.0 ** -80, tiny, mass_code(value))
     else:
-        key = np.ceil(value)
-    return np.clip(key, 0, 65535).astype(np.int64)
+        key = np.ceil(value / LSB.get(kind_name, 1.0) + 0.5) + OFFSET.get(kind_name, 0)
+    key = np.clip(key, 0, 65535).astype(np.int64)
+    for _ in range(2):
+        key = np.where((dequantize(feature, key) < value) & (key < 65535), key + 1, key)
+        key = np.where((key > 0) & (dequantize(feature, np.maximum(key - 1, 0)) >= value), key - 1, key)
+    return key
 
 
 # =============================================================================
