@@ -420,14 +420,97 @@ is monotonic as an unsigned number and covers 2\ :sup:`-63` to just below
 
 * m2 is zero exactly when pT_a or pT_b is zero, or deta and dphi are both zero.
   Such a pair gets code 0 (and is still valid).
-* Otherwise the value is rounded to 9 mantissa bits, to nearest with ties away
-  from zero, and a carry out of the mantissa increments the exponent.
+* Otherwise the code is formed by the integer steps below. They round to 9
+  mantissa bits, to nearest with ties away from zero, and a carry out of the
+  mantissa increments the exponent.
 * The relative error of the code against the exact m2 is at most 2\ :sup:`-7`
   wherever both pT values exceed 8 LSB.
 
-The fixed-point tables and intermediate widths that make the code exact to the
-bit are specified with the pairwise unit. Until it is built, the pairwise entries
-are invalid in every build.
+The steps define the code to the bit, so a model that follows them gives the
+same code as the block for every input. In these steps a >> s is
+a right shift that drops the low bits (floor division by 2\ :sup:`s`), rnd(x) is
+floor(x + 1/2), and bitlen(n) is the number of bits of n without leading zeros
+(bitlen(0) = 0). With v\ :sub:`S`\ (d) = sinh\ :sup:`2`\ (d / 512) for the delta-eta d
+in LSB (0 to 4095) and v\ :sub:`C`\ (t) = sin\ :sup:`2`\ (pi t / 4096) for the
+delta-phi t in LSB (0 to 2048), the mass squared is m2 = 4 pT_a pT_b
+(v\ :sub:`S`\ (d) + v\ :sub:`C`\ (t)).
+
+1. Terms. Each of the two terms is formed as a mantissa M of 18 bits and an
+   exponent K of 6 bits, with the value M * 2\ :sup:`K-47`. The argument (d or
+   t) is split into the segment i = argument >> 5 and the offset f = argument mod
+   32. For i = 0, M and K are the base and exp fields of direct entry f. For
+   i > 0, the segment entry i gives R = base * 2\ :sup:`8` + f * slope +
+   f\ :sup:`2` * curve (a signed sum that is never negative), M = R >> 8 and K =
+   exp. An argument of 0 gives M = 0 and K = 0, and every other argument gives
+   2\ :sup:`15` <= M < 2\ :sup:`18`.
+2. Sum. The base term is the term with the larger K, or the delta-eta term when
+   both K are equal, and the other term is shifted to it: U = M\ :sub:`base` +
+   (M\ :sub:`other` >> (K\ :sub:`base` - K\ :sub:`other`)), which is below
+   2\ :sup:`19`. U is then cut to 16 bits with n = bitlen(U) - 16 (0 to 3) and
+   U\ :sub:`n` = U >> n.
+3. pT product. P = pT_a * pT_b is exact in 32 bits. With p = bitlen(P) - 1 (0 to
+   31), P\ :sub:`n` = P >> (p - 15) when p >= 15 and P\ :sub:`n` = P *
+   2\ :sup:`15-p` otherwise, so 2\ :sup:`15` <= P\ :sub:`n` < 2\ :sup:`16`.
+4. Product. X = U\ :sub:`n` * P\ :sub:`n`, exact in 32 bits, and x = bitlen(X) -
+   1, which is 30 or 31.
+5. Rounding. T = (X >> (x - 9)) + ((X >> (x - 10)) mod 2), which rounds X to 10
+   significant bits with ties away from zero. When T = 1024, T becomes 512 and x
+   becomes x + 1. The code has the exponent e = x + p + n + K\ :sub:`base` + 4 and
+   the mantissa m = T - 512, that is, the value 512 e + m.
+
+The code is 0 when P = 0 or when d and t are both 0 (U = 0), as stated above. For
+every other input e lies between 45 and 119, so the exponent is never clamped.
+
+Each of the two functions has a segment table and a direct table, with the
+entries listed below. Every entry has the four fields base, slope, curve (signed)
+and exp, of the widths given.
+
+===============  ==============  ============  ====  =====  =====  ===
+Table            Function        Entries       base  slope  curve  exp
+===============  ==============  ============  ====  =====  =====  ===
+sinh segment     v\ :sub:`S`     128 (0-127)   17    20     15     6
+sinh direct      v\ :sub:`S`     32 (0-31)     17    20     15     6
+sin segment      v\ :sub:`C`     65 (0-64)     17    20     15     6
+sin direct       v\ :sub:`C`     32 (0-31)     17    20     15     6
+===============  ==============  ============  ====  =====  =====  ===
+
+The entries are given by closed formulas of the exact function v (v\ :sub:`S` or
+v\ :sub:`C`, also evaluated past the argument range, for example at 4096 and at
+2080). The exponent of a positive value y is the integer E(y) with
+2\ :sup:`E(y)` <= y (1 + 2\ :sup:`-24`) < 2\ :sup:`E(y)+1`.
+
+* Segment entry i > 0, with v0 = v(32i), vh = v(32i + 16), v1 = v(32i + 32)
+  and e = E(v0): base = rnd(v0 * 2\ :sup:`15-e`), slope = rnd((4 vh - 3 v0 -
+  v1) / 32 * 2\ :sup:`23-e`), curve = rnd((v0 - 2 vh + v1) / 512 *
+  2\ :sup:`23-e`) and exp = e + 32.
+* Direct entry f > 0, with e = E(v(f)): base = rnd(v(f) * 2\ :sup:`15-e`),
+  slope = 0, curve = 0 and exp = e + 32.
+* Segment entry 0 and direct entry 0 are all zero. Segment entry 0 is never used.
+
+The values v\ :sub:`C`\ (1024) = 1/2 and v\ :sub:`C`\ (2048) = 1 are exact, and the
+factor 1 + 2\ :sup:`-24` in E places them in the right binade when they are
+computed in floating point. Every other value is more than 2\ :sup:`-20` (relative)
+away from a power of two, and every scaled value before rnd is more than
+2\ :sup:`-16` away from a tie, so an evaluation in IEEE double precision gives
+exactly these tables.
+
+The worked examples below can be used to check an implementation. Codes are in
+hexadecimal.
+
+=====  =====  ====  ====  =====  ===  =====  ===  ======
+pT_a   pT_b   d     t     M_S    K_S  M_C    K_C  code
+=====  =====  ====  ====  =====  ===  =====  ===  ======
+100    200    300   1000  50390  30   63123  30   0xA01D
+9      9      0     1     0      0    40426  11   0x671F
+65535  65535  4095  2048  69150  52   32768  32   0xEE1C
+1000   3      2047  17    47479  41   45634  19   0xAE1F
+12345  678    31    32    61579  23   40418  21   0xA22F
+40     25     0     2048  0      0    32768  32   0x97E8
+1      1      1     0     32768  14   0      0    0x6000
+=====  =====  ====  ====  =====  ===  =====  ===  ======
+
+In the first example U = 113513, n = 1, U\ :sub:`n` = 56756, P = 20000, p = 14,
+P\ :sub:`n` = 40000, X = 2270240000, x = 31 and T = 541, so e = 80 and m = 29.
 
 7.7 Hold time
 -------------
