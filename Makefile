@@ -39,7 +39,11 @@ SV_FILES     = $(shell find rtl dv -name '*.sv' | sort)
 # Units not yet in the file list, linted by lint-units only
 UNLISTED    := $(filter-out $(RTL_FILES) $(ASAP7_FILES),$(sort $(wildcard rtl/*.sv rtl/common/*.sv)))
 
-.PHONY: all ci lint lint-units test test-full mutants elab format format-check clean check-top check-files
+MASS_SEED  := 11
+MASS_PAIRS := 1800000
+MASS_MIN   := 1000000
+
+.PHONY: all ci lint check-tables lint-units test test-full mass mutants elab format format-check clean check-top check-files
 
 all: ci
 
@@ -60,7 +64,11 @@ check-top: check-files
 	  exit 1; \
 	fi
 
-lint: $(addprefix lint-build-,$(BUILDS))
+lint: check-tables $(addprefix lint-build-,$(BUILDS))
+
+# The generated table package must match its generator
+check-tables:
+	$(PYTHON) dv/scripts/gen_mass_tables.py --check rtl/gv_mass_pkg.sv
 
 lint-build-%: check-top
 	@echo "== lint $*: verilator"
@@ -99,6 +107,16 @@ test:
 # The 200,000-event physics run, outside the per-commit CI
 test-full:
 	$(PYTHON) dv/run_tests.py --full
+
+# Mass-squared accuracy over at least a million pairs with both pT above 8 LSB,
+# on the pairwise unit testbench that the test target builds
+mass:
+	$(PYTHON) dv/run_tests.py --test pair
+	@mkdir -p $(BUILD_DIR)/test/pair
+	$(BUILD_DIR)/test/pair/tb_pair +verilator+rand+reset+2 +verilator+seed+$(MASS_SEED) \
+	  +seed=$(MASS_SEED) +pairs=$(MASS_PAIRS) +min_pairs=$(MASS_MIN) | tee $(BUILD_DIR)/test/pair/mass.log
+	@grep -v '^- ' $(BUILD_DIR)/test/pair/mass.log | tail -n 1 | grep -q 'TEST PASSED' || \
+	  { echo "error: the mass-squared accuracy run failed"; exit 1; }
 
 # Deliberate one-line faults of the units listed in dv/mutants/ci_units.txt
 mutants:

@@ -57,6 +57,7 @@ Trailer verdict, flags updated            25 (used by the read)
 Aligned read, gv_link_align output        25 (see below)
 gv_unpack output                          26
 gv_sort output (3 stages)                 29
+gv_pair stages 1 to 4                     30 to 33
 gv_feat tree start pulse                  33
 gv_feat copy 0 holds the event            34 to 41
 gv_feat copy k holds the event            34+2k to 41+2k
@@ -349,3 +350,66 @@ signals are present.
   strobe (present at T+1), the record with its number (present at 56), and
   the FREEZE and RELEASE commands from ``gv_csr``. It returns SPY_STATUS and
   serves spy window reads with a fixed latency of at most four clocks.
+
+4. Pairwise unit
+================
+
+``gv_pair`` forms the 72 pairwise entries of the 24 pairs. Delta-eta and
+delta-phi are taken from ``i_lead`` with ``deta_abs`` and ``dphi_abs`` of
+``gv_pkg`` and held, with the pair valid bit, from the event's edge until the
+next event. Each pair has its own ``gv_pair_mass``, which computes the mass code
+in the integer steps of the interface specification (section 7.6). It holds one
+``gv_mass_term`` for the delta-eta term and one for the delta-phi term. The
+tables are constants of ``gv_mass_pkg``, which ``dv/scripts/gen_mass_tables.py``
+writes and ``make lint`` checks against its generator.
+
+.. code-block:: systemverilog
+
+   module gv_pair (
+     input  logic                        i_clk,
+     input  logic                        i_rst_n,
+     input  logic                        i_valid,   // present at 29
+     input  obj_t  [LEAD_OBJS-1:0]       i_lead,
+     output logic                        o_valid,   // present at 33
+     output feat_t [N_FEAT-F_PAIR0-1:0]  o_pair     // for the copy-0 load at 33
+   );
+
+The mass pipeline has no enables and no reset. Only the event strobe through it
+is reset, and ``gv_feat`` asserts that it meets the copy-0 load. The five stages
+and their longest paths are listed below, with the slow-corner figures of a
+16x16 multiply (1.5 ns) and a 32-bit add (1.1 ns). None of them has been timed.
+
+=====  ============  ==================================================  =========
+Stage  Present at    Work                                                Estimate
+=====  ============  ==================================================  =========
+1      30            pT product (16x16). In parallel, delta subtract     1.5 ns
+                     and absolute value, 128-entry table read, direct
+                     table select, offset square
+2      31            Term sum, one tree of 16 rows (base, 5 slope rows,  1.6 ns
+                     10 curve rows) and a 28-bit add. In parallel,
+                     product leading one and shift, exponent compare
+3      32            Term swap, 18-bit right shift, 19-bit add, leading  1.4 ns
+                     one of the top four bits and the cut to 16 bits
+4      33            16x16 product of the sum and the pT product, and    1.5 ns
+                     the exponent sum
+5      34 (copy 0)   Select of 10 bits, round increment, exponent        0.8 ns
+                     carry, zero and valid gating, copy-0 load select
+=====  ============  ==================================================  =========
+
+The slope and curve products and the base are written as one sum, so that
+synthesis can map them to one carry-save tree with a single carry-propagate
+adder. Stage 2 is the tightest stage if it does not.
+
+Each pair reads four constant tables, listed below, of 58 bits per entry. The
+logic is replicated 24 times, so the tables hold about 14 kbit of constants per
+pair. The area has not been measured.
+
+================  =======  ====================================================
+Table             Entries  Index
+================  =======  ====================================================
+MASS_SINH_SEG     128      delta-eta bits 11:5
+MASS_SINH_DIRECT  32       delta-eta bits 4:0, when bits 11:5 are zero
+MASS_SIN_SEG      65       delta-phi bits 11:5 (0 to 64)
+MASS_SIN_DIRECT   32       delta-phi bits 4:0, when bits 11:5 are zero
+================  =======  ====================================================
+

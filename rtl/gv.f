@@ -1,4 +1,5 @@
 rtl/gv_pkg.sv
+rtl/gv_mass_pkg.sv
 rtl/common/gv_delay.sv
 rtl/common/gv_ram_1r1w.sv
 rtl/common/gv_ram_1rw.sv
@@ -6,6 +7,9 @@ rtl/gv_lane_rx.sv
 rtl/gv_link_align.sv
 rtl/gv_unpack.sv
 rtl/gv_sort.sv
+rtl/gv_mass_term.sv
+rtl/gv_pair_mass.sv
+rtl/gv_pair.sv
 rtl/gv_feat.sv
 rtl/gv_lane_tables.sv
 rtl/gv_model_bank.sv

@@ -144,11 +144,18 @@ module gv_feat
   feat_t [LEVELS-1:0][PAIR_ENTRIES-1:0] pair_copy;
 
   if (PAIRWISE_EN) begin : g_pair
-    // The pairwise unit is not built yet, so its entries load invalid with key 0
+    logic                                       pair_valid;
     feat_t [PAIR_ENTRIES-1:0]                   pair_nxt;
     feat_t [      LEVELS-1:0][PAIR_ENTRIES-1:0] pair_r;
 
-    assign pair_nxt = '0;
+    gv_pair u_pair (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_info.valid),
+      .i_lead (i_sorted.lead),
+      .o_valid(pair_valid),
+      .o_pair (pair_nxt)
+    );
 
     always_ff @(posedge i_clk) begin
       if (copy_load[0]) pair_r[0] <= pair_nxt;
@@ -239,6 +246,11 @@ module gv_feat
 
     a_copy_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) holding[k] |-> $stable(o_feat[k]));
+  end
+
+  if (PAIRWISE_EN) begin : g_pair_check
+    a_pair_aligned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) g_pair.pair_valid == copy_load[0]);
   end
 
   if (!PAIRWISE_EN) begin : g_pair_off_check

@@ -91,6 +91,8 @@ module tb_feat;
     /* verilator no_inline_task */
     feat_vec_t vec;
     obj_t      obj;
+    obj_t      other;
+    bit        valid;
     int        ht;
     int        lepton;
     for (int i = 0; i < N_FEAT; i++) vec[i] = entry(0, 0);
@@ -114,7 +116,49 @@ module tb_feat;
     vec[53] = entry(1, (lepton > 65535) ? 65535 : lepton);
     vec[54] = entry(evt.sums[2].valid, int'(evt.sums[2].phi));
     vec[55] = entry(evt.sums[3].valid, int'(evt.sums[3].phi));
+
+    // Mass keys are checked against m2 by mass_ok, not by value
+    for (int p = 0; p < N_PAIRS; p++) begin
+      obj                        = evt.lead[PAIRS[p].a];
+      other                      = evt.lead[PAIRS[p].b];
+      valid                      = obj.valid && other.valid;
+      vec[F_PAIR0+3*p+PAIR_DETA] = entry(valid, deta_model(obj.eta, other.eta));
+      vec[F_PAIR0+3*p+PAIR_DPHI] = entry(valid, dphi_model(int'(obj.phi), int'(other.phi)));
+      vec[F_PAIR0+3*p+PAIR_MASS] = entry(valid, 0);
+    end
     return vec;
+  endfunction
+
+  // m2 in pT LSB squared, from the pair's fields
+  function automatic real mass_model(input obj_t a, input obj_t b);
+    real deta;
+    real dphi;
+    deta = real'(deta_model(a.eta, b.eta)) / 256.0;
+    dphi = real'(dphi_model(int'(a.phi), int'(b.phi))) * 2.0 * 3.141592653589793 / 4096.0;
+    return 2.0 * real'(a.pt) * real'(b.pt) * ($cosh(deta) - $cos(dphi));
+  endfunction
+
+  function automatic real code_value(input logic [15:0] code);
+    if (code[15:9] == '0) return 0.0;
+    return real'(512 + int'(code[8:0])) / 512.0 * $pow(2.0, real'(int'(code[15:9]) - 64));
+  endfunction
+
+  // Zero exactly when m2 is zero, and within 2^-7 when both pT exceed 8 LSB
+  function automatic bit mass_ok(input obj_t a, input obj_t b, input logic [15:0] code);
+    real exact;
+    real seen;
+    real error;
+    exact = mass_model(a, b);
+    seen  = code_value(code);
+    if (a.pt == 0 || b.pt == 0 || (deta_model(
+        a.eta, b.eta
+      ) == 0 && dphi_model(
+        int'(a.phi), int'(b.phi)
+      ) == 0))
+      return code == '0;
+    if (code == '0) return 1'b0;
+    error = (seen > exact) ? (seen - exact) / exact : (exact - seen) / exact;
+    return (a.pt <= 8 || b.pt <= 8) || error <= 1.0 / 128.0;
   endfunction
 
   function automatic int lead_sum(input sorted_evt_t evt, input int first, input int last);
@@ -220,6 +264,7 @@ module tb_feat;
   int     driven;
   int     last_event_step;
   int     entries_checked;
+  int     masses_checked;
   int     events_checked;
   int     ht_saturated;
   int     ht_exact_max;
@@ -234,10 +279,12 @@ module tb_feat;
   endfunction
 
   task automatic check_outputs(input int m);
-    event_t evt;
-    int    idx;
-    logic  exp_start;
-    logic  exp_valid;
+    event_t    evt;
+    feat_vec_t expected;
+    int        mass;
+    int        idx;
+    logic      exp_start;
+    logic      exp_valid;
     for (int b = 0; b < BUILDS; b++) begin
       // Start pulse, present at T+33
       idx       = event_at(m - START_OFS, m - START_OFS);
@@ -268,12 +315,35 @@ module tb_feat;
         idx = event_at(m - HOLD_LAST - 2 * k, m - HOLD_FIRST - 2 * k);
         if (idx < 0) continue;
         evt = events[idx];
-        if (feat_out[b][k] !== evt.feat) begin
-          for (int f = 0; f < N_FEAT; f++) begin
-            if (feat_out[b][k][f] !== evt.feat[f]) begin
+        expected = evt.feat;
+        for (int p = 0; p < N_PAIRS; p++) begin
+          mass = F_PAIR0 + 3 * p + PAIR_MASS;
+          if (b == 0 && expected[mass].valid && feat_out[b][k][mass].valid === 1'b1) begin
+            if (!mass_ok(
+                evt.sorted.lead[PAIRS[p].a], evt.sorted.lead[PAIRS[p].b], feat_out[b][k][mass].key
+              )) begin
               $display("  stimulus tag %04h %s", evt.info.tag, sorted_str(evt.sorted));
-              $display("  expected valid %0d key %04h, seen valid %0d key %04h", evt.feat[f].valid,
-                       evt.feat[f].key, feat_out[b][k][f].valid, feat_out[b][k][f].key);
+              $display("  m2 %g, code %04h (%g)", mass_model(evt.sorted.lead[PAIRS[p].a],
+                                                             evt.sorted.lead[PAIRS[p].b]),
+                       feat_out[b][k][mass].key, code_value(feat_out[b][k][mass].key));
+              $fatal(1, "step %0d copy %0d pair %0d mass code out of bounds", m, k, p);
+            end
+            expected[mass].key = feat_out[b][k][mass].key;
+            masses_checked++;
+          end
+        end
+
+        // The build without the pairwise unit keeps every pairwise entry invalid
+        if (b == 1) begin
+          for (int f = F_PAIR0; f < N_FEAT; f++) expected[f] = '0;
+        end
+
+        if (feat_out[b][k] !== expected) begin
+          for (int f = 0; f < N_FEAT; f++) begin
+            if (feat_out[b][k][f] !== expected[f]) begin
+              $display("  stimulus tag %04h %s", evt.info.tag, sorted_str(evt.sorted));
+              $display("  expected valid %0d key %04h, seen valid %0d key %04h", expected[f].valid,
+                       expected[f].key, feat_out[b][k][f].valid, feat_out[b][k][f].key);
               $fatal(1, "step %0d build %0d copy %0d entry %0d mismatch, clock %0d of the hold", m,
                      b, k, f, m - evt.step - HOLD_FIRST - 2 * k);
             end
@@ -418,6 +488,7 @@ module tb_feat;
     driven           = 0;
     last_event_step  = -100;
     entries_checked  = 0;
+    masses_checked   = 0;
     events_checked   = 0;
     ht_saturated     = 0;
     ht_exact_max     = 0;
@@ -449,7 +520,9 @@ module tb_feat;
              LEVELS - 1, entries_checked);
     $display("tb_feat: HT saturated %0d, exactly 65535 %0d; lepton saturated %0d, exactly %0d",
              ht_saturated, ht_exact_max, lepton_saturated, lepton_exact_max);
+    $display("tb_feat: %0d mass codes checked against m2", masses_checked);
     if (events_checked < 3000) $fatal(1, "too few events checked: %0d", events_checked);
+    if (masses_checked < 10_000) $fatal(1, "too few mass codes checked: %0d", masses_checked);
     if (ht_saturated == 0 || ht_exact_max == 0 || lepton_saturated == 0 || lepton_exact_max == 0)
       $fatal(1, "saturation edge not reached");
     $display("TEST PASSED");

@@ -1,0 +1,106 @@
+// =============================================================================
+// gv_mass_term.sv : one mass-squared term from its segment tables
+// =============================================================================
+
+module gv_mass_term
+  import gv_pkg::*;
+  import gv_mass_pkg::*;
+#(
+  parameter bit SIN = 1'b0
+) (
+  input  logic                   i_clk,
+  input  logic                   i_rst_n,
+  input  logic                   i_valid,
+  input  logic [ MASS_ARG_W-1:0] i_arg,
+  output logic [MASS_KEXP_W-1:0] o_exp,    // one clock after i_arg
+  output logic [MASS_TERM_W-1:0] o_mant    // two clocks after i_arg
+);
+
+  localparam int unsigned SEGS = SIN ? MASS_SIN_SEGS : MASS_SINH_SEGS;
+  localparam int unsigned SQUARE_W = 2 * MASS_OFS_W;
+  localparam int unsigned SUM_W = MASS_BASE_W + MASS_EXTRA_W + 3;
+
+  // ===========================================================================
+  // Table lookup
+  // ===========================================================================
+
+  function automatic mass_seg_t segment(input logic [MASS_SEG_W-1:0] index);
+    if (32'(index) >= SEGS) return '0;
+    return SIN ? MASS_SIN_SEG[index] : MASS_SINH_SEG[index];
+  endfunction
+
+  function automatic mass_seg_t direct(input logic [MASS_OFS_W-1:0] index);
+    return SIN ? MASS_SIN_DIRECT[index] : MASS_SINH_DIRECT[index];
+  endfunction
+
+  logic      [MASS_SEG_W-1:0] seg;
+  logic      [MASS_OFS_W-1:0] offset;
+  mass_seg_t                  entry_nxt;
+
+  assign seg    = i_arg[MASS_ARG_W-1:MASS_OFS_W];
+  assign offset = i_arg[MASS_OFS_W-1:0];
+
+  // Direct entries carry zero slope and curve, so the offset can stay
+  assign entry_nxt = (seg == '0) ? direct(offset) : segment(seg);
+
+  mass_seg_t                  entry_r;
+  logic      [MASS_OFS_W-1:0] offset_r;
+  logic      [  SQUARE_W-1:0] square_r;
+
+  always_ff @(posedge i_clk) begin
+    entry_r  <= entry_nxt;
+    offset_r <= offset;
+    square_r <= SQUARE_W'(offset) * SQUARE_W'(offset);
+  end
+
+  assign o_exp = entry_r.exp;
+
+  // ===========================================================================
+  // Quadratic segment
+  // ===========================================================================
+
+  // One multiplier tree: the base row, five slope rows and ten curve rows
+  logic signed [SUM_W-1:0] base_row;
+  logic signed [SUM_W-1:0] slope_rows;
+  logic signed [SUM_W-1:0] curve_rows;
+  logic signed [SUM_W-1:0] sum;
+
+  assign base_row   = SUM_W'({entry_r.base, {MASS_EXTRA_W{1'b0}}});
+  assign slope_rows = SUM_W'(offset_r) * SUM_W'(entry_r.slope);
+  assign curve_rows = $signed(SUM_W'(square_r)) * SUM_W'(entry_r.curve);
+  assign sum        = base_row + slope_rows + curve_rows;
+
+  always_ff @(posedge i_clk) begin
+    o_mant <= sum[MASS_EXTRA_W+:MASS_TERM_W];
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic [            1:0] valid_r;
+  logic [MASS_KEXP_W-1:0] mant_exp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) valid_r <= '0;
+    else valid_r <= {valid_r[0], i_valid};
+  end
+
+  always_ff @(posedge i_clk) mant_exp_r <= entry_r.exp;
+
+  a_arg_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> (SIN ? (i_arg <= MASS_ARG_W'(2048)) : 1'b1));
+
+  a_sum_sign :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[0] |-> !sum[SUM_W-1]);
+
+  // Zero only for a zero argument, otherwise normalized to 15, 16 or 17 bits
+  a_mant_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    valid_r[1] |-> ((o_mant == '0) == (mant_exp_r == '0)) &&
+      ((o_mant == '0) || (o_mant >= MASS_TERM_W'(1 << (MASS_NORM_W - 1)))));
+`endif
+
+endmodule
