@@ -37,9 +37,9 @@ that could be missed.
      - high
      - 16-bit code with a 7-bit exponent and a 9-bit mantissa (interface
        section 7.6).
-     - Planned: mass accuracy test against NumPy float64 with both extreme pairs
-       and delta-phi across the wrap. The wrap itself is checked now by the
-       feature unit test (``feat``).
+     - Pairwise unit test (``pair``) with both extreme pairs and delta-phi
+       across the wrap, and ``make mass``, which compares the codes of more than
+       a million pairs with NumPy float64.
    * - 2
      - Swap arm whose access phase completes at the marker edge of the armed tag.
        The check sees the old newest tag and accepts, but the marker was already

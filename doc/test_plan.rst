@@ -40,7 +40,16 @@ sort         gv_unpack and gv_sort: ties, all absent, all valid, one type
              empty, bad lanes, back-to-back and every-clock events, reset
 feat         gv_feat: every entry of every level copy in its hold window, sum
              saturation, both builds, delta-phi and delta-eta helpers across the
-             wrap
+             wrap. Mass codes within 2^-7 of m2 computed in the testbench, and
+             zero exactly when m2 is zero.
+pair         gv_pair against a bit-exact Python implementation of the interface
+             specification (section 7.6), every pair and entry: delta-phi across
+             the wrap in both orders and half a turn apart, delta-eta at both
+             extremes, pT 0, pT 9 at delta-phi 1 LSB, pT 65535 at delta-eta
+             4095 LSB and delta-phi pi, collinear pairs, invalid objects, random
+             events, reset with an event in flight. The codes of 50,000 random
+             pairs are then compared with NumPy float64 (``make mass`` runs the
+             same check over more than a million pairs).
 tree         gv_tree_lane with gv_model_bank against an independent tree
              evaluator: every depth, all-invalid features, thresholds at and
              around the key, both banks, full occupancy, host writes under reads
@@ -72,9 +81,8 @@ part is built.
   disabled with a swap armed, then the other bank loaded and selected. Table reads
   and writes during the arm and the drain (refused). Prescale counters cleared at
   the first event of the new bank.
-* Pairwise features. Mass accuracy against NumPy float64 over random pairs, both
-  extreme pairs, and delta-phi across the wrap, and fixed-point accept agreement
-  against onnxruntime on at least 99.8% of events.
+* Fixed-point accept agreement against onnxruntime on at least 99.8% of
+  events.
 * Trigger rules. Rule windows never exceeded, checked by an assertion over every
   run, and the full history at run enable.
 * Readout. Records on the DAQ stream with backpressure, busy hysteresis and

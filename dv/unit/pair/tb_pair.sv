@@ -107,6 +107,7 @@ module tb_pair;
   int       pairs_valid;
   int       invalid_seen;
   int       wrap_seen;
+  int       resets;
 
   function automatic string obj_str(input obj_t obj);
     return $sformatf("{v=%0d pt=%0d eta=%03h phi=%03h}", obj.valid, obj.pt, obj.eta, obj.phi);
@@ -219,6 +220,7 @@ module tb_pair;
     pairs_valid    = 0;
     invalid_seen   = 0;
     wrap_seen      = 0;
+    resets         = 0;
     have_replay    = 1'b0;
     none           = '{default: '0};
     rst_n          = 1'b0;
@@ -242,6 +244,7 @@ module tb_pair;
         idle = $urandom_range(STAGES - 2);
         for (int c = 0; c < idle; c++) step(1'b0, none, 1'b1);
         step(1'b0, none, 1'b0);
+        resets++;
         replay      = evt;
         have_replay = 1'b1;
         continue;
@@ -256,9 +259,11 @@ module tb_pair;
 
     $display("tb_pair: %0d events checked, %0d valid and %0d invalid pairs, %0d across the wrap",
              events_checked, pairs_valid, invalid_seen, wrap_seen);
+    $display("tb_pair: %0d resets with an event in flight", resets);
     if (events_checked != events_total)
       $fatal(1, "%0d events checked out of %0d", events_checked, events_total);
-    if (invalid_seen == 0 || wrap_seen == 0) $fatal(1, "invalid or wrapped pairs not reached");
+    if (invalid_seen == 0 || wrap_seen == 0 || resets == 0)
+      $fatal(1, "invalid pairs, wrapped pairs or a reset in flight not reached");
 
     status = $system(
       $sformatf(

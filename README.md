@@ -43,6 +43,9 @@ Built and tested:
   frames, the marker rules and the aligned read at marker + 25.
 - Typed objects, the leading 4 jets, 2 e/gamma, 2 muons and 2 taus, and feature
   entries 0 to 55 (raw, counts, sums and derived) with six per-level copies.
+- The pairwise entries 56 to 127: delta-eta, wrapped delta-phi and the 16-bit
+  mass-squared code of the 24 pairs, from constant segment tables and 16x16
+  multiplies in five stages.
 - Two banks of every model table, with levels 0 to 2 in flops and levels 3 to 5
   and the leaf rows behind the RAM wrapper, and the table window on the inactive
   bank.
@@ -53,8 +56,7 @@ Built and tested:
 - The APB4 register block with run constants, error counters and the table
   window, and the C register header.
 
-Not built yet (see the known issues): the model swap on a tag, the pairwise
-feature entries 56 to 127 (delta-eta, delta-phi, mass squared), the trigger
+Not built yet (see the known issues): the model swap on a tag, the trigger
 rules, the DAQ readout stream, the rate counters and the spy buffer.
 
 ## Build and test
@@ -64,11 +66,12 @@ The per-commit check is `make ci`, which runs `make lint`, `make test`,
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default build and on the build without the pairwise unit, the spy buffer and multi-class scoring |
+| `make lint` | Verilator `-Wall` and slang on the default build and on the build without the pairwise unit, the spy buffer and multi-class scoring, and a check that the generated mass-squared table package matches its generator |
 | `make test` | Unit testbenches and top-level harness tests on fixed seeds, from random initial state, with assertions on |
 | `make elab` | Yosys `read_slang` of both builds, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt` |
 | `make test-full` | The 200,000-event physics run (outside CI) |
+| `make mass` | The mass-squared codes of the pairwise unit against NumPy float64 over more than a million pairs (outside CI) |
 
 `make test T=<name>` runs one test and `make lint-units` lints each module alone.
 `.ci/run` installs the Python packages into `build/venv`, checks the tools
@@ -84,6 +87,7 @@ The figures below were measured by the make target named with each.
 | Natural latency, marker to accept | at most 60 clocks, zero variation | 57 clocks (106.9 ns), variation 0 | `make test` (test `latency_57`) |
 | LATENCY at 255 | exact | 255 clocks, variation 0 | `make test` (test `latency_255`) |
 | Sustained rate, one event every 8 clocks | 200,000 events, none dropped | 200,000 events, none dropped, every decision and record matched | `make test-full` |
+| Mass-squared relative error, both pT above 8 LSB | at most 2^-7 | 2^-9.68 (1.22e-3) worst over 1,039,050 pairs, every code bit-exact to the specification | `make mass` |
 | Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 24 killed, 4 proved equivalent with eqy, 2 waived | `make mutants` |
 
 Timing at 533 MHz, area and layout have not been measured: `make synth` and
@@ -94,10 +98,7 @@ Timing at 533 MHz, area and layout have not been measured: `make synth` and
 - The model swap armed on a tag is not built. SWAP_CTRL arm and cancel writes
   are refused and SWAP_STATUS reads zero. The swap rules of the interface
   specification (section 13.2) are settled but untested.
-- The pairwise feature unit is not built. Entries 56 to 127 are invalid in every
-  build, as in the build without it, and the bit-exact mass-squared algorithm is
-  not yet specified. The mass-accuracy and float64 agreement targets are not
-  measured.
+- The float64 agreement target of the accept bits is not measured.
 - The trigger rules are not built. The RULE registers are stored and refused as
   run constants but have no effect, and the rule flags are zero.
 - The DAQ readout is not built. The stream stays idle (`o_daq_tvalid` low) and
@@ -105,15 +106,16 @@ Timing at 533 MHz, area and layout have not been measured: `make synth` and
 - The rate counters, boundary snapshots and the spy buffer are not built. RATE,
   SNAP_SEQ, SPY_STATUS, DAQ_STATUS and DAQ_DROPS read zero and SPY_CTRL writes are
   refused.
-- BUILD.PAIRWISE and BUILD.SPY report the build options, although neither unit
-  is built yet, and refused SWAP_CTRL writes leave SWAP_STATUS.CODE at zero.
+- BUILD.SPY reports the build option, although the spy buffer is not built
+  yet, and refused SWAP_CTRL writes leave SWAP_STATUS.CODE at zero.
 - The coverage, formal, synth and pnr targets do not exist yet. No timing figure
   exists for 533 MHz. Reading the RTL found these paths at risk, none of them
   measured: the tree-lane compare (RAM output, bank select, 128:1 feature select
   and 16-bit compare, with each feature copy driving all 32 lanes), the feature
-  cuts in gv_menu, both stages of gv_score, and the table read data gathered from
-  32 lanes. Reset reaches `o_dec_*` and the APB outputs without a register, so the
-  timing constraints must cover those paths.
+  cuts in gv_menu, both stages of gv_score, the table read data gathered from
+  32 lanes, and the term sum of the pairwise unit (a 16-row partial-product tree
+  and a 28-bit add in one stage). Reset reaches `o_dec_*` and the APB outputs
+  without a register, so the timing constraints must cover those paths.
 - With markers at least 8 clocks apart a lane never holds four frames, so the
   full-store rule of the alignment is never exercised by a test.
 - The reference model and the RTL are both written from the interface
