@@ -98,7 +98,7 @@ void Model::evaluate(EventResult& r) {
   r.feat[54] = feature(r.slots[48 + 2].valid, phiKey(r.slots[48 + 2].phi));
   r.feat[55] = feature(r.slots[48 + 3].valid, phiKey(r.slots[48 + 3].phi));
 
-  // Pairwise entries stay invalid until the pairwise unit is built
+  pairFeatures(r.lead, config_.pairwise_en, r.feat);
 
   // Trees
   int64_t sums[kClasses] = {};
