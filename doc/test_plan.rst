@@ -66,7 +66,40 @@ csr          APB behaviour, every register's reset value and access, every
 ==================
 
 The top-level tests are listed in ``dv/top/tests.txt``. The 200,000-event run is
-in ``dv/top/tests_full.txt`` and runs with ``make test-full``.
+in ``dv/top/tests_full.txt`` and runs with ``make test-full``. The tests whose
+names end in ``_pair`` use ensembles in which about half of the nodes and feature
+cuts read the pairwise entries 56 to 127, with thresholds drawn near the
+delta-eta, delta-phi and mass codes of the generated pairs.
+
+3.1 Float64 agreement
+---------------------
+
+The agreement test compares the accept bit seen at the decision port with a
+float64 evaluation of the same ensemble. The default build's testbench runs each
+ensemble with ``+dump=FILE``, which writes every event's object words and its
+port accept. The agreement script writes the ensemble as an ONNX graph with the
+ai.onnx.ml TreeEnsemble operator of opset 5, whose splits, leaves and output are
+double, and checks before each run that a split and a leaf 2\ :sup:`-40` away
+from 1 survive. NumPy computes the float features from the objects (pT in LSB,
+eta in eta units, phi and delta-phi in radians, mass squared in pT LSB squared),
+onnxruntime evaluates the trees, and the menu, prescales, veto and accept masks
+are applied in float. Each disagreement is printed with its nearest threshold
+margin, the smallest relative distance between a feature and a node threshold
+on the float path or on the key path, or between a feature or score and a cut.
+
+Every key except the mass code is an exact multiple of its LSB, so a key
+threshold t becomes the float threshold t - 1/2 LSB. A mass code threshold T
+becomes the value at which exact rounding of the mass squared moves from code
+T - 1 to T. Disagreements therefore come from the mass code's fixed-point error
+alone.
+
+The ensembles are five random recipes across depths 1 to 6 and the three class
+splits, two recipes that use the pairwise entries, and one ensemble fitted by a
+NumPy gradient-boosting script (64 trees of depth 5, logistic loss) on synthetic
+events with a heavy resonance decaying to two jets or two leptons over QCD-like
+jets. The fitted ensemble is run on events that the fit did not use, passed to
+the testbench with ``+objects=FILE``. ``make test`` runs 5,100 events and
+``make agreement`` 110,500. Both fail below 99.8% or on any missing input.
 
 4. Planned tests
 ================
@@ -81,8 +114,6 @@ part is built.
   disabled with a swap armed, then the other bank loaded and selected. Table reads
   and writes during the arm and the drain (refused). Prescale counters cleared at
   the first event of the new bank.
-* Fixed-point accept agreement against onnxruntime on at least 99.8% of
-  events.
 * Trigger rules. Rule windows never exceeded, checked by an assertion over every
   run, and the full history at run enable.
 * Readout. Records on the DAQ stream with backpressure, busy hysteresis and
