@@ -455,8 +455,12 @@ def main(argv):
     print(f"top-level runs: {len(plan)} in {time.monotonic() - start:.0f} s")
 
     total_agree = total = 0
-    for (name, ensemble, _, _, _), dump in zip(plan, dumps):
+    for (name, ensemble, _, events, _), dump in zip(plan, dumps):
         agree, count = compare(name, ensemble, dump, args.out)
+        if count != events:
+            print(f"agreement: {name}: {count} events dumped, {events} run")
+            print("TEST FAILED")
+            return 1
         total_agree += agree
         total += count
     figure = total_agree / total
