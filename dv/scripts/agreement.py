@@ -40,7 +40,7 @@ CLASSES = 4
 RUNS = [
     ("mix_uniform", "mix_uniform", 101, 1.0),
     ("mix_skewed", "mix_skewed", 102, 1.0),
-    ("mix_class0", "mix_class0", 103, 1.0),
+    ("mix_class0", "mix_class0", 109, 1.0),
     ("deep_uniform", "deep_uniform", 104, 1.0),
     ("shallow_skewed", "shallow_skewed", 105, 1.0),
     ("pair_uniform", "pair_uniform", 106, 1.0),
