@@ -33,15 +33,15 @@ module gv_mass_term
     return SIN ? MASS_SIN_DIRECT[index] : MASS_SINH_DIRECT[index];
   endfunction
 
-  logic      [MASS_SEG_W-1:0] seg;
+  logic      [MASS_SEG_W-1:0] segment_number;
   logic      [MASS_OFS_W-1:0] offset;
   mass_seg_t                  entry_nxt;
 
-  assign seg    = i_arg[MASS_ARG_W-1:MASS_OFS_W];
-  assign offset = i_arg[MASS_OFS_W-1:0];
+  assign segment_number = i_arg[MASS_ARG_W-1:MASS_OFS_W];
+  assign offset         = i_arg[MASS_OFS_W-1:0];
 
   // Direct entries carry zero slope and curve, so the offset can stay
-  assign entry_nxt = (seg == '0) ? direct(offset) : segment(seg);
+  assign entry_nxt      = (segment_number == '0) ? direct(offset) : segment(segment_number);
 
   mass_seg_t                  entry_r;
   logic      [MASS_OFS_W-1:0] offset_r;
@@ -96,7 +96,7 @@ module gv_mass_term
   a_sum_sign :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[0] |-> !sum[SUM_W-1]);
 
-  // Zero only for a zero argument, otherwise normalized to 15, 16 or 17 bits
+  // Zero only for a zero argument, otherwise with the leading one at bit 15, 16 or 17
   a_mant_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[1] |-> ((o_mant == '0) == (mant_exp_r == '0)) &&
