@@ -98,6 +98,10 @@ Timing at 533 MHz, area and layout have not been measured: `make synth` and
 - The model swap armed on a tag is not built. SWAP_CTRL arm and cancel writes
   are refused and SWAP_STATUS reads zero. The swap rules of the interface
   specification (section 13.2) are settled but untested.
+- The reference model of the top-level harness does not compute the pairwise
+  entries yet and keeps them invalid. The test ensembles use them, so the
+  default-build top-level tests fail at the first event whose trees read a
+  pairwise entry. The build without the pairwise unit is not affected.
 - The float64 agreement target of the accept bits is not measured.
 - The trigger rules are not built. The RULE registers are stored and refused as
   run constants but have no effect, and the rule flags are zero.
