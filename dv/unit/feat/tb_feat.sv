@@ -148,14 +148,13 @@ module tb_feat;
     real exact;
     real seen;
     real error;
+    int  deta;
+    int  dphi;
+    deta  = deta_model(a.eta, b.eta);
+    dphi  = dphi_model(int'(a.phi), int'(b.phi));
     exact = mass_model(a, b);
     seen  = code_value(code);
-    if (a.pt == 0 || b.pt == 0 || (deta_model(
-        a.eta, b.eta
-      ) == 0 && dphi_model(
-        int'(a.phi), int'(b.phi)
-      ) == 0))
-      return code == '0;
+    if (a.pt == 0 || b.pt == 0 || (deta == 0 && dphi == 0)) return code == '0;
     if (code == '0) return 1'b0;
     error = (seen > exact) ? (seen - exact) / exact : (exact - seen) / exact;
     return (a.pt <= 8 || b.pt <= 8) || error <= 1.0 / 128.0;
@@ -281,6 +280,8 @@ module tb_feat;
   task automatic check_outputs(input int m);
     event_t    evt;
     feat_vec_t expected;
+    obj_t      pair_a;
+    obj_t      pair_b;
     int        mass;
     int        idx;
     logic      exp_start;
@@ -317,14 +318,13 @@ module tb_feat;
         evt = events[idx];
         expected = evt.feat;
         for (int p = 0; p < N_PAIRS; p++) begin
-          mass = F_PAIR0 + 3 * p + PAIR_MASS;
+          mass   = F_PAIR0 + 3 * p + PAIR_MASS;
+          pair_a = evt.sorted.lead[PAIRS[p].a];
+          pair_b = evt.sorted.lead[PAIRS[p].b];
           if (b == 0 && expected[mass].valid && feat_out[b][k][mass].valid === 1'b1) begin
-            if (!mass_ok(
-                evt.sorted.lead[PAIRS[p].a], evt.sorted.lead[PAIRS[p].b], feat_out[b][k][mass].key
-              )) begin
+            if (!mass_ok(pair_a, pair_b, feat_out[b][k][mass].key)) begin
               $display("  stimulus tag %04h %s", evt.info.tag, sorted_str(evt.sorted));
-              $display("  m2 %g, code %04h (%g)", mass_model(evt.sorted.lead[PAIRS[p].a],
-                                                             evt.sorted.lead[PAIRS[p].b]),
+              $display("  m2 %g, code %04h (%g)", mass_model(pair_a, pair_b),
                        feat_out[b][k][mass].key, code_value(feat_out[b][k][mass].key));
               $fatal(1, "step %0d copy %0d pair %0d mass code out of bounds", m, k, p);
             end
@@ -520,7 +520,7 @@ module tb_feat;
              LEVELS - 1, entries_checked);
     $display("tb_feat: HT saturated %0d, exactly 65535 %0d; lepton saturated %0d, exactly %0d",
              ht_saturated, ht_exact_max, lepton_saturated, lepton_exact_max);
-    $display("tb_feat: %0d mass codes checked against m2", masses_checked);
+    $display("tb_feat: %0d mass code checks against m2", masses_checked);
     if (events_checked < 3000) $fatal(1, "too few events checked: %0d", events_checked);
     if (masses_checked < 10_000) $fatal(1, "too few mass codes checked: %0d", masses_checked);
     if (ht_saturated == 0 || ht_exact_max == 0 || lepton_saturated == 0 || lepton_exact_max == 0)
