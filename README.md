@@ -72,6 +72,7 @@ The per-commit check is `make ci`, which runs `make lint`, `make test`,
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt` |
 | `make test-full` | The 200,000-event physics run (outside CI) |
 | `make mass` | The mass-squared codes of the pairwise unit against NumPy float64 over more than a million pairs (outside CI) |
+| `make agreement` | Accept bits of top-level runs against an onnxruntime float64 evaluation over 110,500 events (outside CI; `make test` runs 5,100) |
 
 `make test T=<name>` runs one test and `make lint-units` lints each module alone.
 `.ci/run` installs the Python packages into `build/venv`, checks the tools
@@ -88,6 +89,7 @@ The figures below were measured by the make target named with each.
 | LATENCY at 255 | exact | 255 clocks, variation 0 | `make test` (test `latency_255`) |
 | Sustained rate, one event every 8 clocks | 200,000 events, none dropped | 200,000 events, none dropped, every decision and record matched | `make test-full` |
 | Mass-squared relative error, both pT above 8 LSB | at most 2^-7 | 2^-9.68 (1.22e-3) worst over 1,039,050 pairs, every code bit-exact to the specification | `make mass` |
+| Fixed-point accept against a float64 evaluation | at least 99.8% of events | 110,500 of 110,500 events agree (100.000%) over eight ensembles, no disagreement | `make agreement` |
 | Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 24 killed, 4 proved equivalent with eqy, 2 waived | `make mutants` |
 
 Timing at 533 MHz, area and layout have not been measured: `make synth` and
@@ -98,11 +100,6 @@ Timing at 533 MHz, area and layout have not been measured: `make synth` and
 - The model swap armed on a tag is not built. SWAP_CTRL arm and cancel writes
   are refused and SWAP_STATUS reads zero. The swap rules of the interface
   specification (section 13.2) are settled but untested.
-- The reference model of the top-level harness does not compute the pairwise
-  entries yet and keeps them invalid. The test ensembles use them, so the
-  default-build top-level tests fail at the first event whose trees read a
-  pairwise entry. The build without the pairwise unit is not affected.
-- The float64 agreement target of the accept bits is not measured.
 - The trigger rules are not built. The RULE registers are stored and refused as
   run constants but have no effect, and the rule flags are zero.
 - The DAQ readout is not built. The stream stays idle (`o_daq_tvalid` low) and
