@@ -40,7 +40,16 @@ sort         gv_unpack and gv_sort: ties, all absent, all valid, one type
              empty, bad lanes, back-to-back and every-clock events, reset
 feat         gv_feat: every entry of every level copy in its hold window, sum
              saturation, both builds, delta-phi and delta-eta helpers across the
-             wrap
+             wrap. Mass codes within 2^-7 of m2 computed in the testbench, and
+             zero exactly when m2 is zero.
+pair         gv_pair against a bit-exact Python implementation of the interface
+             specification (section 7.6), every pair and entry: delta-phi across
+             the wrap in both orders and half a turn apart, delta-eta at both
+             extremes, pT 0, pT 9 at delta-phi 1 LSB, pT 65535 at delta-eta
+             4095 LSB and delta-phi pi, collinear pairs, invalid objects, random
+             events, reset with an event in flight. The codes of 50,000 random
+             pairs are then compared with NumPy float64 (``make mass`` runs the
+             same check over more than a million pairs).
 tree         gv_tree_lane with gv_model_bank against an independent tree
              evaluator: every depth, all-invalid features, thresholds at and
              around the key, both banks, full occupancy, host writes under reads
@@ -77,7 +86,40 @@ swap         gv_csr, gv_link_align and gv_model_bank against a model of the
 ==================
 
 The top-level tests are listed in ``dv/top/tests.txt``. The 200,000-event run is
-in ``dv/top/tests_full.txt`` and runs with ``make test-full``.
+in ``dv/top/tests_full.txt`` and runs with ``make test-full``. The tests whose
+names end in ``_pair`` use ensembles in which about half of the nodes and feature
+cuts read the pairwise entries 56 to 127, with thresholds drawn near the
+delta-eta, delta-phi and mass codes of the generated pairs.
+
+3.1 Float64 agreement
+---------------------
+
+The agreement test compares the accept bit seen at the decision port with a
+float64 evaluation of the same ensemble. The default build's testbench runs each
+ensemble with ``+dump=FILE``, which writes every event's object words and its
+port accept. The agreement script writes the ensemble as an ONNX graph with the
+ai.onnx.ml TreeEnsemble operator of opset 5, whose splits, leaves and output are
+double, and checks before each run that a split and a leaf 2\ :sup:`-40` away
+from 1 survive. NumPy computes the float features from the objects (pT in LSB,
+eta in eta units, phi and delta-phi in radians, mass squared in pT LSB squared),
+onnxruntime evaluates the trees, and the menu, prescales, veto and accept masks
+are applied in float. Each disagreement is printed with its nearest threshold
+margin, the smallest relative distance between a feature and a node threshold
+on the float path or on the key path, or between a feature or score and a cut.
+
+Every key except the mass code is an exact multiple of its LSB, so a key
+threshold t becomes the float threshold t - 1/2 LSB. A mass code threshold T
+becomes the value at which exact rounding of the mass squared moves from code
+T - 1 to T. Disagreements therefore come from the mass code's fixed-point error
+alone.
+
+The ensembles are five random recipes across depths 1 to 6 and the three class
+splits, two recipes that use the pairwise entries, and one ensemble fitted by a
+NumPy gradient-boosting script (64 trees of depth 5, logistic loss) on synthetic
+events with a heavy resonance decaying to two jets or two leptons over QCD-like
+jets. The fitted ensemble is run on events that the fit did not use, passed to
+the testbench with ``+objects=FILE``. ``make test`` runs 5,100 events and
+``make agreement`` 110,500. Both fail below 99.8% or on any missing input.
 
 Every top-level test runs a trigger rule checker on the decision port. It follows
 the rule registers, LATENCY and RUN_EN through the host writes that completed
@@ -158,6 +200,15 @@ is built.
 * Pairwise features. Mass accuracy against NumPy float64 over random pairs, both
   extreme pairs, and delta-phi across the wrap, and fixed-point accept agreement
   against onnxruntime on at least 99.8% of events.
+* Swap. Arm under traffic with every event before the tag on the old bank and
+  every event from it on the new one. The arm completing on the marker edge of
+  tags X-1, X and X+1. A swap armed for an event already in the pipeline. One
+  corrupt tag before the armed tag (it moves only its own event). The run
+  disabled with a swap armed, then the other bank loaded and selected. Table reads
+  and writes during the arm and the drain (refused). Prescale counters cleared at
+  the first event of the new bank.
+* Trigger rules. Rule windows never exceeded, checked by an assertion over every
+  run, and the full history at run enable.
 * Readout. Records on the DAQ stream with backpressure, busy hysteresis and
   overflow counting.
 * Rate counters with a boundary on a fire edge, and the spy freeze at full

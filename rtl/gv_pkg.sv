@@ -229,6 +229,29 @@ package gv_pkg;
   localparam int unsigned MASS_MANT_W   = 9;
   localparam int          MASS_BIAS     = 64;
 
+  // Mass-squared terms: 32-LSB segments with base, slope and curve, value
+  // M * 2^(K - 47) with an 18-bit mantissa M and a 6-bit exponent K
+  localparam int unsigned MASS_ARG_W    = 12;
+  localparam int unsigned MASS_OFS_W    = 5;
+  localparam int unsigned MASS_SEG_W    = MASS_ARG_W - MASS_OFS_W;
+  localparam int unsigned MASS_SINH_SEGS = 128;
+  localparam int unsigned MASS_SIN_SEGS  = 65;
+  localparam int unsigned MASS_BASE_W   = 17;
+  localparam int unsigned MASS_SLOPE_W  = 20;
+  localparam int unsigned MASS_CURVE_W  = 15;
+  localparam int unsigned MASS_KEXP_W   = 6;
+  localparam int unsigned MASS_EXTRA_W  = 8;
+  localparam int unsigned MASS_TERM_W   = 18;
+  localparam int unsigned MASS_NORM_W   = 16;
+  localparam int unsigned MASS_CODE_OFS = 4;
+
+  typedef struct packed {
+    logic        [MASS_BASE_W-1:0]  base;
+    logic        [MASS_SLOPE_W-1:0] slope;
+    logic signed [MASS_CURVE_W-1:0] curve;
+    logic        [MASS_KEXP_W-1:0]  exp;
+  } mass_seg_t;
+
   // ===========================================================================
   // Trees, leaves and scores
   // ===========================================================================
