@@ -14,8 +14,7 @@ The architecture was reviewed by working concrete cases through it: operations
 that meet on the same state, full queues, errors and resets in mid-operation, and
 the latency and capacity budgets. Every finding below was shown with a failing
 case, and the architecture and the interface specification were changed as listed.
-A test named in the last column exists in the repository. A test marked planned
-belongs to a part that is not built yet.
+A test named in the last column exists in the repository.
 
 Severity is high for a wrong decision, a lost event or an unusable build, medium
 for a wrong record or a lasting loss of service on one lane, and low for a budget
@@ -94,7 +93,9 @@ that could be missed.
        goes on until the last captured event's record is written (interface
        section 15.2).
      - Spy unit test ``spy`` (freeze at full occupancy, on a marker edge and
-       the edge before). The top-level freeze with LATENCY 57 and 255 is planned.
+       the edge before) and top-level tests ``spy_full_57`` and
+       ``spy_full_255``, which compare every word of every held entry with the
+       model.
    * - 8
      - A snapshot boundary at the edge of a raw fire loses the fire, and a read of
        64 registers across a boundary mixes periods.
@@ -102,7 +103,8 @@ that could be missed.
      - The counter restarts with that edge's fires, and SNAP_SEQ is read before
        and after (interface section 15.1).
      - Rate unit test ``rate`` (fire and boundary at one edge, SNAP_SEQ read
-       around the 64 RATE registers under traffic).
+       around the 64 RATE registers under traffic) and top-level tests
+       ``rate_boundary`` and ``rate_boundary_random``.
    * - 9
      - make pnr on the 8-lane default build, about 140,000 cells and 70 macros,
        needs about 40 GB and over five hours of routing.
@@ -110,7 +112,8 @@ that could be missed.
      - make pnr lays out the 8-lane build unit by unit from one configuration and
        SDC, and make synth synthesizes and times the whole 32-lane and 8-lane
        builds.
-     - Planned: make synth and make pnr.
+     - make synth (cells per unit of the 8-lane build). make pnr does not
+       exist yet.
    * - 10
      - gv_sort in three stages cannot use a compare-exchange network (at least four
        layers for the maximum of 16), and gv_feat in five stages is tight.
@@ -118,8 +121,8 @@ that could be missed.
      - gv_sort compares all pairs and selects by rank. gv_feat may take a sixth
        stage, which would make the natural latency 58.
      - Sort unit test ``sort`` for the three-stage depth, natural latency of 57
-       measured by top-level test ``latency_57``. Slow-corner timing is planned
-       with make synth.
+       measured by top-level test ``latency_57`` with the pairwise unit in its
+       five stages. Slow-corner timing of both units by make synth.
 
 2. Second review
 ================
@@ -184,3 +187,31 @@ Each was worked by hand and held for the plan as it stood.
        whose bank differs from the previous event's, and a bit passes when the
        count reaches or exceeds P (interface section 10.1).
      - Final unit test ``final`` (run start and bank change in mid-sequence).
+
+3. Review of the remaining units
+================================
+
+The swap, readout, rate counter, spy and pairwise units were specified in
+detail before their RTL was written, and each designer worked cases through
+the text. The case below was found that way and fixed in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 16
+     - SPY_STATUS placed the number of entries held in bits 10:0, on top of
+       FREEZING (bit 0) and FROZEN (bit 1), so a read of 2 entries held looked
+       frozen.
+     - medium
+     - Entries held moved to bits 12:2 (interface section 15.2), and the spy
+       window refusal uses FROZEN and entries held as they are at the setup
+       edge.
+     - Spy unit test ``spy`` and top-level tests ``spy_edges`` and
+       ``spy_reset``, which check every SPY_STATUS read.
+

@@ -190,29 +190,15 @@ with LATENCY 57 and 255, freeze at a marker edge and one edge before it, freeze
 before 512 events were captured, release at a marker edge and refill, reset
 while freezing and while frozen, and check every refusal.
 
-4. Planned tests
-================
+4. Not covered
+==============
 
-The tests below belong to parts that are not built yet, except the first, which
-waits for the swap rules in the reference model. Each is written when its part
-is built.
+Every part of the block is built and has unit and top-level tests. The checks
+below are not run by any target.
 
-* Pairwise features. Mass accuracy against NumPy float64 over random pairs, both
-  extreme pairs, and delta-phi across the wrap, and fixed-point accept agreement
-  against onnxruntime on at least 99.8% of events.
-* Swap. Arm under traffic with every event before the tag on the old bank and
-  every event from it on the new one. The arm completing on the marker edge of
-  tags X-1, X and X+1. A swap armed for an event already in the pipeline. One
-  corrupt tag before the armed tag (it moves only its own event). The run
-  disabled with a swap armed, then the other bank loaded and selected. Table reads
-  and writes during the arm and the drain (refused). Prescale counters cleared at
-  the first event of the new bank.
-* Trigger rules. Rule windows never exceeded, checked by an assertion over every
-  run, and the full history at run enable.
-* Readout. Records on the DAQ stream with backpressure, busy hysteresis and
-  overflow counting.
-* Rate counters with a boundary on a fire edge, and the spy freeze at full
-  occupancy with LATENCY 57 and 255.
-
-* Trigger rules. Rule windows never exceeded, checked by an assertion over every
-  run, and the full history at run enable.
+* The full-store rule of the alignment (interface section 5.1). With markers at
+  least 8 clocks apart a lane never holds four frames, so legal traffic cannot
+  reach it.
+* Line, branch and cover-point coverage, and formal proofs. The coverage and
+  formal targets do not exist yet.
+* Simulation of the synthesized netlist, and layout.
