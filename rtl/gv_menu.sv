@@ -59,22 +59,40 @@ module gv_menu
   // Feature cuts, one group per hold clock
   // ===========================================================================
 
-  cut_t [    GROUPS-1:0][GROUP_CUTS-1:0] bank_cut;
-  logic [GROUP_CUTS-1:0]                 group_pass;
+  cut_t  [    GROUPS-1:0][GROUP_CUTS-1:0] bank_cut;
+  logic                                   sel_valid_r;
+  logic  [HOLD_POS_W-1:0]                 sel_pos_r;
+  feat_t [GROUP_CUTS-1:0]                 sel_feat_r;
+  logic  [GROUP_CUTS-1:0]                 sel_op_lt_r;
+  logic  [GROUP_CUTS-1:0][     KEY_W-1:0] sel_thr_r;
+  logic  [GROUP_CUTS-1:0]                 group_pass;
 
   assign bank_cut = i_cut[i_feat_info.bank];
 
-  for (genvar k = 0; k < GROUP_CUTS; k++) begin : g_feat_cut
-    logic  [FEAT_IDX_W-1:0] idx;
-    logic                   op_lt;
-    logic  [     KEY_W-1:0] thr;
-    feat_t                  feat;
+  // The selected feature is registered before its compare, because the cut
+  // select, the 128:1 feature select and the compare do not fit one clock.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sel_valid_r <= 1'b0;
+    end else begin
+      sel_valid_r <= i_feat_info.valid;
+    end
+  end
 
-    assign idx = bank_cut[hold_pos][k].idx;
-    assign op_lt = bank_cut[hold_pos][k].op_lt;
-    assign thr = bank_cut[hold_pos][k].thr[KEY_W-1:0];
-    assign feat = i_feat[idx];
-    assign group_pass[k] = feat.valid && (op_lt ? (feat.key < thr) : (feat.key >= thr));
+  always_ff @(posedge i_clk) begin
+    sel_pos_r <= hold_pos;
+    for (int k = 0; k < GROUP_CUTS; k++) begin
+      sel_feat_r[k]  <= i_feat[bank_cut[hold_pos][k].idx];
+      sel_op_lt_r[k] <= bank_cut[hold_pos][k].op_lt;
+      sel_thr_r[k]   <= bank_cut[hold_pos][k].thr[KEY_W-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < GROUP_CUTS; k++) begin
+      group_pass[k] = sel_feat_r[k].valid &&
+        (sel_op_lt_r[k] ? (sel_feat_r[k].key < sel_thr_r[k]) : (sel_feat_r[k].key >= sel_thr_r[k]));
+    end
   end
 
   // ===========================================================================
@@ -90,7 +108,7 @@ module gv_menu
   logic                              pend_pop;
   logic [    N_CUTS-1:0]             pend_head;
 
-  assign pend_push = i_feat_info.valid && (hold_pos == HOLD_POS_W'(LAST_POS));
+  assign pend_push = sel_valid_r && (sel_pos_r == HOLD_POS_W'(LAST_POS));
   assign pend_pop  = i_info.valid;
   assign pend_head = pend_r[pend_rd_r];
 
@@ -107,7 +125,7 @@ module gv_menu
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_feat_info.valid) pend_r[pend_wr_r][GROUP_CUTS*hold_pos+:GROUP_CUTS] <= group_pass;
+    if (sel_valid_r) pend_r[pend_wr_r][GROUP_CUTS*sel_pos_r+:GROUP_CUTS] <= group_pass;
   end
 
   // ===========================================================================
@@ -193,14 +211,14 @@ module gv_menu
 
   // The entry being filled needs a free slot
   a_pend_overflow :
-  assert property (hold_first |-> (pend_count_r < (PEND_PTR_W + 1)'(PEND_DEPTH)));
+  assert property (sel_valid_r && (sel_pos_r == '0) |-> (pend_count_r < (PEND_PTR_W + 1)'(PEND_DEPTH)));
 
   a_pend_underflow :
   assert property (pend_pop |-> (pend_count_r != '0));
 
   // Every event's feature results are used exactly when its score arrives
   a_pend_age :
-  assert property (pend_push |-> ##(FEAT_WAIT-LAST_POS) pend_pop);
+  assert property (pend_push |-> ##(FEAT_WAIT-LAST_POS-1) pend_pop);
 
   a_hold_length :
   assert property (hold_first |=> i_feat_info.valid [* LAST_POS]);
