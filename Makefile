@@ -39,7 +39,7 @@ SV_FILES     = $(shell find rtl dv -name '*.sv' | sort)
 # Units not yet in the file list, linted by lint-units only
 UNLISTED    := $(filter-out $(RTL_FILES) $(ASAP7_FILES),$(sort $(wildcard rtl/*.sv rtl/common/*.sv)))
 
-.PHONY: all ci lint lint-units test test-full mutants elab format format-check clean check-top check-files
+.PHONY: all ci lint lint-units test test-full mutants elab synth format format-check clean check-top check-files
 
 all: ci
 
@@ -121,6 +121,41 @@ elab-build-%: check-top
 	  buf && bad && /^ *connect \\Y /{print "error: undriven bits:" substr($$0, index($$0, "Y") + 1); n++; bad=0} \
 	  END{exit n > 0}' $(BUILD_DIR)/elab/$*.il
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+
+# =============================================================================
+# Synthesis and timing
+# =============================================================================
+
+# The stock ASAP7 flow synthesizes each build from syn/config.mk, one build at
+# a time because each takes several GB. Each netlist is then timed at the slow
+# corner by syn/sta.tcl, and syn/report.py checks and summarizes the reports.
+SYN_DIR    := $(BUILD_DIR)/synth
+SYN_BUILDS := 32 8
+STA        := sta
+TIME       := /usr/bin/time
+FLOW_MAKE   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(abspath syn/config.mk) SYN_LANES=$*
+
+synth:
+	@for n in $(SYN_BUILDS); do $(MAKE) --no-print-directory synth-lanes-$$n || exit 1; done
+	$(PYTHON) syn/report.py $(addprefix $(SYN_DIR)/lanes_,$(SYN_BUILDS))
+
+synth-lanes-%:
+	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "error: FLOW_HOME does not point to the flow"; exit 1; }
+	rm -rf $(SYN_DIR)/lanes_$*
+	mkdir -p $(SYN_DIR)/lanes_$*/sta
+	@echo "== synth $* lanes: flow log in $(SYN_DIR)/lanes_$*/flow.log"
+	$(TIME) -v -o $(SYN_DIR)/lanes_$*/time.txt \
+	  $(FLOW_MAKE) WORK_HOME=$(abspath $(SYN_DIR)/lanes_$*/flow) synth > $(SYN_DIR)/lanes_$*/flow.log 2>&1
+	$(MAKE) --no-print-directory synth-sta-$*
+
+synth-sta-%:
+	@echo "== sta $* lanes"
+	GV_LIBS="$$($(FLOW_MAKE) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	GV_NETLIST=$(SYN_DIR)/lanes_$*/flow/results/asap7/gv_top_$*/base/1_2_yosys.v \
+	GV_SDC=syn/constraint.sdc \
+	GV_REPORTS=$(SYN_DIR)/lanes_$*/sta \
+	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_DIR)/lanes_$*/sta/sta.log 2>&1
 
 # =============================================================================
 # Formatting and housekeeping

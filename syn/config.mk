@@ -23,9 +23,11 @@ export ADDER_MAP_FILE     =
 # Units above the flow's minimum keep size stay separate, so cells are reported per unit
 export SYNTH_HIERARCHICAL = 1
 
-# Macros used by the RAM wrapper
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+# Macros instantiated by the RAM wrappers, one platform shape per name
+GV_MACROS = fakeram7_256x32
+
+export ADDITIONAL_LEFS = $(foreach m,$(GV_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(GV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
 # Corners
 export CORNER       = WC

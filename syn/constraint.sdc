@@ -11,8 +11,7 @@ set out_min    20
 
 create_clock -name core_clock -period $clk_period [get_ports i_clk]
 
-set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports i_clk]]
-
+# Port delays, reset included
 set_input_delay  -clock core_clock -max $in_max  [all_inputs -no_clocks]
 set_input_delay  -clock core_clock -min $in_min  [all_inputs -no_clocks]
 set_output_delay -clock core_clock -max $out_max [all_outputs]

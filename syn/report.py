@@ -1,0 +1,319 @@
+#!/usr/bin/env python3
+# =============================================================================
+# report.py : synthesis and timing summary per build
+# =============================================================================
+
+import re
+import sys
+from pathlib import Path
+
+MACRO_RE = re.compile(r"^(fakeram|fakeregfile)")
+PATHS_SHOWN = 5
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
+# =============================================================================
+# Cell statistics
+# =============================================================================
+
+def parse_stat(path):
+    """Local cells, area, cell types and submodules of every module, and the
+    hierarchy totals."""
+    modules = {}
+    hierarchy = {}
+    current = None
+    group = None
+    for number, line in enumerate(read(path).splitlines(), 1):
+        head = re.match(r"^=== (.+) ===$", line)
+        if head:
+            current = head.group(1)
+            if current != "design hierarchy":
+                if current in modules:
+                    raise ReportError(f"{path}:{number}: module {current} listed twice")
+                modules[current] = {"cells": 0, "area": 0.0, "types": {}, "subs": {}}
+            group = None
+            continue
+        text = line.strip()
+        if current is None or not text:
+            continue
+        if text.startswith(("+--", "|", "Area for cell type", "of which used for sequential")):
+            continue
+        area = re.match(r"^Chip area for (?:top )?module '\\?(.+)': ([\d.]+(?:[eE][+-]?\d+)?)$", text)
+        if area:
+            if current == "design hierarchy":
+                hierarchy["chip_area"] = float(area.group(2))
+            else:
+                modules[current]["chip_area"] = float(area.group(2))
+            continue
+        row = re.match(r"^\s*(\d+|-)\s+([\d.]+(?:[eE][+-]?\d+)?|-)( +)(\S.*)$", line)
+        if not row:
+            raise ReportError(f"{path}:{number}: unparsed line: {text}")
+        count = 0 if row.group(1) == "-" else int(row.group(1))
+        value = 0.0 if row.group(2) == "-" else float(row.group(2))
+        item = len(row.group(3)) > 1
+        label = row.group(4).strip()
+        if current == "design hierarchy":
+            # The first block lists each module with its submodules included
+            if not item and label not in hierarchy and "cells" not in hierarchy:
+                hierarchy[label] = (count, value)
+            if not item and label == "cells":
+                hierarchy["cells"] = (count, value)
+            continue
+        if not item:
+            group = {"cells": "types", "submodules": "subs"}.get(label)
+            if label == "cells":
+                modules[current]["cells"] = count
+                modules[current]["area"] = value
+            continue
+        if group is None:
+            raise ReportError(f"{path}:{number}: row outside a cell or submodule list: {text}")
+        modules[current][group][label] = count
+    if not modules:
+        raise ReportError(f"{path}: no module sections")
+    for name, module in modules.items():
+        if "chip_area" not in module:
+            raise ReportError(f"{path}: module {name} has no chip area line")
+        if sum(module["types"].values()) != module["cells"]:
+            raise ReportError(f"{path}: cell types of {name} do not add up to its count")
+    return modules, hierarchy
+
+
+def find_module(modules, name):
+    for key in modules:
+        if key == name or key.lstrip("\\") == name:
+            return key
+    return None
+
+
+def totals(modules, name, memo):
+    """Cells, area and macros of one instance of a module, submodules included."""
+    if name in memo:
+        return memo[name]
+    module = modules[name]
+    cells = module["cells"]
+    area = module["chip_area"]
+    macros = sum(n for t, n in module["types"].items() if MACRO_RE.match(t))
+    for sub, count in module["subs"].items():
+        key = find_module(modules, sub)
+        if key is None:
+            raise ReportError(f"submodule {sub} of {name} has no section")
+        sub_cells, sub_area, sub_macros = totals(modules, key, memo)
+        cells += count * sub_cells
+        area += count * sub_area
+        macros += count * sub_macros
+    memo[name] = (cells, area, macros)
+    return memo[name]
+
+
+def unit_name(module):
+    """Module name without the parameter decoration of the flow."""
+    name = module.lstrip("\\")
+    match = re.search(r"(gv_\w+|fake\w+)", name)
+    return match.group(1) if match else name
+
+
+def print_hierarchy(modules, top):
+    """One row per unit and parent. Instances of one unit that were synthesized
+    as separate modules share a row, with their largest figures."""
+    memo = {}
+    rows = []
+
+    def walk(names, parents, depth):
+        # names holds one module name per instance under one parent instance
+        figures = [totals(modules, name, memo) for name in names]
+        cells = max(f[0] for f in figures)
+        area = max(f[1] for f in figures)
+        macros = max(f[2] for f in figures)
+        total = parents * sum(f[0] for f in figures)
+        rows.append((depth, unit_name(names[0]), parents * len(names), cells, area, macros, total))
+        children = {}
+        for sub, number in modules[names[0]]["subs"].items():
+            key = find_module(modules, sub)
+            children.setdefault(unit_name(key), []).extend([key] * number)
+        for unit in sorted(children):
+            walk(children[unit], parents * len(names), depth + 1)
+
+    walk([top], 1, 0)
+    print(f"  {'unit':<28} {'inst':>5} {'cells/inst':>11} {'area/inst um2':>14} "
+          f"{'macros/inst':>11} {'cells total':>12}")
+    for depth, name, count, cells, area, macros, total in rows:
+        print(f"  {'  ' * depth + name:<28} {count:>5} {cells:>11,} {area:>14,.1f} "
+              f"{macros:>11} {total:>12,}")
+    return memo[top]
+
+
+# =============================================================================
+# Timing
+# =============================================================================
+
+def parse_summary(path):
+    keys = {
+        "worst slack max": "wns_max",
+        "tns max": "tns_max",
+        "worst slack min": "wns_min",
+        "tns min": "tns_min",
+        "failing endpoints max": "fail_max",
+        "failing endpoints min": "fail_min",
+    }
+    values = {}
+    for number, line in enumerate(read(path).splitlines(), 1):
+        if not line.strip():
+            continue
+        match = re.match(r"^(worst slack (?:max|min)|tns (?:max|min)|failing endpoints (?:max|min)) "
+                         r"(-?[\d.]+|INF|-INF)$", line.strip())
+        if not match:
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+        values[keys[match.group(1)]] = float(match.group(2).replace("INF", "inf"))
+    missing = set(keys.values()) - set(values)
+    if missing:
+        raise ReportError(f"{path}: missing {', '.join(sorted(missing))}")
+    return values
+
+
+def parse_paths(path):
+    """Start, end and slack of every path in a full report_checks listing."""
+    paths = []
+    start = end = None
+    for line in read(path).splitlines():
+        text = line.strip()
+        if text.startswith("Startpoint:"):
+            start = text.split(":", 1)[1].strip()
+        elif text.startswith("Endpoint:"):
+            end = text.split(":", 1)[1].strip()
+        elif text.endswith("(MET)") or text.endswith("(VIOLATED)"):
+            if start is None or end is None:
+                raise ReportError(f"{path}: slack line without start and end points")
+            paths.append((float(text.split()[0]), start, end))
+            start = end = None
+    if not paths:
+        raise ReportError(f"{path}: no timing path")
+    return paths
+
+
+def parse_failing(path):
+    lines = read(path).splitlines()
+    if not lines or lines[0] != "failing endpoints, worst path each":
+        raise ReportError(f"{path}: header missing")
+    rows = []
+    for number, line in enumerate(lines[1:], 2):
+        text = line.strip()
+        if not text or text.startswith(("Startpoint", "---")) or text == "No paths found.":
+            continue
+        match = re.match(r"^(\S+) \(.*?\)\s+(\S+) \(.*?\)\s+(-?[\d.]+)$", text)
+        if not match:
+            raise ReportError(f"{path}:{number}: unparsed line: {text}")
+        rows.append((float(match.group(3)), match.group(1), match.group(2)))
+    return rows
+
+
+def unit_of(pin):
+    """Unit instance of a pin, with the lane index folded."""
+    head = pin.split("/")[0]
+    return re.sub(r"\[\d+\]", "[*]", head) if "/" in pin else "port"
+
+
+def parse_time(path):
+    text = read(path)
+    values = {}
+    for key, pattern in (("wall", r"Elapsed \(wall clock\) time.*: (\S+)"),
+                         ("rss", r"Maximum resident set size \(kbytes\): (\d+)"),
+                         ("status", r"Exit status: (\d+)")):
+        match = re.search(pattern, text)
+        if not match:
+            raise ReportError(f"{path}: no {key} line")
+        values[key] = match.group(1)
+    return values
+
+
+# =============================================================================
+# One build
+# =============================================================================
+
+def report_build(build):
+    lanes = build.name.split("_")[-1]
+    nickname = f"gv_top_{lanes}"
+    stat = build / "flow" / "reports" / "asap7" / nickname / "base" / "synth_stat.txt"
+    sta = build / "sta"
+    print(f"== {lanes} lanes ({build})")
+
+    run = parse_time(build / "time.txt")
+    print(f"  flow run time {run['wall']}, peak memory {int(run['rss']) / 1e6:.2f} GB, "
+          f"exit status {run['status']}")
+    if run["status"] != "0":
+        raise ReportError(f"{build}: synthesis exited with status {run['status']}")
+
+    modules, hierarchy = parse_stat(stat)
+    top = find_module(modules, "gv_top")
+    if top is None:
+        raise ReportError(f"{stat}: no gv_top section")
+    cells, area, macros = print_hierarchy(modules, top)
+    if "cells" not in hierarchy or "chip_area" not in hierarchy:
+        raise ReportError(f"{stat}: design hierarchy totals missing")
+    if hierarchy["cells"][0] != cells or abs(hierarchy["chip_area"] - area) > 0.001 * area:
+        raise ReportError(f"{stat}: summed cells and area differ from the hierarchy totals")
+    print(f"  total {cells:,} cells, {area:,.1f} um2, {macros} macros")
+
+    check = read(sta / "check.rpt").strip()
+    if check:
+        print("  constraint check:")
+        for line in check.splitlines():
+            print(f"    {line}")
+
+    summary = parse_summary(sta / "summary.rpt")
+    setup = parse_paths(sta / "setup.rpt")
+    hold = parse_paths(sta / "hold.rpt")
+    reset = parse_paths(sta / "reset_out.rpt")
+    failing = parse_failing(sta / "failing.rpt")
+    if int(summary["fail_max"]) != len(failing):
+        raise ReportError(f"{sta}: {int(summary['fail_max'])} failing endpoints counted, "
+                          f"{len(failing)} listed")
+
+    print(f"  setup WNS {summary['wns_max']:.1f} ps, TNS {summary['tns_max']:.1f} ps, "
+          f"{int(summary['fail_max'])} failing endpoints")
+    print(f"  hold  WNS {summary['wns_min']:.1f} ps, {int(summary['fail_min'])} failing endpoints")
+    print(f"  reset to outputs, worst slack {reset[0][0]:.1f} ps ({reset[0][2]})")
+    print("  worst setup paths:")
+    for slack, start, end in setup[:PATHS_SHOWN]:
+        print(f"    {slack:8.1f}  {start}  ->  {end}")
+    print(f"  worst hold path: {hold[0][0]:.1f}  {hold[0][1]}  ->  {hold[0][2]}")
+
+    if failing:
+        groups = {}
+        for slack, start, end in failing:
+            key = (unit_of(start), unit_of(end))
+            count, worst = groups.get(key, (0, 0.0))
+            groups[key] = (count + 1, min(worst, slack))
+        print("  failing endpoints by start and end unit:")
+        for (start, end), (count, worst) in sorted(groups.items(), key=lambda item: item[1][1]):
+            print(f"    {count:6}  worst {worst:8.1f}  {start} -> {end}")
+    return summary["wns_max"] >= 0 and summary["wns_min"] >= 0
+
+
+def main():
+    if len(sys.argv) < 2:
+        print("usage: report.py BUILD_DIR...", file=sys.stderr)
+        return 2
+    met = True
+    try:
+        for build in sys.argv[1:]:
+            met = report_build(Path(build)) and met
+    except ReportError as error:
+        print(f"error: {error}", file=sys.stderr)
+        return 1
+    if not met:
+        print("timing not met")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

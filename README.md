@@ -69,6 +69,7 @@ The per-commit check is `make ci`, which runs `make lint`, `make test`,
 | `make elab` | Yosys `read_slang` of both builds, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt` |
 | `make test-full` | The 200,000-event physics run (outside CI) |
+| `make synth` | Synthesis of the 32-lane and 8-lane builds in the stock ASAP7 flow from `syn/config.mk` and `syn/constraint.sdc`, slow-corner timing at 533 MHz, and cells, area and macros per unit (outside CI) |
 
 `make test T=<name>` runs one test and `make lint-units` lints each module alone.
 `.ci/run` installs the Python packages into `build/venv`, checks the tools
