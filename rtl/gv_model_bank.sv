@@ -217,6 +217,24 @@ module gv_model_bank
   logic [TREE_LANES-1:0][WORD_W-1:0] lane_rdata;
 
   for (genvar l = 0; l < TREE_LANES; l++) begin : g_lane
+    // Each lane takes its own copy of the request, loaded only when the request
+    // addresses it. One shared register cannot drive the write ports of every
+    // lane in one clock. A stale copy is never used, because its lane's enables
+    // are low.
+    logic                   host_write_r;
+    logic                   host_bank_r;
+    logic [NODE_ADDR_W-1:0] host_addr_r;
+    logic [     WORD_W-1:0] host_wdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_tbl_req.valid && dec_lane[l]) begin
+        host_write_r <= i_tbl_req.write;
+        host_bank_r  <= !i_bank_sel;
+        host_addr_r  <= dec_addr;
+        host_wdata_r <= i_tbl_req.wdata;
+      end
+    end
+
     assign lane_node_en[l]  = (req_valid_r && req_lane_r[l]) ? req_node_r : '0;
     assign lane_leaf_en[l]  = req_valid_r && req_lane_r[l] && req_leaf_r;
     assign lane_class_en[l] = req_valid_r && req_lane_r[l] && req_class_r;
@@ -235,10 +253,10 @@ module gv_model_bank
         .i_host_node_en (lane_node_en[l]),
         .i_host_leaf_en (lane_leaf_en[l]),
         .i_host_class_en(lane_class_en[l]),
-        .i_host_write   (req_write_r),
-        .i_host_bank    (req_bank_r),
-        .i_host_addr    (req_addr_r),
-        .i_host_wdata   (req_wdata_r),
+        .i_host_write   (host_write_r),
+        .i_host_bank    (host_bank_r),
+        .i_host_addr    (host_addr_r),
+        .i_host_wdata   (host_wdata_r),
         .o_host_rdata   (lane_rdata[l])
     );
   end
