@@ -199,9 +199,11 @@ def parse_paths(path):
     return paths
 
 
-def parse_failing(path):
+def parse_near(path):
     lines = read(path).splitlines()
-    if not lines or lines[0] != "failing endpoints, worst path each":
+    header = re.match(r"^endpoints with slack below (-?[\d.]+), worst path each$",
+                      lines[0] if lines else "")
+    if not header:
         raise ReportError(f"{path}: header missing")
     rows = []
     for number, line in enumerate(lines[1:], 2):
@@ -212,13 +214,20 @@ def parse_failing(path):
         if not match:
             raise ReportError(f"{path}:{number}: unparsed line: {text}")
         rows.append((float(match.group(3)), match.group(1), match.group(2)))
-    return rows
+    return float(header.group(1)), rows
 
 
 def unit_of(pin):
-    """Unit instance of a pin, with the lane index folded."""
-    head = pin.split("/")[0]
-    return re.sub(r"\[\d+\]", "[*]", head) if "/" in pin else "port"
+    """Instance of a pin, two levels deep, with the lane and bank indices folded."""
+    parts = pin.split("/")
+    if len(parts) == 1:
+        return "port"
+    if len(parts) == 2:
+        # A cell of the top level, some of them flattened from a unit
+        unit = parts[0].split(".")[0] if parts[0].startswith("u_") else "gv_top"
+    else:
+        unit = "/".join(parts[:-2][:2])
+    return re.sub(r"\[\d+\]", "[*]", unit)
 
 
 def parse_time(path):
@@ -264,37 +273,38 @@ def report_build(build):
 
     check = read(sta / "check.rpt").strip()
     if check:
-        print("  constraint check:")
-        for line in check.splitlines():
-            print(f"    {line}")
+        raise ReportError(f"{sta / 'check.rpt'}: constraint check found: {check.splitlines()[0]}")
 
     summary = parse_summary(sta / "summary.rpt")
     setup = parse_paths(sta / "setup.rpt")
+    internal = parse_paths(sta / "reg_to_reg.rpt")
     hold = parse_paths(sta / "hold.rpt")
     reset = parse_paths(sta / "reset_out.rpt")
-    failing = parse_failing(sta / "failing.rpt")
-    if int(summary["fail_max"]) != len(failing):
+    margin, near = parse_near(sta / "near.rpt")
+    failing = sum(1 for slack, _, _ in near if slack < 0)
+    if int(summary["fail_max"]) != failing:
         raise ReportError(f"{sta}: {int(summary['fail_max'])} failing endpoints counted, "
-                          f"{len(failing)} listed")
+                          f"{failing} listed")
 
     print(f"  setup WNS {summary['wns_max']:.1f} ps, TNS {summary['tns_max']:.1f} ps, "
           f"{int(summary['fail_max'])} failing endpoints")
     print(f"  hold  WNS {summary['wns_min']:.1f} ps, {int(summary['fail_min'])} failing endpoints")
     print(f"  reset to outputs, worst slack {reset[0][0]:.1f} ps ({reset[0][2]})")
-    print("  worst setup paths:")
-    for slack, start, end in setup[:PATHS_SHOWN]:
-        print(f"    {slack:8.1f}  {start}  ->  {end}")
+    for title, paths in (("worst setup paths", setup), ("worst register to register paths", internal)):
+        print(f"  {title}:")
+        for slack, start, end in paths[:PATHS_SHOWN]:
+            print(f"    {slack:8.1f}  {start}  ->  {end}")
     print(f"  worst hold path: {hold[0][0]:.1f}  {hold[0][1]}  ->  {hold[0][2]}")
 
-    if failing:
-        groups = {}
-        for slack, start, end in failing:
-            key = (unit_of(start), unit_of(end))
-            count, worst = groups.get(key, (0, 0.0))
-            groups[key] = (count + 1, min(worst, slack))
-        print("  failing endpoints by start and end unit:")
-        for (start, end), (count, worst) in sorted(groups.items(), key=lambda item: item[1][1]):
-            print(f"    {count:6}  worst {worst:8.1f}  {start} -> {end}")
+    groups = {}
+    for slack, start, end in near:
+        key = (unit_of(start), unit_of(end))
+        count, worst = groups.get(key, (0, slack))
+        groups[key] = (count + 1, min(worst, slack))
+    print(f"  endpoints with slack below {margin:.0f} ps, by start and end unit:"
+          f"{'' if groups else ' none'}")
+    for (start, end), (count, worst) in sorted(groups.items(), key=lambda item: item[1][1]):
+        print(f"    {count:7}  worst {worst:8.1f}  {start} -> {end}")
     return summary["wns_max"] >= 0 and summary["wns_min"] >= 0
 
 

@@ -41,10 +41,14 @@ report_checks -path_delay min -group_path_count 5 -endpoint_path_count 1 \
   -digits 1 > $out/hold.rpt
 report_checks -path_delay max -from [get_ports i_rst_n] -to [all_outputs] \
   -group_path_count 5 -digits 1 > $out/reset_out.rpt
+report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -group_path_count 10 -endpoint_path_count 1 -fields {fanout capacitance slew} \
+  -digits 1 > $out/reg_to_reg.rpt
 
-# Every failing endpoint with its startpoint, for the count per unit
-sta::redirect_file_begin $out/failing.rpt
-puts "failing endpoints, worst path each"
-report_checks -path_delay max -group_path_count 100000 -endpoint_path_count 1 \
-  -slack_max 0 -format summary -digits 1
+# Endpoints below the margin, worst path each, for the count per unit
+set margin 400
+sta::redirect_file_begin $out/near.rpt
+puts "endpoints with slack below $margin, worst path each"
+report_checks -path_delay max -group_path_count 1000000 -endpoint_path_count 1 \
+  -slack_max $margin -format summary -digits 1
 sta::redirect_file_end
