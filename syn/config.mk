@@ -29,6 +29,10 @@ GV_MACROS = fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64 
 export ADDITIONAL_LEFS = $(foreach m,$(GV_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(GV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
+# The mass-squared term tables are constant ROMs of up to 7,296 bits that map to
+# logic. Every RAM array above 4,096 bits is already a macro behind the wrapper.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
 # Corners
 export CORNER       = WC
 export CORNERS      = WC BC
