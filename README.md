@@ -17,21 +17,24 @@ block through `sw/include/gv_regs.h`.
 ## Block diagram
 
 ```
- marker, tag                                                APB4
-     |                                                        |
-     v                                                        v
- 8 lanes --> gv_link_align --> gv_unpack --> gv_sort --> gv_feat       gv_csr
- 64-bit      frames, CRC,      typed         leading     128 keys,       |   \
-             tags, flags,      slots         objects     level copies    |    run constants,
-             read at T+25                                   |            |    counters
-                                                            v            v
-                                            32 x gv_tree_lane <--> gv_model_bank
-                                                            |      (two banks, table window)
-                                                            v            |
-                                                        gv_score --> gv_menu --> gv_final --> decision
-                                                                                   |          at T+LATENCY
-                                                                                   v
-                                                                             decision record
+ marker, tag                                                    APB4
+     |                                                            |
+     v                                                            v
+ 8 lanes --> gv_link_align --> gv_unpack --> gv_sort --> gv_feat         gv_csr ---- gv_rate
+ 64-bit      frames, CRC,      typed         leading     128 keys,         |    \    (64 counters)
+             tags, flags,      slots         objects     gv_pair,          |     \
+             read at T+25         |                      level copies      |      gv_spy
+                                  |                         |              |      (512 events)
+                                  |                         v              v
+                                  |         32 x gv_tree_lane <--> gv_model_bank, gv_swap
+                                  |                         |      (two banks, table window,
+                                  |                         v       swap on a tag)
+                                  |                     gv_score --> gv_menu --> gv_final --> decision
+                                  |                                              rules,       at T+LATENCY
+                                  |                                              latency line
+                                  |                                                 |
+                                  +----------------> spy inputs          gv_readout --> DAQ stream,
+                                                                         32 records     busy
 ```
 
 ## Features
@@ -49,15 +52,20 @@ Built and tested:
 - Two banks of every model table, with levels 0 to 2 in flops and levels 3 to 5
   and the leaf rows behind the RAM wrapper, and the table window on the inactive
   bank.
+- The model swap armed on a tag: each event's bank from its own tag while armed,
+  the commit at two in-sequence tags, the drain to the last decision of the old
+  bank, cancel, and the refusal codes.
 - 32 tree lanes of 8 trees, per-class scores with 24-bit saturation, 64 cuts on
   scores or features, 64 trigger bits.
-- Integer prescales, veto and accept masks, and the latency line with LATENCY from
-  57 to 255.
+- Integer prescales, veto and accept masks, four trigger rules (at most N
+  accepts in any W consecutive events, W from 1 to 256) with the rule flags in
+  the record, and the latency line with LATENCY from 57 to 255.
+- The readout FIFO of 32 decision records, the DAQ AXI4-Stream port with busy
+  hysteresis, DAQ_STATUS and the drop count.
+- 64 rate counters with boundary snapshots and SNAP_SEQ, and the 512-event spy
+  buffer of inputs and decisions with freeze and release.
 - The APB4 register block with run constants, error counters and the table
   window, and the C register header.
-
-Not built yet (see the known issues): the model swap on a tag, the trigger
-rules, the DAQ readout stream, the rate counters and the spy buffer.
 
 ## Build and test
 
