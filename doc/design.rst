@@ -378,8 +378,10 @@ nothing captured is in flight.
 The two halves of an entry are written at different edges and sit in separate
 RAMs, listed below for the ASAP7 mapping of the RAM wrapper.
 
-==============  =============  ================  =======================RAM             Shape          Macros            Write
-==============  =============  ================  =======================Input half      2048 x 928     24 x 2048x39      Four rows per entry at T+26 to
+==============  =============  ================  ==============================
+RAM             Shape          Macros            Write
+==============  =============  ================  ==============================
+Input half      2048 x 928     24 x 2048x39      Four rows per entry at T+26 to
                                                  T+29 from a 3,712-bit stage
 Decision half   512 x 384      4 x 256x256       One row at T+56, straight from
                                                  the record
@@ -390,7 +392,7 @@ one row. A spy read is registered in ``gv_csr`` (present at setup + 1), reads
 the RAM at that edge, is selected into the ``gv_spy`` output register and is
 registered again in ``gv_csr``, so it completes with three wait states. Writes
 and reads never meet on a port, because reads are served only while frozen.
-=======
+
 3.10 Trigger rules
 ------------------
 
@@ -476,7 +478,7 @@ A written beat is presented no more than three edges after its write unless the
 stream is stalled, and the unit test checks this bound on every beat. A RAM word
 is rewritten only for a new record, which needs fewer than 32 records held, so
 the slot it reuses was taken whole before.
-=======
+
 4. Pairwise unit
 ================
 

@@ -132,7 +132,7 @@ least 90% of the events.
 
 The swap and trigger rule tests are listed below.
 
-================  =======================================================
+================  ==============================================================
 Test              Content
 ================  ==============================================================
 swap_57           Four swaps back to back under full occupancy at LATENCY 57,
@@ -166,7 +166,7 @@ rules_n_ge_w      N = W and N > W, up to N = 511
 rules_all4        All four rules at once, LATENCY 200
 rules_reset       Reset in mid-window, then a new run
 ================  ==============================================================
-=======
+
 Every decision record is taken from the DAQ stream by a sink in the harness and
 compared in order with the model, with the handshake rules, ``o_daq_busy``,
 DAQ_STATUS and DAQ_DROPS. The sink's ready follows one of the modes below,
