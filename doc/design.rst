@@ -11,7 +11,9 @@ Gravina-BDT design notes
 ========
 
 The block is built from the units below, in path order. Shared types and
-constants are in ``gv_pkg``. RAMs sit behind ``gv_ram_1rw`` and ``gv_ram_1r1w``.
+constants are in ``gv_pkg``, and the register map of ``gv_csr`` and its
+sub-units is in ``gv_csr_pkg``. RAMs sit behind ``gv_ram_1rw`` and
+``gv_ram_1r1w``.
 
 ==================  ==========================================================
 Unit                Job
@@ -35,8 +37,12 @@ gv_pair             Pairwise delta-eta, delta-phi and mass-squared code of the
 gv_final            Prescales, vetoes, trigger rules, accept mask, latency
                     line, record and event number
 gv_readout          Record FIFO, DAQ stream, busy, drop count
-gv_csr              APB4 slave, registers, counters, table window requests,
-                    swap commands
+gv_csr              APB4 slave, registers, table window requests, swap
+                    commands
+gv_csr_decode       Setup phase address and register decode, refusals
+                    (under gv_csr)
+gv_csr_counters     Event, accept, marker and lane error counters and their
+                    read selection (under gv_csr)
 gv_rate             64 rate counters, boundary snapshots (under gv_csr)
 gv_spy              512-entry spy buffer (under gv_csr)
 gv_top              Wiring only
@@ -317,6 +323,12 @@ specification, including the edge after a marker that opened an event.
      input  logic                          i_tag_seq,
      input  logic [LANES-1:0][N_LCNT-1:0]  i_lane_inc
    );
+
+The setup phase decode is placed in ``gv_csr_decode``, which is combinational
+and returns the address space, page, word index, write select and refusal of
+the transfer. The event, accept, marker and lane error counters are placed in
+``gv_csr_counters``, which also selects the counter word for the registered
+read index. Neither sub-unit adds a register on the access path.
 
 3.8 New and extended units
 --------------------------

@@ -21,5 +21,8 @@ rtl/gv_final.sv
 rtl/gv_rate.sv
 rtl/gv_spy.sv
 rtl/gv_readout.sv
+rtl/gv_csr_pkg.sv
+rtl/gv_csr_decode.sv
+rtl/gv_csr_counters.sv
 rtl/gv_csr.sv
 rtl/gv_top.sv

@@ -4,6 +4,7 @@
 
 module gv_csr
   import gv_pkg::*;
+  import gv_csr_pkg::*;
 #(
   parameter int unsigned TREE_LANES    = 32,
   parameter bit          PAIRWISE_EN   = 1'b1,
@@ -62,268 +63,68 @@ module gv_csr
   // Constants
   // ===========================================================================
 
-  localparam int unsigned WORD_W = 32;
-  localparam int unsigned PAGE_W = 8;
-  localparam int unsigned INDEX_W = 6;
-  localparam logic [7:0] BUILD_VERSION = 8'd1;
-  localparam logic [3:0] STRB_FULL = 4'hF;
-
   localparam logic [WORD_W-1:0] BUILD_VALUE = {
     BUILD_VERSION, 8'(NATURAL_LATENCY), 5'd0, MULTICLASS_EN, SPY_EN, PAIRWISE_EN, 8'(TREE_LANES)
   };
-
-  // Register pages, address bits 15:8
-  localparam logic [PAGE_W-1:0] PAGE_MAIN = REG_ID[15:8];
-  localparam logic [PAGE_W-1:0] PAGE_MARKER = REG_MARKER_DROP[15:8];
-  localparam logic [PAGE_W-1:0] PAGE_LANE = REG_LANE_CNT0[15:8];
-  localparam logic [PAGE_W-1:0] PAGE_RATE = REG_RATE0[15:8];
-
-  // Word index of each register within its page
-  localparam logic [INDEX_W-1:0] IDX_ID = REG_ID[7:2];
-  localparam logic [INDEX_W-1:0] IDX_BUILD = REG_BUILD[7:2];
-  localparam logic [INDEX_W-1:0] IDX_CTRL = REG_CTRL[7:2];
-  localparam logic [INDEX_W-1:0] IDX_STATUS = REG_STATUS[7:2];
-  localparam logic [INDEX_W-1:0] IDX_LATENCY = REG_LATENCY[7:2];
-  localparam logic [INDEX_W-1:0] IDX_BANK_SEL = REG_BANK_SEL[7:2];
-  localparam logic [INDEX_W-1:0] IDX_SWAP_CTRL = REG_SWAP_CTRL[7:2];
-  localparam logic [INDEX_W-1:0] IDX_SWAP_STATUS = REG_SWAP_STATUS[7:2];
-  localparam logic [INDEX_W-1:0] IDX_VETO_LO = REG_VETO_LO[7:2];
-  localparam logic [INDEX_W-1:0] IDX_VETO_HI = REG_VETO_HI[7:2];
-  localparam logic [INDEX_W-1:0] IDX_ACCEPT_LO = REG_ACCEPT_LO[7:2];
-  localparam logic [INDEX_W-1:0] IDX_ACCEPT_HI = REG_ACCEPT_HI[7:2];
-  localparam logic [INDEX_W-1:0] IDX_RULE0 = REG_RULE0[7:2];
-  localparam logic [INDEX_W-1:0] IDX_BOUNDARY = REG_BOUNDARY[7:2];
-  localparam logic [INDEX_W-1:0] IDX_SNAP_SEQ = REG_SNAP_SEQ[7:2];
-  localparam logic [INDEX_W-1:0] IDX_SPY_CTRL = REG_SPY_CTRL[7:2];
-  localparam logic [INDEX_W-1:0] IDX_SPY_STATUS = REG_SPY_STATUS[7:2];
-  localparam logic [INDEX_W-1:0] IDX_DAQ_WATER = REG_DAQ_WATER[7:2];
-  localparam logic [INDEX_W-1:0] IDX_DAQ_STATUS = REG_DAQ_STATUS[7:2];
-  localparam logic [INDEX_W-1:0] IDX_DAQ_DROPS = REG_DAQ_DROPS[7:2];
-  localparam logic [INDEX_W-1:0] IDX_LAST_TAG = REG_LAST_TAG[7:2];
-  localparam logic [INDEX_W-1:0] IDX_EVENTS = REG_EVENTS[7:2];
-  localparam logic [INDEX_W-1:0] IDX_ACCEPTS = REG_ACCEPTS[7:2];
-  localparam logic [INDEX_W-1:0] IDX_MARKER_DROP = REG_MARKER_DROP[7:2];
-  localparam logic [INDEX_W-1:0] IDX_MARKER_IDLE = REG_MARKER_IDLE[7:2];
-  localparam logic [INDEX_W-1:0] IDX_TAG_SEQ = REG_TAG_SEQ[7:2];
-
-  // Marker counters, in address order
-  localparam int unsigned MCNT_DROP = 0;
-  localparam int unsigned MCNT_IDLE = 1;
-  localparam int unsigned MCNT_TAG_SEQ = 2;
-  localparam int unsigned N_MCNT = 3;
-
-  // Writable registers, one write select each
-  localparam int unsigned WR_CTRL = 0;
-  localparam int unsigned WR_LATENCY = 1;
-  localparam int unsigned WR_BANK_SEL = 2;
-  localparam int unsigned WR_VETO_LO = 3;
-  localparam int unsigned WR_VETO_HI = 4;
-  localparam int unsigned WR_ACCEPT_LO = 5;
-  localparam int unsigned WR_ACCEPT_HI = 6;
-  localparam int unsigned WR_RULE0 = 7;
-  localparam int unsigned WR_BOUNDARY = WR_RULE0 + N_RULES;
-  localparam int unsigned WR_DAQ_WATER = WR_BOUNDARY + 1;
-  localparam int unsigned N_WR = WR_DAQ_WATER + 1;
-
-  // Register fields
-  localparam int unsigned CTRL_RUN_EN = 0;
-  localparam int unsigned CTRL_CNT_CLR = 1;
-  localparam int unsigned STATUS_RUN_EN = 0;
-  localparam int unsigned STATUS_BUSY = 1;
-  localparam int unsigned STATUS_BANK = 2;
-  localparam int unsigned STATUS_ARMED = 3;
-  localparam int unsigned STATUS_DRAIN = 4;
-  localparam int unsigned STATUS_RUN_EVENT = 5;
-  localparam int unsigned SWAP_ARM = 16;
-  localparam int unsigned SWAP_CANCEL = 17;
-  localparam int unsigned SPY_FREEZE = 0;
-  localparam int unsigned SPY_RELEASE = 1;
-  localparam int unsigned SPY_FREEZING = 0;
-  localparam int unsigned SPY_FROZEN = 1;
-  localparam int unsigned SPY_HELD_LSB = 2;
-  localparam int unsigned SPY_NEWEST_LSB = 16;
-  localparam int unsigned SWAP_ST_ARMED = 0;
-  localparam int unsigned SWAP_ST_DRAIN = 1;
-  localparam int unsigned SWAP_ST_DONE = 2;
-  localparam int unsigned SWAP_ST_CANCELLED = 3;
-  localparam int unsigned SWAP_ST_CODE_LSB = 4;
-  localparam int unsigned SWAP_ST_TAG_LSB = 16;
-  localparam int unsigned RULE_W_LSB = 0;
-  localparam int unsigned RULE_N_LSB = 16;
-  localparam int unsigned RULE_EN = 31;
-  localparam int unsigned RULE_FIELD_W = 9;
-  localparam int unsigned WATER_W = 6;
-  localparam int unsigned WATER_HIGH_LSB = 0;
-  localparam int unsigned WATER_LOW_LSB = 8;
-  localparam logic [WATER_W-1:0] WATER_HIGH_RESET = 6'd24;
-  localparam logic [WATER_W-1:0] WATER_LOW_RESET = 6'd8;
-  localparam int unsigned DAQ_STATUS_BUSY = 8;
-  localparam logic [LATENCY_W-1:0] LATENCY_RESET = LATENCY_W'(NATURAL_LATENCY);
-
-  // Table word address of the window base
-  localparam logic [TBL_ADDR_W-1:0] TBL_WORD_BASE = TABLE_BASE[TBL_ADDR_W+1:2];
 
   // ===========================================================================
   // Setup phase decode
   // ===========================================================================
 
-  logic                    setup;
-  logic                    in_regs;
-  logic                    in_table;
-  logic                    in_spy;
-  logic [      PAGE_W-1:0] page;
-  logic [     INDEX_W-1:0] index;
-  logic                    page_main;
-  logic                    page_marker;
-  logic                    page_lane;
-  logic                    page_rate;
-  logic                    reg_mapped;
-  logic                    reg_read_only;
-  logic                    reg_run_const;
-  logic [        N_WR-1:0] reg_wsel;
-  logic                    value_bad;
-  logic                    refuse;
-  logic [RULE_FIELD_W-1:0] rule_window;
-  logic                    swap_lock;
+  logic                   setup;
+  logic                   in_regs;
+  logic                   in_table;
+  logic                   in_spy;
+  logic                   page_main;
+  logic                   page_marker;
+  logic                   page_lane;
+  logic                   page_rate;
+  logic [    INDEX_W-1:0] index;
+  logic                   reg_run_const;
+  logic [       N_WR-1:0] reg_wsel;
+  logic                   refuse;
+  logic                   swap_lock;
 
   // Spy state and response, from the spy section below
-  logic                    spy_running;
-  logic                    spy_frozen;
-  logic [  SPY_HELD_W-1:0] spy_held;
-  logic [ SPY_ENTRY_W-1:0] spy_entry;
-  logic [  SPY_WORD_W-1:0] spy_word;
-  logic                    spy_read_ok;
-  logic                    spy_rsp_valid;
-  logic [      WORD_W-1:0] spy_rsp_data;
+  logic                   spy_running;
+  logic                   spy_frozen;
+  logic [ SPY_HELD_W-1:0] spy_held;
+  logic [SPY_ENTRY_W-1:0] spy_entry;
+  logic [ SPY_WORD_W-1:0] spy_word;
+  logic                   spy_rsp_valid;
+  logic [     WORD_W-1:0] spy_rsp_data;
 
-  assign setup       = i_psel && !i_penable;
-  assign in_regs     = (i_paddr < TABLE_BASE);
-  assign in_table    = (i_paddr >= TABLE_BASE) && (i_paddr <= TABLE_END);
-  assign in_spy      = (i_paddr >= SPY_BASE) && (i_paddr <= SPY_END);
-  assign page        = i_paddr[15:8];
-  assign index       = i_paddr[7:2];
-
-  assign page_main   = in_regs && (page == PAGE_MAIN);
-  assign page_marker = in_regs && (page == PAGE_MARKER);
-  assign page_lane   = in_regs && (page == PAGE_LANE);
-  assign page_rate   = in_regs && (page == PAGE_RATE);
-
-  assign rule_window = i_pwdata[RULE_W_LSB+:RULE_FIELD_W];
-
-  // Spy reads are checked against the state at the edge that samples the setup phase
-  assign spy_entry   = i_paddr[SPY_WORD_W+2+:SPY_ENTRY_W];
-  assign spy_word    = i_paddr[2+:SPY_WORD_W];
-
-  always_comb begin
-    spy_read_ok = SPY_EN && !i_pwrite && spy_frozen;
-    if (spy_word >= SPY_WORD_W'(SPY_WORDS)) spy_read_ok = 1'b0;
-    if (SPY_HELD_W'(spy_entry) >= spy_held) spy_read_ok = 1'b0;
-  end
+  assign setup = i_psel && !i_penable;
 
   // The table window is closed while a swap is armed or draining
   assign swap_lock = i_swap_state.armed || i_swap_state.drain;
 
-  // Register map
-  always_comb begin
-    reg_mapped    = 1'b0;
-    reg_read_only = 1'b1;
-    reg_run_const = 1'b0;
-    reg_wsel      = '0;
-    value_bad     = 1'b0;
-
-    if (page_main) begin
-      case (index)
-        IDX_ID, IDX_BUILD, IDX_STATUS, IDX_SWAP_STATUS, IDX_SNAP_SEQ, IDX_SPY_STATUS,
-            IDX_DAQ_STATUS, IDX_DAQ_DROPS, IDX_LAST_TAG, IDX_EVENTS, IDX_ACCEPTS: begin
-          reg_mapped = 1'b1;
-        end
-        IDX_CTRL: begin
-          reg_mapped = 1'b1;
-          reg_read_only = 1'b0;
-          reg_wsel[WR_CTRL] = 1'b1;
-        end
-        IDX_LATENCY: begin
-          reg_mapped = 1'b1;
-          reg_read_only = 1'b0;
-          reg_run_const = 1'b1;
-          reg_wsel[WR_LATENCY] = 1'b1;
-          value_bad = (i_pwdata < WORD_W'(LATENCY_RESET)) || (i_pwdata > WORD_W'(LATENCY_MAX));
-        end
-        IDX_BANK_SEL: begin
-          reg_mapped = 1'b1;
-          reg_read_only = 1'b0;
-          reg_run_const = 1'b1;
-          reg_wsel[WR_BANK_SEL] = 1'b1;
-        end
-        IDX_SWAP_CTRL: begin
-          reg_mapped = 1'b1;
-          reg_read_only = 1'b0;
-        end
-        IDX_VETO_LO, IDX_VETO_HI, IDX_ACCEPT_LO, IDX_ACCEPT_HI: begin
-          reg_mapped = 1'b1;
-          reg_read_only = 1'b0;
-          reg_run_const = 1'b1;
-          reg_wsel[WR_VETO_LO] = (index == IDX_VETO_LO);
-          reg_wsel[WR_VETO_HI] = (index == IDX_VETO_HI);
-          reg_wsel[WR_ACCEPT_LO] = (index == IDX_ACCEPT_LO);
-          reg_wsel[WR_ACCEPT_HI] = (index == IDX_ACCEPT_HI);
-        end
-        IDX_BOUNDARY: begin
-          reg_mapped = 1'b1;
-          reg_read_only = 1'b0;
-          reg_wsel[WR_BOUNDARY] = 1'b1;
-        end
-        // Exactly one of FREEZE and RELEASE, the state is checked at completion
-        IDX_SPY_CTRL: begin
-          reg_mapped = 1'b1;
-          reg_read_only = 1'b0;
-          value_bad = !SPY_EN || (i_pwdata[SPY_FREEZE] == i_pwdata[SPY_RELEASE]);
-        end
-        IDX_DAQ_WATER: begin
-          reg_mapped = 1'b1;
-          reg_read_only = 1'b0;
-          reg_wsel[WR_DAQ_WATER] = 1'b1;
-        end
-        default: begin
-        end
-      endcase
-
-      for (int r = 0; r < N_RULES; r++) begin
-        if (index == IDX_RULE0 + INDEX_W'(r)) begin
-          reg_mapped = 1'b1;
-          reg_read_only = 1'b0;
-          reg_run_const = 1'b1;
-          reg_wsel[WR_RULE0+r] = 1'b1;
-          value_bad = i_pwdata[RULE_EN] && ((rule_window == '0) || (32'(rule_window) > RULE_W_MAX));
-        end
-      end
-    end
-
-    if (page_marker) begin
-      reg_mapped = (index == IDX_MARKER_DROP) || (index == IDX_MARKER_IDLE) || (index == IDX_TAG_SEQ);
-    end
-
-    if (page_lane) begin
-      reg_mapped = (32'(index[2:0]) < N_LCNT);
-    end
-
-    if (page_rate) begin
-      reg_mapped = 1'b1;
-    end
-  end
-
-  // Refusals known at the setup phase
-  always_comb begin
-    refuse = 1'b0;
-    if (i_paddr[1:0] != 2'b00) refuse = 1'b1;
-    if (i_pwrite && (i_pstrb != STRB_FULL)) refuse = 1'b1;
-    if (in_regs && !reg_mapped) refuse = 1'b1;
-    if (in_regs && i_pwrite && (reg_read_only || value_bad)) refuse = 1'b1;
-    if (!in_regs && !in_table && !in_spy) refuse = 1'b1;
-    if (in_spy && !spy_read_ok) refuse = 1'b1;
-
-    if (in_table && swap_lock) refuse = 1'b1;
-  end
+  gv_csr_decode #(
+    .SPY_EN(SPY_EN)
+  ) u_decode (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_pwrite     (i_pwrite),
+    .i_paddr      (i_paddr),
+    .i_pwdata     (i_pwdata),
+    .i_pstrb      (i_pstrb),
+    .i_spy_frozen (spy_frozen),
+    .i_spy_held   (spy_held),
+    .i_swap_lock  (swap_lock),
+    .o_in_regs    (in_regs),
+    .o_in_table   (in_table),
+    .o_in_spy     (in_spy),
+    .o_page_main  (page_main),
+    .o_page_marker(page_marker),
+    .o_page_lane  (page_lane),
+    .o_page_rate  (page_rate),
+    .o_index      (index),
+    .o_run_const  (reg_run_const),
+    .o_wsel       (reg_wsel),
+    .o_refuse     (refuse),
+    .o_spy_entry  (spy_entry),
+    .o_spy_word   (spy_word)
+  );
 
   // ===========================================================================
   // Transfer state
@@ -555,40 +356,27 @@ module gv_csr
   // Counters
   // ===========================================================================
 
-  logic [WORD_W-1:0]                         events_r;
-  logic [WORD_W-1:0]                         accepts_r;
-  logic [N_MCNT-1:0][WORD_W-1:0]             marker_cnt_r;
-  logic [ LANES-1:0][N_LCNT-1:0][WORD_W-1:0] lane_cnt_r;
-  logic [N_MCNT-1:0]                         marker_inc;
+  logic [WORD_W-1:0] events;
+  logic [WORD_W-1:0] accepts;
+  logic [WORD_W-1:0] marker_rdata;
+  logic [WORD_W-1:0] lane_rdata;
 
-  assign marker_inc[MCNT_DROP]    = i_marker_drop;
-  assign marker_inc[MCNT_IDLE]    = i_marker_idle;
-  assign marker_inc[MCNT_TAG_SEQ] = i_tag_seq;
-
-  function automatic logic [WORD_W-1:0] sat_inc(input logic [WORD_W-1:0] value, input logic inc);
-    return value + WORD_W'(inc && !(&value));
-  endfunction
-
-  // Clear wins over an increment at the same edge
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || cnt_clr) begin
-      events_r     <= '0;
-      accepts_r    <= '0;
-      marker_cnt_r <= '0;
-      lane_cnt_r   <= '0;
-    end else begin
-      events_r  <= events_r + WORD_W'(i_open);
-      accepts_r <= accepts_r + WORD_W'(i_accept);
-      for (int c = 0; c < N_MCNT; c++) begin
-        marker_cnt_r[c] <= sat_inc(marker_cnt_r[c], marker_inc[c]);
-      end
-      for (int l = 0; l < LANES; l++) begin
-        for (int c = 0; c < N_LCNT; c++) begin
-          lane_cnt_r[l][c] <= sat_inc(lane_cnt_r[l][c], i_lane_inc[l][c]);
-        end
-      end
-    end
-  end
+  gv_csr_counters u_counters (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_clr         (cnt_clr),
+    .i_open        (i_open),
+    .i_accept      (i_accept),
+    .i_marker_drop (i_marker_drop),
+    .i_marker_idle (i_marker_idle),
+    .i_tag_seq     (i_tag_seq),
+    .i_lane_inc    (i_lane_inc),
+    .i_rd_index    (index_r),
+    .o_events      (events),
+    .o_accepts     (accepts),
+    .o_marker_rdata(marker_rdata),
+    .o_lane_rdata  (lane_rdata)
+  );
 
   // ===========================================================================
   // Rate counters
@@ -720,15 +508,12 @@ module gv_csr
   // Read data
   // ===========================================================================
 
-  logic [WORD_W-1:0]             main_rdata;
-  logic [WORD_W-1:0]             marker_rdata;
-  logic [N_LCNT-1:0][WORD_W-1:0] lane_row;
-  logic [WORD_W-1:0]             lane_rdata;
-  logic [WORD_W-1:0]             status_word;
-  logic [WORD_W-1:0]             water_word;
-  logic [WORD_W-1:0]             daq_status_word;
-  logic [WORD_W-1:0]             last_tag_word;
-  logic [WORD_W-1:0]             swap_status_word;
+  logic [WORD_W-1:0] main_rdata;
+  logic [WORD_W-1:0] status_word;
+  logic [WORD_W-1:0] water_word;
+  logic [WORD_W-1:0] daq_status_word;
+  logic [WORD_W-1:0] last_tag_word;
+  logic [WORD_W-1:0] swap_status_word;
 
   always_comb begin
     status_word = '0;
@@ -772,8 +557,8 @@ module gv_csr
       IDX_SPY_STATUS: main_rdata = spy_status_word;
       IDX_DAQ_WATER:  main_rdata = water_word;
       IDX_LAST_TAG:   main_rdata = last_tag_word;
-      IDX_EVENTS:     main_rdata = events_r;
-      IDX_ACCEPTS:    main_rdata = accepts_r;
+      IDX_EVENTS:     main_rdata = events;
+      IDX_ACCEPTS:    main_rdata = accepts;
       default:        main_rdata = '0;
     endcase
     if (index_r == IDX_DAQ_STATUS) main_rdata = daq_status_word;
@@ -789,16 +574,6 @@ module gv_csr
     if (index_r == IDX_SWAP_CTRL) main_rdata = WORD_W'(i_swap_state.tag);
     if (index_r == IDX_SWAP_STATUS) main_rdata = swap_status_word;
   end
-
-  always_comb begin
-    marker_rdata = '0;
-    for (int c = 0; c < N_MCNT; c++) begin
-      if (index_r == IDX_MARKER_DROP + INDEX_W'(c)) marker_rdata = marker_cnt_r[c];
-    end
-  end
-
-  assign lane_row   = lane_cnt_r[index_r[5:3]];
-  assign lane_rdata = (32'(index_r[2:0]) < N_LCNT) ? lane_row[index_r[2:0]] : '0;
 
   always_comb begin
     reg_rdata = '0;

@@ -8,13 +8,13 @@
 
 # Gold from the repository, started after one reset cycle
 [gold]
-read_slang ../../../rtl/gv_pkg.sv ../../../rtl/gv_csr.sv --top gv_csr
+read_slang ../../../rtl/gv_pkg.sv ../../../rtl/common/gv_ram_1rw.sv ../../../rtl/gv_rate.sv ../../../rtl/gv_spy.sv ../../../rtl/gv_csr_pkg.sv ../../../rtl/gv_csr_decode.sv ../../../rtl/gv_csr_counters.sv ../../../rtl/gv_csr.sv --top gv_csr
 prep -top gv_csr
 sim -clock i_clk -resetn i_rst_n -n 1 -w gv_csr
 
 # Gate from the mutated copy, the working directory
 [gate]
-read_slang rtl/gv_pkg.sv rtl/gv_csr.sv --top gv_csr
+read_slang rtl/gv_pkg.sv rtl/common/gv_ram_1rw.sv rtl/gv_rate.sv rtl/gv_spy.sv rtl/gv_csr_pkg.sv rtl/gv_csr_decode.sv rtl/gv_csr_counters.sv rtl/gv_csr.sv --top gv_csr
 prep -top gv_csr
 sim -clock i_clk -resetn i_rst_n -n 1 -w gv_csr
 

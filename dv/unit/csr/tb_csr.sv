@@ -916,19 +916,19 @@ module tb_csr;
         // The design's own counters are preloaded, because 2^32 pulses are out of reach here
         preload_error = op.data;
         preload_event = op.expected;
-        force dut.marker_cnt_r = {MARKER_COUNTERS{preload_error}};
-        force dut.lane_cnt_r = {(LANES * N_LCNT) {preload_error}};
-        force dut.events_r = preload_event;
-        force dut.accepts_r = preload_event;
+        force dut.u_counters.marker_cnt_r = {MARKER_COUNTERS{preload_error}};
+        force dut.u_counters.lane_cnt_r = {(LANES * N_LCNT) {preload_error}};
+        force dut.u_counters.events_r = preload_event;
+        force dut.u_counters.accepts_r = preload_event;
         foreach (m_marker[c]) m_marker[c] = op.data;
         foreach (m_lane[l, c]) m_lane[l][c] = op.data;
         m_events  = op.expected;
         m_accepts = op.expected;
         step();
-        release dut.marker_cnt_r;
-        release dut.lane_cnt_r;
-        release dut.events_r;
-        release dut.accepts_r;
+        release dut.u_counters.marker_cnt_r;
+        release dut.u_counters.lane_cnt_r;
+        release dut.u_counters.events_r;
+        release dut.u_counters.accepts_r;
       end
       default: fail("operation list", "known operation", $sformatf("%0d", op.kind));
     endcase
