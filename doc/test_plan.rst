@@ -165,6 +165,7 @@ rules_n0          N = 0
 rules_n_ge_w      N = W and N > W, up to N = 511
 rules_all4        All four rules at once, LATENCY 200
 rules_reset       Reset in mid-window, then a new run
+rules_min         Random rule settings in the minimum build
 ================  ==============================================================
 
 Every decision record is taken from the DAQ stream by a sink in the harness and
@@ -188,7 +189,9 @@ BOUNDARY at a boundary edge, use periods of 1 and 0 and periods shorter than the
 traffic. The spy tests read every word of every entry frozen at full occupancy
 with LATENCY 57 and 255, freeze at a marker edge and one edge before it, freeze
 before 512 events were captured, release at a marker edge and refill, reset
-while freezing and while frozen, and check every refusal.
+while freezing and while frozen, and check every refusal. The minimum build
+runs the rate counters (``rate_min``) and the refusals of the spy window and
+SPY_CTRL without the spy buffer (``spy_min``).
 
 4. Not covered
 ==============

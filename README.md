@@ -106,27 +106,34 @@ Timing at 533 MHz, area and layout have not been measured: `make synth` and
 
 ## Known issues
 
-- The model swap armed on a tag is not built. SWAP_CTRL arm and cancel writes
-  are refused and SWAP_STATUS reads zero. The swap rules of the interface
-  specification (section 13.2) are settled but untested.
-- The trigger rules are not built. The RULE registers are stored and refused as
-  run constants but have no effect, and the rule flags are zero.
-- The DAQ readout is not built. The stream stays idle (`o_daq_tvalid` low) and
-  `o_daq_busy` is low. The tests read the decision record inside the top level.
-- The rate counters, boundary snapshots and the spy buffer are not built. RATE,
-  SNAP_SEQ, SPY_STATUS, DAQ_STATUS and DAQ_DROPS read zero and SPY_CTRL writes are
-  refused.
-- BUILD.SPY reports the build option, although the spy buffer is not built
-  yet, and refused SWAP_CTRL writes leave SWAP_STATUS.CODE at zero.
-- The coverage, formal, synth and pnr targets do not exist yet. No timing figure
-  exists for 533 MHz. Reading the RTL found these paths at risk, none of them
-  measured: the tree-lane compare (RAM output, bank select, 128:1 feature select
-  and 16-bit compare, with each feature copy driving all 32 lanes), the feature
-  cuts in gv_menu, both stages of gv_score, the table read data gathered from
-  32 lanes, and the term sum of the pairwise unit (a 16-row partial-product tree
-  and a 28-bit add in one stage). Reset reaches `o_dec_*` and the APB outputs
-  without a register, so the timing constraints must cover those paths.
+- SYNTH_32_LINE
+- At 8 lanes, `gv_menu` (80,677 cells), the own logic of `gv_model_bank`
+  (79,528 cells) and each lane's `gv_lane_tables` (66,465 cells) are each over
+  40,000 cells (`make synth`), so `make pnr` must split them further than unit by
+  unit. The coverage, formal and pnr targets do not exist yet, and the
+  synthesized netlist is not simulated.
+- Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, because
+  the interface specification (section 16) makes them low while reset is low.
+  These paths are timed before placement, and the reset buffer tree will take
+  part of their slack in layout. The swap arm refusal is combinational from
+  `i_evt_marker` and `i_evt_tag` to `o_apb_pslverr` (interface section 13.2),
+  so that path also crosses the block with only the port delays around it.
+- The mass-squared tables are replicated for the 24 pairs (about 14 kbit of
+  constants each), and their area has only been measured by `make synth`.
+- The ASAP7 macro models hold read data while the chip enable is low, and the
+  RAM wrappers state that hold as their contract. The platform library does not
+  promise it. Which readers depend on the hold has not been checked.
+- The eqy proofs of mutants M12, M14 and M15 elaborate the build without the spy
+  buffer, because with the spy RAMs in the proof did not finish in ten minutes.
+  None of the three mutated registers reaches the spy logic.
+- Several older RTL and testbench files (for example `gv_pkg`, `gv_lane_rx`,
+  `gv_link_align`, `gv_model_bank`, `gv_tree_lane` and the alignment and tree
+  testbenches) are not in the Verible format of `make format-check`. Reformatting
+  them would move the lines that the mutant table names.
 - With markers at least 8 clocks apart a lane never holds four frames, so the
   full-store rule of the alignment is never exercised by a test.
 - The reference model and the RTL are both written from the interface
-  specification, so a misreading that both share would not be found.
+  specification, so a misreading that both share would not be found. The
+  pairwise unit test compares the RTL with a Python reference
+  (`dv/scripts/mass_ref.py`) written together with it, so the independent check
+  of the mass code is the C++ reference model at the top level.
