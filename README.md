@@ -106,7 +106,13 @@ Timing at 533 MHz, area and layout have not been measured: `make synth` and
 
 ## Known issues
 
-- SYNTH_32_LINE
+- At 32 lanes, the first slow-corner timing of the block (before the pairwise
+  unit, the swap, the readout and the spy buffer were merged) missed 533 MHz by
+  619 ps, with 379,599 failing endpoints (`make synth` flow and `syn/sta.tcl`).
+  Every failing path started at the host write-data register of
+  `gv_model_bank`, which drove the write ports of all 32 lanes (fanout 460).
+  Each lane now has its own copy of the host request. The 32-lane timing of the
+  block as it stands has not been measured.
 - At 8 lanes, `gv_menu` (80,677 cells), the own logic of `gv_model_bank`
   (79,528 cells) and each lane's `gv_lane_tables` (66,465 cells) are each over
   40,000 cells (`make synth`), so `make pnr` must split them further than unit by
