@@ -5,17 +5,24 @@
 # Every setup phase reloads clear_r, and only an access completing after a
 # setup (reg_ready_r) can use it, so its reset value never reaches an output.
 
+# The rate and spy units are the same in both and are kept as black boxes
+# once the reset cycle has set their registers
+
 # Gold from the repository, started after one reset cycle
 [gold]
-read_slang ../../../rtl/gv_pkg.sv ../../../rtl/gv_csr.sv --top gv_csr
+read_slang ../../../rtl/gv_pkg.sv ../../../rtl/common/gv_ram_1rw.sv ../../../rtl/gv_rate.sv ../../../rtl/gv_spy.sv ../../../rtl/gv_csr.sv --top gv_csr
 prep -top gv_csr
 sim -clock i_clk -resetn i_rst_n -n 1 -w gv_csr
+blackbox gv_rate gv_spy
+hierarchy -top gv_csr
 
 # Gate from the mutated copy, the working directory
 [gate]
-read_slang rtl/gv_pkg.sv rtl/gv_csr.sv --top gv_csr
+read_slang rtl/gv_pkg.sv rtl/common/gv_ram_1rw.sv rtl/gv_rate.sv rtl/gv_spy.sv rtl/gv_csr.sv --top gv_csr
 prep -top gv_csr
 sim -clock i_clk -resetn i_rst_n -n 1 -w gv_csr
+blackbox gv_rate gv_spy
+hierarchy -top gv_csr
 
 # Ports and registers, less the mutant and the registers gating its use
 [match gv_csr]
