@@ -124,7 +124,7 @@ mass:
 
 # Deliberate one-line faults of the units listed in dv/mutants/ci_units.txt
 mutants:
-	$(PYTHON) dv/mutants/run.py
+	$(PYTHON) dv/mutants/run.py --timeout 1500
 
 # =============================================================================
 # Elaboration
