@@ -238,6 +238,7 @@ module gv_csr
   logic              ready;
   logic              run_const_held;
   logic              slverr;
+  logic              read_err;
   logic              write_ok;
   logic [  N_WR-1:0] wr_en;
   logic              cnt_clr;
@@ -251,6 +252,10 @@ module gv_csr
   assign slverr         = tbl_done ? rsp_err_r :
       (refuse_r || run_const_held || spy_cmd_held || i_swap_refuse);
 
+  // Run-constant, spy command and swap refusals only meet writes, so the read
+  // data gate leaves them out. This keeps the marker tag off the PRDATA path.
+  assign read_err = tbl_done ? rsp_err_r : refuse_r;
+
   // A register access completes in its first access cycle, and reset clears every target
   assign write_ok = reg_ready_r && write_r && !refuse_r;
   assign wr_en = (write_ok && !run_const_held) ? wsel_r : '0;
@@ -261,7 +266,7 @@ module gv_csr
 
   always_comb begin
     o_prdata = '0;
-    if (i_rst_n && ready && !write_r && !slverr) begin
+    if (i_rst_n && ready && !write_r && !read_err) begin
       o_prdata = tbl_done ? rsp_rdata_r : reg_rdata;
     end
   end
@@ -656,6 +661,9 @@ module gv_csr
 
   a_rdata_zero :
   assert property (@(posedge i_clk) (!o_pready || write_r) |-> (o_prdata == '0));
+
+  a_read_err_is_slverr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready && !write_r |-> (read_err == slverr));
 
   a_setup_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -99,39 +99,60 @@ The figures below were measured by the make target named with each.
 | Sustained rate, one event every 8 clocks | 200,000 events, none dropped | 200,000 events, none dropped, every decision and record matched | `make test-full` |
 | Mass-squared relative error, both pT above 8 LSB | at most 2^-7 | 2^-9.68 (1.22e-3) worst over 1,039,050 pairs, every code bit-exact to the specification | `make mass` |
 | Fixed-point accept against a float64 evaluation | at least 99.8% of events | 110,500 of 110,500 events agree (100.000%) over eight ensembles, no disagreement | `make agreement` |
-| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 24 killed, 4 proved equivalent with eqy, 2 waived | `make mutants` |
+| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 50 rows: 42 killed, 6 proved equivalent with eqy, 2 waived | `make mutants` |
+| Slow-corner setup slack at 533 MHz, 8-lane build, before placement | not negative | -32.7 ps, 18 failing endpoints, all from `i_evt_tag` through the swap arm refusal to `o_apb_prdata`; register to register +558.6 ps; hold +2.6 ps | `make synth` |
+| Cells, area and macros, 8-lane build | | 1,412,436 cells, 283,470 um2, 62 macros | `make synth` |
 
-Timing at 533 MHz, area and layout have not been measured: `make synth` and
-`make pnr` do not exist yet.
+The synthesis figures are of the block before the read-data gate change
+described in the known issues. Layout has not been run: `make pnr` does not
+exist yet. The 8-lane build has these cells per unit (`make synth`), which
+decide how layout will be split.
+
+| Unit | Instances | Cells each |
+|---|---|---|
+| `gv_model_bank`, own logic and `gv_swap` | 1 | 81,572 |
+| `gv_lane_tables` (4 macros each) | 8 | 66,855 |
+| `gv_pair` (24 pairs of `gv_pair_mass`) | 1 | 235,611 |
+| `gv_menu` | 1 | 81,010 |
+| `gv_feat`, own logic | 1 | 43,207 |
+| `gv_tree_lane` | 8 | 30,715 |
+| `gv_sort` | 1 | 27,879 |
+| `gv_final` | 1 | 26,368 |
+| `gv_rate` | 1 | 23,248 |
+| `gv_spy` (28 macros) | 1 | 15,193 |
+| `gv_csr`, own logic | 1 | 13,635 |
+| `gv_lane_rx` | 8 | 8,398 |
+| `gv_unpack` | 1 | 7,313 |
+| `gv_score` | 1 | 6,239 |
+| `gv_readout` (2 macros) | 1 | 2,055 |
 
 ## Known issues
 
-- At 32 lanes, the first slow-corner timing of the block (before the pairwise
-  unit, the swap, the readout and the spy buffer were merged) missed 533 MHz by
-  619 ps, with 379,599 failing endpoints (`make synth` flow and `syn/sta.tcl`).
-  Every failing path started at the host write-data register of
-  `gv_model_bank`, which drove the write ports of all 32 lanes (fanout 460).
-  Each lane now has its own copy of the host request. The 32-lane timing of the
-  block as it stands has not been measured.
-- At 8 lanes, `gv_menu` (80,677 cells), the own logic of `gv_model_bank`
-  (79,528 cells) and each lane's `gv_lane_tables` (66,465 cells) are each over
-  40,000 cells (`make synth`), so `make pnr` must split them further than unit by
-  unit. The coverage, formal and pnr targets do not exist yet, and the
-  synthesized netlist is not simulated.
+- 533 MHz is not shown to be met. The 8-lane build misses by 32.7 ps before
+  placement (`make synth`), on 18 paths from `i_evt_tag` through the swap arm
+  refusal and PSLVERR into the read-data gate of `o_apb_prdata`. Refusals of
+  writes no longer gate the read data, which takes the tag off that path, but
+  this change has not been synthesized. The 32-lane build missed by 619 ps in
+  its first timing, before the pairwise unit, the swap, the readout and the spy
+  buffer were merged, on the host write data of `gv_model_bank`, which drove the
+  write ports of all 32 lanes (fanout 460). Each lane now has its own copy of
+  the host request.
+  The 32-lane timing of the block as it stands has not been measured.
+- At 8 lanes, `gv_pair` (235,611 cells), `gv_model_bank` with `gv_swap`
+  (81,572), `gv_menu` (81,010), each lane's `gv_lane_tables` (66,855) and the
+  own logic of `gv_feat` (43,207) are over 40,000 cells, so `make pnr` must
+  split them further than unit by unit. The mass-squared tables replicated for
+  the 24 pairs make up most of `gv_pair`. The coverage, formal and pnr targets
+  do not exist yet, and the synthesized netlist is not simulated.
 - Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, because
   the interface specification (section 16) makes them low while reset is low.
   These paths are timed before placement, and the reset buffer tree will take
   part of their slack in layout. The swap arm refusal is combinational from
   `i_evt_marker` and `i_evt_tag` to `o_apb_pslverr` (interface section 13.2),
   so that path also crosses the block with only the port delays around it.
-- The mass-squared tables are replicated for the 24 pairs (about 14 kbit of
-  constants each), and their area has only been measured by `make synth`.
 - The ASAP7 macro models hold read data while the chip enable is low, and the
   RAM wrappers state that hold as their contract. The platform library does not
   promise it. Which readers depend on the hold has not been checked.
-- The eqy proofs of mutants M12, M14 and M15 elaborate the build without the spy
-  buffer, because with the spy RAMs in the proof did not finish in ten minutes.
-  None of the three mutated registers reaches the spy logic.
 - Several older RTL and testbench files (for example `gv_pkg`, `gv_lane_rx`,
   `gv_link_align`, `gv_model_bank`, `gv_tree_lane` and the alignment and tree
   testbenches) are not in the Verible format of `make format-check`. Reformatting
