@@ -207,6 +207,33 @@ window serves only the inactive bank, so a host access and a tree read never mee
 on one RAM. The per-bank outputs are indexed by bank and selected by each
 consumer with the event's bank bit. The swap logic lives in gv_model_bank.
 
+Each lane keeps its tables as listed below. The RAM wrapper takes a platform
+macro whenever one of its shapes divides the array (2048 words, then 256, then
+64), whatever the array's size, so levels 3 and 4 are macros although each
+holds less than 4,096 bits. Levels 0 to 2 and the class numbers are flops.
+
+============  ==========  =============================  ==================
+Table         Per bank    Storage                        Macros per lane
+============  ==========  =============================  ==================
+Levels 0-2    56 x 24     flops                          0
+Level 3       64 x 24     ``fakeram7_64x25``             2
+Level 4       128 x 24    ``fakeram7_64x25``, two rows   4
+Level 5       256 x 24    ``fakeram7_256x32``            2
+Leaf rows     256 x 32    ``fakeram7_256x32``            2
+Classes       8 x 2       flops                          0
+============  ==========  =============================  ==================
+
+With 24 ``fakeram7_2048x39`` and 4 ``fakeram7_256x256`` macros in the spy
+buffer and 2 ``fakeregfile_128x64`` in the readout FIFO, the 32-lane build has
+350 macros and the 8-lane build 110.
+
+The macros define their read data only in the clock after a read. In
+simulation the macro models and the wrappers' flop arrays return random data
+after every clock without a read (and, in the two-port wrapper, after a read of
+the word being written), so a reader that relied on held data would fail its
+tests. The top-level harness and the tree unit test run the ASAP7 mapping with
+the macro models; the other unit tests run the flop arrays.
+
 3.5 gv_tree_lane
 ----------------
 

@@ -16,6 +16,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "test"
 RTL_F = "rtl/gv.f"
+ASAP7_F = "rtl/gv_asap7.f"
 WAIVERS = "rtl/lint/verilator.vlt"
 
 BUILD_PARAMS = {
@@ -138,10 +139,12 @@ def top_tests(builds, runs, listing):
             sources = sorted((ROOT / "dv" / "top").glob("*.cpp"))
             sources += sorted((ROOT / "dv" / "top" / "model").glob("*.cpp"))
             params = BUILD_PARAMS[build_name]
+            # The harness runs the RAM wrappers on the ASAP7 macro models
             cmd = VERILATOR_COMMON + [
                 "--cc", "--exe", "--build", "-j", "4",
                 "-CFLAGS", "-O2 -std=c++17",
                 "-CFLAGS", f"-I{ROOT / 'dv' / 'top'} -I{ROOT / 'dv' / 'top' / 'model'}",
+                "-DGV_ASAP7", "-f", ASAP7_F,
                 "-f", RTL_F, WAIVERS, "--top-module", "gv_top",
                 "-Mdir", str(out), "-o", "Vgv_top",
             ]

@@ -24,7 +24,7 @@ export ADDER_MAP_FILE     =
 export SYNTH_HIERARCHICAL = 1
 
 # Macros instantiated by the RAM wrappers, one platform shape per name
-GV_MACROS = fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64
+GV_MACROS = fakeram7_64x25 fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64
 
 export ADDITIONAL_LEFS = $(foreach m,$(GV_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(GV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)

@@ -16,14 +16,21 @@ module fakeram7_2048x39 (
 
   logic [BITS-1:0] mem_r[WORDS];
 
-  // The macro library leaves rd_out undefined while ce_in is low. This model
-  // holds it, which the RAM wrapper relies on.
   always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem_r[addr_in] <= wd_in;
-      end
+    if (ce_in && we_in) begin
+      mem_r[addr_in] <= wd_in;
+    end
+  end
+
+  // The macro library defines rd_out only after a read. After an idle or a
+  // write clock this model returns random data, so no reader relies on a hold.
+  always_ff @(posedge clk) begin
+    if (ce_in && !we_in) begin
       rd_out <= mem_r[addr_in];
+    end else begin
+      rd_out <= BITS'({
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      });
     end
   end
 

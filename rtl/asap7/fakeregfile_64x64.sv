@@ -26,12 +26,14 @@ module fakeregfile_64x64 (
     end
   end
 
-  // The macro library leaves rdata_out undefined while ren_in is low, and on a
-  // read of the word being written. This model holds it and returns the old
-  // word, as the RAM wrapper expects.
+  // The macro library defines rdata_out only after a read, and not on a read
+  // of the word being written. This model returns random data in both cases,
+  // so no reader relies on a hold or on the old word.
   always_ff @(posedge rclk) begin
-    if (ren_in) begin
+    if (ren_in && !(wen_in && waddr_in == raddr_in)) begin
       rdata_out <= mem_r[raddr_in];
+    end else begin
+      rdata_out <= BITS'({$urandom, $urandom});
     end
   end
 

@@ -36,8 +36,9 @@ module gv_ram_1r1w #(
   // Flop array
   // ===========================================================================
 
-  // Read data holds between enabled reads. A read of the word being written
-  // in the same clock returns the old word.
+  // Read data is only defined in the clock after a read of a word that is
+  // not written in the same clock. Simulation returns random data otherwise,
+  // as the macro models do, so no reader can rely on a hold.
   if (!USE_MACRO) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
@@ -52,6 +53,13 @@ module gv_ram_1r1w #(
       if (i_re) begin
         rdata_r <= mem_r[i_raddr];
       end
+`ifndef SYNTHESIS
+      if (!i_re || (i_we && i_waddr == i_raddr)) begin
+        rdata_r <= WIDTH'({
+          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+        });
+      end
+`endif
     end
 
     assign o_rdata = rdata_r;

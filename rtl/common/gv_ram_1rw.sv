@@ -19,18 +19,31 @@ module gv_ram_1rw #(
   // Implementation choice
   // ===========================================================================
 
-`ifdef GV_ASAP7
-  localparam int unsigned FLOP_BITS_MAX = 4096;
-  localparam bit USE_MACRO = (DEPTH * WIDTH > FLOP_BITS_MAX);
+  // Platform shapes
+  localparam int unsigned SHAPE_NONE = 0;
+  localparam int unsigned SHAPE_2048X39 = 1;
+  localparam int unsigned SHAPE_256X256 = 2;
+  localparam int unsigned SHAPE_256X32 = 3;
+  localparam int unsigned SHAPE_64X25 = 4;
 
-  // Deep arrays take 2048x39, wide ones 256x256 and the rest 256x32
-  localparam bit DEEP = (DEPTH % 2048 == 0);
-  localparam bit WIDE = !DEEP && (WIDTH > 128);
-  localparam int unsigned MACRO_DEPTH = DEEP ? 2048 : 256;
-  localparam int unsigned MACRO_WIDTH = DEEP ? 39 : WIDE ? 256 : 32;
+  // The first shape whose depth divides the array is taken, whatever the
+  // array's size, so the small tree levels are macros too
+`ifdef GV_ASAP7
+  localparam int unsigned SHAPE =
+      (DEPTH % 2048 == 0) ? SHAPE_2048X39 :
+      (DEPTH % 256 == 0 && WIDTH > 128) ? SHAPE_256X256 :
+      (DEPTH % 256 == 0) ? SHAPE_256X32 :
+      (DEPTH % 64 == 0) ? SHAPE_64X25 : SHAPE_NONE;
 `else
-  localparam bit USE_MACRO = 1'b0;
+  localparam int unsigned SHAPE = SHAPE_NONE;
 `endif
+
+  localparam int unsigned MACRO_DEPTH =
+      (SHAPE == SHAPE_2048X39) ? 2048 : (SHAPE == SHAPE_64X25) ? 64 : 256;
+  localparam int unsigned MACRO_WIDTH =
+      (SHAPE == SHAPE_2048X39) ? 39 :
+      (SHAPE == SHAPE_256X256) ? 256 :
+      (SHAPE == SHAPE_64X25) ? 25 : 32;
 
   if (WIDTH == 0 || DEPTH == 0) begin : g_bad_shape
     $fatal(1, "gv_ram_1rw: empty shape %0dx%0d", DEPTH, WIDTH);
@@ -40,19 +53,30 @@ module gv_ram_1rw #(
   // Flop array
   // ===========================================================================
 
-  // Read data holds between enabled accesses. A write also returns the old
-  // word at its address (read-first), as the macro model does.
-  if (!USE_MACRO) begin : g_flops
+  // Read data is only defined in the clock after a read. Simulation returns
+  // random data after an idle or write clock, as the macro models do, so no
+  // reader can rely on a hold.
+  if (SHAPE == SHAPE_NONE) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 
     always_ff @(posedge i_clk) begin
-      if (i_en) begin
-        if (i_we) begin
-          mem_r[i_addr] <= i_wdata;
-        end
+      if (i_en && i_we) begin
+        mem_r[i_addr] <= i_wdata;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_we) begin
         rdata_r <= mem_r[i_addr];
       end
+`ifndef SYNTHESIS
+      if (!i_en || i_we) begin
+        rdata_r <= WIDTH'({
+          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+        });
+      end
+`endif
     end
 
     assign o_rdata = rdata_r;
@@ -63,7 +87,7 @@ module gv_ram_1rw #(
   // ===========================================================================
 
 `ifdef GV_ASAP7
-  if (USE_MACRO && (DEPTH % MACRO_DEPTH == 0)) begin : g_macro
+  if (SHAPE != SHAPE_NONE) begin : g_macro
     localparam int unsigned ROWS = DEPTH / MACRO_DEPTH;
     localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned PAD_W = COLUMNS * MACRO_WIDTH;
@@ -88,29 +112,42 @@ module gv_ram_1rw #(
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic row_en;
+
+      assign row_en = i_en && (row == ROW_W'(r));
+
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
-        if (DEEP) begin : g_2048x39
+        if (SHAPE == SHAPE_2048X39) begin : g_2048x39
           fakeram7_2048x39 u_macro (
             .clk    (i_clk),
-            .ce_in  (i_en && (row == ROW_W'(r))),
+            .ce_in  (row_en),
             .we_in  (i_we),
             .addr_in(i_addr[MACRO_ADDR_W-1:0]),
             .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
             .rd_out (rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else if (WIDE) begin : g_256x256
+        end else if (SHAPE == SHAPE_256X256) begin : g_256x256
           fakeram7_256x256 u_macro (
             .clk    (i_clk),
-            .ce_in  (i_en && (row == ROW_W'(r))),
+            .ce_in  (row_en),
             .we_in  (i_we),
             .addr_in(i_addr[MACRO_ADDR_W-1:0]),
             .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
             .rd_out (rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else begin : g_256x32
+        end else if (SHAPE == SHAPE_256X32) begin : g_256x32
           fakeram7_256x32 u_macro (
             .clk    (i_clk),
-            .ce_in  (i_en && (row == ROW_W'(r))),
+            .ce_in  (row_en),
+            .we_in  (i_we),
+            .addr_in(i_addr[MACRO_ADDR_W-1:0]),
+            .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_64x25
+          fakeram7_64x25 u_macro (
+            .clk    (i_clk),
+            .ce_in  (row_en),
             .we_in  (i_we),
             .addr_in(i_addr[MACRO_ADDR_W-1:0]),
             .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
@@ -120,7 +157,7 @@ module gv_ram_1rw #(
       end
     end
 
-    // The row of the last enabled access selects the held read data
+    // Row of the last access
     always_ff @(posedge i_clk) begin
       if (i_en) begin
         row_r <= row;
@@ -133,8 +170,6 @@ module gv_ram_1rw #(
       logic [PAD_W-WIDTH-1:0] unused_rdata;
       assign unused_rdata = rdata_row[row_r][PAD_W-1:WIDTH];
     end
-  end else if (USE_MACRO) begin : g_unsupported
-    $fatal(1, "gv_ram_1rw: no ASAP7 macro for %0dx%0d", DEPTH, WIDTH);
   end
 `endif
 

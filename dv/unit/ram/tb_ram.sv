@@ -2,7 +2,12 @@
 // tb_ram.sv : random check of the RAM wrappers against a model
 // =============================================================================
 
-module tb_ram;
+module tb_ram #(
+  parameter int unsigned SP_DEPTH = 48,
+  parameter int unsigned SP_WIDTH = 24,
+  parameter int unsigned TP_DEPTH = 64,
+  parameter int unsigned TP_WIDTH = 128
+);
 
   timeunit 1ns; timeprecision 1ps;
 
@@ -10,11 +15,7 @@ module tb_ram;
   // Parameters
   // ===========================================================================
 
-  localparam int unsigned SP_DEPTH = 48;
-  localparam int unsigned SP_WIDTH = 24;
   localparam int unsigned SP_ADDR_W = $clog2(SP_DEPTH);
-  localparam int unsigned TP_DEPTH = 64;
-  localparam int unsigned TP_WIDTH = 128;
   localparam int unsigned TP_ADDR_W = $clog2(TP_DEPTH);
   localparam int unsigned CYCLES = 20000;
 
@@ -85,10 +86,10 @@ module tb_ram;
 
   int unsigned                errors;
   int unsigned                sp_checks;
-  int unsigned                sp_holds;
+  int unsigned                sp_undefined;
   int unsigned                sp_writes;
   int unsigned                tp_checks;
-  int unsigned                tp_holds;
+  int unsigned                tp_undefined;
   int unsigned                tp_collisions;
 
   function automatic logic [TP_WIDTH-1:0] random_wide();
@@ -149,37 +150,29 @@ module tb_ram;
 
   // Model update for the access about to be sampled at the next rising edge
   task automatic model_access();
-    // Single port, read-first
-    if (sp_en) begin
-      if (sp_written[sp_addr]) begin
-        sp_expect     = sp_model[sp_addr];
-        sp_expect_set = 1'b1;
-      end else begin
-        sp_expect_set = 1'b0;
-      end
-      if (sp_we) begin
-        sp_writes++;
-        sp_model[sp_addr]   = sp_wdata;
-        sp_written[sp_addr] = 1'b1;
-      end
-    end else if (sp_expect_set) begin
-      sp_holds++;
+    // Single port: data only after a read
+    sp_expect_set = sp_en && !sp_we && sp_written[sp_addr];
+    if (sp_expect_set) begin
+      sp_expect = sp_model[sp_addr];
+    end else begin
+      sp_undefined++;
+    end
+    if (sp_en && sp_we) begin
+      sp_writes++;
+      sp_model[sp_addr]   = sp_wdata;
+      sp_written[sp_addr] = 1'b1;
     end
     sp_compare = sp_expect_set;
 
-    // Two port, old data on a collision
-    if (tp_re) begin
-      if (tp_written[tp_raddr]) begin
-        tp_expect     = tp_model[tp_raddr];
-        tp_expect_set = 1'b1;
-      end else begin
-        tp_expect_set = 1'b0;
-      end
-      if (tp_we && tp_waddr == tp_raddr) begin
-        tp_collisions++;
-      end
-    end else if (tp_expect_set) begin
-      tp_holds++;
+    // Two port: no data on a collision
+    if (tp_re && tp_we && tp_waddr == tp_raddr) begin
+      tp_collisions++;
+    end
+    tp_expect_set = tp_re && !(tp_we && tp_waddr == tp_raddr) && tp_written[tp_raddr];
+    if (tp_expect_set) begin
+      tp_expect = tp_model[tp_raddr];
+    end else begin
+      tp_undefined++;
     end
     if (tp_we) begin
       tp_model[tp_waddr]   = tp_wdata;
@@ -219,9 +212,9 @@ module tb_ram;
       step();
     end
 
-    $display("1rw: %0d checks, %0d holds, %0d writes", sp_checks, sp_holds, sp_writes);
-    $display("1r1w: %0d checks, %0d holds, %0d collisions", tp_checks, tp_holds, tp_collisions);
-    if (sp_checks < CYCLES / 2 || sp_holds < CYCLES / 8 || tp_collisions < CYCLES / 50) begin
+    $display("1rw: %0d checks, %0d undefined, %0d writes", sp_checks, sp_undefined, sp_writes);
+    $display("1r1w: %0d checks, %0d undefined, %0d collisions", tp_checks, tp_undefined, tp_collisions);
+    if (sp_checks < CYCLES / 4 || sp_undefined < CYCLES / 8 || tp_collisions < CYCLES / 50) begin
       errors++;
       $display("ERROR: too little coverage");
     end

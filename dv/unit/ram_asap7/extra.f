@@ -1,0 +1,4 @@
+-DGV_ASAP7
+rtl/asap7/fakeram7_64x25.sv
+rtl/asap7/fakeregfile_128x64.sv
+dv/unit/ram/tb_ram.sv

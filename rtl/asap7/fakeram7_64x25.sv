@@ -1,0 +1,46 @@
+// =============================================================================
+// fakeram7_64x25.sv : simulation model of the ASAP7 64x25 SRAM macro
+// =============================================================================
+
+module fakeram7_64x25 (
+  input  logic        clk,
+  input  logic        ce_in,
+  input  logic        we_in,
+  input  logic [ 5:0] addr_in,
+  input  logic [24:0] wd_in,
+  output logic [24:0] rd_out
+);
+
+  localparam int unsigned WORDS = 64;
+  localparam int unsigned BITS = 25;
+
+  logic [BITS-1:0] mem_r[WORDS];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem_r[addr_in] <= wd_in;
+    end
+  end
+
+  // The macro library defines rd_out only after a read. After an idle or a
+  // write clock this model returns random data, so no reader relies on a hold.
+  always_ff @(posedge clk) begin
+    if (ce_in && !we_in) begin
+      rd_out <= mem_r[addr_in];
+    end else begin
+      rd_out <= BITS'({
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      });
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_ctrl_known :
+  assert property (@(posedge clk) ce_in |-> !$isunknown({we_in, addr_in}));
+`endif
+
+endmodule
