@@ -76,6 +76,11 @@ lint-build-%: check-top
 	  $(addprefix -G,$(PARAMS_$*))
 	@echo "== lint $*: slang"
 	$(SLANG) -q $(SLANG_FLAGS) -f $(RTL_F) --top $(TOP) $(addprefix -G ,$(PARAMS_$*))
+	@echo "== lint $*: verilator and slang, ASAP7 macro mapping"
+	$(VERILATOR) --lint-only --quiet -Wall -DGV_ASAP7 $(WAIVERS) -f $(ASAP7_F) -f $(RTL_F) \
+	  --top-module $(TOP) $(addprefix -G,$(PARAMS_$*))
+	$(SLANG) -q $(SLANG_FLAGS) -DGV_ASAP7 -f $(ASAP7_F) -f $(RTL_F) --top $(TOP) \
+	  $(addprefix -G ,$(PARAMS_$*))
 
 # Every module alone, with default parameters, including RTL files that are not
 # yet in the file list. The RAM wrappers and the macro models are also linted

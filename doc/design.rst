@@ -569,7 +569,15 @@ adder. Stage 2 is the tightest stage if it does not.
 
 Each pair reads four constant tables, listed below, of 58 bits per entry. The
 logic is replicated 24 times, so the tables hold about 14 kbit of constants per
-pair. The area has not been measured.
+pair. In the 8-lane synthesis (``make synth``) ``gv_pair`` is 235,611 cells, of
+which 128,664 are the 48 table-lookup terms.
+
+One engine per pair is kept. Sharing an engine between two pairs over two
+clocks would remove about half of those cells, but the second pair's code would
+be ready one clock later, which moves the copy-0 load to 35 and the natural
+latency to 58, and adds a 2-to-1 select in front of every stage-1 input. Layout
+does not need the saving, because ``make pnr`` lays out the engine of one pair
+and not the whole unit.
 
 ================  =======  ====================================================
 Table             Entries  Index

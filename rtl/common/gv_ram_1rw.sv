@@ -19,16 +19,15 @@ module gv_ram_1rw #(
   // Implementation choice
   // ===========================================================================
 
-  // Platform shapes
   localparam int unsigned SHAPE_NONE = 0;
+
+  // The first platform shape whose depth divides the array is taken, whatever
+  // the array's size, so the small tree levels are macros too
+`ifdef GV_ASAP7
   localparam int unsigned SHAPE_2048X39 = 1;
   localparam int unsigned SHAPE_256X256 = 2;
   localparam int unsigned SHAPE_256X32 = 3;
   localparam int unsigned SHAPE_64X25 = 4;
-
-  // The first shape whose depth divides the array is taken, whatever the
-  // array's size, so the small tree levels are macros too
-`ifdef GV_ASAP7
   localparam int unsigned SHAPE =
       (DEPTH % 2048 == 0) ? SHAPE_2048X39 :
       (DEPTH % 256 == 0 && WIDTH > 128) ? SHAPE_256X256 :
@@ -37,13 +36,6 @@ module gv_ram_1rw #(
 `else
   localparam int unsigned SHAPE = SHAPE_NONE;
 `endif
-
-  localparam int unsigned MACRO_DEPTH =
-      (SHAPE == SHAPE_2048X39) ? 2048 : (SHAPE == SHAPE_64X25) ? 64 : 256;
-  localparam int unsigned MACRO_WIDTH =
-      (SHAPE == SHAPE_2048X39) ? 39 :
-      (SHAPE == SHAPE_256X256) ? 256 :
-      (SHAPE == SHAPE_64X25) ? 25 : 32;
 
   if (WIDTH == 0 || DEPTH == 0) begin : g_bad_shape
     $fatal(1, "gv_ram_1rw: empty shape %0dx%0d", DEPTH, WIDTH);
@@ -88,6 +80,12 @@ module gv_ram_1rw #(
 
 `ifdef GV_ASAP7
   if (SHAPE != SHAPE_NONE) begin : g_macro
+    localparam int unsigned MACRO_DEPTH =
+        (SHAPE == SHAPE_2048X39) ? 2048 : (SHAPE == SHAPE_64X25) ? 64 : 256;
+    localparam int unsigned MACRO_WIDTH =
+        (SHAPE == SHAPE_2048X39) ? 39 :
+        (SHAPE == SHAPE_256X256) ? 256 :
+        (SHAPE == SHAPE_64X25) ? 25 : 32;
     localparam int unsigned ROWS = DEPTH / MACRO_DEPTH;
     localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned PAD_W = COLUMNS * MACRO_WIDTH;
