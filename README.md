@@ -50,8 +50,9 @@ Built and tested:
   mass-squared code of the 24 pairs, from constant segment tables and 16x16
   multiplies in five stages.
 - Two banks of every model table, with levels 0 to 2 in flops and levels 3 to 5
-  and the leaf rows behind the RAM wrapper, and the table window on the inactive
-  bank.
+  and the leaf rows in ASAP7 macros behind the RAM wrapper, and the table window
+  on the inactive bank. RAM read data is random in simulation after any clock
+  without a read, and every test passes with it.
 - The model swap armed on a tag: each event's bank from its own tag while armed,
   the commit at two in-sequence tags, the drain to the last decision of the old
   bank, cancel, and the refusal codes.
@@ -150,9 +151,6 @@ decide how layout will be split.
   part of their slack in layout. The swap arm refusal is combinational from
   `i_evt_marker` and `i_evt_tag` to `o_apb_pslverr` (interface section 13.2),
   so that path also crosses the block with only the port delays around it.
-- The ASAP7 macro models hold read data while the chip enable is low, and the
-  RAM wrappers state that hold as their contract. The platform library does not
-  promise it. Which readers depend on the hold has not been checked.
 - Several older RTL and testbench files (for example `gv_pkg`, `gv_lane_rx`,
   `gv_link_align`, `gv_model_bank`, `gv_tree_lane` and the alignment and tree
   testbenches) are not in the Verible format of `make format-check`. Reformatting
