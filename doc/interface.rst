@@ -701,17 +701,60 @@ BANK_SEL resets to bank 0.
 -----------------------
 
 During a run the host loads the inactive bank and arms a swap with a tag A
-through SWAP_CTRL. An arm is refused (PSLVERR, code in SWAP_STATUS.CODE) when,
-in this order of priority:
+through SWAP_CTRL. Every write of SWAP_CTRL takes one wait state (section 14.1),
+so it spans three edges: the setup edge, which samples its setup phase; the
+wait-state edge, which ends the first access clock (PREADY low); and the
+completing edge, which ends the second access clock (PREADY high). The write acts
+at the completing edge, but its checks are made only from state held in
+registers after the updates of the wait-state edge. A marker, tag or lane word
+sampled at the completing edge therefore never affects PSLVERR or CODE.
+
+An arm is refused (PSLVERR, code in SWAP_STATUS.CODE) when, in this order of
+priority:
 
 * the run is disabled, or no marker has opened an event in this run (NO_MARKER);
 * a swap is armed or draining (BUSY);
 * A is not ahead of the newest event tag, that is (A - newest) mod 2\ :sup:`16`
   is not between 1 and 0x7FFF (NOT_AHEAD).
 
-A marker that opens an event at the edge that completes the arm counts as
-already seen. It is assigned its bank with the swap not armed, and its tag is the
-newest for the check, so an arm for that marker's tag is refused.
+Each condition is taken as it stands after the updates of the wait-state edge:
+RUN_EN, whether an event has opened in this run, ARMED, DRAIN, and the newest
+event tag (the tag of the last marker that opened an event). A marker therefore
+meets an arm in one of two ways:
+
+* A marker that opens an event at the setup edge or the wait-state edge (or
+  earlier) counts as already seen. It is assigned its bank with the swap not
+  armed, because the arm has not completed. If it is the first marker of the run
+  it is the marker that the NO_MARKER check asks for. Its tag is the newest tag
+  for the check, so an arm for its own tag, or for any tag not ahead of it, is
+  refused NOT_AHEAD.
+* A marker that opens an event at the completing edge takes no part in the
+  check. It does not count as a marker of the run for NO_MARKER, and its tag is
+  not compared with A: the check uses the newest tag before it. If the arm is
+  accepted, the marker is assigned its bank with the swap armed by the rule below
+  (the new bank when (tag - A) mod 2\ :sup:`16` < 0x8000, else the old bank),
+  and it is the first event of the armed swap for the commit rule. If the arm is
+  refused, the write changes no swap state and the marker is assigned as if the
+  write had not been made: with the swap not armed, or, when the refusal is BUSY
+  because an earlier swap is armed, under that earlier swap. So no event takes
+  a bank that disagrees with the outcome of the arm.
+
+For example, let the newest tag before the write be X - 2, let the write arm
+A = X, and let one marker with tag T open an event at one of the three edges of
+the write. Old bank is BANK_SEL, new bank is the other.
+
+=========  ====================================  ====================================
+Tag T      Marker at the setup or wait-state     Marker at the completing edge
+           edge
+=========  ====================================  ====================================
+X - 1      Arm accepted, marker on the old bank  Arm accepted, marker on the old bank
+X          Refused NOT_AHEAD, old bank           Arm accepted, marker on the new bank
+X + 1      Refused NOT_AHEAD, old bank           Arm accepted, marker on the new bank
+=========  ====================================  ====================================
+
+When the marker is the first of the run, at the setup or wait-state edge it
+counts for NO_MARKER and the table applies unchanged, while at the completing
+edge the arm is refused NO_MARKER and the marker takes the old bank.
 
 While armed, each event's bank is chosen from its own tag at its marker edge: the
 new bank when (tag - A) mod 2\ :sup:`16` < 0x8000, else the old bank. The swap
@@ -724,10 +767,14 @@ event.
 
 A write with CANCEL ends an armed swap without a commit, clears ARMED and sets
 CANCELLED at its completing edge. Disabling the run (a CTRL write of RUN_EN 0
-while it is 1) cancels an armed swap in the same way at that edge. A cancel when
-nothing is armed is refused (NOT_ARMED). A write with both ARM and CANCEL is
-refused (BAD_CMD). A write with neither bit changes nothing. A cancel that completes at a
-marker edge leaves that marker assigned with the swap still armed.
+while it is 1) cancels an armed swap in the same way at that edge. A cancel is
+refused (NOT_ARMED) when no swap is armed after the updates of the wait-state
+edge, or when the swap commits at the completing edge. Such a commit follows a
+marker at the wait-state edge, so this check too uses registered state only. A
+write with both ARM and CANCEL is refused (BAD_CMD). A write with neither bit
+changes nothing, and still takes its wait state. A marker at the setup,
+wait-state or completing edge of a cancel is assigned with the swap still armed,
+because the cancel acts only after the completing edge.
 
 DRAIN is 1 while any event in flight uses the bank that the window addresses
 (the bank that is not BANK_SEL). After a commit this lasts until the decision
@@ -750,8 +797,19 @@ armed swap and ends a drain, because the events in flight are discarded.
 
 The host port is an APB4 slave with a 20-bit byte address and 32-bit data.
 
-* Register accesses complete with no wait state. Table and spy accesses insert
-  between one and four wait states. The host must follow PREADY.
+* Register accesses complete with no wait state, except writes of SWAP_CTRL.
+  Table and spy accesses insert between one and four wait states. The host must
+  follow PREADY.
+* Every write to SWAP_CTRL (byte address 0x018) takes exactly one wait state,
+  whether it is accepted or refused, including a write refused for its PSTRB. In
+  the first access clock PREADY and PSLVERR are low; the edge that ends it is the
+  wait-state edge. In the second access clock PREADY is high; the edge that ends
+  it is the completing edge, where the write acts (section 13.2). Reads of
+  SWAP_CTRL, and writes to 0x019 to 0x01B (misaligned, refused), complete with
+  no wait state.
+* PSLVERR and PRDATA are driven from registered state and the APB inputs only.
+  No marker, tag or lane input sampled at an edge affects the response that
+  completes at that edge.
 * Every access must have a word-aligned address, and every write must have PSTRB
   = 0xF. Any other access is refused.
 * A refused access completes with PSLVERR high and changes nothing. A refused
@@ -779,7 +837,7 @@ Offset  Name          Access  Reset       Fields
 0x00C   STATUS        RO      0           0 RUN_EN, 1 BUSY, 2 active bank, 3 swap armed, 4 swap drain, 5 the run is enabled and an event has opened in it
 0x010   LATENCY       RW RC   57          7:0 LATENCY, 57 to 255
 0x014   BANK_SEL      RW RC   0           0 active bank
-0x018   SWAP_CTRL     RW      0           15:0 TAG, 16 ARM (W1), 17 CANCEL (W1). Reads the armed tag.
+0x018   SWAP_CTRL     RW      0           15:0 TAG, 16 ARM (W1), 17 CANCEL (W1). Reads the armed tag. Writes take one wait state.
 0x01C   SWAP_STATUS   RO      0           0 ARMED, 1 DRAIN, 2 DONE, 3 CANCELLED, 6:4 CODE, 31:16 armed tag
 0x020   VETO_LO       RW RC   0           veto mask bits 31:0
 0x024   VETO_HI       RW RC   0           veto mask bits 63:32
@@ -979,8 +1037,10 @@ Requests at one edge                          Outcome
 ============================================  ==================================================
 CTRL.RUN_EN write and a marker                The marker sees the old RUN_EN
 Run-constant write and a marker (run off)     The write completes, the marker opens no event
-Swap arm and a marker                         The marker counts as seen before the arm
-Swap cancel and a marker                      The marker is assigned with the swap still armed
+Swap arm and a marker at the setup edge       The marker counts as seen: it takes its bank unarmed, and its tag is the newest for the check
+Swap arm and a marker at the wait-state edge  As at the setup edge
+Swap arm and a marker at the completing edge  The marker is not checked; it takes its bank armed if the arm is accepted, and as if there were no write if it is refused
+Swap cancel and a marker at any of its edges  The marker is assigned with the swap still armed
 Swap cancel and a commit                      The commit wins, the cancel is refused (NOT_ARMED)
 RUN_EN write of 0 and a commit                The commit wins, CANCELLED stays clear
 FIFO full, a record and a beat-2 handshake    The record is dropped, the handshake frees its place
