@@ -72,6 +72,7 @@ module gv_csr
   // ===========================================================================
 
   logic                   setup;
+  logic                   swap_wr;
   logic                   in_regs;
   logic                   in_table;
   logic                   in_spy;
@@ -150,7 +151,7 @@ module gv_csr
   logic                  rsp_err_r;
   logic [    WORD_W-1:0] rsp_rdata_r;
 
-  // Window accesses refused here still take one wait state
+  // Window accesses refused here, and every SWAP_CTRL write, take one wait state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reg_ready_r   <= 1'b0;
@@ -189,7 +190,7 @@ module gv_csr
         if ((in_table || in_spy) && !refuse) begin
           tbl_wait_r  <= 1'b1;
           tbl_valid_r <= in_table;
-        end else if (in_table || in_spy) begin
+        end else if (in_table || in_spy || swap_wr) begin
           hold_r <= 1'b1;
         end else begin
           reg_ready_r <= 1'b1;
@@ -597,13 +598,15 @@ module gv_csr
   logic             swap_cancel_r;
   logic [TAG_W-1:0] swap_tag_r;
 
-  // Command and tag are taken at the setup phase, so only the marker at the
-  // completing edge is left on the refusal path.
+  // Command and tag are taken at the setup phase, and the write waits one clock
+  // so that its checks see the markers up to the wait-state edge in registers.
+  assign swap_wr = page_main && i_pwrite && (index == IDX_SWAP_CTRL) && (i_paddr[1:0] == 2'b00);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       swap_wr_r <= 1'b0;
     end else if (setup) begin
-      swap_wr_r <= page_main && i_pwrite && (index == IDX_SWAP_CTRL);
+      swap_wr_r <= swap_wr;
     end
   end
 
@@ -664,6 +667,14 @@ module gv_csr
 
   a_read_err_is_slverr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready && !write_r |-> (read_err == slverr));
+
+  a_swap_write_one_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    setup && swap_wr |=> !o_pready ##1 o_pready);
+
+  a_reg_no_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    setup && in_regs && !swap_wr |=> o_pready);
 
   a_setup_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -72,11 +72,17 @@ module gv_swap
   // Bank choice and commit
   // ===========================================================================
 
+  logic                                    arm_ok;
+  logic                                    after_armed;
+  logic                                    after_cmd;
   logic                                    evt_new;
   logic                                    commit;
   logic                                    drain;
 
-  assign evt_new = armed_r && at_or_after(i_evt_tag, tag_r);
+  // A marker at the completing edge of an accepted arm is already armed
+  assign after_armed = at_or_after(i_evt_tag, tag_r);
+  assign after_cmd = at_or_after(i_evt_tag, i_cmd.tag);
+  assign evt_new = armed_r ? after_armed : (arm_ok && after_cmd);
   assign o_evt_bank = i_bank_sel ^ evt_new;
 
   // Second of two in-sequence events at or after the armed tag, one edge after its marker
@@ -94,16 +100,13 @@ module gv_swap
 
   swap_code_e code;
   logic       cmd_valid;
-  logic       ahead_marker;
   logic       ahead_newest;
-  logic       arm_ok;
   logic       cancel_ok;
   logic       stop_cancel;
 
-  // The tag compares are kept apart so that a marker at the completing edge
-  // only selects between them on its way to PSLVERR.
+  // The checks read registered state only, as it stands after the wait-state
+  // edge, so no marker or tag input reaches PSLVERR.
   assign cmd_valid    = i_cmd.arm || i_cmd.cancel;
-  assign ahead_marker = ahead(i_cmd.tag, i_evt_tag);
   assign ahead_newest = ahead(i_cmd.tag, newest_r);
 
   always_comb begin
@@ -111,11 +114,11 @@ module gv_swap
     if (i_cmd.arm && i_cmd.cancel) begin
       code = SWAP_BAD_CMD;
     end else if (i_cmd.arm) begin
-      if (!i_run_en || !(seen_r || i_marker_open)) begin
+      if (!i_run_en || !seen_r) begin
         code = SWAP_NO_MARKER;
       end else if (armed_r || drain) begin
         code = SWAP_BUSY;
-      end else if (i_marker_open ? !ahead_marker : !ahead_newest) begin
+      end else if (!ahead_newest) begin
         code = SWAP_NOT_AHEAD;
       end
     end else if (i_cmd.cancel) begin
@@ -227,7 +230,15 @@ module gv_swap
   assert property (armed_r |-> i_run_en);
 
   a_unarmed_bank :
-  assert property (!armed_r |-> (o_evt_bank == i_bank_sel));
+  assert property (!armed_r && !arm_ok |-> (o_evt_bank == i_bank_sel));
+
+  // A marker at the completing edge of an accepted arm takes the armed bank
+  a_arm_marker_bank :
+  assert property (arm_ok && i_marker_open |-> (o_evt_bank == (i_bank_sel ^ after_cmd)));
+
+  // No arm is accepted for a tag at or behind the newest seen tag
+  a_arm_ahead_of_newest :
+  assert property (arm_ok |-> seen_r && ahead(i_cmd.tag, newest_r));
 
   a_commit_ends_arm :
   assert property (commit |=> !armed_r && done_r);

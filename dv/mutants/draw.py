@@ -92,14 +92,16 @@ def main():
     pool = [row for path in args.files for row in candidates(path)]
     table = Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else []
-    taken = {tuple(line.split("\t")[2:4]) for line in existing[1:]}
-    next_id = len(existing)
+    # A drawn line moves with later edits, so it is known by its file and text
+    taken = {(line.split("\t")[2], line.split("\t")[7]) for line in existing[1:]}
+    # Rows whose line is gone leave the table, so the next id follows the largest
+    next_id = max((int(line.split("\t")[0][1:]) for line in existing[1:]), default=0) + 1
     if not existing:
         existing = ["id\tunit\tfile\tline\top\tkind\ttest\told\tnew"]
         next_id = 1
 
     new_rows = []
-    free = [r for r in pool if (r[0], str(r[1])) not in taken]
+    free = [r for r in pool if (r[0], r[2].strip()) not in taken]
     control = sum(1 for r in free if r[6] == "control")
     data = len(free) - control
     # Half control lines, or as near to half as the unit's lines allow
