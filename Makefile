@@ -150,7 +150,8 @@ elab-build-%: check-top
 
 # The stock ASAP7 flow synthesizes each build from syn/config.mk, one build at
 # a time because each takes several GB. Each netlist is then timed at the slow
-# corner by syn/sta.tcl, and syn/report.py checks and summarizes the reports.
+# and fast corners by syn/sta.tcl, and syn/report.py checks and summarizes the
+# reports.
 SYN_DIR    := $(BUILD_DIR)/synth
 SYN_BUILDS := 32 8
 STA        := sta
@@ -173,7 +174,9 @@ synth-lanes-%:
 
 synth-sta-%:
 	@echo "== sta $* lanes"
-	GV_LIBS="$$($(FLOW_MAKE) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	GV_LIBS_WC="$$($(FLOW_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	GV_LIBS_BC="$$($(FLOW_MAKE) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
+	GV_TOP=gv_top \
 	GV_NETLIST=$(SYN_DIR)/lanes_$*/flow/results/asap7/gv_top_$*/base/1_2_yosys.v \
 	GV_SDC=syn/constraint.sdc \
 	GV_REPORTS=$(SYN_DIR)/lanes_$*/sta \

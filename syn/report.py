@@ -155,28 +155,113 @@ def print_hierarchy(modules, top):
 # Timing
 # =============================================================================
 
+CORNERS = ("WC", "BC")
+
+
 def parse_summary(path):
-    keys = {
-        "worst slack max": "wns_max",
-        "tns max": "tns_max",
-        "worst slack min": "wns_min",
-        "tns min": "tns_min",
-        "failing endpoints max": "fail_max",
-        "failing endpoints min": "fail_min",
-    }
+    """Worst slack and TNS of setup (max) and hold (min) at each corner, and the
+    failing endpoint counts over both corners."""
     values = {}
     for number, line in enumerate(read(path).splitlines(), 1):
         if not line.strip():
             continue
-        match = re.match(r"^(worst slack (?:max|min)|tns (?:max|min)|failing endpoints (?:max|min)) "
-                         r"(-?[\d.]+|INF|-INF)$", line.strip())
-        if not match:
+        match = re.match(r"^(worst slack|tns) (max|min) (WC|BC) (-?[\d.]+|INF|-INF)$", line.strip())
+        count = re.match(r"^failing endpoints (max|min) (\d+)$", line.strip())
+        if match:
+            key = ("wns" if match.group(1) == "worst slack" else "tns", match.group(2), match.group(3))
+            values[key] = float(match.group(4).replace("INF", "inf"))
+        elif count:
+            values[("fail", count.group(1))] = int(count.group(2))
+        else:
             raise ReportError(f"{path}:{number}: unparsed line: {line}")
-        values[keys[match.group(1)]] = float(match.group(2).replace("INF", "inf"))
-    missing = set(keys.values()) - set(values)
+    wanted = [(kind, check, corner) for kind in ("wns", "tns") for check in ("max", "min")
+              for corner in CORNERS] + [("fail", "max"), ("fail", "min")]
+    missing = [" ".join(key) for key in wanted if key not in values]
     if missing:
-        raise ReportError(f"{path}: missing {', '.join(sorted(missing))}")
+        raise ReportError(f"{path}: missing {', '.join(missing)}")
     return values
+
+
+def print_summary(summary):
+    for check, title in (("max", "setup"), ("min", "hold ")):
+        for corner in CORNERS:
+            print(f"  {title} {corner}  WNS {summary[('wns', check, corner)]:8.1f} ps, "
+                  f"TNS {summary[('tns', check, corner)]:10.1f} ps")
+    print(f"  failing endpoints: {summary[('fail', 'max')]} setup, {summary[('fail', 'min')]} hold")
+
+
+def timing_met(summary):
+    return all(summary[("wns", check, corner)] >= 0 for check in ("max", "min") for corner in CORNERS)
+
+
+# =============================================================================
+# Port to port paths
+# =============================================================================
+
+# Combinational paths through gv_top that have a reason, as start and end
+# patterns. Any other port to port path fails.
+PORT_REASONS = (
+    (r"i_rst_n", r"o_(dec|daq|apb)_\w+",
+     "outputs held low while reset is low (interface specification, section 16)"),
+    (r"i_apb_\w+", r"o_apb_\w+",
+     "register accesses complete with no wait state (interface specification, section 14.1)"),
+)
+PORT_FORBIDDEN = re.compile(r"^(i_evt_marker|i_evt_tag|i_lane_\w+)(\[\d+\])?$")
+
+
+def parse_port_paths(path):
+    lines = read(path).splitlines()
+    if not lines or lines[0] != "combinational port to port paths, start end slack":
+        raise ReportError(f"{path}: header missing")
+    pairs = []
+    total = None
+    for number, line in enumerate(lines[1:], 2):
+        text = line.strip()
+        if not text:
+            continue
+        end = re.match(r"^pairs (\d+)$", text)
+        row = re.match(r"^(\S+) (\S+) (-?[\d.]+|INF|-INF)$", text)
+        if end and total is None:
+            total = int(end.group(1))
+        elif row and total is None:
+            pairs.append((row.group(1), row.group(2), row.group(3)))
+        else:
+            raise ReportError(f"{path}:{number}: unparsed line: {text}")
+    if total is None:
+        raise ReportError(f"{path}: no pair count, so the search did not finish")
+    if total != len(pairs):
+        raise ReportError(f"{path}: {total} pairs counted, {len(pairs)} listed")
+    return pairs
+
+
+def bus(name):
+    return re.sub(r"\[\d+\]$", "", name)
+
+
+def check_port_paths(path):
+    """Print the port to port paths grouped by bus, each with its reason, and
+    return False when any has no reason or starts at a marker, tag or lane."""
+    groups = {}
+    for start, end, slack in parse_port_paths(path):
+        key = (bus(start), bus(end))
+        groups.setdefault(key, []).append(slack)
+    ok = True
+    print(f"  combinational port to port paths:{'' if groups else ' none'}")
+    for (start, end), slacks in sorted(groups.items()):
+        reason = None
+        if not PORT_FORBIDDEN.match(start):
+            for start_re, end_re, text in PORT_REASONS:
+                if re.fullmatch(start_re, start) and re.fullmatch(end_re, end):
+                    reason = text
+        worst = min(float(s.replace("INF", "inf")) for s in slacks)
+        if PORT_FORBIDDEN.match(start):
+            verdict = "FAIL, starts at a marker, tag or lane input"
+        else:
+            verdict = reason if reason else "FAIL, no stated reason"
+        bits = f"{len(slacks)} output bit{'s' if len(slacks) > 1 else ''}"
+        print(f"    {start} -> {end} ({bits}, worst slack {worst:.1f} ps): {verdict}")
+        ok = ok and reason is not None
+    return ok
 
 
 def parse_paths(path):
@@ -279,22 +364,18 @@ def report_build(build):
     setup = parse_paths(sta / "setup.rpt")
     internal = parse_paths(sta / "reg_to_reg.rpt")
     hold = parse_paths(sta / "hold.rpt")
-    reset = parse_paths(sta / "reset_out.rpt")
     margin, near = parse_near(sta / "near.rpt")
     failing = sum(1 for slack, _, _ in near if slack < 0)
-    if int(summary["fail_max"]) != failing:
-        raise ReportError(f"{sta}: {int(summary['fail_max'])} failing endpoints counted, "
-                          f"{failing} listed")
+    if summary[("wns", "max", "WC")] < 0 and failing == 0:
+        raise ReportError(f"{sta}: negative setup slack at WC but no endpoint listed below zero")
 
-    print(f"  setup WNS {summary['wns_max']:.1f} ps, TNS {summary['tns_max']:.1f} ps, "
-          f"{int(summary['fail_max'])} failing endpoints")
-    print(f"  hold  WNS {summary['wns_min']:.1f} ps, {int(summary['fail_min'])} failing endpoints")
-    print(f"  reset to outputs, worst slack {reset[0][0]:.1f} ps ({reset[0][2]})")
+    print_summary(summary)
+    ports_ok = check_port_paths(sta / "port_paths.rpt")
     for title, paths in (("worst setup paths", setup), ("worst register to register paths", internal)):
         print(f"  {title}:")
         for slack, start, end in paths[:PATHS_SHOWN]:
             print(f"    {slack:8.1f}  {start}  ->  {end}")
-    print(f"  worst hold path: {hold[0][0]:.1f}  {hold[0][1]}  ->  {hold[0][2]}")
+    print(f"  worst hold path at BC: {hold[0][0]:.1f}  {hold[0][1]}  ->  {hold[0][2]}")
 
     groups = {}
     for slack, start, end in near:
@@ -305,7 +386,7 @@ def report_build(build):
           f"{'' if groups else ' none'}")
     for (start, end), (count, worst) in sorted(groups.items(), key=lambda item: item[1][1]):
         print(f"    {count:7}  worst {worst:8.1f}  {start} -> {end}")
-    return summary["wns_max"] >= 0 and summary["wns_min"] >= 0
+    return timing_met(summary) and ports_ok
 
 
 def main():
@@ -320,7 +401,7 @@ def main():
         print(f"error: {error}", file=sys.stderr)
         return 1
     if not met:
-        print("timing not met")
+        print("timing not met, or a port to port path without a reason")
         return 1
     return 0
 

@@ -1,54 +1,113 @@
 # =============================================================================
-# sta.tcl : slow-corner timing of a synthesized netlist
+# sta.tcl : two-corner timing of a netlist
 # =============================================================================
 
-# Inputs from the caller
-set libs    $::env(GV_LIBS)
+# Inputs from the caller. GV_SPEF is given after route and left empty before
+# placement.
+set libs_wc $::env(GV_LIBS_WC)
+set libs_bc $::env(GV_LIBS_BC)
+set top     $::env(GV_TOP)
 set netlist $::env(GV_NETLIST)
 set sdc     $::env(GV_SDC)
 set out     $::env(GV_REPORTS)
+set spef    [expr {[info exists ::env(GV_SPEF)] ? $::env(GV_SPEF) : ""}]
 
-# Design
-foreach lib $libs {
-  read_liberty $lib
+# =============================================================================
+# Design and corners
+# =============================================================================
+
+define_corners WC BC
+foreach lib $libs_wc {
+  read_liberty -corner WC $lib
+}
+foreach lib $libs_bc {
+  read_liberty -corner BC $lib
 }
 read_verilog $netlist
-link_design gv_top
+link_design $top
 read_sdc $sdc
 
-# Reset is one unbuffered net from its port until placement builds its tree, so
-# its paths into registers are left out here and timed after placement. The
-# reset paths to output ports stay in, because they have no register.
-set_false_path -from [get_ports i_rst_n] -to [all_registers -data_pins]
+if {$spef eq ""} {
+  # Reset is one unbuffered net from its port until placement builds its tree,
+  # so its paths into registers are left out here and timed after placement.
+  # The reset paths to output ports stay in, because they have no register.
+  set reset [get_ports -quiet i_rst_n]
+  if {[llength $reset] > 0} {
+    set_false_path -from $reset -to [all_registers -data_pins]
+  }
+} else {
+  read_spef $spef
+  set_propagated_clock [all_clocks]
+}
 
 # Constraint check
 check_setup -verbose > $out/check.rpt
 
-# Summary, in the liberty time unit
+# =============================================================================
+# Summary
+# =============================================================================
+
+# Setup and hold at both corners, in the liberty time unit
 sta::redirect_file_begin $out/summary.rpt
-report_worst_slack -max -digits 1
-report_tns -max -digits 1
-report_worst_slack -min -digits 1
-report_tns -min -digits 1
+foreach corner {WC BC} {
+  foreach check {max min} {
+    puts [format "worst slack %s %s %.1f" $check $corner \
+      [sta::worst_slack -$check -corner $corner]]
+    puts [format "tns %s %s %.1f" $check $corner \
+      [sta::total_negative_slack -$check -corner $corner]]
+  }
+}
 puts "failing endpoints max [sta::endpoint_violation_count max]"
 puts "failing endpoints min [sta::endpoint_violation_count min]"
 sta::redirect_file_end
 
+# =============================================================================
 # Worst paths
-report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
-  -fields {fanout capacitance slew} -digits 1 > $out/setup.rpt
-report_checks -path_delay min -group_path_count 5 -endpoint_path_count 1 \
-  -digits 1 > $out/hold.rpt
-report_checks -path_delay max -from [get_ports i_rst_n] -to [all_outputs] \
-  -group_path_count 5 -digits 1 > $out/reset_out.rpt
-report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
-  -group_path_count 10 -endpoint_path_count 1 -fields {fanout capacitance slew} \
-  -digits 1 > $out/reg_to_reg.rpt
+# =============================================================================
 
-# Endpoints below the margin, worst path each, for the count per unit
+report_checks -path_delay max -scenes WC -group_path_count 20 -endpoint_path_count 1 \
+  -fields {fanout capacitance slew} -digits 1 > $out/setup.rpt
+report_checks -path_delay min -scenes BC -group_path_count 5 -endpoint_path_count 1 \
+  -digits 1 > $out/hold.rpt
+report_checks -path_delay max -scenes WC -from [all_registers -clock_pins] \
+  -to [all_registers -data_pins] -group_path_count 10 -endpoint_path_count 1 \
+  -fields {fanout capacitance slew} -digits 1 > $out/reg_to_reg.rpt
+
+# Endpoints below the margin at the slow corner, worst path each
 set margin 400
 sta::redirect_file_begin $out/near.rpt
 puts "endpoints with slack below $margin, worst path each"
-report_checks -path_delay max -group_path_count 1000000 -endpoint_path_count 1 \
+report_checks -path_delay max -scenes WC -group_path_count 1000000 -endpoint_path_count 1 \
   -slack_max $margin -format summary -digits 1
+sta::redirect_file_end
+
+# =============================================================================
+# Port to port paths
+# =============================================================================
+
+# One line per input bus and output port joined by logic alone, with the
+# worst path at the slow corner. Each bus is searched on its own, so every
+# pair is listed and not only the worst one per output.
+set buses [dict create]
+foreach port [all_inputs -no_clocks] {
+  dict lappend buses [regsub {\[[0-9]+\]$} [get_full_name $port] {}] $port
+}
+set outputs [all_outputs]
+set pairs   0
+sta::redirect_file_begin $out/port_paths.rpt
+puts "combinational port to port paths, start end slack"
+dict for {bus ports} $buses {
+  set paths [find_timing_paths -path_delay max -scenes WC -from $ports -to $outputs \
+    -unconstrained -group_path_count 1000000 -endpoint_path_count 1]
+  foreach path $paths {
+    set slack [get_property $path slack]
+    if {[string is double -strict $slack]} {
+      set slack [format %.1f $slack]
+    }
+    puts "[get_full_name [get_property $path startpoint]]\
+      [get_full_name [get_property $path endpoint]] $slack"
+    incr pairs
+  }
+}
+puts "pairs $pairs"
 sta::redirect_file_end
