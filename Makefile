@@ -43,7 +43,7 @@ MASS_SEED  := 11
 MASS_PAIRS := 1800000
 MASS_MIN   := 1000000
 
-.PHONY: all ci lint check-tables lint-units test test-full agreement mass mutants elab synth format format-check clean check-top check-files
+.PHONY: all ci lint check-tables lint-units test test-full agreement mass mutants elab synth pnr format format-check clean check-top check-files
 
 all: ci
 
@@ -181,6 +181,60 @@ synth-sta-%:
 	GV_SDC=syn/constraint.sdc \
 	GV_REPORTS=$(SYN_DIR)/lanes_$*/sta \
 	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_DIR)/lanes_$*/sta/sta.log 2>&1
+
+# =============================================================================
+# Layout
+# =============================================================================
+
+# The 8-lane build is laid out unit by unit in the stock ASAP7 flow, from the
+# same config and SDC, through detailed route and extraction. Each routed unit
+# is timed at both corners by syn/sta.tcl and summarized by syn/pnr_report.py.
+# UNIT=<module> lays out one unit, with the parameters the 8-lane gv_top gives it.
+PNR_DIR   := $(BUILD_DIR)/pnr
+PNR_LANES := 8
+PNR_UNITS := gv_lane_slice gv_pair_mass gv_score gv_final gv_feat gv_sort gv_unpack \
+             gv_lane_rx gv_readout gv_csr
+
+# Unit parameters, name and value pairs
+PNR_PARAMS_gv_lane_slice := MULTICLASS_EN 1
+PNR_PARAMS_gv_score      := TREE_LANES $(PNR_LANES) MULTICLASS_EN 1
+PNR_PARAMS_gv_feat       := PAIRWISE_EN 0
+PNR_PARAMS_gv_lane_rx    := LANE 0
+PNR_PARAMS_gv_csr        := TREE_LANES $(PNR_LANES) PAIRWISE_EN 1 SPY_EN 1 MULTICLASS_EN 1
+
+PNR_MAKE  = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+            DESIGN_CONFIG=$(abspath syn/config.mk) SYN_LANES=$(PNR_LANES) \
+            GV_UNIT=$* GV_PARAMS="$(PNR_PARAMS_$*)" WORK_HOME=$(abspath $(PNR_DIR)/$*/flow)
+PNR_BASE  = $(PNR_DIR)/$*/flow/%s/asap7/$*_$(PNR_LANES)/base
+
+pnr:
+	@status=0; \
+	for u in $(if $(UNIT),$(UNIT),$(PNR_UNITS)); do \
+	  $(MAKE) --no-print-directory pnr-unit-$$u || status=1; \
+	done; \
+	exit $$status
+
+pnr-unit-%:
+	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "error: FLOW_HOME does not point to the flow"; exit 1; }
+	rm -rf $(PNR_DIR)/$*
+	mkdir -p $(PNR_DIR)/$*/sta
+	@echo "== pnr $*: flow log in $(PNR_DIR)/$*/flow.log"
+	$(TIME) -v -o $(PNR_DIR)/$*/time.txt \
+	  $(PNR_MAKE) $(abspath $(subst %s,logs,$(PNR_BASE)))/6_report.log > $(PNR_DIR)/$*/flow.log 2>&1 || \
+	  { tail -n 20 $(PNR_DIR)/$*/flow.log; echo "error: the flow stopped on $*"; exit 1; }
+	$(MAKE) --no-print-directory pnr-sta-$*
+	$(PYTHON) syn/pnr_report.py $(PNR_DIR)/$* $*_$(PNR_LANES)
+
+pnr-sta-%:
+	@echo "== sta $* after route"
+	GV_LIBS_WC="$$($(PNR_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	GV_LIBS_BC="$$($(PNR_MAKE) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
+	GV_TOP=$* \
+	GV_NETLIST=$(subst %s,results,$(PNR_BASE))/6_final.v \
+	GV_SPEF=$(subst %s,results,$(PNR_BASE))/6_final.spef \
+	GV_SDC=syn/constraint.sdc \
+	GV_REPORTS=$(PNR_DIR)/$*/sta \
+	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $(PNR_DIR)/$*/sta/sta.log 2>&1
 
 # =============================================================================
 # Formatting and housekeeping

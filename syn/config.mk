@@ -2,18 +2,24 @@
 # config.mk : ASAP7 synthesis and layout settings for Gravina-BDT
 # =============================================================================
 
-# SYN_LANES selects the build: 32 is the shipped block, 8 the reduced build
+# SYN_LANES selects the build: 32 is the shipped block, 8 the reduced build.
+# GV_UNIT and GV_PARAMS pick one unit of that build and the parameters that
+# gv_top passes to it, as name and value pairs.
 SYN_LANES ?= 32
+GV_UNIT   ?= gv_top
+GV_PARAMS ?= TREE_LANES $(SYN_LANES)
 
-export DESIGN_NAME     = gv_top
-export DESIGN_NICKNAME = gv_top_$(SYN_LANES)
+export DESIGN_NAME     = $(GV_UNIT)
+export DESIGN_NICKNAME = $(GV_UNIT)_$(SYN_LANES)
 export PLATFORM        = asap7
 
 GV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-export VERILOG_FILES := $(addprefix $(GV_ROOT)/,$(filter %.sv,$(shell sed -e 's://.*::' $(GV_ROOT)/rtl/gv.f)))
+# The lane slice joins a tree lane to its tables for layout only
+export VERILOG_FILES := $(addprefix $(GV_ROOT)/,$(filter %.sv,$(shell sed -e 's://.*::' $(GV_ROOT)/rtl/gv.f))) \
+                        $(GV_ROOT)/syn/gv_lane_slice.sv
 export VERILOG_DEFINES    = -D GV_ASAP7
-export VERILOG_TOP_PARAMS = TREE_LANES $(SYN_LANES)
+export VERILOG_TOP_PARAMS = $(GV_PARAMS)
 export SDC_FILE           = $(GV_ROOT)/syn/constraint.sdc
 
 # Frontend and mapping
@@ -40,7 +46,14 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Layout
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY  = fake.*
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY    = 0.55
+GV_UTILIZATION ?= 40
+GV_DENSITY     ?= 0.55
+GV_CORES       ?= 4
+
+export MACRO_PLACE_HALO  = 2 2
+export GDS_ALLOW_EMPTY   = fake.*
+export CORE_UTILIZATION  = $(GV_UTILIZATION)
+export PLACE_DENSITY     = $(GV_DENSITY)
+export NUM_CORES         = $(GV_CORES)
+# Hold repair aims 20 ps above zero, so routing detours do not undo it
+export HOLD_SLACK_MARGIN = 20
