@@ -47,14 +47,20 @@ check_setup -verbose > $out/check.rpt
 # Summary
 # =============================================================================
 
+# One decimal, or the word that STA gives where no path is constrained
+proc slack_text {value} {
+  if {[string is double -strict $value]} {
+    return [format %.1f $value]
+  }
+  return $value
+}
+
 # Setup and hold at both corners, in the liberty time unit
 sta::redirect_file_begin $out/summary.rpt
 foreach corner {WC BC} {
   foreach check {max min} {
-    puts [format "worst slack %s %s %.1f" $check $corner \
-      [sta::worst_slack -$check -corner $corner]]
-    puts [format "tns %s %s %.1f" $check $corner \
-      [sta::total_negative_slack -$check -corner $corner]]
+    puts "worst slack $check $corner [slack_text [sta::worst_slack -$check -corner $corner]]"
+    puts "tns $check $corner [slack_text [sta::total_negative_slack -$check -corner $corner]]"
   }
 }
 puts "failing endpoints max [sta::endpoint_violation_count max]"
@@ -100,12 +106,8 @@ dict for {bus ports} $buses {
   set paths [find_timing_paths -path_delay max -scenes WC -from $ports -to $outputs \
     -unconstrained -group_path_count 1000000 -endpoint_path_count 1]
   foreach path $paths {
-    set slack [get_property $path slack]
-    if {[string is double -strict $slack]} {
-      set slack [format %.1f $slack]
-    }
     puts "[get_full_name [get_property $path startpoint]]\
-      [get_full_name [get_property $path endpoint]] $slack"
+      [get_full_name [get_property $path endpoint]] [slack_text [get_property $path slack]]"
     incr pairs
   }
 }
