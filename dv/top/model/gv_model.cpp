@@ -217,6 +217,7 @@ void Model::setRegisters(uint64_t veto, uint64_t accept, const uint32_t rules[kR
 
 void Model::marker(uint64_t edge, uint16_t tag) {
   last_activity_edge_ = edge;
+  swapCompletingEdge(edge);
   if (!run_en_) {
     if (marker_idle_ != 0xFFFFFFFF) ++marker_idle_;
     return;

@@ -228,13 +228,17 @@ class Model {
   explicit Model(const BuildConfig& config);
 
   // Per-edge calls, in this order for one edge: hostRead, marker, laneWord,
-  // endEdge, hostWrite. reset replaces all of them at an edge with reset low.
+  // endEdge, hostWaitState, hostWrite. reset replaces all of them at an edge
+  // with reset low.
   void       reset(uint64_t edge);
   HostResult hostRead(uint64_t edge, uint32_t addr);
   void       marker(uint64_t edge, uint16_t tag);
   void       laneWord(uint64_t edge, int lane, bool start, uint64_t data);
   void       endEdge(uint64_t edge);
   HostResult hostWrite(uint64_t edge, uint32_t addr, uint32_t data, uint32_t strb);
+
+  // Wait-state edge of a write, the edge that ends its first access clock
+  void       hostWaitState(uint64_t edge, uint32_t addr, uint32_t data, uint32_t strb);
 
   // Results in event order
   bool              pendingResults() const { return !results_.empty(); }
@@ -331,6 +335,8 @@ class Model {
   void       swapEndEdge(uint64_t edge);
   void       swapReset();
   void       swapRunDisabled();
+  void       swapArm(uint16_t tag);
+  void       swapCompletingEdge(uint64_t edge);
   uint32_t   swapStatusBits(uint64_t edge) const;
   HostResult swapRead(uint64_t edge, uint32_t addr) const;
   HostResult swapWrite(uint64_t edge, uint32_t data);

@@ -87,10 +87,12 @@ HostResult Model::swapRead(uint64_t edge, uint32_t addr) const {
   return result;
 }
 
-// Refusal priority: BAD_CMD, then NO_MARKER, BUSY and NOT_AHEAD for an arm
-HostResult Model::swapWrite(uint64_t edge, uint32_t data) {
-  HostResult result;
-  result.check_mask = 0;
+// A SWAP_CTRL write is checked at its wait-state edge, after every update of
+// that edge, so a marker at the completing edge never reaches PSLVERR or CODE.
+// Refusal priority: BAD_CMD, then NO_MARKER, BUSY and NOT_AHEAD for an arm.
+void Model::hostWaitState(uint64_t edge, uint32_t addr, uint32_t data, uint32_t strb) {
+  if (addr != kRegSwapCtrl || strb != 0xF) return;
+  const uint64_t complete = edge + 1;
   const bool arm = data & kSwapArmBit;
   const bool cancel = data & kSwapCancelBit;
   const uint16_t tag = uint16_t(data & 0xFFFF);
@@ -101,27 +103,63 @@ HostResult Model::swapWrite(uint64_t edge, uint32_t data) {
   } else if (arm) {
     const uint16_t ahead = uint16_t(tag - last_tag_);
     if (!run_en_ || !run_has_event_) code = kSwapNoMarker;
-    else if (swap_.armed || swapDrain(edge)) code = kSwapBusy;
+    else if (swap_.armed || swapDrain(complete)) code = kSwapBusy;
     else if (ahead == 0 || ahead >= kSwapHalfRange) code = kSwapNotAhead;
   } else if (cancel) {
-    if (!swap_.armed) code = kSwapNotArmed;
-  } else {
+    // A commit due at the completing edge follows a marker at this edge
+    const bool commits = swap_.commit_pending && swap_.commit_edge == complete;
+    if (!swap_.armed || commits) code = kSwapNotArmed;
+  }
+
+  swap_.command = SwapCommand();
+  swap_.command.valid = true;
+  swap_.command.edge = complete;
+  swap_.command.data = data;
+  swap_.command.code = code;
+}
+
+void Model::swapArm(uint16_t tag) {
+  swap_.armed = true;
+  swap_.tag = tag;
+  swap_.new_bank = 1 - bank_sel_;
+  swap_.done = false;
+  swap_.cancelled = false;
+  swap_.prev_at_after = false;
+}
+
+// An accepted arm acts before a marker at its completing edge, so that marker
+// is the first event of the armed swap
+void Model::swapCompletingEdge(uint64_t edge) {
+  SwapCommand& command = swap_.command;
+  const bool arm = (command.data & kSwapArmBit) && !(command.data & kSwapCancelBit);
+  if (!command.valid || command.edge != edge || command.applied || command.code != kSwapNone || !arm) return;
+  swapArm(uint16_t(command.data & 0xFFFF));
+  command.applied = true;
+}
+
+// A cancel acts after a marker at its completing edge
+HostResult Model::swapWrite(uint64_t edge, uint32_t data) {
+  HostResult result;
+  result.check_mask = 0;
+  const SwapCommand command = swap_.command;
+  swap_.command = SwapCommand();
+  if (!command.valid || command.edge != edge || command.data != data) {
+    if (error_.empty()) error_ = "SWAP_CTRL write completed with no wait-state edge before it";
+    result.err_known = false;
     return result;
   }
 
-  if (code != kSwapNone) {
-    swap_.code = code;
+  const bool arm = data & kSwapArmBit;
+  const bool cancel = data & kSwapCancelBit;
+  if (!arm && !cancel) return result;
+  if (command.code != kSwapNone) {
+    swap_.code = command.code;
     result.err = true;
     return result;
   }
   swap_.code = kSwapNone;
   if (arm) {
-    swap_.armed = true;
-    swap_.tag = tag;
-    swap_.new_bank = 1 - bank_sel_;
-    swap_.done = false;
-    swap_.cancelled = false;
-    swap_.prev_at_after = false;
+    if (!command.applied) swapArm(uint16_t(data & 0xFFFF));
   } else {
     swap_.armed = false;
     swap_.cancelled = true;

@@ -22,6 +22,16 @@ constexpr uint32_t kSwapArmBit    = 1u << 16;
 constexpr uint32_t kSwapCancelBit = 1u << 17;
 constexpr uint16_t kSwapHalfRange = 0x8000;
 
+// SWAP_CTRL write between its wait-state edge, where it is checked, and its
+// completing edge, where it acts
+struct SwapCommand {
+  bool     valid    = false;
+  uint64_t edge     = 0;
+  uint32_t data     = 0;
+  uint32_t code     = kSwapNone;
+  bool     applied  = false;
+};
+
 struct SwapState {
   bool     armed          = false;
   bool     done           = false;
@@ -33,6 +43,7 @@ struct SwapState {
   bool     commit_pending = false;
   uint64_t commit_edge    = 0;
   bool     table_blocked  = false;
+  SwapCommand command;
 };
 
 // Bank of one event in flight, for the drain
