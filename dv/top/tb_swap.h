@@ -124,10 +124,12 @@ class SwapTest {
   // Host steps
   // ===========================================================================
 
-  // Register write whose access phase completes at edge
+  // Register write whose access phase completes at edge, after the one wait
+  // state of a SWAP_CTRL write
   ApbOp writeAt(uint64_t edge, uint32_t addr, uint32_t data) {
-    if (edge < bench_.edge() + 1) bench_.fail("stimulus error: completing edge already passed");
-    while (bench_.edge() + 1 < edge) bench_.tick();
+    const uint64_t waits = addr == gv::kRegSwapCtrl ? 1 : 0;
+    if (edge < bench_.edge() + 1 + waits) bench_.fail("stimulus error: completing edge already passed");
+    while (bench_.edge() + 1 + waits < edge) bench_.tick();
     if (!bench_.apbIdle()) bench_.fail("stimulus error: host port busy before a timed write");
     const ApbOp op = bench_.write(addr, data);
     if (op.edge != edge) bench_.fail("stimulus error: timed write completed at another edge");
@@ -276,7 +278,7 @@ int testSwap(SwapTest& t, int swaps) {
     t.readSwapRegisters();
 
     // Refused while draining, then served from the first edge after the drain
-    if (t.model().swapDrain(bench.edge() + 1)) {
+    if (t.model().swapDrain(bench.edge() + 2)) {
       t.arm(uint16_t(bench.traffic().lastTag() + 10), false);
       t.expectCode(gv::kSwapBusy);
     }
@@ -304,8 +306,20 @@ int testSwap(SwapTest& t, int swaps) {
 // Arms against the pipeline and at marker edges
 // =============================================================================
 
+// Edges of a SWAP_CTRL write, counted back from the completing edge
+enum WritePlace { kSetupEdge = 0, kWaitStateEdge = 1, kCompletingEdge = 2 };
+
+const char* placeName(int place) {
+  static const char* names[] = {"setup", "wait-state", "completing"};
+  return names[place];
+}
+
+// Completing edge of a SWAP_CTRL write that has the given edge at marker
+uint64_t completingFor(uint64_t marker, int place) { return marker + uint64_t(kCompletingEdge - place); }
+
 int testSwapMarker(SwapTest& t) {
   Bench& bench = t.bench();
+  Traffic& traffic = bench.traffic();
   bench.setTrafficConfig(physicsTraffic());
   bench.setMaxCycles(2000000);
   t.bringUpBanks(bench.options().latency);
@@ -315,7 +329,7 @@ int testSwapMarker(SwapTest& t) {
 
   // Tags already in the pipeline
   {
-    const uint16_t x = uint16_t(bench.traffic().lastTag() + 5);
+    const uint16_t x = uint16_t(traffic.lastTag() + 5);
     const uint64_t m = t.markerEdgeOf(x);
     const ApbOp op = t.writeAt(m + 2, gv::kRegSwapCtrl, t.swapCommand(x, true, false));
     if (!op.err) bench.fail("arm for the newest tag was accepted");
@@ -329,12 +343,12 @@ int testSwapMarker(SwapTest& t) {
 
   // Half-range limits against a known newest tag
   {
-    const uint16_t x = uint16_t(bench.traffic().lastTag() + 5);
+    const uint16_t x = uint16_t(traffic.lastTag() + 5);
     const uint64_t m = t.markerEdgeOf(x);
     const ApbOp half = t.writeAt(m + 1, gv::kRegSwapCtrl, t.swapCommand(uint16_t(x + 0x8000), true, false));
     if (!half.err) bench.fail("arm for newest + 0x8000 was accepted");
     t.planSwap(uint16_t(x + 0x7FFF));
-    const ApbOp last = t.writeAt(m + 3, gv::kRegSwapCtrl, t.swapCommand(uint16_t(x + 0x7FFF), true, false));
+    const ApbOp last = t.writeAt(m + 4, gv::kRegSwapCtrl, t.swapCommand(uint16_t(x + 0x7FFF), true, false));
     if (last.err) bench.fail("arm for newest + 0x7FFF was refused");
     t.readSwapRegisters();
     t.runEvents(4);
@@ -342,47 +356,131 @@ int testSwapMarker(SwapTest& t) {
     t.expectCode(gv::kSwapNone);
   }
 
-  // Arm for X completing at the marker edge of X: the marker counts as seen
-  {
-    const uint16_t x = uint16_t(bench.traffic().lastTag() + 3);
-    const uint64_t m = t.markerEdgeOf(x);
-    const ApbOp op = t.writeAt(m, gv::kRegSwapCtrl, t.swapCommand(x, true, false));
-    if (!op.err) bench.fail("arm for tag X completing at the marker edge of X was accepted");
-    t.expectCode(gv::kSwapNotAhead);
+  // Arm for X with one of its three edges at the marker edge of X - 1, X or
+  // X + 1. Only the markers at the setup and wait-state edges are seen by the
+  // check. A marker at the completing edge takes the armed bank when the arm
+  // is accepted.
+  int round = 0;
+  for (int offset = -1; offset <= 1; ++offset) {
+    for (int place = kSetupEdge; place <= kCompletingEdge; ++place, ++round) {
+      const uint16_t x = uint16_t(traffic.lastTag() + 3);
+      const uint16_t marker_tag = uint16_t(x + offset);
+      const uint64_t m = t.markerEdgeOf(marker_tag);
+      const bool accept = offset == -1 || (offset == 0 && place == kCompletingEdge);
+      if (accept) t.planSwap(x);
+      const ApbOp op = t.writeAt(completingFor(m, place), gv::kRegSwapCtrl, t.swapCommand(x, true, false));
+      if (op.err == accept) {
+        char text[160];
+        std::snprintf(text, sizeof text, "arm for X with its %s edge at the marker of X %+d was %s", placeName(place),
+                      offset, accept ? "refused" : "accepted");
+        bench.fail(text);
+      }
+      if (!accept) {
+        t.expectCode(gv::kSwapNotAhead);
+        t.runEvents(2);
+        continue;
+      }
+      if (t.model().swapState().code != gv::kSwapNone) bench.fail("stimulus error: model code after an accepted arm");
+
+      // DRAIN as the first new-bank event opens, and the commit edge, read at
+      // those edges in some rounds and at the edges after them in the others
+      const uint64_t late = round % 2;
+      if (offset == -1) t.readAt(t.markerEdgeOf(x) + late, gv::kRegStatus);
+      const uint64_t commit = t.markerEdgeOf(uint16_t(x + 1)) + 1;
+      t.readAt(commit + late, gv::kRegSwapStatus);
+      t.waitCommit();
+      t.waitDrain();
+      t.readSwapRegisters();
+      char label[64];
+      std::snprintf(label, sizeof label, "arm X, %s edge at marker X %+d", placeName(place), offset);
+      t.printPlan(label);
+      if (offset == 0 && t.plan().new_events == 0) bench.fail("coverage: no event on the new bank");
+      t.runEvents(3);
+    }
   }
 
-  // Arm for X completing at the marker edge of X + 1
-  {
-    const uint16_t x = uint16_t(bench.traffic().lastTag() + 3);
+  // Newest X - 2 and a marker that jumps to X + 1, at the wait-state edge and
+  // then at the completing edge of an arm for X
+  for (int place = kWaitStateEdge; place <= kCompletingEdge; ++place) {
+    traffic.stop();
+    bench.waitStimulus();
+    const uint16_t x = uint16_t(traffic.lastTag() + 10);
+    traffic.setNextTag(uint16_t(x - 2));
+    traffic.start(bench.edge() + 20, 1);
+    while (traffic.running()) bench.tick();
+    traffic.setNextTag(uint16_t(x + 1));
+    traffic.start(traffic.nextMarker(), 1000000);
     const uint64_t m = t.markerEdgeOf(uint16_t(x + 1));
-    const ApbOp op = t.writeAt(m, gv::kRegSwapCtrl, t.swapCommand(x, true, false));
-    if (!op.err) bench.fail("arm for tag X completing at the marker edge of X + 1 was accepted");
-    t.expectCode(gv::kSwapNotAhead);
-  }
-
-  // Arm for X + 1 at the marker edge of X, then for X at the marker edge of X - 1
-  for (int round = 0; round < 4; ++round) {
-    const uint16_t x = uint16_t(bench.traffic().lastTag() + 3);
-    const bool next = round % 2 == 0;
-    const uint16_t armed = next ? uint16_t(x + 1) : x;
-    const uint64_t m = t.markerEdgeOf(next ? x : uint16_t(x - 1));
-    t.planSwap(armed);
-    const ApbOp op = t.writeAt(m, gv::kRegSwapCtrl, t.swapCommand(armed, true, false));
-    if (op.err) bench.fail("arm one tag ahead of the marker at its completing edge was refused");
-
-    // DRAIN as the first new-bank event opens, and the commit edge, read at
-    // those edges in two rounds and at the edges after them in the others
-    const uint64_t late = round < 2 ? 0 : 1;
-    const uint64_t first_new = t.markerEdgeOf(armed);
-    t.readAt(first_new + late, gv::kRegStatus);
-    const uint64_t commit = t.markerEdgeOf(uint16_t(armed + 1)) + 1;
-    t.readAt(commit + late, gv::kRegSwapStatus);
-    t.waitCommit();
-    t.waitDrain();
-    t.readSwapRegisters();
-    t.printPlan(next ? "arm X+1 at marker X" : "arm X at marker X-1");
+    const bool accept = place == kCompletingEdge;
+    if (accept) t.planSwap(uint16_t(x + 1));
+    const ApbOp op = t.writeAt(completingFor(m, place), gv::kRegSwapCtrl, t.swapCommand(x, true, false));
+    if (op.err == accept)
+      bench.fail(accept ? "arm for X with a jump to X + 1 at its completing edge was refused"
+                        : "arm for X with a jump to X + 1 at its wait-state edge was accepted");
+    t.expectCode(accept ? gv::kSwapNone : gv::kSwapNotAhead);
+    if (accept) {
+      t.waitCommit();
+      t.waitDrain();
+      t.printPlan("arm X, jump from X - 2 to X + 1 at the completing edge");
+      if (t.plan().new_events == 0) bench.fail("coverage: no event on the new bank");
+    }
     t.runEvents(3);
   }
+  t.finish();
+  return 0;
+}
+
+// =============================================================================
+// Arms against the first marker of a run
+// =============================================================================
+
+// A first marker at the setup or wait-state edge satisfies NO_MARKER and is
+// the newest tag. At the completing edge it is left out, so the arm is
+// refused NO_MARKER and the event takes the old bank.
+int testSwapFirst(SwapTest& t) {
+  Bench& bench = t.bench();
+  Traffic& traffic = bench.traffic();
+  bench.setTrafficConfig(physicsTraffic());
+  bench.setMaxCycles(2000000);
+  t.bringUpBanks(bench.options().latency);
+
+  for (int place = kSetupEdge; place <= kCompletingEdge; ++place) {
+    for (int ahead = 0; ahead <= 1; ++ahead) {
+      enableRun(bench, true);
+      const uint16_t first = uint16_t(traffic.lastTag() + 100);
+      traffic.setNextTag(first);
+      t.startTraffic(30);
+      const uint64_t m = t.markerEdgeOf(first);
+      const uint16_t armed = uint16_t(first + ahead);
+      const bool accept = place != kCompletingEdge && ahead == 1;
+      const uint32_t code = place == kCompletingEdge ? gv::kSwapNoMarker
+                                                     : (ahead == 0 ? gv::kSwapNotAhead : gv::kSwapNone);
+      if (accept) t.planSwap(armed);
+      const ApbOp op = t.writeAt(completingFor(m, place), gv::kRegSwapCtrl, t.swapCommand(armed, true, false));
+      if (op.err == accept) {
+        char text[160];
+        std::snprintf(text, sizeof text, "arm for the first tag %+d with its %s edge at the first marker was %s",
+                      ahead, placeName(place), accept ? "refused" : "accepted");
+        bench.fail(text);
+      }
+      t.expectCode(code);
+      if (accept) {
+        t.waitCommit();
+        t.waitDrain();
+      } else {
+        t.runEvents(4);
+      }
+      char label[80];
+      std::snprintf(label, sizeof label, "arm first %+d, %s edge at the first marker", ahead, placeName(place));
+      t.printPlan(label);
+      traffic.stop();
+      bench.waitStimulus();
+      enableRun(bench, false);
+    }
+  }
+  enableRun(bench, true);
+  t.startTraffic();
+  t.runEvents(10);
   t.finish();
   return 0;
 }
@@ -624,7 +722,7 @@ int testSwapTable(SwapTest& t) {
     t.waitCommit();
     const uint64_t end = t.model().swapDrainEnd(bench.edge());
     const uint16_t next = uint16_t(bench.traffic().lastTag() + 60);
-    while (bench.edge() + 2 < end) bench.tick();
+    while (bench.edge() + 3 < end) bench.tick();
     if (round == 1) t.planSwap(next);
     const ApbOp op = t.writeAt(round == 0 ? end - 1 : end, gv::kRegSwapCtrl, t.swapCommand(next, true, false));
     if (op.err != (round == 0)) bench.fail(round == 0 ? "arm at the last drain edge was accepted"
@@ -658,13 +756,14 @@ int testSwapCancel(SwapTest& t) {
   t.arm(5, false);
   t.expectCode(gv::kSwapNoMarker);
 
-  // Arm completing at the first marker of the run, for the tag after it
+  // Arm whose wait-state edge is the first marker of the run, for the tag
+  // after it
   traffic.setNextTag(0x1230);
   t.startTraffic();
   const uint64_t first = t.markerEdgeOf(0x1230);
   t.planSwap(0x1231);
-  const ApbOp early = t.writeAt(first, gv::kRegSwapCtrl, t.swapCommand(0x1231, true, false));
-  if (early.err) bench.fail("arm at the first marker edge of the run was refused");
+  const ApbOp early = t.writeAt(first + 1, gv::kRegSwapCtrl, t.swapCommand(0x1231, true, false));
+  if (early.err) bench.fail("arm with its wait-state edge at the first marker of the run was refused");
   t.waitCommit();
   t.waitDrain();
   t.printPlan("arm at the first marker");
@@ -703,7 +802,7 @@ int testSwapCancel(SwapTest& t) {
     const ApbOp op = t.writeAt(m, gv::kRegSwapCtrl, t.swapCommand(0, false, true));
     if (op.err) bench.fail("cancel at the marker edge of the armed tag was refused");
     t.readSwapRegisters();
-    if (!t.model().swapDrain(bench.edge() + 1)) bench.fail("stimulus error: no drain after the late cancel");
+    if (!t.model().swapDrain(bench.edge() + 2)) bench.fail("stimulus error: no drain after the late cancel");
     t.arm(uint16_t(traffic.lastTag() + 10), false);
     t.expectCode(gv::kSwapBusy);
     const ApbOp table = bench.read(gv::kTableBase + 4 * t.randomWord());
@@ -798,6 +897,8 @@ bool runSwapTest(Bench& bench, int argc, char** argv) {
     testSwap(t, std::atoi(plusarg(argc, argv, "swaps", "4").c_str()));
   } else if (name == "swap_marker") {
     testSwapMarker(t);
+  } else if (name == "swap_first") {
+    testSwapFirst(t);
   } else if (name == "swap_wrap") {
     testSwapWrap(t);
   } else if (name == "swap_corrupt") {

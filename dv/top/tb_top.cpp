@@ -304,6 +304,7 @@ class Bench {
     for (int j = 0; j < gv::kBeatWords; ++j) daq.data[j] = top->o_daq_tdata[j];
 
     if (e > 0) checkPorts(e, dec_valid, dec_accept, dec_tag, pready, pslverr, prdata);
+    if (e > 0 && rst_n_ && apb_.phase() == ApbMaster::kAccess) checkApbInputPaths(pready, pslverr, prdata);
     if (e > 0) {
       const std::string problem = rst_n_ ? daq_.edge(e, daq, model_.readout()) : daq_.resetEdge(daq);
       if (!problem.empty()) fail("DAQ port: " + problem);
@@ -313,6 +314,14 @@ class Bench {
     gv::HostResult expected;
     const bool apb_done = rst_n_ && apb_.completes(pready);
     const ApbOp op = apb_.current();
+    const bool swap_write = rst_n_ && apb_.phase() == ApbMaster::kAccess && op.write && op.addr == gv::kRegSwapCtrl;
+    const bool wait_state_edge = swap_write && apb_.waits() == 0;
+    if (swap_write && pready == wait_state_edge) {
+      char text[128];
+      std::snprintf(text, sizeof text, "APB write of SWAP_CTRL: PREADY %d in access clock %d, expected one wait state",
+                    int(pready), apb_.waits() + 1);
+      fail(text);
+    }
     if (!rst_n_) {
       model_.reset(e);
       rule_check_.reset();
@@ -324,6 +333,7 @@ class Bench {
       for (int l = 0; l < gv::kLanes; ++l)
         if (valid[l]) model_.laneWord(e, l, start[l], data[l]);
       model_.endEdge(e);
+      if (wait_state_edge) model_.hostWaitState(e, op.addr, op.data, op.strb);
       if (apb_done && op.write) expected = model_.hostWrite(e, op.addr, op.data, op.strb);
       if (!model_.error().empty()) fail("model: " + model_.error());
       takeResults();
@@ -376,6 +386,37 @@ class Bench {
     if (!pready && pslverr) failField("APB", nullptr, "o_apb_pslverr while PREADY is low", 0, 1);
   }
 
+  // The APB response must not depend on the marker, tag or lane inputs of
+  // the same edge, so they are inverted, the outputs compared, and restored.
+  void checkApbInputPaths(bool pready, bool pslverr, uint32_t prdata) {
+    Vgv_top* top = top_.get();
+    const uint8_t marker = top->i_evt_marker;
+    const uint16_t tag = top->i_evt_tag;
+    const uint32_t valid = top->i_lane_valid;
+    const uint32_t start = top->i_lane_start;
+    top->i_evt_marker = !marker;
+    top->i_evt_tag = uint16_t(~tag);
+    top->i_lane_valid = ~valid & 0xFF;
+    top->i_lane_start = ~start & 0xFF;
+    top->eval();
+    const bool seen_ready = top->o_apb_pready;
+    const bool seen_error = top->o_apb_pslverr;
+    const uint32_t seen_data = top->o_apb_prdata;
+    top->i_evt_marker = marker;
+    top->i_evt_tag = tag;
+    top->i_lane_valid = valid;
+    top->i_lane_start = start;
+    top->eval();
+    if (seen_ready != pready || seen_error != pslverr || seen_data != prdata) {
+      char text[200];
+      std::snprintf(text, sizeof text,
+                    "APB response changed with the marker, tag and lane inputs inverted: PREADY %d to %d, "
+                    "PSLVERR %d to %d, PRDATA 0x%08x to 0x%08x",
+                    int(pready), int(seen_ready), int(pslverr), int(seen_error), prdata, seen_data);
+      fail(text);
+    }
+  }
+
   void checkDecision(uint64_t e, bool valid, bool accept, uint32_t tag) {
     while (!expected_decisions_.empty() && expected_decisions_.front().edge < e) {
       const ExpectedDecision lost = expected_decisions_.front();
@@ -405,7 +446,9 @@ class Bench {
     const bool table = (op.addr >= gv::kTableBase && op.addr <= gv::kTableEnd) ||
                        (op.addr >= gv::kSpyBase && op.addr <= gv::kSpyEnd);
     const bool registers = op.addr < gv::kTableBase;
-    if (registers && op.waits != 0) failField(what, nullptr, "wait states", 0, uint64_t(op.waits));
+    const int register_waits = op.write && op.addr == gv::kRegSwapCtrl ? 1 : 0;
+    if (registers && op.waits != register_waits)
+      failField(what, nullptr, "wait states", uint64_t(register_waits), uint64_t(op.waits));
     if (table && (op.waits > 4 || (!op.err && op.waits < 1)))
       failField(what, nullptr, "wait states (1 to 4)", 1, uint64_t(op.waits));
     if (expected.err_known && op.err != expected.err) failField(what, nullptr, "PSLVERR", expected.err, op.err);
