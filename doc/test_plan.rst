@@ -125,7 +125,15 @@ Every top-level test runs a trigger rule checker on the decision port. It follow
 the rule registers, LATENCY and RUN_EN through the host writes that completed
 without an error, and at every accept counts the accepts among the last W events
 of each enabled rule, with the events before the run counted as accepted. More
-than N fails the test. The swap tests check the bank of every event against the
+than N fails the test.
+
+Every top-level test checks the wait states of each APB transfer: none for a
+register access, exactly one for every write of SWAP_CTRL, and one to four for a
+table or spy access. In every access clock the testbench also inverts the marker,
+tag and lane inputs, evaluates the block again without a clock edge, and fails if
+PREADY, PSLVERR or PRDATA changes, because the response must come from registered
+state and the APB inputs only. The model checks a SWAP_CTRL write at its
+wait-state edge. The swap tests check the bank of every event against the
 use case (old bank before the armed tag, new bank from it) as well as against the
 model, and the two ensembles of a swap test must give different scores on at
 least 90% of the events.
@@ -140,9 +148,18 @@ swap_57           Four swaps back to back under full occupancy at LATENCY 57,
                   last drain edge and a table write after it
 swap_255          The same at LATENCY 255
 swap_min          The same in the minimum build
-swap_marker       Arms for events in the pipeline, at newest + 0x7FFF and
-                  newest + 0x8000, and completing at the marker edge of X (for
-                  X, refused), X - 1 (for X) and X (for X + 1)
+swap_marker       Arms for events in the pipeline and at newest + 0x7FFF and
+                  newest + 0x8000. An arm for X with its setup, wait-state or
+                  completing edge at the marker edge of X - 1, X or X + 1 (nine
+                  cases, accepted for X - 1 and for X at the completing edge,
+                  where that event takes the new bank, refused NOT_AHEAD
+                  otherwise). Tags jumping from X - 2 to X + 1 at the
+                  wait-state edge (refused) and at the completing edge
+                  (accepted, new bank).
+swap_first        Arms for the first tag of a run and the tag after it, with
+                  the setup, wait-state or completing edge at the first marker
+                  of the run. At the completing edge the arm is refused
+                  NO_MARKER and the event takes the old bank.
 swap_wrap         Newest 0xFFF0 armed for 0x0005, with no event between the arm
                   and the tag and with traffic through the wrap, and newest + 1
                   after an idle gap
@@ -151,10 +168,12 @@ swap_corrupt      One tag in the new half before the armed tag and one in the
 swap_disable      The run disabled while armed, a new run from tag 0 on the
                   other bank, and a run disable completing at the commit edge
 swap_table        Back-to-back table reads and writes while armed and draining,
-                  the last drain edge refused and the edge after it served
+                  the last drain edge refused and the edge after it served, and
+                  arms completing at those two edges
 swap_cancel       NO_MARKER, NOT_ARMED, BAD_CMD, a write with neither bit, an
-                  arm at the first marker of a run, and a cancel before the
-                  tag, at the marker edge of the armed tag and at the commit edge
+                  arm whose wait-state edge is the first marker of a run, and a
+                  cancel before the tag, completing at the marker edge of the
+                  armed tag and completing at the commit edge
 swap_reset        Reset while armed and while draining, then a table read at
                   the first edge after reset and a new run
 rules_random      Four runs with random rule settings at full occupancy, every
