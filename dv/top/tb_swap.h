@@ -472,7 +472,8 @@ int testSwapFirst(SwapTest& t) {
       }
       char label[80];
       std::snprintf(label, sizeof label, "arm first %+d, %s edge at the first marker", ahead, placeName(place));
-      t.printPlan(label);
+      if (accept) t.printPlan(label);
+      else std::printf("%s: refused with code %u, bank %d kept\n", label, code, t.model().bankSel());
       traffic.stop();
       bench.waitStimulus();
       enableRun(bench, false);
@@ -766,7 +767,7 @@ int testSwapCancel(SwapTest& t) {
   if (early.err) bench.fail("arm with its wait-state edge at the first marker of the run was refused");
   t.waitCommit();
   t.waitDrain();
-  t.printPlan("arm at the first marker");
+  t.printPlan("arm, wait-state edge at the first marker");
 
   // Cancel with nothing armed, a write with neither bit, both bits
   t.cancel(false);
@@ -776,6 +777,12 @@ int testSwapCancel(SwapTest& t) {
   t.expectCode(gv::kSwapNotArmed);
   const ApbOp both = bench.write(gv::kRegSwapCtrl, t.swapCommand(uint16_t(traffic.lastTag() + 50), true, true));
   if (!both.err) bench.fail("SWAP_CTRL write with ARM and CANCEL was accepted");
+  t.expectCode(gv::kSwapBadCmd);
+
+  // Refused for PSTRB after the wait state, and misaligned with none
+  const uint32_t later = t.swapCommand(uint16_t(traffic.lastTag() + 50), true, false);
+  if (!bench.write(gv::kRegSwapCtrl, later, 0x7).err) bench.fail("SWAP_CTRL write with PSTRB 0x7 was accepted");
+  if (!bench.write(gv::kRegSwapCtrl + 1, later).err) bench.fail("write to SWAP_CTRL + 1 was accepted");
   t.expectCode(gv::kSwapBadCmd);
 
   // Arm and cancel before the tag
@@ -790,16 +797,17 @@ int testSwapCancel(SwapTest& t) {
     t.runEvents(10);
   }
 
-  // Cancel completing at the marker edge of the armed tag: that event still
-  // takes the new bank and holds the drain
-  {
+  // Cancel with its wait-state edge, then its completing edge, at the marker
+  // edge of the armed tag: that event still takes the new bank and holds the
+  // drain
+  for (int place = kWaitStateEdge; place <= kCompletingEdge; ++place) {
     const uint16_t tag = uint16_t(traffic.lastTag() + 4);
     t.planSwap(tag);
     t.plan().extra_new.insert(tag);
     t.plan().tag = uint16_t(tag ^ 0x8000);
     t.arm(tag, true);
     const uint64_t m = t.markerEdgeOf(tag);
-    const ApbOp op = t.writeAt(m, gv::kRegSwapCtrl, t.swapCommand(0, false, true));
+    const ApbOp op = t.writeAt(completingFor(m, place), gv::kRegSwapCtrl, t.swapCommand(0, false, true));
     if (op.err) bench.fail("cancel at the marker edge of the armed tag was refused");
     t.readSwapRegisters();
     if (!t.model().swapDrain(bench.edge() + 2)) bench.fail("stimulus error: no drain after the late cancel");
