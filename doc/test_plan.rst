@@ -170,10 +170,12 @@ swap_disable      The run disabled while armed, a new run from tag 0 on the
 swap_table        Back-to-back table reads and writes while armed and draining,
                   the last drain edge refused and the edge after it served, and
                   arms completing at those two edges
-swap_cancel       NO_MARKER, NOT_ARMED, BAD_CMD, a write with neither bit, an
-                  arm whose wait-state edge is the first marker of a run, and a
-                  cancel before the tag, completing at the marker edge of the
-                  armed tag and completing at the commit edge
+swap_cancel       NO_MARKER, NOT_ARMED, BAD_CMD, a write with neither bit, a
+                  write with PSTRB 0x7 (one wait state) and one to 0x019 (none),
+                  an arm whose wait-state edge is the first marker of a run, and
+                  a cancel before the tag, with its wait-state or completing
+                  edge at the marker edge of the armed tag, and completing at
+                  the commit edge
 swap_reset        Reset while armed and while draining, then a table read at
                   the first edge after reset and a new run
 rules_random      Four runs with random rule settings at full occupancy, every
