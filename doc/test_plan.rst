@@ -162,7 +162,8 @@ swap_first        Arms for the first tag of a run and the tag after it, with
                   NO_MARKER and the event takes the old bank.
 swap_wrap         Newest 0xFFF0 armed for 0x0005, with no event between the arm
                   and the tag and with traffic through the wrap, and newest + 1
-                  after an idle gap
+                  after an idle gap, with an arm completing at its commit edge
+                  (refused BUSY with no old-bank event left)
 swap_corrupt      One tag in the new half before the armed tag and one in the
                   old half between the armed tag and the next
 swap_disable      The run disabled while armed, a new run from tag 0 on the

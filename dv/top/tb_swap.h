@@ -522,6 +522,13 @@ int testSwapWrap(SwapTest& t) {
   t.arm(next, true);
   bench.run(100);
   traffic.start(bench.edge() + 3, 30);
+
+  // An arm completing at the commit edge is refused BUSY, although no event
+  // of the old bank is left to drain
+  const uint64_t commit = t.markerEdgeOf(uint16_t(next + 1)) + 1;
+  const ApbOp busy = t.writeAt(commit, gv::kRegSwapCtrl, t.swapCommand(uint16_t(next + 40), true, false));
+  if (!busy.err) bench.fail("arm completing at the commit edge was accepted");
+  t.expectCode(gv::kSwapBusy);
   t.waitCommit();
   bench.waitStimulus();
   t.waitDrain();
