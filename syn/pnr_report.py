@@ -39,24 +39,26 @@ def report_unit(unit_dir, nickname):
     if run["status"] != "0":
         raise ReportError(f"{unit_dir}: the flow exited with status {run['status']}")
 
-    # Placement and routing figures
+    # Placement and routing figures. Cells and area are taken before the fill
+    # cells go in, so the utilization is that of the placed design.
+    placed = metrics(logs / "5_1_grt.json",
+                     ("globalroute__design__instance__count__stdcell",
+                      "globalroute__design__instance__area__stdcell",
+                      "globalroute__design__instance__count__macros",
+                      "globalroute__design__instance__area__macros",
+                      "globalroute__design__instance__utilization",
+                      "globalroute__design__core__area"))
     route = metrics(logs / "5_2_route.json",
                     ("detailedroute__route__drc_errors", "detailedroute__route__wirelength"))
-    finish = metrics(logs / "6_report.json",
-                     ("finish__design__instance__count__stdcell",
-                      "finish__design__instance__area__stdcell",
-                      "finish__design__instance__count__macros",
-                      "finish__design__instance__area__macros",
-                      "finish__design__instance__utilization",
-                      "finish__design__core__area",
-                      "finish__flow__errors__count"))
+    finish = metrics(logs / "6_report.json", ("finish__flow__errors__count",))
+    figure = {key.split("__", 1)[1]: value for key, value in placed.items()}
     drc = int(route["detailedroute__route__drc_errors"])
-    print(f"  {int(finish['finish__design__instance__count__stdcell']):,} standard cells "
-          f"(taps and fill included), {finish['finish__design__instance__area__stdcell']:,.1f} um2")
-    print(f"  {int(finish['finish__design__instance__count__macros'])} macros, "
-          f"{finish['finish__design__instance__area__macros']:,.1f} um2")
-    print(f"  core {finish['finish__design__core__area']:,.1f} um2, utilization "
-          f"{100 * finish['finish__design__instance__utilization']:.1f} %")
+    print(f"  {int(figure['design__instance__count__stdcell']):,} standard cells with taps, "
+          f"{figure['design__instance__area__stdcell']:,.1f} um2")
+    print(f"  {int(figure['design__instance__count__macros'])} macros, "
+          f"{figure['design__instance__area__macros']:,.1f} um2")
+    print(f"  core {figure['design__core__area']:,.1f} um2, utilization "
+          f"{100 * figure['design__instance__utilization']:.1f} %")
     print(f"  wirelength {int(route['detailedroute__route__wirelength']):,} um, "
           f"DRC after detailed route {drc}")
     if finish["finish__flow__errors__count"] != 0:
