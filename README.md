@@ -81,12 +81,64 @@ The per-commit check is `make ci`, which runs `make lint`, `make test`,
 | `make test-full` | The 200,000-event physics run (outside CI) |
 | `make mass` | The mass-squared codes of the pairwise unit against NumPy float64 over more than a million pairs (outside CI) |
 | `make agreement` | Accept bits of top-level runs against an onnxruntime float64 evaluation over 110,500 events (outside CI; `make test` runs 5,100) |
-| `make synth` | Synthesis of the 32-lane and 8-lane builds in the stock ASAP7 flow from `syn/config.mk` and `syn/constraint.sdc`, slow-corner timing at 533 MHz, and cells, area and macros per unit (outside CI) |
+| `make synth` | Synthesis of the 32-lane and 8-lane builds in the stock ASAP7 flow from `syn/config.mk` and `syn/constraint.sdc`, setup and hold at the slow (WC) and fast (BC) corners at 533 MHz, every combinational port to port path, and cells, area and macros per unit (outside CI). It fails on negative slack and on a port to port path that starts at `i_evt_marker`, `i_evt_tag` or a lane input or has no stated reason |
+| `make pnr` | Layout of the 8-lane build unit by unit to detailed route, from the same config and SDC, with routed timing at both corners (outside CI). `make pnr UNIT=<module>` lays out one unit |
 
 `make test T=<name>` runs one test and `make lint-units` lints each module alone.
 `.ci/run` installs the Python packages into `build/venv`, checks the tools
 (Verilator 5.052, slang, Yosys 0.69, Verible, Python 3.11) and runs `make ci`.
 Everything generated goes under `build/`.
+
+## Layout
+
+The 8-lane build is about 1.4 million cells after synthesis, far more than one
+run of the flow can route, so `make pnr` lays it out unit by unit. Each unit
+goes through the stock ASAP7 flow of OpenROAD-flow-scripts (`$FLOW_HOME`) with
+the unit as the design, the parameters that the 8-lane `gv_top` gives it, and
+the one `syn/config.mk` and `syn/constraint.sdc` that `make synth` uses. The SDC
+puts the same clock and the same separate minimum and maximum delays on every
+non-clock port of whatever design it is read for. After detailed route the flow
+extracts the parasitics, `syn/sta.tcl` times the routed netlist at the WC and BC
+corners, and `syn/pnr_report.py` prints cells, area, utilization, macros,
+wirelength, router DRC count, setup and hold slack at both corners, run time and
+peak memory. A unit fails on negative setup or hold slack at either corner, on
+any router DRC violation, and on a missing or unreadable report. The work
+directory is `build/pnr/<unit>/`.
+
+`make pnr` runs the units below in this order, timing-critical first.
+
+| Unit | Parameters | Contents |
+|---|---|---|
+| `gv_lane_slice` | `MULTICLASS_EN=1` | One `gv_tree_lane` with its `gv_lane_tables` and their macros, joined by `syn/gv_lane_slice.sv` for layout only |
+| `gv_pair_mass` | | The mass-squared engine of one of the 24 pairs |
+| `gv_score` | `TREE_LANES=8`, `MULTICLASS_EN=1` | |
+| `gv_final` | | |
+| `gv_feat` | `PAIRWISE_EN=0` | Own logic only. The pairwise unit has no abstract to place as a black box, so it is left out with the level copies of its entries |
+| `gv_sort` | | |
+| `gv_unpack` | | |
+| `gv_lane_rx` | `LANE=0` | One of the eight lane receivers of `gv_link_align` |
+| `gv_readout` | | With its two macros |
+| `gv_csr` | `TREE_LANES=8`, all options on | With `gv_rate` and `gv_spy` (28 macros) |
+
+`gv_lane_slice` was 97,570 cells in `make synth` (30,715 for the tree lane and
+66,855 for its tables) while levels 3 and 4 of the lane tables were in flops.
+That is more than one layout run can route on the build machine, so the slice
+is laid out only once those levels are in macros.
+
+The units below are not laid out, because each is more than one layout run can
+route on the build machine. Their cell counts are from `make synth` of the
+8-lane build.
+
+| Unit | Cells | What is needed |
+|---|---|---|
+| `gv_menu` | 81,010 | A split of the 64 cuts and trigger bits into parts |
+| `gv_model_bank` own logic with `gv_swap` | 81,572 | A split of the model-wide tables from the host window and swap. The eight lane tables are laid out in `gv_lane_slice` |
+| `gv_link_align` with eight `gv_lane_rx` | over 67,184 | Each receiver is laid out alone. The marker rules and the aligned read are not laid out |
+| `gv_pair` (24 `gv_pair_mass`) | 235,611 | Each engine is laid out alone |
+
+The connections between units and the side-band delay lines of `gv_top` are
+not laid out, so no figure here covers a path that crosses a unit boundary.
+Each such path is timed in `make synth` instead, before placement.
 
 ## Measured results
 
@@ -104,9 +156,10 @@ The figures below were measured by the make target named with each.
 | Cells, area and macros, 8-lane build | | 1,412,436 cells, 283,470 um2, 62 macros | `make synth` |
 
 The synthesis figures are of the block before the read-data gate change
-described in the known issues. Layout has not been run: `make pnr` does not
-exist yet. The 8-lane build has these cells per unit (`make synth`), which
-decide how layout will be split.
+described in the known issues, and were timed at the slow corner alone, before
+the fast corner and the port to port check were added to `make synth`. The
+8-lane build has these cells per unit (`make synth`), which decide how layout
+is split.
 
 | Unit | Instances | Cells each |
 |---|---|---|
@@ -140,16 +193,26 @@ decide how layout will be split.
   The 32-lane timing of the block as it stands has not been measured.
 - At 8 lanes, `gv_pair` (235,611 cells), `gv_model_bank` with `gv_swap`
   (81,572), `gv_menu` (81,010), each lane's `gv_lane_tables` (66,855) and the
-  own logic of `gv_feat` (43,207) are over 40,000 cells, so `make pnr` must
-  split them further than unit by unit. The mass-squared tables replicated for
-  the 24 pairs make up most of `gv_pair`. The coverage, formal and pnr targets
-  do not exist yet, and the synthesized netlist is not simulated.
+  own logic of `gv_feat` (43,207) are over 40,000 cells. The mass-squared
+  tables replicated for the 24 pairs make up most of `gv_pair`. `make pnr` does
+  not lay out `gv_menu`, `gv_model_bank` or the own logic of `gv_link_align`,
+  and no path between units is timed after routing (see Layout). The coverage
+  and formal targets do not exist yet, and the synthesized netlist is not
+  simulated.
+- No unit has been laid out to the end, so there is no routed figure yet.
+  `make pnr UNIT=gv_score` was stopped in detailed route, with 859 router
+  violations left after the first pass. Up to global route it gave 8,504 cells
+  (taps, buffers and clock tree included) at 47.2 % utilization, 36,402 um of
+  wire, and the flow's own estimate of +502 ps setup and +27 ps hold slack.
+  `make pnr UNIT=gv_final` (26,211 cells after synthesis) was stopped in global
+  placement. Both ran with the build machine heavily loaded.
 - Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, because
   the interface specification (section 16) makes them low while reset is low.
   These paths are timed before placement, and the reset buffer tree will take
   part of their slack in layout. The swap arm refusal is combinational from
   `i_evt_marker` and `i_evt_tag` to `o_apb_pslverr` (interface section 13.2),
-  so that path also crosses the block with only the port delays around it.
+  so that path also crosses the block with only the port delays around it, and
+  the port to port check of `make synth` fails on it.
 - The ASAP7 macro models hold read data while the chip enable is low, and the
   RAM wrappers state that hold as their contract. The platform library does not
   promise it. Which readers depend on the hold has not been checked.
