@@ -154,6 +154,7 @@ The figures below were measured by the make target named with each.
 | Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 50 rows: 42 killed, 6 proved equivalent with eqy, 2 waived | `make mutants` |
 | Slow-corner setup slack at 533 MHz, 8-lane build, before placement | not negative | -32.7 ps, 18 failing endpoints, all from `i_evt_tag` through the swap arm refusal to `o_apb_prdata`; register to register +558.6 ps; hold +2.6 ps | `make synth` |
 | Cells, area and macros, 8-lane build | | 1,412,436 cells, 283,470 um2, 62 macros | `make synth` |
+| `gv_score` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +530.4 ps at WC and +965.4 ps at BC, hold +32.1 ps at BC and +65.5 ps at WC, TNS 0, 0 DRC violations; 8,504 cells with taps and clock tree, 1,044.4 um2, 47.2 % utilization, 26,398 um of wire; 1 h 42 min and 3.35 GB peak on 4 threads of a heavily loaded machine | `make pnr UNIT=gv_score` |
 
 The synthesis figures are of the block before the read-data gate change
 described in the known issues, and were timed at the slow corner alone, before
@@ -199,13 +200,10 @@ is split.
   and no path between units is timed after routing (see Layout). The coverage
   and formal targets do not exist yet, and the synthesized netlist is not
   simulated.
-- No unit has been laid out to the end, so there is no routed figure yet.
-  `make pnr UNIT=gv_score` was stopped in detailed route, with 859 router
-  violations left after the first pass. Up to global route it gave 8,504 cells
-  (taps, buffers and clock tree included) at 47.2 % utilization, 36,402 um of
-  wire, and the flow's own estimate of +502 ps setup and +27 ps hold slack.
-  `make pnr UNIT=gv_final` (26,211 cells after synthesis) was stopped in global
-  placement. Both ran with the build machine heavily loaded.
+- Only `gv_score` has been laid out (`make pnr UNIT=gv_score`). A run of
+  `gv_final` (26,211 cells after synthesis) was stopped in global placement,
+  and no other unit and no full `make pnr` has been run, so the release check of
+  routed timing and DRC is not met for the block.
 - Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, because
   the interface specification (section 16) makes them low while reset is low.
   These paths are timed before placement, and the reset buffer tree will take
