@@ -43,11 +43,11 @@ MASS_SEED  := 11
 MASS_PAIRS := 1800000
 MASS_MIN   := 1000000
 
-.PHONY: all ci lint check-tables lint-units test test-full agreement mass mutants elab synth format format-check clean check-top check-files
+.PHONY: all ci lint check-tables lint-units test test-full agreement mass mutants formal formal-all elab synth format format-check clean check-top check-files
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 # =============================================================================
 # Lint
@@ -127,6 +127,45 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --timeout 1500
 
 # =============================================================================
+# Formal proofs
+# =============================================================================
+
+# Each proof is a SymbiYosys task, named <job>.<task> after its directory under
+# dv/formal and its task in <job>.sby. make formal runs the proofs that finish
+# in a few minutes, and make formal-all adds the long ones. Any status other
+# than PASS fails the target.
+FORMAL_DIR  := $(BUILD_DIR)/formal
+FORMAL_CI   := swap.prove swap.cover apb.prove apb.cover readout.prove readout.cover menu.prove
+FORMAL_LONG :=
+SBY         := sby
+
+# Package constants reduced for a job, as NAME=VALUE
+FORMAL_PKG_readout := DAQ_RECORDS=4 DAQ_COUNT_W=3
+FORMAL_PKG_swap    := LATENCY_MAX=31 TAG_W=4
+FORMAL_PKG_rules   := RULE_W_MAX=16
+
+formal: $(addprefix formal-job-,$(FORMAL_CI))
+
+formal-all: $(addprefix formal-job-,$(FORMAL_CI) $(FORMAL_LONG))
+
+formal-job-%:
+	@job=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
+	dir=$(abspath $(FORMAL_DIR))/$$job; \
+	mkdir -p $$dir; rm -rf $$dir/$$task; \
+	sed -e '' $(foreach p,$(FORMAL_PKG_$(word 1,$(subst ., ,$*))),-e 's/\(localparam int unsigned $(word 1,$(subst =, ,$(p))) *=\) *[0-9]*;/\1 $(word 2,$(subst =, ,$(p)));/') \
+	  rtl/gv_pkg.sv > $$dir/gv_pkg.sv; \
+	for p in $(FORMAL_PKG_$(word 1,$(subst ., ,$*))); do \
+	  grep -q "localparam int unsigned $${p%%=*} *= $${p#*=};" $$dir/gv_pkg.sv || \
+	    { echo "error: $$p not set in the package copy of $$job"; exit 1; }; \
+	done; \
+	echo "== formal $$job $$task: log in $(FORMAL_DIR)/$$job/$$task.log"; \
+	start=$$(date +%s); \
+	(cd dv/formal/$$job && $(SBY) -f -d $$dir/$$task $$job.sby $$task) > $$dir/$$task.log 2>&1 || true; \
+	status=$$(cut -d' ' -f1 $$dir/$$task/status 2>/dev/null || echo MISSING); \
+	echo "formal $$job $$task: $$status in $$(( $$(date +%s) - start )) s"; \
+	[ "$$status" = PASS ] || { grep -E 'summary|ERROR' $$dir/$$task.log | tail -n 8; exit 1; }
+
+# =============================================================================
 # Elaboration
 # =============================================================================
 
@@ -194,4 +233,4 @@ format-check:
 	exit $$status
 
 clean:
-	rm -rf $(BUILD_DIR)/test $(BUILD_DIR)/elab $(BUILD_DIR)/mutants $(BUILD_DIR)/top
+	rm -rf $(BUILD_DIR)/test $(BUILD_DIR)/elab $(BUILD_DIR)/mutants $(BUILD_DIR)/top $(BUILD_DIR)/formal

@@ -1,0 +1,26 @@
+# =============================================================================
+# menu.sby : pending feature result proof
+# =============================================================================
+
+[tasks]
+prove
+
+[options]
+mode prove
+depth 24
+timeout 1800
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top gv_menu_formal gv_pkg.sv gv_menu.sv gv_menu_formal.sv
+prep -top gv_menu_formal
+flatten
+cutpoint w:u_dut.group_pass
+opt_clean
+
+[files]
+../../../build/formal/menu/gv_pkg.sv
+../../../rtl/gv_menu.sv
+gv_menu_formal.sv
