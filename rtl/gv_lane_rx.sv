@@ -514,6 +514,20 @@ module gv_lane_rx
   a_reuse_fill :
   assert property (busy_r && !drop_r |-> slot_state_r[cur_slot_r] == SLOT_FILL);
 
+  // The frame in progress and the frame awaiting its verdict are the only
+  // filling slots, and a released slot is done for one edge only
+  a_fill_slots :
+  assert property (!(reuse_slot && vd_valid_r && (cur_slot_r == vd_slot_r)));
+
+  for (genvar f = 0; f < FRAME_SLOTS; f++) begin : g_slot_life
+    a_fill_owned :
+    assert property ((slot_state_r[f] == SLOT_FILL) ==
+      ((reuse_slot && (cur_slot_r == SLOT_W'(f))) || (vd_valid_r && (vd_slot_r == SLOT_W'(f)))));
+
+    a_done_once :
+    assert property (slot_state_r[f] == SLOT_DONE |=> slot_state_r[f] != SLOT_DONE);
+  end
+
   for (genvar f = 0; f < FRAME_SLOTS; f++) begin : g_slot_assert
     // A held frame belongs to exactly one event, and a frame held by an event is held
     a_held_owned :

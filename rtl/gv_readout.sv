@@ -265,6 +265,10 @@ module gv_readout
   a_busy_clear :
   assert property ((held_nxt <= i_water_low) && (held_nxt < i_water_high) |=> !o_busy);
 
+  // A record that arrives with nothing held is on the port three edges later
+  a_present_bound :
+  assert property (arrive && (held_r == '0) |-> ##3 o_tvalid);
+
   // Every taken record is the oldest one held, whole and in beat order
   localparam int unsigned SHADOW_W = $clog2(DAQ_RECORDS);
 
