@@ -1,0 +1,26 @@
+# =============================================================================
+# rules.sby : trigger rule count proof
+# =============================================================================
+
+[tasks]
+prove
+
+[options]
+mode prove
+depth 3
+timeout 1800
+
+[engines]
+smtbmc boolector
+
+[script]
+read_slang --top gv_final_rules_formal gv_pkg.sv gv_final.sv gv_final_rules_formal.sv
+prep -top gv_final_rules_formal
+flatten
+cutpoint w:u_dut.candidate
+opt_clean
+
+[files]
+../../../build/formal/rules/gv_pkg.sv
+../../../rtl/gv_final.sv
+gv_final_rules_formal.sv
