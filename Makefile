@@ -131,32 +131,34 @@ mutants:
 # =============================================================================
 
 # Each proof is a SymbiYosys task, named <job>.<task> after its directory under
-# dv/formal and its task in <job>.sby. make formal runs the proofs that finish
-# in a few minutes, and make formal-all adds the long ones. Any status other
-# than PASS fails the target.
+# dv/formal and its task in <job>.sby. make formal runs the tasks that finish in
+# a few minutes, and make formal-all adds the long ones. Any status other than
+# PASS fails the target, and make formal-all goes on to the next task first.
 FORMAL_DIR  := $(BUILD_DIR)/formal
-FORMAL_CI   := swap.prove swap.cover apb.prove apb.cover readout.prove readout.cover menu.prove
-FORMAL_LONG :=
+FORMAL_CI   := swap.prove swap.cover apb.prove apb.cover rules.prove readout.prove readout.cover menu.prove align.bmc
+FORMAL_LONG := latency.prove latency.reduced align.prove
 SBY         := sby
 
 # Package constants reduced for a job, as NAME=VALUE
 FORMAL_PKG_readout := DAQ_RECORDS=4 DAQ_COUNT_W=3
 FORMAL_PKG_swap    := LATENCY_MAX=31 TAG_W=4
 FORMAL_PKG_rules   := RULE_W_MAX=16 N_RULES=2
+FORMAL_PKG_latency.reduced := LATENCY_MAX=95
 
 formal: $(addprefix formal-job-,$(FORMAL_CI))
 
-formal-all: $(addprefix formal-job-,$(FORMAL_CI) $(FORMAL_LONG))
+formal-all:
+	$(MAKE) -k --no-print-directory $(addprefix formal-job-,$(FORMAL_CI) $(FORMAL_LONG))
 
 formal-job-%:
 	@job=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
 	dir=$(abspath $(FORMAL_DIR))/$$job; \
-	mkdir -p $$dir; rm -rf $$dir/$$task; \
-	sed -e '' $(foreach p,$(FORMAL_PKG_$(word 1,$(subst ., ,$*))),-e 's/\(localparam int unsigned $(word 1,$(subst =, ,$(p))) *=\) *[0-9]*;/\1 $(word 2,$(subst =, ,$(p)));/') \
-	  rtl/gv_pkg.sv > $$dir/gv_pkg.sv; \
-	for p in $(FORMAL_PKG_$(word 1,$(subst ., ,$*))); do \
-	  grep -q "localparam int unsigned $${p%%=*} *= $${p#*=};" $$dir/gv_pkg.sv || \
-	    { echo "error: $$p not set in the package copy of $$job"; exit 1; }; \
+	mkdir -p $$dir/$${task}_pkg; rm -rf $$dir/$$task; \
+	sed -e '' $(foreach p,$(FORMAL_PKG),-e 's/\(localparam int unsigned $(word 1,$(subst =, ,$(p))) *=\) *[0-9]*;/\1 $(word 2,$(subst =, ,$(p)));/') \
+	  rtl/gv_pkg.sv > $$dir/$${task}_pkg/gv_pkg.sv; \
+	for p in $(FORMAL_PKG); do \
+	  grep -q "localparam int unsigned $${p%%=*} *= $${p#*=};" $$dir/$${task}_pkg/gv_pkg.sv || \
+	    { echo "error: $$p not set in the package copy of $$job $$task"; exit 1; }; \
 	done; \
 	echo "== formal $$job $$task: log in $(FORMAL_DIR)/$$job/$$task.log"; \
 	start=$$(date +%s); \
@@ -164,6 +166,9 @@ formal-job-%:
 	status=$$(cut -d' ' -f1 $$dir/$$task/status 2>/dev/null || echo MISSING); \
 	echo "formal $$job $$task: $$status in $$(( $$(date +%s) - start )) s"; \
 	[ "$$status" = PASS ] || { grep -E 'summary|ERROR' $$dir/$$task.log | tail -n 8; exit 1; }
+
+# Package constants of a task, from FORMAL_PKG_<job>.<task> or FORMAL_PKG_<job>
+formal-job-%: FORMAL_PKG = $(or $(FORMAL_PKG_$*),$(FORMAL_PKG_$(word 1,$(subst ., ,$*))))
 
 # =============================================================================
 # Elaboration

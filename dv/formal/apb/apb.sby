@@ -24,7 +24,8 @@ flatten
 opt_clean
 
 [files]
-../../../build/formal/apb/gv_pkg.sv
+prove: ../../../build/formal/apb/prove_pkg/gv_pkg.sv
+cover: ../../../build/formal/apb/cover_pkg/gv_pkg.sv
 ../../../rtl/common/gv_ram_1rw.sv
 ../../../rtl/gv_rate.sv
 ../../../rtl/gv_spy.sv

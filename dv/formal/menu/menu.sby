@@ -21,6 +21,6 @@ cutpoint w:u_dut.group_pass
 opt_clean
 
 [files]
-../../../build/formal/menu/gv_pkg.sv
+prove: ../../../build/formal/menu/prove_pkg/gv_pkg.sv
 ../../../rtl/gv_menu.sv
 gv_menu_formal.sv

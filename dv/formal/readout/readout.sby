@@ -24,7 +24,8 @@ memory_map
 opt -full
 
 [files]
-../../../build/formal/readout/gv_pkg.sv
+prove: ../../../build/formal/readout/prove_pkg/gv_pkg.sv
+cover: ../../../build/formal/readout/cover_pkg/gv_pkg.sv
 ../../../rtl/gv_readout.sv
 gv_ram_1r1w_contract.sv
 gv_readout_formal.sv

@@ -21,6 +21,6 @@ cutpoint w:u_dut.candidate
 opt_clean
 
 [files]
-../../../build/formal/rules/gv_pkg.sv
+prove: ../../../build/formal/rules/prove_pkg/gv_pkg.sv
 ../../../rtl/gv_final.sv
 gv_final_rules_formal.sv

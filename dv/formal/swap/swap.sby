@@ -21,6 +21,7 @@ read_slang --top gv_swap_formal gv_pkg.sv gv_swap.sv gv_swap_formal.sv
 prep -top gv_swap_formal
 
 [files]
-../../../build/formal/swap/gv_pkg.sv
+prove: ../../../build/formal/swap/prove_pkg/gv_pkg.sv
+cover: ../../../build/formal/swap/cover_pkg/gv_pkg.sv
 ../../../rtl/gv_swap.sv
 gv_swap_formal.sv
