@@ -193,15 +193,194 @@ while freezing and while frozen, and check every refusal. The minimum build
 runs the rate counters (``rate_min``) and the refusals of the spy window and
 SPY_CTRL without the spy buffer (``spy_min``).
 
-4. Not covered
+4. Formal proofs
+================
+
+``make formal`` runs SymbiYosys proofs of the units whose correctness is an
+invariant. Each job has a small harness in ``dv/formal/<job>`` that instantiates
+one unit, drives its inputs under assumptions taken from the interface
+specification, and states the properties as immediate assertions, because the
+proof front end takes no SVA sequences or implications. Every proof starts from
+an arbitrary state, holds reset low for the first edge and lets reset fall
+again at any later edge. A failed assertion, an undecided induction, a time-out,
+an error or a missing status file fails the target, and so does a cover task
+with an unreached cover point.
+
+4.1 Proofs
+----------
+
+Each job is listed below with what its harness asserts and the size it runs
+at. Sizes are those of the package unless given. A reduced package constant is
+set by ``make`` in a copy of the package under ``build/formal``, and the target
+fails if the copy does not carry it.
+
+=======  ==============  ===========================================================  ================================
+Job      Unit            Properties                                                   Size
+=======  ==============  ===========================================================  ================================
+readout  gv_readout      Held count, busy and DAQ_DROPS against a reference count.    4 records (DAQ_RECORDS 4)
+                         Record order, loss and duplication by two marked records.
+                         Every beat's content and TLAST. No overflow or underflow.
+                         TVALID held and TDATA and TLAST stable until TREADY, zero
+                         data while idle, the first beat by T+59.
+swap     gv_swap         Each event's bank from its own tag. Commit on the second     TAG_W 4 and 4 events in flight
+                         of two in-sequence events at or after the armed tag.         (LATENCY_MAX 31)
+                         DRAIN against the banks of the events in flight. ARMED
+                         and the armed tag. One outcome per SWAP_CTRL command, with
+                         the refusal code in the order of priority.
+latency  gv_final        Every decision exactly LATENCY - 56 edges after its record   full size, and LATENCY_MAX 95
+                         and at no other edge, with its own tag and accept. The line  in the reduced task
+                         never holds more than ceil((LATENCY - 56) / 8) + 1
+                         decisions.
+rules    gv_final        Each rule's count at every event equals the accepts among    2 rules and W from 1 to 16
+                         the last W - 1 decisions, with the events before a run       (N_RULES 2, RULE_W_MAX 16)
+                         counted as accepts. No W consecutive events hold more than
+                         N accepts. The count at each step between events.
+menu     gv_menu         The pending entry read at each event's score edge holds      full size
+                         exactly that event's 64 feature-cut results. The count is
+                         the events written and not yet scored. No overflow or
+                         underflow.
+align    gv_link_align,  The filling slots of a lane are exactly the frame in         full size, lane 0 driven
+         gv_lane_rx      progress and the frame awaiting its verdict. A held slot
+                         belongs to exactly one event and every held frame is in a
+                         held slot. A done slot was released at the last edge. A
+                         new frame takes a free slot. A held frame never outlives
+                         its event. The full-store rule never applies.
+apb      gv_csr,         A refused access returns zero in PRDATA, writes no           full size
+         gv_csr_decode   register, clears no counter and sends no table request, spy
+                         command or swap command (a swap refusal sets only CODE).
+                         Misaligned, strobed, unmapped and read-only accesses are
+                         refused.
+=======  ==============  ===========================================================  ================================
+
+The results are listed below. Run times were measured on the shared machine
+under a load of 25 to 40 and are a guide only. ``make formal`` runs the tasks
+marked CI, and ``make formal-all`` runs every task.
+
+===============  ======================================  ========  ========  ===
+Task             Engine and depth                        Result    Time      CI
+===============  ======================================  ========  ========  ===
+readout.prove    k-induction, depth 4 (yices)            PASS      140 s     yes
+readout.cover    cover, depth 40 (yices)                 PASS      27 s      yes
+swap.prove       PDR                                     PASS      28 s      yes
+swap.cover       cover, depth 40 (yices)                 PASS      15 s      yes
+latency.prove    k-induction, depth 3 (yices)            UNKNOWN   113 s     no
+latency.reduced  PDR                                     TIMEOUT   1800 s    no
+rules.prove      k-induction, depth 3 (boolector)        PASS      76 s      yes
+menu.prove       k-induction, depth 24 (yices)           PASS      267 s     yes
+align.prove      PDR                                     TIMEOUT   3000 s    no
+align.bmc        bounded, depth 40 (yices)               PASS      181 s     yes
+apb.prove        k-induction, depth 8 (yices)            PASS      18 s      yes
+apb.cover        cover, depth 12 (yices)                 PASS      16 s      yes
+===============  ======================================  ========  ========  ===
+
+The cover tasks reach the cases that the proofs are about (a commit meeting a
+cancel or a run disable, DRAIN after a cancel, each refusal code, a drop meeting
+a beat-2 handshake, a stall in mid-record, refusals of every kind and served
+table reads), so no proof holds only because its assumptions exclude the case.
+``make formal`` takes about 13 minutes at the load above. ``make formal-all``
+adds latency.prove, latency.reduced and align.prove, which are left out of CI
+because they do not finish within its budget or do not pass (section 5).
+
+4.2 Harness abstractions
+------------------------
+
+The harnesses replace parts of a unit that a property does not depend on, so
+that each proof is over every value those parts could produce.
+
+* The readout RAM wrapper is replaced by a model of its contract: read data is
+  defined only in the clock after an enabled read and is free at any other
+  time. Records carry one of three symbols (two marked records A and B and all
+  others), and A is taken in before B.
+* The accept bit of the latency proof, the candidate bit of the rules proof and
+  the group results of the menu proof are cut to free values. The latency and
+  menu proofs follow one tracked event, chosen freely, from its input to its
+  output.
+* The apb proof reads the rate counters, the event and error counters and the
+  spy buffer as black boxes with free outputs. Spy responses arrive two edges
+  after their request, table responses two edges after theirs, swap refusals
+  come only with a swap command and commits only during a run.
+* LATENCY and the rule registers are run constants and are held for the whole
+  trace. The rule windows of the rules proof are limited to 1 to 16.
+* Records reach the readout at least three clocks apart and events reach
+  gv_final and gv_menu at least eight apart. The swap harness holds at most four
+  events in flight and decides them in marker order.
+* The align proof drives lane 0 with any words, valid bits and start bits, and
+  markers with any tags at any edge, since the unit itself drops markers closer
+  than 8 clocks. The other seven lanes are idle.
+
+The proofs by induction carry auxiliary assertions that tie the unit's pointers,
+counts and stored words to the harness's own bookkeeping. They are checked as
+properties too.
+
+4.3 The full-store rule
+-----------------------
+
+The full-store rule of interface section 5.1 (a start word that finds four
+frames stored) is believed unreachable. A lane's slots are taken by frames held
+for open events, by the frame in progress, by a frame awaiting a verdict that
+will hold it, and for one edge by a slot released at a read. A held frame needs
+its start in its event's window and eight words, so it is held from T+9 at the
+earliest, and it is released at the read at T+25. With markers at least 8
+clocks apart, at most three events hold frames when a start word finds no frame
+in progress, one of them being released, and a frame awaiting a discard verdict
+counts as free. A start word in mid-frame reuses the slot of the frame that it
+truncates.
+
+The align.bmc task shows that the rule does not apply, and that every slot
+property of the align job holds, in the first 39 edges after reset for any
+traffic on lane 0 and any markers. These edges include four events open at once
+and the release of the first event's frame. A cover search for a start word
+that meets four stored frames found none within 56 edges. The unbounded
+align.prove task (PDR) did not finish within its time-out of 50 minutes, so the
+rule is not proved unreachable and stays in the specification and the RTL.
+
+4.4 Simulation of the same properties
+-------------------------------------
+
+Each proved property is also checked in simulation by ``make test``, with
+assertions on, in the units below.
+
+==========  ===================================================================
+Job         Concurrent assertions and models in simulation
+==========  ===================================================================
+readout     ``gv_readout`` a_held_range, a_no_underflow, a_read_written,
+            a_words_range, a_queue_room, a_order, a_last_on_beat2,
+            a_shadow_count, a_tvalid_held, a_tdata_stable, a_idle_zero,
+            a_busy_set, a_busy_clear, a_present_bound, and the readout
+            testbench's record model
+swap        ``gv_swap`` a_unarmed_bank, a_commit_ends_arm, a_refuse_with_cmd,
+            a_one_outcome, a_last_pos_in_flight, a_last_pos_newest, and the
+            swap testbench's model of the swap rules
+latency     ``gv_final`` a_line_overflow, a_line_underflow, a_line_due,
+            a_line_order, a_one_decision, a_dec_spacing, a_dec_zero, and the
+            top-level harness, which checks every decision at its clock
+rules       ``gv_final`` a_rule_settled, a_rule_count, a_rule_window,
+            a_rule_flag, and the rule checker of every top-level test
+menu        ``gv_menu`` a_pend_overflow, a_pend_underflow, a_pend_age,
+            a_hold_length, and the menu testbench's cut model
+align       ``gv_lane_rx`` a_fill_count, a_fill_slots, a_fill_owned,
+            a_done_once, a_alloc_free, a_reuse_fill, a_held_owned,
+            a_held_once, a_held_alive
+apb         ``gv_csr`` a_rdata_zero, a_read_err_is_slverr,
+            a_refused_writes_nothing, a_refused_keeps_state,
+            a_swap_refuse_with_cmd, and the csr testbench's refusal checks
+==========  ===================================================================
+
+5. Not covered
 ==============
 
 Every part of the block is built and has unit and top-level tests. The checks
 below are not run by any target.
 
-* The full-store rule of the alignment (interface section 5.1). With markers at
-  least 8 clocks apart a lane never holds four frames, so legal traffic cannot
-  reach it.
-* Line, branch and cover-point coverage, and formal proofs. The coverage and
-  formal targets do not exist yet.
+* The full-store rule of the alignment (interface section 5.1). No test
+  reaches it, and section 4.3 gives the reasons it is believed unreachable,
+  which are shown for the first 39 edges after reset only.
+* An unbounded proof of the latency line at LATENCY_MAX 255 and of the lane
+  frame stores. The induction of latency.prove fails on
+  states that its auxiliary assertions should exclude, and the cause has not
+  been found. latency.reduced and align.prove (PDR) did not finish within their
+  time-outs, so ``make formal-all`` fails on all three. The latency line is
+  checked in simulation by the top-level tests, at LATENCY 57 and 255 among
+  others.
+* Line, branch and cover-point coverage. The coverage target does not exist yet.
 * Simulation of the synthesized netlist, and layout.

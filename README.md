@@ -70,7 +70,7 @@ Built and tested:
 ## Build and test
 
 The per-commit check is `make ci`, which runs `make lint`, `make test`,
-`make elab` and `make mutants`:
+`make elab`, `make mutants` and `make formal`:
 
 | Target | What it runs |
 |---|---|
@@ -78,6 +78,8 @@ The per-commit check is `make ci`, which runs `make lint`, `make test`,
 | `make test` | Unit testbenches and top-level harness tests on fixed seeds, from random initial state, with assertions on |
 | `make elab` | Yosys `read_slang` of both builds, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt` |
+| `make formal` | SymbiYosys proofs of the swap, the APB refusals, the readout FIFO, the menu pending queue, the trigger rule counts and, for 40 edges, the lane frame stores (`dv/formal`, section 4 of the test plan) |
+| `make formal-all` | The proofs of `make formal`, the latency line proofs and the unbounded lane frame store proof (outside CI) |
 | `make test-full` | The 200,000-event physics run (outside CI) |
 | `make mass` | The mass-squared codes of the pairwise unit against NumPy float64 over more than a million pairs (outside CI) |
 | `make agreement` | Accept bits of top-level runs against an onnxruntime float64 evaluation over 110,500 events (outside CI; `make test` runs 5,100) |
@@ -99,6 +101,7 @@ The figures below were measured by the make target named with each.
 | Sustained rate, one event every 8 clocks | 200,000 events, none dropped | 200,000 events, none dropped, every decision and record matched | `make test-full` |
 | Mass-squared relative error, both pT above 8 LSB | at most 2^-7 | 2^-9.68 (1.22e-3) worst over 1,039,050 pairs, every code bit-exact to the specification | `make mass` |
 | Fixed-point accept against a float64 evaluation | at least 99.8% of events | 110,500 of 110,500 events agree (100.000%) over eight ensembles, no disagreement | `make agreement` |
+| Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 9 tasks of `make formal` pass in about 13 minutes: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue and rule counts (2 rules, W up to 16) proved unbounded, lane frame stores for 39 edges. Latency line not proved | `make formal`, `make formal-all` |
 | Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 50 rows: 42 killed, 6 proved equivalent with eqy, 2 waived | `make mutants` |
 | Slow-corner setup slack at 533 MHz, 8-lane build, before placement | not negative | -32.7 ps, 18 failing endpoints, all from `i_evt_tag` through the swap arm refusal to `o_apb_prdata`; register to register +558.6 ps; hold +2.6 ps | `make synth` |
 | Cells, area and macros, 8-lane build | | 1,412,436 cells, 283,470 um2, 62 macros | `make synth` |
@@ -142,8 +145,8 @@ decide how layout will be split.
   (81,572), `gv_menu` (81,010), each lane's `gv_lane_tables` (66,855) and the
   own logic of `gv_feat` (43,207) are over 40,000 cells, so `make pnr` must
   split them further than unit by unit. The mass-squared tables replicated for
-  the 24 pairs make up most of `gv_pair`. The coverage, formal and pnr targets
-  do not exist yet, and the synthesized netlist is not simulated.
+  the 24 pairs make up most of `gv_pair`. The coverage and pnr targets do
+  not exist yet, and the synthesized netlist is not simulated.
 - Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, because
   the interface specification (section 16) makes them low while reset is low.
   These paths are timed before placement, and the reset buffer tree will take
@@ -157,8 +160,16 @@ decide how layout will be split.
   `gv_link_align`, `gv_model_bank`, `gv_tree_lane` and the alignment and tree
   testbenches) are not in the Verible format of `make format-check`. Reformatting
   them would move the lines that the mutant table names.
-- With markers at least 8 clocks apart a lane never holds four frames, so the
-  full-store rule of the alignment is never exercised by a test.
+- The full-store rule of the alignment is never exercised by a test. It is
+  believed unreachable with markers at least 8 clocks apart, and `make formal`
+  shows that it does not apply in the first 39 edges after reset, but no
+  unbounded proof has finished, so the rule stays.
+- The latency line has no formal proof. At full size the induction of
+  `latency.prove` fails on states that its auxiliary assertions should exclude,
+  and the cause is not found. The PDR proof with LATENCY_MAX 95 and the
+  unbounded proof of the lane frame stores did not finish within their
+  time-outs, so `make formal-all` fails. The trigger rules are proved with 2
+  rules and windows up to 16 only.
 - The reference model and the RTL are both written from the interface
   specification, so a misreading that both share would not be found. The
   pairwise unit test compares the RTL with a Python reference
