@@ -87,7 +87,7 @@ The per-commit check is `make ci`, which runs `make lint`, `make test`,
 
 `make test T=<name>` runs one test and `make lint-units` lints each module alone.
 `.ci/run` installs the Python packages into `build/venv`, checks the tools
-(Verilator 5.052, slang, Yosys 0.69, Verible, Python 3.11) and runs `make ci`.
+(Verilator 5.052, slang, Yosys 0.69, SymbiYosys, Verible, Python 3.11) and runs `make ci`.
 Everything generated goes under `build/`.
 
 ## Measured results
