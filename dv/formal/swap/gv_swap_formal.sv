@@ -169,17 +169,19 @@ module gv_swap_formal
   logic                   commit_due;
   swap_code_e             code;
 
-  // Refusal code in the order of priority of the rules
+  // Refusal code in the order of priority of the rules, from registered state
+  // only. A marker at the command's edge is not yet seen, and an arm taken at
+  // that edge already applies to it.
   always_comb begin
     code = SWAP_OK;
     if (cmd.arm && cmd.cancel) begin
       code = SWAP_BAD_CMD;
     end else if (cmd.arm) begin
-      if (!run_en_r || !(seen_r || marker_open)) begin
+      if (!run_en_r || !seen_r) begin
         code = SWAP_NO_MARKER;
       end else if (armed_r || window_busy) begin
         code = SWAP_BUSY;
-      end else if (!ahead(cmd.tag, marker_open ? i_tag : newest_r)) begin
+      end else if (!ahead(cmd.tag, newest_r)) begin
         code = SWAP_NOT_AHEAD;
       end
     end else if (cmd.cancel && (!armed_r || commit_due)) begin
@@ -249,7 +251,8 @@ module gv_swap_formal
     if (!first_r && i_rst_n) begin
       // Bank of each event from its own tag
       if (marker_open) begin
-        assert (evt_bank == (bank_sel_r ^ (armed_r && at_or_after(i_tag, armed_tag_r))));
+        assert (evt_bank == (bank_sel_r ^ (armed_r ? at_or_after(i_tag, armed_tag_r) :
+                                           arm_taken && at_or_after(i_tag, cmd.tag))));
       end
 
       // Commit, drain and the armed state
