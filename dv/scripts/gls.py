@@ -1,0 +1,500 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gls.py : netlist simulation of synthesized units
+# =============================================================================
+
+import argparse
+import hashlib
+import os
+import re
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+BUILD = ROOT / "build" / "gls"
+RTL_F = ROOT / "rtl" / "gv.f"
+ASAP7_F = ROOT / "rtl" / "gv_asap7.f"
+CONFIG = ROOT / "syn" / "config.mk"
+UNITS = ROOT / "dv" / "gls" / "units.txt"
+RESET = ROOT / "dv" / "gls" / "reset.txt"
+
+FLOW_HOME = Path(os.environ.get("FLOW_HOME", ""))
+CELLS = FLOW_HOME / "platforms" / "asap7" / "verilog" / "stdcell"
+
+# Verilator cannot read the UDP tables of the sequential cells, so it takes the
+# flow's behavioural flops instead. Icarus reads the library's own UDPs, which
+# start at x.
+COMBINATIONAL_CELLS = ["asap7sc7p5t_AO_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
+                       "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_SIMPLE_RVT_TT_201020.v",
+                       "empty.v"]
+VERILATOR_CELLS = COMBINATIONAL_CELLS + ["dff.v"]
+VERILATOR_FLOPS = ROOT / "dv" / "gls" / "asap7_flops.v"
+ICARUS_CELLS = COMBINATIONAL_CELLS + ["asap7sc7p5t_SEQ_RVT_TT_220101.v"]
+
+VERILATOR = [
+    "verilator", "--assert", "--x-assign", "unique", "--x-initial", "unique",
+    "-Wno-lint", "-Wno-style", "-Wno-fatal", "--binary", "--timing",
+    "--timescale", "1ns/1ps", "-j", "2",
+]
+
+TIME = "/usr/bin/time"
+CELL_LINE = re.compile(r"^\s+([A-Za-z0-9_]+_ASAP7_75t_R)\s")
+MODULE_LINE = re.compile(r"^module\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
+PORT_LINE = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+|reg\s+)?(\[\d+:\d+\]\s*)?(\S+?)\s*;")
+
+
+def read_list(path):
+    """Lines of a list file split into fields, with # comments removed."""
+    rows = []
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            rows.append(line.split())
+    return rows
+
+
+def file_list(path):
+    files = []
+    for line in path.read_text().splitlines():
+        line = line.split("//", 1)[0].strip()
+        if line.endswith((".sv", ".v")):
+            files.append(ROOT / line)
+    return files
+
+
+# =============================================================================
+# Measured commands
+# =============================================================================
+
+class Step:
+    def __init__(self, kind, name, log):
+        self.kind = kind
+        self.name = name
+        self.log = log
+        self.seconds = 0.0
+        self.peak_mb = 0.0
+        self.ok = False
+        self.detail = ""
+
+
+def measure(step, cmd, timeout, cwd=ROOT, env=None):
+    """Run cmd under GNU time into step.log and keep its wall time and peak memory."""
+    usage = step.log.with_suffix(".time")
+    start = time.monotonic()
+    with open(step.log, "w") as out:
+        proc = subprocess.Popen([TIME, "-v", "-o", str(usage)] + cmd, cwd=cwd, env=env,
+                                stdout=out, stderr=subprocess.STDOUT,
+                                stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            code = proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            code = None
+    step.seconds = time.monotonic() - start
+    if usage.exists():
+        found = re.search(r"Maximum resident set size \(kbytes\): (\d+)", usage.read_text())
+        if found:
+            step.peak_mb = int(found.group(1)) / 1024.0
+    if code is None:
+        step.detail = f"timed out after {timeout:.0f} s"
+    elif code != 0:
+        step.detail = f"exit status {code}"
+    step.ok = code == 0
+    return step.ok
+
+
+def report(step):
+    state = "PASS" if step.ok else "FAIL"
+    detail = f"  {step.detail}" if step.detail else ""
+    print(f"{state:5} {step.kind:9} {step.name:34} {step.seconds:8.1f} s {step.peak_mb:8.0f} MB"
+          f"{detail}  [{step.log.relative_to(ROOT)}]", flush=True)
+
+
+# =============================================================================
+# Synthesis of one unit
+# =============================================================================
+
+class Variant:
+    """One module with one parameter set, synthesized alone by the flow."""
+
+    def __init__(self, module, params):
+        self.module = module
+        self.params = params
+        tag = "".join(f"_{key}{value}" for key, value in params)
+        self.name = module + tag
+        self.dir = BUILD / "syn" / self.name
+        self.netlist = self.dir / "flow" / "results" / "asap7" / self.name / "base" / "1_2_yosys.v"
+        self.gate_name = f"{module}__gate{tag}"
+        self.cells = 0
+
+    def stamp(self):
+        digest = hashlib.sha256()
+        for path in file_list(RTL_F) + file_list(ASAP7_F) + [CONFIG]:
+            digest.update(path.read_bytes())
+        digest.update(repr(self.params).encode())
+        return digest.hexdigest()
+
+    def synthesize(self, timeout):
+        step = Step("synth", self.name, self.dir / "synth.log")
+        self.dir.mkdir(parents=True, exist_ok=True)
+        stamp_file = self.dir / "stamp"
+        stamp = self.stamp()
+        if self.netlist.exists() and stamp_file.exists() and stamp_file.read_text() == stamp:
+            step.ok = True
+            step.detail = "up to date"
+            step.log = self.dir / "flow.log"
+            return step
+        stamp_file.unlink(missing_ok=True)
+        top_params = " ".join(f"{key} {value}" for key, value in self.params)
+        cmd = ["make", "--no-print-directory", "-f", str(FLOW_HOME / "Makefile"),
+               f"DESIGN_CONFIG={CONFIG}", f"DESIGN_NAME={self.module}",
+               f"DESIGN_NICKNAME={self.name}", f"VERILOG_TOP_PARAMS={top_params}",
+               f"WORK_HOME={self.dir / 'flow'}", "synth"]
+        step.log = self.dir / "flow.log"
+        if measure(step, cmd, timeout) and self.netlist.exists():
+            stamp_file.write_text(stamp)
+        elif step.ok:
+            step.ok = False
+            step.detail = "no netlist"
+        return step
+
+    def rename(self, out_dir):
+        """Copy of the netlist with every module it defines renamed to this variant."""
+        text = self.netlist.read_text()
+        defined = {m for m in re.findall(r"^module\s+(\\\S+|[A-Za-z_][\w$]*)", text, re.M)}
+        if self.module not in defined:
+            raise RuntimeError(f"{self.netlist}: no module {self.module}")
+        renamed = {}
+        for name in defined:
+            if name == self.module:
+                renamed[name] = self.gate_name
+            elif name.startswith("\\"):
+                renamed[name] = f"{name}__{self.name}"
+            else:
+                renamed[name] = f"{name}__{self.name}"
+        lines = []
+        self.cells = 0
+        for line in text.splitlines():
+            found = MODULE_LINE.match(line)
+            if found:
+                line = "module " + renamed[found.group(1)] + line[found.end(1):]
+            else:
+                head = line.lstrip()
+                first = head.split(" ", 1)[0]
+                if first in renamed and len(head) > len(first):
+                    line = line[:len(line) - len(head)] + renamed[first] + head[len(first):]
+                elif CELL_LINE.match(line):
+                    self.cells += 1
+            lines.append(line)
+        path = out_dir / f"{self.name}.v"
+        path.write_text("\n".join(lines) + "\n")
+        return path
+
+    def ports(self):
+        """Ports of the top module of the netlist: (direction, width, name)."""
+        text = self.netlist.read_text()
+        start = re.search(rf"^module\s+{re.escape(self.module)}\s*\(", text, re.M)
+        body = text[start.end():text.index("endmodule", start.end())]
+        ports = []
+        for line in body.splitlines():
+            found = PORT_LINE.match(line)
+            if found:
+                width = 1
+                if found.group(2):
+                    msb, lsb = re.findall(r"\d+", found.group(2))
+                    width = abs(int(msb) - int(lsb)) + 1
+                ports.append((found.group(1), width, found.group(3)))
+        return ports
+
+
+# =============================================================================
+# Testbench glue
+# =============================================================================
+
+def rtl_header(module):
+    """Parameter and port list of a module, as written in its RTL."""
+    for path in file_list(RTL_F):
+        text = path.read_text()
+        found = re.search(rf"^module\s+{module}\b.*?^\);", text, re.M | re.S)
+        if found:
+            return found.group(0)
+    raise RuntimeError(f"no RTL module {module}")
+
+
+def wrapper(module, variants):
+    """A module with the RTL name and parameters that picks the netlist of its parameter set."""
+    header = rtl_header(module)
+    ports = [name for _, _, name in variants[0].ports()]
+    lines = [header, ""]
+    for index, variant in enumerate(variants):
+        test = " && ".join(f"({key} == {value})" for key, value in variant.params) or "1"
+        keyword = "if" if index == 0 else "end else if"
+        lines.append(f"  {keyword} ({test}) begin : g_{variant.name}")
+        lines.append(f"    {variant.gate_name} u_gate (")
+        lines.append(",\n".join(f"      .{port}({port})" for port in ports))
+        lines.append("    );")
+    lines.append("  end else begin : g_none")
+    lines.append(f"    initial $fatal(1, \"{module}: no netlist for this parameter set\");")
+    lines.append("  end")
+    lines.append("")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def packages():
+    return [path for path in file_list(RTL_F) if path.name.endswith("_pkg.sv")]
+
+
+def tb_files(test):
+    """Testbench sources of a unit test, without the RTL its extra.f repeats."""
+    tb_dir = ROOT / "dv" / "unit" / test
+    files = []
+    extra = tb_dir / "extra.f"
+    if extra.exists():
+        for line in extra.read_text().splitlines():
+            line = line.split("//", 1)[0].strip()
+            if line.startswith("dv/"):
+                files.append(ROOT / line)
+    files.append(tb_dir / f"tb_{test}.sv")
+    return files
+
+
+def seeds(test):
+    listing = ROOT / "dv" / "unit" / test / "seeds.txt"
+    return [row[0] for row in read_list(listing)] if listing.exists() else ["1"]
+
+
+# =============================================================================
+# Unit tests on netlists
+# =============================================================================
+
+def unit_test(test, variants, timeout, limit_seeds):
+    out = BUILD / "unit" / test
+    out.mkdir(parents=True, exist_ok=True)
+    steps = []
+    netlists = [variant.rename(out) for variant in variants]
+    modules = {}
+    for variant in variants:
+        modules.setdefault(variant.module, []).append(variant)
+    glue = out / "gate_wrappers.sv"
+    glue.write_text("".join(wrapper(module, group) for module, group in modules.items()))
+
+    models = [path for path in file_list(ASAP7_F)]
+    cmd = VERILATOR + [str(CELLS / name) for name in VERILATOR_CELLS] + [str(VERILATOR_FLOPS)]
+    cmd += [str(path) for path in models + packages() + netlists + [glue] + tb_files(test)]
+    cmd += ["--top-module", f"tb_{test}", "-Mdir", str(out / "obj"), "-o", f"tb_{test}"]
+    build = Step("build", f"{test} ({sum(v.cells for v in variants)} cells)", out / "build.log")
+    measure(build, cmd, timeout)
+    steps.append(build)
+    report(build)
+    if not build.ok:
+        return steps
+
+    for seed in seeds(test)[:limit_seeds]:
+        run = Step("run", f"{test} seed={seed}", out / f"run_{seed}.log")
+        measure(run, [str(out / "obj" / f"tb_{test}"), "+verilator+rand+reset+2",
+                      f"+verilator+seed+{seed}", f"+seed={seed}"], timeout)
+        if run.ok and "TEST PASSED" not in run.log.read_text(errors="replace"):
+            run.ok = False
+            run.detail = "no TEST PASSED"
+        steps.append(run)
+        report(run)
+    return steps
+
+
+# =============================================================================
+# Reset from x in Icarus
+# =============================================================================
+
+RESET_CYCLES = 2
+CHECK_CYCLES = 64
+
+
+def reset_bench(variant, checks):
+    """Testbench that holds the inputs idle, resets from x and checks the control outputs."""
+    ports = variant.ports()
+    names = {name for _, _, name in ports}
+    lines = ["`timescale 1ns/1ps", "module tb_gls_reset;"]
+    for direction, width, name in ports:
+        kind = "reg" if direction == "input" else "wire"
+        lines.append(f"  {kind} [{width - 1}:0] {name};")
+    lines.append("  integer errors = 0;")
+    lines.append("")
+    lines.append(f"  {variant.gate_name} u_dut (")
+    lines.append(",\n".join(f"    .{name}({name})" for _, _, name in ports))
+    lines.append("  );")
+    lines.append("")
+    lines.append("  always #2 i_clk = ~i_clk;")
+    lines.append("")
+    lines.append("  task check(input [8*16-1:0] phase, input integer cycle);")
+    lines.append("    begin")
+    for check in checks:
+        base = check.split("[", 1)[0]
+        if base not in names:
+            raise RuntimeError(f"{variant.module}: no output {base} in the netlist")
+        lines.append(f"      if ((^{check}) === 1'bx) begin")
+        lines.append(f"        $display(\"error: {check} = %b %0s, cycle %0d\", {check}, phase, cycle);")
+        lines.append("        errors = errors + 1;")
+        lines.append("      end")
+    lines.append("    end")
+    lines.append("  endtask")
+    lines.append("")
+    lines.append("  integer cycle;")
+    lines.append("  initial begin")
+    lines.append("    i_clk = 1'b0;")
+    for direction, width, name in ports:
+        if direction == "input" and name != "i_clk":
+            lines.append(f"    {name} = {width}'d0;")
+    lines.append(f"    for (cycle = 0; cycle < {RESET_CYCLES}; cycle = cycle + 1) @(posedge i_clk);")
+    lines.append("    @(negedge i_clk);")
+    lines.append(f"    check(\"in reset\", {RESET_CYCLES});")
+    lines.append("    i_rst_n = 1'b1;")
+    lines.append(f"    for (cycle = 1; cycle <= {CHECK_CYCLES}; cycle = cycle + 1) begin")
+    lines.append("      @(negedge i_clk);")
+    lines.append("      check(\"after reset\", cycle);")
+    lines.append("    end")
+    lines.append("    if (errors == 0) $display(\"TEST PASSED\");")
+    lines.append("    else $display(\"TEST FAILED: %0d unknown control outputs\", errors);")
+    lines.append("    $finish;")
+    lines.append("  end")
+    lines.append("")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def reset_test(variant, checks, timeout):
+    out = BUILD / "reset" / variant.name
+    out.mkdir(parents=True, exist_ok=True)
+    netlist = variant.rename(out)
+    bench = out / "tb_gls_reset.v"
+    bench.write_text(reset_bench(variant, checks))
+    models = file_list(ASAP7_F)
+    build = Step("iverilog", f"{variant.name} ({variant.cells} cells)", out / "build.log")
+    cmd = ["iverilog", "-g2012", "-gno-specify", "-DSYNTHESIS", "-o", str(out / "sim.vvp"),
+           "-s", "tb_gls_reset"]
+    cmd += [str(CELLS / name) for name in ICARUS_CELLS]
+    cmd += [str(path) for path in models + [netlist, bench]]
+    measure(build, cmd, timeout)
+    report(build)
+    steps = [build]
+    if not build.ok:
+        return steps
+    run = Step("reset-x", variant.name, out / "run.log")
+    measure(run, ["vvp", "-n", str(out / "sim.vvp")], timeout)
+    if run.ok and "TEST PASSED" not in run.log.read_text(errors="replace"):
+        run.ok = False
+        run.detail = "control outputs unknown after reset"
+    report(run)
+    steps.append(run)
+    return steps
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def parse_variant(fields):
+    params = []
+    for field in fields:
+        key, _, value = field.partition("=")
+        if not value:
+            raise SystemExit(f"error: bad parameter '{field}'")
+        params.append((key, value))
+    return tuple(params)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Simulate synthesized unit netlists.")
+    parser.add_argument("--test", action="append", help="run only this unit test (repeatable)")
+    parser.add_argument("--seeds", type=int, default=1, help="seeds per unit test")
+    parser.add_argument("--timeout", type=float, default=3600.0)
+    opts = parser.parse_args()
+
+    if not (FLOW_HOME / "Makefile").exists():
+        print("error: FLOW_HOME does not point to the flow")
+        return 1
+
+    variants = {}
+    tests = {}
+    for row in read_list(UNITS):
+        test, module = row[0], row[1]
+        key = (module, parse_variant(row[2:]))
+        variants.setdefault(key, Variant(*key))
+        tests.setdefault(test, []).append(variants[key])
+    resets = []
+    for row in read_list(RESET):
+        module, params, checks = row[0], [], []
+        for field in row[1:]:
+            (params if "=" in field and "[" not in field else checks).append(field)
+        key = (module, parse_variant(params))
+        variants.setdefault(key, Variant(*key))
+        resets.append((variants[key], checks))
+
+    if opts.test:
+        unknown = set(opts.test) - set(tests) - {v.module for v, _ in resets}
+        if unknown:
+            print(f"error: no netlist test named {' '.join(sorted(unknown))}")
+            return 1
+        tests = {name: group for name, group in tests.items() if name in opts.test}
+        resets = [(v, c) for v, c in resets if v.module in opts.test or
+                  any(v in group for group in tests.values())]
+    needed = {id(v): v for group in tests.values() for v in group}
+    needed.update({id(v): v for v, _ in resets})
+
+    jobs = int(os.environ.get("JOBS", "2"))
+    steps = []
+    failed_synth = set()
+
+    def synthesize(variant):
+        step = variant.synthesize(opts.timeout)
+        report(step)
+        return step
+
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        for variant, step in zip(needed.values(), pool.map(synthesize, needed.values())):
+            steps.append(step)
+            if not step.ok:
+                failed_synth.add(variant.name)
+
+    def simulate(test):
+        group = tests[test]
+        if any(v.name in failed_synth for v in group):
+            step = Step("build", test, BUILD / "syn")
+            step.detail = "a netlist did not synthesize"
+            report(step)
+            return [step]
+        return unit_test(test, group, opts.timeout, opts.seeds)
+
+    # Icarus builds are small, so they run first and one at a time
+    for variant, checks in resets:
+        if variant.name in failed_synth:
+            step = Step("reset-x", variant.name, BUILD / "syn")
+            step.detail = "the netlist did not synthesize"
+            report(step)
+            steps.append(step)
+            continue
+        steps += reset_test(variant, checks, opts.timeout)
+
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        for result in pool.map(simulate, list(tests)):
+            steps += result
+
+    summary = BUILD / "summary.txt"
+    with open(summary, "w") as out:
+        out.write(f"{'result':6} {'step':9} {'name':34} {'seconds':>9} {'peak MB':>8}\n")
+        for step in steps:
+            state = "PASS" if step.ok else "FAIL"
+            out.write(f"{state:6} {step.kind:9} {step.name:34} {step.seconds:9.1f} {step.peak_mb:8.0f}"
+                      f"  {step.detail}\n")
+    failures = [step for step in steps if not step.ok]
+    print(f"{len(steps) - len(failures)} passed, {len(failures)} failed  [{summary.relative_to(ROOT)}]")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
