@@ -43,7 +43,7 @@ MASS_SEED  := 11
 MASS_PAIRS := 1800000
 MASS_MIN   := 1000000
 
-.PHONY: all ci lint check-tables lint-units test test-full agreement mass mutants elab synth format format-check clean check-top check-files
+.PHONY: all ci lint check-tables lint-units test test-full agreement mass mutants elab synth gls format format-check clean check-top check-files
 
 all: ci
 
@@ -178,6 +178,19 @@ synth-sta-%:
 	GV_SDC=syn/constraint.sdc \
 	GV_REPORTS=$(SYN_DIR)/lanes_$*/sta \
 	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_DIR)/lanes_$*/sta/sta.log 2>&1
+
+# =============================================================================
+# Netlist simulation
+# =============================================================================
+
+# The units of dv/gls/units.txt are synthesized alone by the flow of
+# syn/config.mk and run under their own testbenches in Verilator. The netlists
+# of dv/gls/reset.txt are reset from x in Icarus, gv_top from the 8-lane netlist
+# that make synth writes. Run and build figures go to build/gls/summary.txt.
+GLS_TOP_NETLIST := $(SYN_DIR)/lanes_8/flow/results/asap7/gv_top_8/base/1_2_yosys.v
+
+gls:
+	$(PYTHON) dv/scripts/gls.py --top-netlist $(GLS_TOP_NETLIST) $(if $(T),--test $(T))
 
 # =============================================================================
 # Formatting and housekeeping

@@ -131,6 +131,12 @@ class Variant:
         self.netlist = self.dir / "flow" / "results" / "asap7" / self.name / "base" / "1_2_yosys.v"
         self.gate_name = f"{module}__gate{tag}"
         self.cells = 0
+        self.external = False
+
+    def use_netlist(self, path):
+        """Take the netlist of a synthesis run of the whole block instead."""
+        self.netlist = path
+        self.external = True
 
     def stamp(self):
         digest = hashlib.sha256()
@@ -142,6 +148,11 @@ class Variant:
     def synthesize(self, timeout):
         step = Step("synth", self.name, self.dir / "synth.log")
         self.dir.mkdir(parents=True, exist_ok=True)
+        if self.external:
+            step.log = self.netlist
+            step.ok = self.netlist.exists()
+            step.detail = "netlist of make synth" if step.ok else f"no netlist {self.netlist}"
+            return step
         stamp_file = self.dir / "stamp"
         stamp = self.stamp()
         if self.netlist.exists() and stamp_file.exists() and stamp_file.read_text() == stamp:
@@ -164,51 +175,57 @@ class Variant:
         return step
 
     def rename(self, out_dir):
-        """Copy of the netlist with every module it defines renamed to this variant."""
-        text = self.netlist.read_text()
-        defined = {m for m in re.findall(r"^module\s+(\\\S+|[A-Za-z_][\w$]*)", text, re.M)}
+        """Copy of the netlist with every module it defines renamed to this variant.
+
+        The file is streamed line by line, because the netlist of the whole
+        block is over a gigabyte.
+        """
+        defined = set()
+        with open(self.netlist) as netlist:
+            for line in netlist:
+                found = MODULE_LINE.match(line)
+                if found:
+                    defined.add(found.group(1))
         if self.module not in defined:
             raise RuntimeError(f"{self.netlist}: no module {self.module}")
-        renamed = {}
-        for name in defined:
-            if name == self.module:
-                renamed[name] = self.gate_name
-            elif name.startswith("\\"):
-                renamed[name] = f"{name}__{self.name}"
-            else:
-                renamed[name] = f"{name}__{self.name}"
-        lines = []
+        renamed = {name: f"{name}__{self.name}" for name in defined}
+        renamed[self.module] = self.gate_name
         self.cells = 0
-        for line in text.splitlines():
-            found = MODULE_LINE.match(line)
-            if found:
-                line = "module " + renamed[found.group(1)] + line[found.end(1):]
-            else:
-                head = line.lstrip()
-                first = head.split(" ", 1)[0]
-                if first in renamed and len(head) > len(first):
-                    line = line[:len(line) - len(head)] + renamed[first] + head[len(first):]
-                elif CELL_LINE.match(line):
-                    self.cells += 1
-            lines.append(line)
         path = out_dir / f"{self.name}.v"
-        path.write_text("\n".join(lines) + "\n")
+        with open(self.netlist) as netlist, open(path, "w") as out:
+            for line in netlist:
+                found = MODULE_LINE.match(line)
+                if found:
+                    line = "module " + renamed[found.group(1)] + line[found.end(1):]
+                else:
+                    head = line.lstrip()
+                    first = head.split(" ", 1)[0]
+                    if first in renamed and len(head) > len(first):
+                        line = line[:len(line) - len(head)] + renamed[first] + head[len(first):]
+                    elif CELL_LINE.match(line):
+                        self.cells += 1
+                out.write(line)
         return path
 
     def ports(self):
         """Ports of the top module of the netlist: (direction, width, name)."""
-        text = self.netlist.read_text()
-        start = re.search(rf"^module\s+{re.escape(self.module)}\s*\(", text, re.M)
-        body = text[start.end():text.index("endmodule", start.end())]
         ports = []
-        for line in body.splitlines():
-            found = PORT_LINE.match(line)
-            if found:
-                width = 1
-                if found.group(2):
-                    msb, lsb = re.findall(r"\d+", found.group(2))
-                    width = abs(int(msb) - int(lsb)) + 1
-                ports.append((found.group(1), width, found.group(3)))
+        inside = False
+        with open(self.netlist) as netlist:
+            for line in netlist:
+                found = MODULE_LINE.match(line)
+                if found:
+                    inside = found.group(1) == self.module
+                    continue
+                if inside and line.startswith("endmodule"):
+                    break
+                found = PORT_LINE.match(line) if inside else None
+                if found:
+                    width = 1
+                    if found.group(2):
+                        msb, lsb = re.findall(r"\d+", found.group(2))
+                        width = abs(int(msb) - int(lsb)) + 1
+                    ports.append((found.group(1), width, found.group(3)))
         return ports
 
 
@@ -246,8 +263,14 @@ def wrapper(module, variants):
     return "\n".join(lines) + "\n"
 
 
-def packages():
-    return [path for path in file_list(RTL_F) if path.name.endswith("_pkg.sv")]
+def rtl_files(netlist_modules):
+    """RTL of the block less the files of the modules that run as netlists."""
+    files = []
+    for path in file_list(RTL_F):
+        defined = set(re.findall(r"^module\s+(\w+)", path.read_text(), re.M))
+        if not defined & netlist_modules:
+            files.append(path)
+    return files
 
 
 def tb_files(test):
@@ -286,7 +309,7 @@ def unit_test(test, variants, timeout, limit_seeds):
 
     models = [path for path in file_list(ASAP7_F)]
     cmd = VERILATOR + [str(CELLS / name) for name in VERILATOR_CELLS] + [str(VERILATOR_FLOPS)]
-    cmd += [str(path) for path in models + packages() + netlists + [glue] + tb_files(test)]
+    cmd += [str(path) for path in models + rtl_files(set(modules)) + netlists + [glue] + tb_files(test)]
     cmd += ["--top-module", f"tb_{test}", "-Mdir", str(out / "obj"), "-o", f"tb_{test}"]
     build = Step("build", f"{test} ({sum(v.cells for v in variants)} cells)", out / "build.log")
     measure(build, cmd, timeout)
@@ -413,6 +436,10 @@ def main():
     parser.add_argument("--test", action="append", help="run only this unit test (repeatable)")
     parser.add_argument("--seeds", type=int, default=1, help="seeds per unit test")
     parser.add_argument("--timeout", type=float, default=3600.0)
+    parser.add_argument("--top-netlist", type=Path,
+                        default=ROOT / "build" / "synth" / "lanes_8" / "flow" / "results" / "asap7"
+                        / "gv_top_8" / "base" / "1_2_yosys.v",
+                        help="netlist of the whole block for the reset check of gv_top")
     opts = parser.parse_args()
 
     if not (FLOW_HOME / "Makefile").exists():
@@ -433,6 +460,8 @@ def main():
             (params if "=" in field and "[" not in field else checks).append(field)
         key = (module, parse_variant(params))
         variants.setdefault(key, Variant(*key))
+        if module == "gv_top":
+            variants[key].use_netlist(opts.top_netlist.resolve())
         resets.append((variants[key], checks))
 
     if opts.test:
@@ -446,43 +475,52 @@ def main():
     needed = {id(v): v for group in tests.values() for v in group}
     needed.update({id(v): v for v, _ in resets})
 
-    jobs = int(os.environ.get("JOBS", "2"))
+    # Synthesis runs are small and many, simulation builds are large, so each
+    # has its own pool and a test starts as soon as its netlists are written.
+    synth_jobs = int(os.environ.get("JOBS", "2"))
     steps = []
-    failed_synth = set()
+    synth_pool = ThreadPoolExecutor(max_workers=synth_jobs)
+    sim_pool = ThreadPoolExecutor(max_workers=1)
 
     def synthesize(variant):
         step = variant.synthesize(opts.timeout)
         report(step)
         return step
 
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for variant, step in zip(needed.values(), pool.map(synthesize, needed.values())):
-            steps.append(step)
-            if not step.ok:
-                failed_synth.add(variant.name)
+    synthesized = {key: synth_pool.submit(synthesize, variant) for key, variant in needed.items()}
+
+    def ready(group):
+        return all(synthesized[id(variant)].result().ok for variant in group)
 
     def simulate(test):
-        group = tests[test]
-        if any(v.name in failed_synth for v in group):
+        if not ready(tests[test]):
             step = Step("build", test, BUILD / "syn")
-            step.detail = "a netlist did not synthesize"
+            step.detail = "a netlist was not synthesized"
             report(step)
             return [step]
-        return unit_test(test, group, opts.timeout, opts.seeds)
+        return unit_test(test, tests[test], opts.timeout, opts.seeds)
 
-    # Icarus builds are small, so they run first and one at a time
-    for variant, checks in resets:
-        if variant.name in failed_synth:
+    def reset(variant, checks):
+        if not ready([variant]):
             step = Step("reset-x", variant.name, BUILD / "syn")
-            step.detail = "the netlist did not synthesize"
+            step.detail = "no netlist"
             report(step)
-            steps.append(step)
-            continue
-        steps += reset_test(variant, checks, opts.timeout)
+            return [step]
+        return reset_test(variant, checks, opts.timeout)
 
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for result in pool.map(simulate, list(tests)):
-            steps += result
+    runs = []
+    pending = list(resets)
+    for test, group in tests.items():
+        runs.append(sim_pool.submit(simulate, test))
+        for variant, checks in [item for item in pending if item[0] in group]:
+            runs.append(sim_pool.submit(reset, variant, checks))
+            pending.remove((variant, checks))
+    runs += [sim_pool.submit(reset, variant, checks) for variant, checks in pending]
+    steps += [future.result() for future in synthesized.values()]
+    for run in runs:
+        steps += run.result()
+    synth_pool.shutdown()
+    sim_pool.shutdown()
 
     summary = BUILD / "summary.txt"
     with open(summary, "w") as out:
