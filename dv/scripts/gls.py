@@ -39,6 +39,10 @@ VERILATOR = [
     "verilator", "--assert", "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-lint", "-Wno-style", "-Wno-fatal", "--binary", "--timing",
     "--timescale", "1ns/1ps", "-j", "2",
+    # A netlist becomes a few very large functions, which the default -Os
+    # compiles in superlinear time. Unoptimized code builds in minutes and
+    # still runs a unit test in a few.
+    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
 ]
 
 TIME = "/usr/bin/time"
@@ -190,7 +194,7 @@ class Variant:
             raise RuntimeError(f"{self.netlist}: no module {self.module}")
         renamed = {name: f"{name}__{self.name}" for name in defined}
         renamed[self.module] = self.gate_name
-        self.cells = 0
+        cells = 0
         path = out_dir / f"{self.name}.v"
         with open(self.netlist) as netlist, open(path, "w") as out:
             for line in netlist:
@@ -203,8 +207,9 @@ class Variant:
                     if first in renamed and len(head) > len(first):
                         line = line[:len(line) - len(head)] + renamed[first] + head[len(first):]
                     elif CELL_LINE.match(line):
-                        self.cells += 1
+                        cells += 1
                 out.write(line)
+        self.cells = cells
         return path
 
     def ports(self):
@@ -480,7 +485,7 @@ def main():
     synth_jobs = int(os.environ.get("JOBS", "2"))
     steps = []
     synth_pool = ThreadPoolExecutor(max_workers=synth_jobs)
-    sim_pool = ThreadPoolExecutor(max_workers=1)
+    sim_pool = ThreadPoolExecutor(max_workers=int(os.environ.get("SIM_JOBS", "1")))
 
     def synthesize(variant):
         step = variant.synthesize(opts.timeout)
