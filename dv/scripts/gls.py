@@ -112,6 +112,13 @@ def measure(step, cmd, timeout, cwd=ROOT, env=None):
     return step.ok
 
 
+def last_line(log):
+    """Last line of a log before Verilator's own closing report."""
+    lines = [line for line in log.read_text(errors="replace").splitlines()
+             if line.strip() and not line.startswith("- ")]
+    return lines[-1] if lines else ""
+
+
 def report(step):
     state = "PASS" if step.ok else "FAIL"
     detail = f"  {step.detail}" if step.detail else ""
@@ -327,9 +334,9 @@ def unit_test(test, variants, timeout, limit_seeds):
         run = Step("run", f"{test} seed={seed}", out / f"run_{seed}.log")
         measure(run, [str(out / "obj" / f"tb_{test}"), "+verilator+rand+reset+2",
                       f"+verilator+seed+{seed}", f"+seed={seed}"], timeout)
-        if run.ok and "TEST PASSED" not in run.log.read_text(errors="replace"):
+        if run.ok and "TEST PASSED" not in last_line(run.log):
             run.ok = False
-            run.detail = "no TEST PASSED"
+            run.detail = "no TEST PASSED on the last line"
         steps.append(run)
         report(run)
     return steps
