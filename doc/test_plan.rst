@@ -193,7 +193,123 @@ while freezing and while frozen, and check every refusal. The minimum build
 runs the rate counters (``rate_min``) and the refusals of the spy window and
 SPY_CTRL without the spy buffer (``spy_min``).
 
-4. Not covered
+4. Netlist simulation
+=====================
+
+``make gls`` simulates the netlists that the synthesis step of the ASAP7 flow
+writes with the settings of ``make synth``. It runs outside CI, because one pass
+takes over an hour on a loaded machine.
+
+Each unit listed in ``dv/gls/units.txt`` is synthesized alone, with the
+parameters that its testbench gives it, and runs under its own testbench in
+Verilator from random initial state on the first seed of the testbench. The
+cells are the platform's models, except the flops, whose library models are UDP
+tables that Verilator does not read (``dv/gls/asap7_flops.v`` and the flow's own
+flop models stand in for them). The macros are the models of ``rtl/asap7``.
+Modules of a testbench that are not listed run from their RTL. A testbench that
+instantiates one module with several parameter sets gets one netlist per set.
+
+The netlists listed in ``dv/gls/reset.txt`` are also simulated in Icarus with
+the library's own flop models, which start at x. Every input except the clock
+is held at zero, reset is held low for 2 clocks, and the listed control outputs
+must be known at the end of reset and at every one of the 64 clocks after it.
+The units are checked with the parameters of the 8-lane build. ``gv_top`` is
+checked from the 8-lane netlist of ``make synth SYN_LANES=8``, and this check
+fails while that netlist does not exist.
+
+A netlist that does not synthesize, build or pass is a failure of ``make gls``.
+Build time and peak memory of every step go to ``build/gls/summary.txt``.
+
+4.1 Scope
+---------
+
+The whole 8-lane netlist (1,412,436 cells) is not run under the top-level
+harness, because it does not fit the machine. The table below gives what the
+Verilator builds of the unit netlists took in Verilator itself, before the C++
+compiler runs.
+
+==================  ========  ==============  =============  ===============
+Build               Cells     Verilator (MB)  C++ code (MB)  Conversion (s)
+==================  ========  ==============  =============  ===============
+readout             2,054     90              1.1            4
+final               26,211    554             19.3           78
+sort                35,174    1,161           39.4           130
+score (4 netlists)  41,794    1,047           59.2           202
+menu                81,363    1,718           63.8           578
+==================  ========  ==============  =============  ===============
+
+At 20 to 32 kB per cell the 8-lane block would need 29 to 45 GB in Verilator
+before 1 to 2 GB of C++ is compiled, against the 12 GB that one build may take
+here, and the conversion time grows faster than the cell count.
+
+The tests below run in part or not at all on netlists, for the reasons given.
+
+============  =================================================================
+Test          Reason
+============  =================================================================
+pair          ``gv_pair`` has 235,611 cells, about 5 GB in Verilator
+feat          The testbench needs ``gv_feat`` with ``gv_pair`` (about 280,000
+              cells) beside the build without it
+tree          ``gv_model_bank`` at 8 lanes has about 616,000 cells with its lane
+              tables, so the tree testbench runs the netlist of
+              ``gv_tree_lane`` with the bank from its RTL
+swap          The bank runs from its RTL for the same reason, beside the
+              netlists of ``gv_csr`` and ``gv_link_align``
+csr, rate     The testbenches force internal counters that a netlist does not
+              keep
+delay, ram    These test the RTL wrappers only
+============  =================================================================
+
+The Icarus check leaves out ``gv_pair`` and ``gv_model_bank`` alone, whose
+netlists are predicted at 2.5 GB and 6 GB in Icarus (about 10 kB per cell),
+and checks ``gv_feat`` in the build without the pairwise unit. Both are inside
+the ``gv_top`` check, which is predicted at about 14 GB.
+
+4.2 Results
+-----------
+
+Times are wall-clock on a machine shared with other builds, and memory is
+that of the largest single process. The final and readout netlists were built
+with the compiler's default ``-Os``, the others at ``-O0``.
+
+The unit testbenches on netlists gave the results below.
+
+============  =========  ==========  ===========  ========  ==============================
+Test          Cells      Build (s)   Build (MB)   Run (s)   Result
+============  =========  ==========  ===========  ========  ==============================
+final         26,211     676         554          36        pass, seed 1
+readout       2,054      63          306          2         pass, seed 1
+menu          81,363     922         1,718        781       pass, seed 1
+score         41,794     445         1,047        92        pass, seed 1
+sort          35,174     320         1,161        133       pass, seed 1
+link_align    67,931     750         1,264        62        pass, seed 1
+spy           54,200     300         1,014        10        pass, seed 1
+tree                                                        not run in this pass
+swap                                                        not run in this pass
+============  =========  ==========  ===========  ========  ==============================
+
+The reset checks in Icarus gave the results below.
+
+====================================  =========  =============  ==============  ========  ========
+Netlist                               Cells      Compile (s)    Compile (MB)    Run (s)   Result
+====================================  =========  =============  ==============  ========  ========
+gv_final                              26,211     11             283             6         pass
+gv_readout                            2,054      1              42              0         pass
+gv_menu                               81,363     104            827             18        pass
+gv_score (8 lanes)                    6,302      2              91              2         pass
+gv_unpack                             7,313      4              93              2         pass
+gv_sort                               27,861     9              340             8         pass
+gv_feat (no pairwise unit)            26,927     250            246             11        pass
+gv_link_align                         67,931     20             707             17        pass
+gv_tree_lane                          30,429     11             298             2         pass
+gv_csr (8 lanes)                      54,205     14             554             14        pass
+gv_top (8 lanes)                                                                          not run, no netlist
+====================================  =========  =============  ==============  ========  ========
+
+No unit netlist has failed its testbench or its reset check so far. The tree and
+swap tests were not finished when these results were written.
+
+5. Not covered
 ==============
 
 Every part of the block is built and has unit and top-level tests. The checks
@@ -204,4 +320,4 @@ below are not run by any target.
   reach it.
 * Line, branch and cover-point coverage, and formal proofs. The coverage and
   formal targets do not exist yet.
-* Simulation of the synthesized netlist, and layout.
+* A top-level test on the synthesized netlist (section 4.1), and layout.

@@ -81,6 +81,7 @@ The per-commit check is `make ci`, which runs `make lint`, `make test`,
 | `make test-full` | The 200,000-event physics run (outside CI) |
 | `make mass` | The mass-squared codes of the pairwise unit against NumPy float64 over more than a million pairs (outside CI) |
 | `make agreement` | Accept bits of top-level runs against an onnxruntime float64 evaluation over 110,500 events (outside CI; `make test` runs 5,100) |
+| `make gls` | Netlists of single units, synthesized by the same flow, under their own testbenches in Verilator, and a reset from x in Icarus of the unit netlists and of the 8-lane netlist of `make synth` (outside CI) |
 | `make synth` | Synthesis of the 32-lane and 8-lane builds in the stock ASAP7 flow from `syn/config.mk` and `syn/constraint.sdc`, slow-corner timing at 533 MHz, and cells, area and macros per unit (outside CI) |
 
 `make test T=<name>` runs one test and `make lint-units` lints each module alone.
@@ -101,6 +102,7 @@ The figures below were measured by the make target named with each.
 | Fixed-point accept against a float64 evaluation | at least 99.8% of events | 110,500 of 110,500 events agree (100.000%) over eight ensembles, no disagreement | `make agreement` |
 | Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 50 rows: 42 killed, 6 proved equivalent with eqy, 2 waived | `make mutants` |
 | Slow-corner setup slack at 533 MHz, 8-lane build, before placement | not negative | -32.7 ps, 18 failing endpoints, all from `i_evt_tag` through the swap arm refusal to `o_apb_prdata`; register to register +558.6 ps; hold +2.6 ps | `make synth` |
+| Netlist simulation, synthesized units | the netlist passes one top-level test and leaves reset from x with every control output known | The netlists of final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1. Ten unit netlists leave reset from x in Icarus with their control outputs known. No top-level test and no reset check of the 8-lane netlist have been run | `make gls` |
 | Cells, area and macros, 8-lane build | | 1,412,436 cells, 283,470 um2, 62 macros | `make synth` |
 
 The synthesis figures are of the block before the read-data gate change
@@ -143,7 +145,14 @@ decide how layout will be split.
   own logic of `gv_feat` (43,207) are over 40,000 cells, so `make pnr` must
   split them further than unit by unit. The mass-squared tables replicated for
   the 24 pairs make up most of `gv_pair`. The coverage, formal and pnr targets
-  do not exist yet, and the synthesized netlist is not simulated.
+  do not exist yet.
+- The synthesized netlist of the block has not passed a top-level test. At
+  about 22 kB per cell in Verilator, the 8-lane netlist would need about 31 GB
+  to build under the harness, so `make gls` runs unit netlists under their own
+  testbenches instead (test plan, section 4). `gv_pair`, `gv_feat` and
+  `gv_model_bank` are too large for that and run only inside the 8-lane reset
+  check, which needs the netlist of `make synth SYN_LANES=8` and is predicted at
+  about 14 GB in Icarus. It has not been run.
 - Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, because
   the interface specification (section 16) makes them low while reset is low.
   These paths are timed before placement, and the reset buffer tree will take
