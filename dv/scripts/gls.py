@@ -293,8 +293,8 @@ def tb_files(test):
     if extra.exists():
         for line in extra.read_text().splitlines():
             line = line.split("//", 1)[0].strip()
-            if line.startswith("dv/"):
-                files.append(ROOT / line)
+            if line.startswith("dv/") or line.startswith("-D"):
+                files.append(ROOT / line if line.startswith("dv/") else line)
     files.append(tb_dir / f"tb_{test}.sv")
     return files
 
