@@ -251,10 +251,11 @@ pair          ``gv_pair`` has 235,611 cells, about 5 GB in Verilator
 feat          The testbench needs ``gv_feat`` with ``gv_pair`` (about 280,000
               cells) beside the build without it
 tree          ``gv_model_bank`` at 8 lanes has about 616,000 cells with its lane
-              tables, so the tree testbench runs the netlist of
-              ``gv_tree_lane`` with the bank from its RTL
-swap          The bank runs from its RTL for the same reason, beside the
-              netlists of ``gv_csr`` and ``gv_link_align``
+              tables. With the bank from its RTL, the twelve lanes of the
+              testbench (about 365,000 cells) took 6 GB in Verilator and were
+              stopped after 11 minutes
+swap          ``gv_model_bank`` runs from its RTL, beside the netlists of
+              ``gv_csr`` and ``gv_link_align``
 csr, rate     The testbenches force internal counters that a netlist does not
               keep
 delay, ram    These test the RTL wrappers only
@@ -269,8 +270,8 @@ the ``gv_top`` check, which is predicted at about 14 GB.
 -----------
 
 Times are wall-clock on a machine shared with other builds, and memory is
-that of the largest single process. The final and readout netlists were built
-with the compiler's default ``-Os``, the others at ``-O0``.
+that of the largest single process. The final netlist was built with the
+compiler's default ``-Os``, the others at ``-O0``.
 
 The unit testbenches on netlists gave the results below.
 
@@ -278,14 +279,13 @@ The unit testbenches on netlists gave the results below.
 Test          Cells      Build (s)   Build (MB)   Run (s)   Result
 ============  =========  ==========  ===========  ========  ==============================
 final         26,211     676         554          36        pass, seed 1
-readout       2,054      63          306          2         pass, seed 1
+readout       2,054      65          291          9         pass, seed 1
 menu          81,363     922         1,718        781       pass, seed 1
 score         41,794     445         1,047        92        pass, seed 1
 sort          35,174     320         1,161        133       pass, seed 1
 link_align    67,931     750         1,264        62        pass, seed 1
-spy           54,200     300         1,014        10        pass, seed 1
-tree                                                        not run in this pass
-swap                                                        not run in this pass
+spy           54,171     336         1,012        20        pass, seed 1
+swap                                                        not run yet
 ============  =========  ==========  ===========  ========  ==============================
 
 The reset checks in Icarus gave the results below.
@@ -301,13 +301,16 @@ gv_unpack                             7,313      4              93              
 gv_sort                               27,861     9              340             8         pass
 gv_feat (no pairwise unit)            26,927     250            246             11        pass
 gv_link_align                         67,931     20             707             17        pass
-gv_tree_lane                          30,429     11             298             2         pass
-gv_csr (8 lanes)                      54,205     14             554             14        pass
+gv_tree_lane                          30,429     30             298             6         pass
+gv_csr (8 lanes)                      54,176     16             553             17        pass
 gv_top (8 lanes)                                                                          not run, no netlist
 ====================================  =========  =============  ==============  ========  ========
 
-No unit netlist has failed its testbench or its reset check so far. The tree and
-swap tests were not finished when these results were written.
+No unit netlist has failed its testbench or its reset check. The final, menu,
+score, sort and link_align runs predate the change of the RAM models to random
+read data after an idle clock, which none of these units instantiates. The swap
+test has not been run, because its netlists (about 120,000 cells) need more
+memory than was free beside the other builds.
 
 5. Not covered
 ==============
