@@ -147,14 +147,14 @@ decide how layout will be split.
   split them further than unit by unit. The mass-squared tables replicated for
   the 24 pairs make up most of `gv_pair`. The coverage, formal and pnr targets
   do not exist yet.
-- The synthesized netlist of the block has not passed a top-level test. At
-  about 22 kB per cell in Verilator, the 8-lane netlist would need about 31 GB
-  to build under the harness, so `make gls` runs unit netlists under their own
+- The synthesized netlist of the block has not passed a top-level test. At 20
+  to 32 kB per cell in Verilator, the 8-lane netlist would need 29 to 45 GB to
+  build under the harness, so `make gls` runs unit netlists under their own
   testbenches instead (test plan, section 4). `gv_pair`, `gv_feat`,
   `gv_model_bank` and the twelve lanes of the tree testbench are too large for
-  that, the swap test has not been run, and the first three run only inside the
-  8-lane reset check, which needs the netlist of `make synth SYN_LANES=8` and is predicted at
-  about 14 GB in Icarus. It has not been run.
+  that, and the swap test has not been run. The first three are checked only
+  inside the reset check of the 8-lane netlist of `make synth SYN_LANES=8`,
+  which is predicted at about 14 GB in Icarus and has not been run.
 - Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, because
   the interface specification (section 16) makes them low while reset is low.
   These paths are timed before placement, and the reset buffer tree will take
