@@ -157,6 +157,7 @@ The figures below were measured by the make target named with each.
 | Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 9 tasks of `make formal` pass in about 13 minutes: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue and rule counts (2 rules, W up to 16) proved unbounded, lane frame stores for 39 edges. Latency line not proved | `make formal`, `make formal-all` |
 | Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 50 rows: 42 killed, 6 proved equivalent with eqy, 2 waived | `make mutants` |
 | Slow-corner setup slack at 533 MHz, 8-lane build, before placement | not negative | -32.7 ps, 18 failing endpoints, all from `i_evt_tag` through the swap arm refusal to `o_apb_prdata`; register to register +558.6 ps; hold +2.6 ps | `make synth` |
+| Netlist simulation, synthesized units | the netlist passes one top-level test and leaves reset from x with every control output known | The netlists of final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1. Ten unit netlists leave reset from x in Icarus with their control outputs known. No top-level test and no reset check of the 8-lane netlist have been run | `make gls` |
 | Cells, area and macros, 8-lane build | | 1,412,436 cells, 283,470 um2, 62 macros | `make synth` |
 | `gv_score` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +530.4 ps at WC and +965.4 ps at BC, hold +32.1 ps at BC and +65.5 ps at WC, TNS 0, 0 DRC violations; 8,504 cells with taps and clock tree, 1,044.4 um2, 47.2 % utilization, 26,398 um of wire; 1 h 42 min and 3.35 GB peak on 4 threads of a heavily loaded machine | `make pnr UNIT=gv_score` |
 
