@@ -233,7 +233,7 @@ synth-sta-%:
 
 # =============================================================================
 # Layout
-# ======================================================================
+# =============================================================================
 
 # The 8-lane build is laid out unit by unit in the stock ASAP7 flow, from the
 # same config and SDC, through detailed route and extraction. Each routed unit
@@ -284,7 +284,8 @@ pnr-sta-%:
 	GV_SDC=syn/constraint.sdc \
 	GV_REPORTS=$(PNR_DIR)/$*/sta \
 	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $(PNR_DIR)/$*/sta/sta.log 2>&1
-=======
+
+# =============================================================================
 # Netlist simulation
 # =============================================================================
 
