@@ -215,3 +215,60 @@ the text. The case below was found that way and fixed in the specification.
      - Spy unit test ``spy`` and top-level tests ``spy_edges`` and
        ``spy_reset``, which check every SPY_STATUS read.
 
+
+4. Findings of the closure work
+===============================
+
+The cases below were found while the block was brought to its storage plan and
+timed at 533 MHz. Each was shown with the failing case in the first column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - Levels 3 and 4 of the lane tables (64 x 24 and 128 x 24 per bank) fell
+       under the RAM wrapper's 4,096-bit threshold and were synthesized as
+       9,216 flops per lane, about 295,000 in the 32-lane block, against the
+       storage plan.
+     - high
+     - The wrapper takes a macro by shape, and levels 3 and 4 are held in
+       ``fakeram7_64x25`` macros (design notes section 3.4).
+     - Tree unit test ``tree`` and every top-level test, which run the ASAP7
+       macro models, the RAM unit test ``ram_asap7`` on the macro path, and the
+       macro count of ``make synth``.
+   * - 18
+     - A marker at the completing edge of a SWAP_CTRL arm decided its refusal,
+       so ``i_evt_marker`` and ``i_evt_tag`` reached ``o_apb_pslverr`` through
+       logic, with only the two port delays around the path.
+     - medium
+     - A SWAP_CTRL write takes one wait state and is checked against the state
+       registered at the wait-state edge. A marker at the completing edge of an
+       accepted arm is assigned with the swap armed (interface sections 13.2,
+       14.1 and 18).
+     - Swap unit test ``swap``, top-level tests ``swap_marker`` and
+       ``swap_first``, the harness check that no event or lane input changes an
+       APB response in any test, the port to port check of ``make synth`` and
+       the proof ``swap.prove`` of ``make formal``.
+   * - 19
+     - The macro models and the wrappers held read data while the port was
+       idle, which the macro library does not promise, so a reader that relied
+       on the hold would pass every test and fail in silicon.
+     - high
+     - In simulation the models and the wrappers return random data after
+       every clock without a read. No reader needed a change.
+     - Every unit and top-level test, and the RAM unit tests ``ram`` and
+       ``ram_asap7``.
+   * - 20
+     - Hold was timed at the slow corner only before placement, where it
+       passes most easily, and port to port paths were not listed.
+     - medium
+     - ``make synth`` times setup at the slow corner and hold at the fast
+       corner, lists every combinational port to port path, and fails on any
+       that starts at the marker, the tag or a lane input.
+     - ``make synth`` on the 32-lane and 8-lane builds.
