@@ -43,7 +43,7 @@ MASS_SEED  := 11
 MASS_PAIRS := 1800000
 MASS_MIN   := 1000000
 
-.PHONY: all ci lint check-tables lint-units test test-full agreement mass mutants elab synth format format-check clean check-top check-files
+.PHONY: all ci lint check-tables lint-units test coverage test-full agreement mass mutants elab synth format format-check clean check-top check-files
 
 all: ci
 
@@ -103,6 +103,13 @@ lint-units: check-files
 
 test:
 	$(PYTHON) dv/run_tests.py $(if $(T),--test $(T))
+
+# The tests of make test with line, toggle and user coverage, merged and
+# checked against the line target, the exclusions and the cover point list.
+# A run of one test (T=name) is reported but fails the cover point check.
+coverage:
+	$(PYTHON) dv/run_tests.py --coverage $(if $(T),--test $(T))
+	$(PYTHON) dv/scripts/coverage_report.py $(BUILD_DIR)/coverage/coverage.dat | tee $(BUILD_DIR)/coverage/report.txt
 
 # The 200,000-event physics run, outside the per-commit CI
 test-full:
@@ -194,4 +201,4 @@ format-check:
 	exit $$status
 
 clean:
-	rm -rf $(BUILD_DIR)/test $(BUILD_DIR)/elab $(BUILD_DIR)/mutants $(BUILD_DIR)/top
+	rm -rf $(BUILD_DIR)/test $(BUILD_DIR)/coverage $(BUILD_DIR)/elab $(BUILD_DIR)/mutants $(BUILD_DIR)/top

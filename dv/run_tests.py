@@ -6,6 +6,7 @@
 import argparse
 import os
 import re
+import shutil
 import signal
 import subprocess
 import sys
@@ -15,6 +16,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "test"
+COVER_BUILD = ROOT / "build" / "coverage"
 RTL_F = "rtl/gv.f"
 WAIVERS = "rtl/lint/verilator.vlt"
 
@@ -28,6 +30,17 @@ VERILATOR_COMMON = [
     "-Wno-lint", "-Wno-style",
 ]
 
+# Coverage builds add line, toggle and user cover points and the bound cover
+# modules. Each run writes its own data file, merged after the last run.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-toggle", "--coverage-user"]
+COVER_SOURCES = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "cover").glob("*.sv"))
+TIME = "/usr/bin/time"
+
+# The constructors that register every coverage point are megabytes of straight
+# code, so they are compiled without optimization, and the evaluation at -O2.
+# The harness's own -O2 is dropped from its flags, where it would override both.
+COVER_MAKEFLAGS = ["-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
+
 # Verilator's own closing report, printed after the testbench's last line
 SIM_TRAILER = re.compile(r"^- (\S+:\d+: (Second )?[Vv]erilog \$finish|S i m u l a t i o n|Verilator: )")
 
@@ -39,6 +52,8 @@ class Run:
         self.cmd = cmd
         self.build = build
         self.log = build.dir / f"run_{label.replace(' ', '_')}.log"
+        self.env = None
+        self.coverage = None
 
 
 class Build:
@@ -62,11 +77,11 @@ def read_list(path):
     return lines
 
 
-def run_command(cmd, log, timeout):
+def run_command(cmd, log, timeout, env=None):
     """Run cmd from the repository root into log. Returns (exit code, timed out)."""
     with open(log, "w") as out:
         proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                stdin=subprocess.DEVNULL, start_new_session=True)
+                                stdin=subprocess.DEVNULL, start_new_session=True, env=env)
         try:
             return proc.wait(timeout=timeout), False
         except subprocess.TimeoutExpired:
@@ -98,18 +113,21 @@ def extra_args(path):
     return args
 
 
-def unit_tests(builds, runs):
+def unit_tests(builds, runs, coverage):
+    build_root = COVER_BUILD if coverage else BUILD
     for tb_dir in sorted((ROOT / "dv" / "unit").glob("*/")):
         name = tb_dir.name
         tb = tb_dir / f"tb_{name}.sv"
         if not tb.exists():
             continue
-        out = BUILD / name
+        out = build_root / name
         cmd = VERILATOR_COMMON + [
             "--binary", "--timing", "--timescale", "1ns/1ps", "-j", "2",
             "-f", RTL_F, WAIVERS,
         ]
         cmd += extra_args(tb_dir / "extra.f")
+        if coverage:
+            cmd += COVERAGE_FLAGS + COVER_SOURCES
         cmd += [str(tb.relative_to(ROOT)), "--top-module", f"tb_{name}",
                 "-Mdir", str(out), "-o", f"tb_{name}"]
         build = Build(name, out, cmd)
@@ -118,15 +136,20 @@ def unit_tests(builds, runs):
         for seed in seeds:
             if not seed.isdigit():
                 raise SystemExit(f"error: {tb_dir}/seeds.txt: bad seed '{seed}'")
-            runs.append(Run(name, f"{name} seed={seed}",
-                            [str(out / f"tb_{name}"), "+verilator+rand+reset+2",
-                             f"+verilator+seed+{seed}", f"+seed={seed}", "+verilator+quiet"],
-                            build))
+            run = Run(name, f"{name} seed={seed}",
+                      [str(out / f"tb_{name}"), "+verilator+rand+reset+2",
+                       f"+verilator+seed+{seed}", f"+seed={seed}", "+verilator+quiet"],
+                      build)
+            if coverage:
+                run.coverage = build_root / "data" / f"{name}_seed{seed}"
+                run.cmd.append(f"+verilator+coverage+file+{run.coverage / 'coverage.dat'}")
+            runs.append(run)
 
 
-def top_tests(builds, runs, listing):
+def top_tests(builds, runs, listing, coverage):
     if not listing.exists():
         return
+    build_root = COVER_BUILD if coverage else BUILD
     harness = {}
     for line in read_list(listing):
         fields = line.split()
@@ -134,13 +157,13 @@ def top_tests(builds, runs, listing):
             raise SystemExit(f"error: {listing.relative_to(ROOT)}: bad line '{line}'")
         name, build_name, args = fields[0], fields[1], fields[2:]
         if build_name not in harness:
-            out = BUILD / f"top_{build_name}"
+            out = build_root / f"top_{build_name}"
             sources = sorted((ROOT / "dv" / "top").glob("*.cpp"))
             sources += sorted((ROOT / "dv" / "top" / "model").glob("*.cpp"))
             params = BUILD_PARAMS[build_name]
             cmd = VERILATOR_COMMON + [
                 "--cc", "--exe", "--build", "-j", "4",
-                "-CFLAGS", "-O2 -std=c++17",
+                "-CFLAGS", "-std=c++17" if coverage else "-O2 -std=c++17",
                 "-CFLAGS", f"-I{ROOT / 'dv' / 'top'} -I{ROOT / 'dv' / 'top' / 'model'}",
                 "-f", RTL_F, WAIVERS, "--top-module", "gv_top",
                 "-Mdir", str(out), "-o", "Vgv_top",
@@ -149,22 +172,35 @@ def top_tests(builds, runs, listing):
             for key, value in params.items():
                 cmd += [f"-G{key}={value}", "-CFLAGS", f"-DGV_{key}={value}"]
             cmd += [str(src.relative_to(ROOT)) for src in sources]
+            if coverage:
+                cmd += COVERAGE_FLAGS + COVER_SOURCES + COVER_MAKEFLAGS
             harness[build_name] = Build(f"top_{build_name}", out, cmd)
             builds.append(harness[build_name])
         build = harness[build_name]
-        runs.append(Run(name, name, [str(build.dir / "Vgv_top")] + args
-                        + ["+verilator+rand+reset+2"], build))
+        run = Run(name, name, [str(build.dir / "Vgv_top")] + args + ["+verilator+rand+reset+2"], build)
+        if coverage:
+            set_coverage_dir(run, build_root / "data" / name)
+        runs.append(run)
 
 
-def agreement_test(builds, runs, scale):
+def set_coverage_dir(run, directory):
+    """The harness writes one data file per process into GV_COVERAGE_DIR."""
+    run.coverage = directory
+    run.env = dict(os.environ, GV_COVERAGE_DIR=str(directory))
+
+
+def agreement_test(builds, runs, scale, coverage):
     """Float64 agreement of the accept bits, on the default build's harness."""
     build = next((b for b in builds if b.name == "top_default"), None)
     if build is None:
         raise SystemExit("error: the agreement test needs the default top-level build")
-    out = ROOT / "build" / "agreement" / scale
-    runs.append(Run("agreement", "agreement",
-                    [sys.executable, "dv/scripts/agreement.py", "--harness", str(build.dir / "Vgv_top"),
-                     "--scale", scale, "--out", str(out)], build))
+    out = ROOT / "build" / ("coverage" if coverage else "agreement") / scale
+    run = Run("agreement", "agreement",
+              [sys.executable, "dv/scripts/agreement.py", "--harness", str(build.dir / "Vgv_top"),
+               "--scale", scale, "--out", str(out)], build)
+    if coverage:
+        set_coverage_dir(run, COVER_BUILD / "data" / "agreement")
+    runs.append(run)
 
 
 # =============================================================================
@@ -178,7 +214,13 @@ def main():
                         help="run the long top-level tests of dv/top/tests_full.txt only")
     parser.add_argument("--agreement", choices=["quick", "full"], default="quick",
                         help="event count of the float64 agreement test")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, toggle and user coverage into build/coverage and "
+                             "merge every run's data into build/coverage/coverage.dat")
     opts = parser.parse_args()
+    if opts.coverage and opts.full:
+        parser.error("--coverage runs the tests of make test, not --full")
+    started = time.monotonic()
 
     jobs = int(os.environ.get("JOBS", "4"))
     timeout = float(os.environ.get("TEST_TIMEOUT", "900"))
@@ -186,12 +228,12 @@ def main():
 
     builds, runs = [], []
     if not opts.full:
-        unit_tests(builds, runs)
+        unit_tests(builds, runs, opts.coverage)
     unit_count = len(runs)
     listing = "tests_full.txt" if opts.full else "tests.txt"
-    top_tests(builds, runs, ROOT / "dv" / "top" / listing)
+    top_tests(builds, runs, ROOT / "dv" / "top" / listing, opts.coverage)
     if not opts.full:
-        agreement_test(builds, runs, opts.agreement)
+        agreement_test(builds, runs, opts.agreement, opts.coverage)
     print(f"{unit_count} unit runs, {len(runs) - unit_count} top runs")
     unit_names = {run.test for run in runs[:unit_count]}
     top_names = [run.test for run in runs[unit_count:]]
@@ -227,7 +269,11 @@ def main():
         futures = {}
         for build in builds:
             build.dir.mkdir(parents=True, exist_ok=True)
-            futures[pool.submit(run_command, build.cmd, build.dir / "build.log", timeout)] = build
+            cmd = build.cmd
+            if opts.coverage:
+                cmd = [TIME, "-v", "-o", str(build.dir / "time.txt")] + cmd
+            limit = timeout * 2 if opts.coverage else timeout
+            futures[pool.submit(run_command, cmd, build.dir / "build.log", limit)] = build
         for future in as_completed(futures):
             build = futures[future]
             code, timed_out = future.result()
@@ -237,6 +283,8 @@ def main():
             elif code != 0:
                 build.message = f"build failed ({code})"
             state = "ok" if build.ok else build.message
+            if opts.coverage and build.ok:
+                state += f" ({resources(build.dir / 'time.txt')})"
             print(f"BUILD  {build.name}: {state}  [{(build.dir / 'build.log').relative_to(ROOT)}]",
                   flush=True)
 
@@ -247,7 +295,10 @@ def main():
         if not run.build.ok:
             return False, run.build.message, 0.0
         start = time.monotonic()
-        code, timed_out = run_command(run.cmd, run.log, timeout)
+        if run.coverage is not None:
+            shutil.rmtree(run.coverage, ignore_errors=True)
+            run.coverage.mkdir(parents=True)
+        code, timed_out = run_command(run.cmd, run.log, timeout, run.env)
         elapsed = time.monotonic() - start
         if timed_out:
             return False, f"timed out after {timeout:.0f} s", elapsed
@@ -255,6 +306,8 @@ def main():
             return False, f"exit status {code}", elapsed
         if "TEST PASSED" not in last_line(run.log):
             return False, "no TEST PASSED on the last line", elapsed
+        if run.coverage is not None and not list(run.coverage.glob("*.dat")):
+            return False, "no coverage data written", elapsed
         return True, "", elapsed
 
     with ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -277,7 +330,47 @@ def main():
               for state in ("PASS", "FAIL", "XFAIL", "XPASS")}
     print(f"{counts['XFAIL']} xfail, {counts['XPASS']} xpass")
     print(f"{counts['PASS'] + counts['XPASS']} passed, {counts['FAIL']} failed")
+    if opts.coverage and not merge_coverage(runs):
+        return 1
+    if opts.coverage:
+        print(f"coverage run took {time.monotonic() - started:.0f} s")
     return 1 if counts["FAIL"] else 0
+
+
+# =============================================================================
+# Coverage
+# =============================================================================
+
+def resources(path):
+    """Wall time and peak resident memory of a build, from /usr/bin/time -v."""
+    text = path.read_text() if path.exists() else ""
+    wall = re.search(r"Elapsed \(wall clock\) time.*: (\S+)", text)
+    peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    if not wall or not peak:
+        return "no time report"
+    return f"{wall.group(1)} wall, peak {int(peak.group(1)) / 1e6:.2f} GB"
+
+
+def merge_coverage(runs):
+    """Merge the data files of every run into build/coverage/coverage.dat."""
+    files = []
+    for run in runs:
+        if run.coverage is not None:
+            files += sorted(str(p) for p in run.coverage.glob("*.dat"))
+    merged = COVER_BUILD / "coverage.dat"
+    if merged.exists():
+        merged.unlink()
+    if not files:
+        print("error: no coverage data to merge")
+        return False
+    result = subprocess.run(["verilator_coverage", "--write", str(merged)] + files,
+                            cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0 or not merged.exists():
+        print(result.stdout + result.stderr)
+        print("error: verilator_coverage could not merge the coverage data")
+        return False
+    print(f"merged {len(files)} coverage data files into {merged.relative_to(ROOT)}")
+    return True
 
 
 if __name__ == "__main__":

@@ -24,6 +24,11 @@
 #include "model/model_selftest.h"
 #include "rule_check.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include <unistd.h>
+
+#include "verilated_cov.h"
+#endif
 
 #ifndef GV_TREE_LANES
 #define GV_TREE_LANES 32
@@ -1110,6 +1115,14 @@ int main(int argc, char** argv) {
     std::printf("unknown test \"%s\"\nTEST FAILED\n", o.test.c_str());
     return 1;
   }
+
+#if VM_COVERAGE
+  // Coverage data is written while the model is alive, one file per process
+  // because the agreement script starts several runs at once
+  if (const char* dir = std::getenv("GV_COVERAGE_DIR"))
+    context->coverageFilename(std::string(dir) + "/top_" + std::to_string(getpid()) + ".dat");
+  context->coveragep()->write();
+#endif
   std::printf("TEST PASSED\n");
   return 0;
 }
