@@ -47,7 +47,7 @@ MASS_MIN   := 1000000
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint coverage elab mutants
 
 # =============================================================================
 # Lint

@@ -10,8 +10,9 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -264,32 +265,24 @@ def main():
             print("error: dv/top/prepare.py failed")
             return 1
 
-    # Builds
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {}
-        for build in builds:
-            build.dir.mkdir(parents=True, exist_ok=True)
-            cmd = build.cmd
-            if opts.coverage:
-                cmd = [TIME, "-v", "-o", str(build.dir / "time.txt")] + cmd
-            limit = timeout * 2 if opts.coverage else timeout
-            futures[pool.submit(run_command, cmd, build.dir / "build.log", limit)] = build
-        for future in as_completed(futures):
-            build = futures[future]
-            code, timed_out = future.result()
-            build.ok = code == 0 and not timed_out
-            if timed_out:
-                build.message = "build timed out"
-            elif code != 0:
-                build.message = f"build failed ({code})"
-            state = "ok" if build.ok else build.message
-            if opts.coverage and build.ok:
-                state += f" ({resources(build.dir / 'time.txt')})"
-            print(f"BUILD  {build.name}: {state}  [{(build.dir / 'build.log').relative_to(ROOT)}]",
-                  flush=True)
-
-    # Runs
+    # Builds and runs share one pool, and each build's runs start as soon as
+    # it is done. Top-level harness builds take several GB each, so they run
+    # one at a time, the first ahead of the unit builds and the rest after.
     results = {}
+    top_lock = threading.Lock()
+    top_builds = [build for build in builds if build.name.startswith("top_")]
+    builds = top_builds[:1] + [b for b in builds if b not in top_builds] + top_builds[1:]
+
+    def make(build):
+        build.dir.mkdir(parents=True, exist_ok=True)
+        cmd = build.cmd
+        if opts.coverage:
+            cmd = [TIME, "-v", "-o", str(build.dir / "time.txt")] + cmd
+        limit = timeout * 2 if opts.coverage else timeout
+        if build in top_builds:
+            with top_lock:
+                return run_command(cmd, build.dir / "build.log", limit)
+        return run_command(cmd, build.dir / "build.log", limit)
 
     def execute(run):
         if not run.build.ok:
@@ -310,21 +303,43 @@ def main():
             return False, "no coverage data written", elapsed
         return True, "", elapsed
 
+    def report_build(build, code, timed_out):
+        build.ok = code == 0 and not timed_out
+        if timed_out:
+            build.message = "build timed out"
+        elif code != 0:
+            build.message = f"build failed ({code})"
+        state = "ok" if build.ok else build.message
+        if opts.coverage and build.ok:
+            state += f" ({resources(build.dir / 'time.txt')})"
+        print(f"BUILD  {build.name}: {state}  [{(build.dir / 'build.log').relative_to(ROOT)}]",
+              flush=True)
+
+    def report_run(run, passed, reason, elapsed):
+        xfail = run.test in known
+        if passed:
+            state = "XPASS" if xfail else "PASS"
+        else:
+            state = "XFAIL" if xfail else "FAIL"
+        results[run.label] = state
+        detail = f"  {reason}" if reason else ""
+        log = run.log if run.log.exists() else run.build.dir / "build.log"
+        print(f"{state:5}  {run.label} ({elapsed:.1f} s){detail}  [{log.relative_to(ROOT)}]",
+              flush=True)
+
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(execute, run): run for run in runs}
-        for future in as_completed(futures):
-            run = futures[future]
-            passed, reason, elapsed = future.result()
-            xfail = run.test in known
-            if passed:
-                state = "XPASS" if xfail else "PASS"
-            else:
-                state = "XFAIL" if xfail else "FAIL"
-            results[run.label] = state
-            detail = f"  {reason}" if reason else ""
-            log = run.log if run.log.exists() else run.build.dir / "build.log"
-            print(f"{state:5}  {run.label} ({elapsed:.1f} s){detail}  [{log.relative_to(ROOT)}]",
-                  flush=True)
+        pending = {pool.submit(make, build): build for build in builds}
+        while pending:
+            done, _ = wait(pending, return_when=FIRST_COMPLETED)
+            for future in done:
+                item = pending.pop(future)
+                if isinstance(item, Build):
+                    report_build(item, *future.result())
+                    for run in runs:
+                        if run.build is item:
+                            pending[pool.submit(execute, run)] = run
+                else:
+                    report_run(item, *future.result())
 
     counts = {state: list(results.values()).count(state)
               for state in ("PASS", "FAIL", "XFAIL", "XPASS")}
