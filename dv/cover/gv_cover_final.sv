@@ -5,17 +5,17 @@
 module gv_cover_final
   import gv_pkg::*;
 (
-  input logic                                   i_clk,
-  input logic                                   i_rst_n,
-  input logic                                   i_valid,
-  input logic                                   i_bank,
-  input logic [       1:0][N_TRIG-1:0][PRESCALE_W-1:0] i_prescale,
-  input logic [N_TRIG-1:0]                      i_raw,
-  input logic [N_TRIG-1:0]                      i_prescaled,
-  input rule_t [N_RULES-1:0]                    i_rule,
-  input logic [N_RULES-1:0]                     i_rule_veto,
-  input logic [LATENCY_W-1:0]                   i_latency,
-  input logic                                   i_dec_valid
+  input logic                                              i_clk,
+  input logic                                              i_rst_n,
+  input logic                                              i_valid,
+  input logic                                              i_bank,
+  input logic  [          1:0][N_TRIG-1:0][PRESCALE_W-1:0] i_prescale,
+  input logic  [   N_TRIG-1:0]                             i_raw,
+  input logic  [   N_TRIG-1:0]                             i_prescaled,
+  input rule_t [  N_RULES-1:0]                             i_rule,
+  input logic  [  N_RULES-1:0]                             i_rule_veto,
+  input logic  [LATENCY_W-1:0]                             i_latency,
+  input logic                                              i_dec_valid
 );
 
   default clocking @(posedge i_clk);
@@ -36,7 +36,7 @@ module gv_cover_final
     pass_many = 1'b0;
     held_back = 1'b0;
     for (int i = 0; i < N_TRIG; i++) begin
-      pass_one  |= i_prescaled[i] && (i_prescale[i_bank][i] == PRESCALE_W'(1));
+      pass_one |= i_prescaled[i] && (i_prescale[i_bank][i] == PRESCALE_W'(1));
       pass_many |= i_prescaled[i] && (i_prescale[i_bank][i] > PRESCALE_W'(1));
       held_back |= i_raw[i] && !i_prescaled[i] && (i_prescale[i_bank][i] > PRESCALE_W'(1));
     end
@@ -62,7 +62,7 @@ module gv_cover_final
     stop_w1   = 1'b0;
     stop_w256 = 1'b0;
     for (int r = 0; r < N_RULES; r++) begin
-      stop_w1   |= i_rule_veto[r] && (32'(i_rule[r].window) == 1);
+      stop_w1 |= i_rule_veto[r] && (32'(i_rule[r].window) == 1);
       stop_w256 |= i_rule_veto[r] && (32'(i_rule[r].window) == RULE_W_MAX);
     end
   end

@@ -5,12 +5,12 @@
 module gv_cover_menu
   import gv_pkg::*;
 (
-  input logic                        i_clk,
-  input logic                        i_rst_n,
-  input logic                        i_valid,
-  input logic                        i_bank,
-  input cut_t [1:0][N_CUTS-1:0]      i_cut,
-  input logic [N_CUTS-1:0]           i_cut_pass
+  input logic                          i_clk,
+  input logic                          i_rst_n,
+  input logic                          i_valid,
+  input logic                          i_bank,
+  input cut_t [       1:0][N_CUTS-1:0] i_cut,
+  input logic [N_CUTS-1:0]             i_cut_pass
 );
 
   default clocking @(posedge i_clk);

@@ -14,9 +14,7 @@ module gv_cover_rate
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n);
-
-  c_boundary :
+  default disable iff (!i_rst_n); c_boundary :
   cover property (i_hit);
 
   c_boundary_at_fire :

@@ -28,7 +28,7 @@ module gv_cover_spy
       frozen_r       <= 1'b0;
       freezing_len_r <= '0;
     end else begin
-      frozen_r   <= i_frozen;
+      frozen_r <= i_frozen;
       if (!i_freezing) begin
         freezing_len_r <= '0;
       end else if (freezing_len_r != '1) begin

@@ -90,10 +90,10 @@ module gv_cover_swap
 endmodule
 
 bind gv_swap gv_cover_swap u_cover (
-  .i_clk     (i_clk),
-  .i_rst_n   (i_rst_n),
-  .i_run_stop(i_run_stop),
-  .i_commit  (o_commit),
+  .i_clk      (i_clk),
+  .i_rst_n    (i_rst_n),
+  .i_run_stop (i_run_stop),
+  .i_commit   (o_commit),
   .i_armed    (o_state.armed),
   .i_drain    (o_state.drain),
   .i_cancelled(o_state.cancelled),

@@ -5,19 +5,17 @@
 module gv_cover_tree
   import gv_pkg::*;
 (
-  input logic                           i_clk,
-  input logic                           i_rst_n,
-  input logic  [LEVELS-1:0]             i_cmp_en,
-  input feat_t [LEVELS-1:0]             i_sel_feat,
-  input node_t [LEVELS-1:0]             i_node
+  input logic               i_clk,
+  input logic               i_rst_n,
+  input logic  [LEVELS-1:0] i_cmp_en,
+  input feat_t [LEVELS-1:0] i_sel_feat,
+  input node_t [LEVELS-1:0] i_node
 );
 
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n);
-
-  c_level0_default_left :
+  default disable iff (!i_rst_n); c_level0_default_left :
   cover property (i_cmp_en[0] && !i_sel_feat[0].valid && !i_node[0].dflt_right);
 
   c_level0_default_right :
