@@ -193,22 +193,32 @@ def main():
     for key in sorted(set(excluded) - used_exclusions):
         print(f"note: exclusion {key[0]}:{key[1]} matches no unreached point")
 
-    # Ports and registers that never toggle
-    print("\nPorts and registers with bits that never toggle, per module (bits never toggled / bits)")
-    per_signal = defaultdict(lambda: [0, 0])
+    # Ports and registers that never toggle, merged over every parameter set
+    # of a module. A bit counts as toggled when it rose and fell.
+    print("\nPorts and registers with bits that never toggle (bits not toggled / bits)")
+    per_direction = defaultdict(int)
     for (file, module, comment), count in toggles.items():
-        name = signal_name(comment)
+        per_direction[(file, comment)] += count
+    per_bit = defaultdict(lambda: [0, 0])
+    for (file, comment), count in per_direction.items():
+        bit, _, _ = comment.rpartition(":")
+        entry = per_bit[(file, bit)]
+        entry[0] += 1
+        entry[1] += 1 if count > 0 else 0
+    per_signal = defaultdict(lambda: [0, 0, 0])
+    for (file, bit), (directions, hit) in per_bit.items():
+        name = re.sub(r"\[\d+\]", "[]", bit)
         leaf = name.split(".")[-1]
         if not (leaf.startswith(("i_", "o_")) or re.search(r"_r(\[\])*$", leaf)):
             continue
-        entry = per_signal[(module, name)]
-        entry[1] += 1
-        if count == 0:
-            entry[0] += 1
-    for (module, name), (stuck, total) in sorted(per_signal.items()):
+        entry = per_signal[(file, name)]
+        entry[0] += 1
+        entry[1] += 1 if hit < directions else 0
+        entry[2] += 1 if hit == 0 else 0
+    for (file, name), (bits, stuck, dead) in sorted(per_signal.items()):
         if stuck:
-            state = "never toggles" if stuck == total else f"{stuck // 2 if stuck > 1 else stuck} of {total // 2}"
-            print(f"  {module:20} {name:40} {state}")
+            state = "never toggles" if dead == bits else f"{stuck} of {bits}"
+            print(f"  {Path(file).stem:20} {name:40} {state}")
 
     # Cover points
     covers = cover_points(points, problems)
