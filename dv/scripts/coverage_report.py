@@ -147,6 +147,9 @@ def main():
     # Per-file line and toggle figures
     code = code_points(points)
     toggles = toggle_points(points)
+    merged_toggles = defaultdict(int)
+    for (file, module, comment), count in toggles.items():
+        merged_toggles[(file, comment)] += count
     files = sorted({ident[0] for ident in code} | {ident[0] for ident in toggles})
     rtl_files = [line for _, line in read_list(ROOT / "rtl" / "gv.f")]
     unreached = defaultdict(list)
@@ -160,7 +163,7 @@ def main():
         waived = [ident for ident in missed if (file, ident[1]) in excluded]
         used_exclusions.update((file, ident[1]) for ident in waived)
         unreached[file] = missed
-        bits = [count for ident, count in toggles.items() if ident[0] == file]
+        bits = [count for ident, count in merged_toggles.items() if ident[0] == file]
         toggled = sum(1 for count in bits if count > 0)
         line_pct = 100.0 * hit / len(mine) if mine else 100.0
         toggle_pct = 100.0 * toggled / len(bits) if bits else 100.0
@@ -177,6 +180,10 @@ def main():
           f"{totals[3]:>7} / {totals[4]:<6} {toggle_total:9.1f}")
     for file in rtl_files:
         if file in files:
+            continue
+        text = (ROOT / file).read_text() if (ROOT / file).exists() else ""
+        if re.search(r"^\s*package\s", text, re.M) and not re.search(r"^\s*module\s", text, re.M):
+            print(f"note: {file} is a package, in which Verilator places no points")
             continue
         if (file, 0) in excluded:
             used_exclusions.add((file, 0))

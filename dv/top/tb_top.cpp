@@ -1044,6 +1044,19 @@ int testRunConstants(Bench& bench) {
 // Main
 // =============================================================================
 
+// Coverage data is written while the model is alive, one file per process
+// because the agreement script starts several runs at once. A run with no model
+// still writes a file, so every run leaves one.
+void writeCoverage(VerilatedContext* context) {
+#if VM_COVERAGE
+  if (const char* dir = std::getenv("GV_COVERAGE_DIR"))
+    context->coverageFilename(std::string(dir) + "/top_" + std::to_string(getpid()) + ".dat");
+  context->coveragep()->write();
+#else
+  (void)context;
+#endif
+}
+
 int main(int argc, char** argv) {
   using namespace gvtb;
   Options o;
@@ -1080,6 +1093,9 @@ int main(int argc, char** argv) {
     return 1;
   }
   if (o.test == "selftest") {
+    auto context = std::make_unique<VerilatedContext>();
+    context->commandArgs(argc, argv);
+    writeCoverage(context.get());
     std::printf("TEST PASSED\n");
     return 0;
   }
@@ -1116,13 +1132,7 @@ int main(int argc, char** argv) {
     return 1;
   }
 
-#if VM_COVERAGE
-  // Coverage data is written while the model is alive, one file per process
-  // because the agreement script starts several runs at once
-  if (const char* dir = std::getenv("GV_COVERAGE_DIR"))
-    context->coverageFilename(std::string(dir) + "/top_" + std::to_string(getpid()) + ".dat");
-  context->coveragep()->write();
-#endif
+  writeCoverage(context.get());
   std::printf("TEST PASSED\n");
   return 0;
 }
