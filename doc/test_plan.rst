@@ -193,7 +193,204 @@ while freezing and while frozen, and check every refusal. The minimum build
 runs the rate counters (``rate_min``) and the refusals of the spy window and
 SPY_CTRL without the spy buffer (``spy_min``).
 
-4. Not covered
+4. Coverage
+===========
+
+4.1 Method
+----------
+
+``make coverage`` builds every unit testbench and both top-level harness builds
+with Verilator line, branch, toggle and user coverage, and runs exactly the tests
+of ``make test`` with the same pass rules: random initial state, assertions on,
+TEST PASSED on the last line, and the run time-out. Each run writes its own data
+file, and the data of every unit and top-level run is merged with
+``verilator_coverage --write``. ``dv/scripts/coverage_report.py`` then reads the
+merged file and prints, for each RTL file, its line and branch points and its
+toggle points, followed by the points that no test reaches, the ports and
+registers with bits that never toggle, and every cover point with its hit count.
+``make ci`` runs ``make coverage`` in place of ``make test``.
+
+The check fails when any test fails, when the data file is missing or holds a line
+that cannot be parsed, when a module file of the RTL file list has no points, when
+a cover point has no hit or a required cover point is missing from the data, or
+when an RTL file is below 90% of its line and branch points and not every point
+it misses is listed in ``dv/coverage/exclusions.txt``. Each exclusion gives its
+reason, which is either a build option that leaves the code out or the proof that
+it cannot be reached. Toggle coverage is reported and not gated.
+
+Verilator counts a line point for each block of statements and a branch point
+for each arm of an if, a case item and a conditional operator, so the line
+figures include branches. Every point is counted once over all instances,
+parameter sets and builds. Verilator places no points in packages, so the
+package functions (the CRC, the record beats and the key helpers) are measured
+only through the tests of their callers. The constructors that register the
+points are compiled without optimization and the evaluation at -O2, because the
+harness build otherwise takes several times longer.
+
+4.2 Results per file
+--------------------
+
+The figures below were measured on the coverage builds of 4.1, but not by one
+complete ``make coverage`` run. That run was made on a shared machine at a load
+average of about 30 on 8 cores, where the 32-lane harness build took 26 minutes
+(largest compiler process 0.92 GB, four in parallel) and then timed out at the
+30-minute build limit of the second run, the unit builds took 1 to 8 minutes
+each (at most 0.55 GB), and the 100-event ``powerup`` run took 72 to 227 s. The
+harness build was then finished by hand from the same generated sources. The
+figures merge every unit run of ``make test`` with these top-level runs of the
+default build: ``physics_skewed``, ``powerup``, ``swap_cancel``. The other top-level runs, the minimum build and
+the agreement test are not in them. Line % counts excluded points as missed.
+
+The line and toggle figures of each RTL file are listed below.
+
+============================  ===========  =======  ========  =============  ========
+File                          Line points   Line %  Excluded  Toggle points  Toggle %
+============================  ===========  =======  ========  =============  ========
+common/gv_delay.sv                  6 / 6    100.0         0      372 / 374      99.5
+common/gv_ram_1r1w.sv               6 / 6    100.0         0      802 / 802     100.0
+common/gv_ram_1rw.sv                5 / 5    100.0         0      220 / 220     100.0
+gv_csr.sv                       129 / 129    100.0         0    3120 / 3330      93.7
+gv_csr_counters.sv                13 / 13    100.0         0    1090 / 1090     100.0
+gv_csr_decode.sv                  42 / 42    100.0         0      362 / 362     100.0
+gv_feat.sv                        35 / 35    100.0         0      969 / 988      98.1
+gv_final.sv                       72 / 72    100.0         0    7731 / 8034      96.2
+gv_lane_rx.sv                     77 / 77    100.0         0    1278 / 1284      99.5
+gv_lane_tables.sv                 35 / 35    100.0         0    1768 / 1794      98.6
+gv_link_align.sv                  41 / 41    100.0         0      874 / 874     100.0
+gv_mass_term.sv                   15 / 16     93.8         1      574 / 604      95.0
+gv_menu.sv                        35 / 35    100.0         0  29864 / 29864     100.0
+gv_model_bank.sv                  72 / 72    100.0         0    7889 / 7976      98.9
+gv_pair.sv                        14 / 14    100.0         0      112 / 112     100.0
+gv_pair_mass.sv                   29 / 29    100.0         0      778 / 780      99.7
+gv_rate.sv                        16 / 16    100.0         0      728 / 728     100.0
+gv_readout.sv                     50 / 50    100.0         0    1664 / 1668      99.8
+gv_score.sv                       14 / 21     66.7         7  63780 / 64674      98.6
+gv_sort.sv                        23 / 40     57.5        17  24818 / 25306      98.1
+gv_spy.sv                         59 / 59    100.0         0      752 / 752     100.0
+gv_swap.sv                        33 / 33    100.0         0      426 / 426     100.0
+gv_top.sv                           2 / 2    100.0         0    3777 / 4028      93.8
+gv_tree_lane.sv                   46 / 46    100.0         0    1822 / 1842      98.9
+gv_unpack.sv                      13 / 22     59.1         9    7494 / 7494     100.0
+Total                           882 / 916     96.3        34  163064 / 165406      98.6
+============================  ===========  =======  ========  =============  ========
+
+4.3 Lines that no test reaches
+------------------------------
+
+The line and branch points that no test reaches are listed below, each with the
+reason it is excluded. Every one is also in ``dv/coverage/exclusions.txt``.
+
+=============================  ==============================================================
+Points                         Reason
+=============================  ==============================================================
+gv_sort.sv 28 to 58            Constant functions group_size, group_base, group_lead and
+                               group_lead0. They are called only in localparam declarations
+                               of the generate blocks, which are evaluated at elaboration.
+gv_score.sv 33 to 65           Constant functions acc_width, level_rows, tree_depth and
+                               level_offset, called only for ACC_W, DEPTH, ROWS, LAST and the
+                               genvar localparams of the carry-save tree
+gv_unpack.sv 19 to 23          Constant function slot_type, called only for the genvar
+                               localparam SLOT_TYPE
+gv_mass_term.sv 28             Segment guard. In the sinh instance the 7-bit segment number
+                               is always below SEGS = 128. In the sin instance the argument
+                               is the wrapped delta-phi, at most 2048 LSB, so the segment
+                               number is at most 64, below SEGS = 65. The equivalence proof
+                               of mutant M31 shows the same bound.
+=============================  ==============================================================
+
+Every other line and branch point of the RTL is reached.
+
+4.4 Signals that never toggle
+-----------------------------
+
+The ports and registers with bits that never rose and fell in the runs of 4.2
+are listed below. Bits of the same signal are summed over its instances and
+parameter sets.
+
+==================  ============================  ================
+Unit                Signal                        Bits not toggled
+==================  ============================  ================
+gv_delay            i_data[]                      1 of 52
+gv_final            i_veto_mask[]                 1 of 64
+gv_lane_tables      i_rd_addr[][]                 5 of 48
+gv_model_bank       base_r[][][]                  22 of 192
+gv_model_bank       g_lane[].host_write_r         1 of 32
+gv_model_bank       i_rd_addr[][][]               21 of 192
+gv_model_bank       o_base[][][]                  22 of 192
+gv_readout          drops_r[]                     1 of 32
+gv_readout          o_drops[]                     1 of 32
+gv_top              i_apb_paddr[]                 2 of 20
+gv_top              i_daq_tready                  1 of 1
+gv_top              i_rst_n                       1 of 1
+gv_top              o_daq_busy                    never toggles
+gv_tree_lane        o_rd_addr[][]                 5 of 48
+==================  ============================  ================
+
+4.5 Cover points
+----------------
+
+The cover points are ``cover property`` statements in testbench modules under
+``dv/cover``, bound into the units with ``bind`` so that the RTL carries none of
+them. A point is named by its bound module and its label. Verilator merges the
+instances of a generate loop into one point, so points that must be told apart
+per lane, rule, beat, class or level are written out one by one. Every point in
+``dv/coverage/cover_points.txt`` must be in the data with at least one hit, and
+so must every point that the data holds.
+
+The cover points are listed below.
+
+================================  ============================================================
+Point                             Case
+================================  ============================================================
+gv_cover_align                    ``c_laneL_absent``, ``_crc``, ``_tag``, ``_skew``: each lane
+                                  flag on each lane L (0 to 7) at the aligned read
+gv_cover_lane_rx                  ``c_truncated``, ``c_orphan_word``, ``c_stray_frame``,
+                                  ``c_duplicate``: truncated, orphan, stray and duplicate frames
+                                  on any lane in a run
+gv_cover_lane_rx                  ``c_late_at_limit``: a lane good by a trailer checked at the
+                                  last edge before the read. ``c_late_past_limit``: a frame
+                                  still arriving at the read, with its trailer one clock later
+gv_cover_swap                     ``c_code_not_ahead``, ``_no_marker``, ``_busy``,
+                                  ``_not_armed``, ``_bad_cmd``: SWAP_STATUS.CODE taking each
+                                  refusal code
+gv_cover_swap                     ``c_arm``, ``c_commit``, ``c_cancel`` (by a SWAP_CTRL write),
+                                  ``c_run_disable_cancel``, ``c_drain_set``, ``c_drain_clear``
+gv_cover_csr                      ``c_table_refused`` (window access while armed or draining)
+                                  and ``c_table_served``
+gv_cover_csr                      Spy refusals: ``c_spy_read_running``,
+                                  ``c_spy_read_word_past`` (words 126 and 127),
+                                  ``c_spy_read_not_held``, ``c_spy_write``,
+                                  ``c_spy_ctrl_both``, ``c_spy_ctrl_neither``,
+                                  ``c_freeze_not_running``, ``c_release_not_frozen``, and a
+                                  served read ``c_spy_read_served``
+gv_cover_spy                      ``c_running_full`` (512 entries held while capturing),
+                                  ``c_freeze``, ``c_freezing_drain`` (FREEZING for more than
+                                  one clock), ``c_frozen_at_once``, ``c_frozen_after_drain``,
+                                  ``c_frozen_partial`` (frozen with fewer than 512 entries),
+                                  ``c_release``
+gv_cover_final                    ``c_prescale_pass_p1``, ``c_prescale_pass_p_above_1``,
+                                  ``c_prescale_held_back``: a fire passed at P = 1, passed at
+                                  P > 1, and held back at P > 1
+gv_cover_final                    ``c_ruleR_stop``: rule R (0 to 3) stopping a candidate.
+                                  ``c_rule_stop_w1``, ``c_rule_stop_w256``: a stop by a rule
+                                  with W = 1 and with W = 256
+gv_cover_final                    ``c_latency_natural``, ``c_latency_max``: a decision at
+                                  LATENCY 57 and at 255
+gv_cover_readout                  ``c_fifo_full``, ``c_drop``, ``c_busy_set``,
+                                  ``c_busy_clear``, and ``c_stall_beatB``: TVALID high with
+                                  TREADY low on beat B (0 to 2) of a record
+gv_cover_rate                     ``c_boundary``, and ``c_boundary_at_fire``: a boundary edge
+                                  that also counts a raw fire
+gv_cover_score                    ``c_classC_sum``, ``c_classC_last_tree``: a non-zero lane sum
+                                  and a non-zero last-tree leaf of class C (0 to 3).
+                                  ``c_saturate_high``, ``c_saturate_low``
+gv_cover_tree                     ``c_levelK_default_left``, ``_right``: the default direction
+                                  taken at level K (0 to 5), both ways
+gv_cover_menu                     ``c_score_ge_pass``, ``_fail``, ``c_score_lt_pass``,
+                                  ``_fail``, and the same four for feature cuts
+================================  ============================================================
+
+5. Not covered
 ==============
 
 Every part of the block is built and has unit and top-level tests. The checks
@@ -202,6 +399,5 @@ below are not run by any target.
 * The full-store rule of the alignment (interface section 5.1). With markers at
   least 8 clocks apart a lane never holds four frames, so legal traffic cannot
   reach it.
-* Line, branch and cover-point coverage, and formal proofs. The coverage and
-  formal targets do not exist yet.
+* Formal proofs. The formal target does not exist yet.
 * Simulation of the synthesized netlist, and layout.
