@@ -399,5 +399,7 @@ below are not run by any target.
 * The full-store rule of the alignment (interface section 5.1). With markers at
   least 8 clocks apart a lane never holds four frames, so legal traffic cannot
   reach it.
+* A complete ``make coverage`` run. The figures of 4.2 come from the unit runs
+  and part of the top-level runs, for the reason given there.
 * Formal proofs. The formal target does not exist yet.
 * Simulation of the synthesized netlist, and layout.
