@@ -238,7 +238,7 @@ average of about 30 on 8 cores, where the 32-lane harness build took 26 minutes
 each (at most 0.55 GB), and the 100-event ``powerup`` run took 72 to 227 s. The
 harness build was then finished by hand from the same generated sources. The
 figures merge every unit run of ``make test`` with these top-level runs of the
-default build: ``physics_skewed``, ``powerup``, ``swap_cancel``. The other top-level runs, the minimum build and
+default build: ``physics_saturate``, ``physics_skewed``, ``powerup``, ``rules_w1``, ``rules_w256``, ``spy_edges``, ``swap_cancel``. The other top-level runs, the minimum build and
 the agreement test are not in them. Line % counts excluded points as missed.
 
 The line and toggle figures of each RTL file are listed below.
@@ -246,32 +246,32 @@ The line and toggle figures of each RTL file are listed below.
 ============================  ===========  =======  ========  =============  ========
 File                          Line points   Line %  Excluded  Toggle points  Toggle %
 ============================  ===========  =======  ========  =============  ========
-common/gv_delay.sv                  6 / 6    100.0         0      372 / 374      99.5
+common/gv_delay.sv                  6 / 6    100.0         0      374 / 374     100.0
 common/gv_ram_1r1w.sv               6 / 6    100.0         0      802 / 802     100.0
 common/gv_ram_1rw.sv                5 / 5    100.0         0      220 / 220     100.0
 gv_csr.sv                       129 / 129    100.0         0    3120 / 3330      93.7
 gv_csr_counters.sv                13 / 13    100.0         0    1090 / 1090     100.0
 gv_csr_decode.sv                  42 / 42    100.0         0      362 / 362     100.0
 gv_feat.sv                        35 / 35    100.0         0      969 / 988      98.1
-gv_final.sv                       72 / 72    100.0         0    7731 / 8034      96.2
+gv_final.sv                       72 / 72    100.0         0    7927 / 8034      98.7
 gv_lane_rx.sv                     77 / 77    100.0         0    1278 / 1284      99.5
 gv_lane_tables.sv                 35 / 35    100.0         0    1768 / 1794      98.6
 gv_link_align.sv                  41 / 41    100.0         0      874 / 874     100.0
 gv_mass_term.sv                   15 / 16     93.8         1      574 / 604      95.0
 gv_menu.sv                        35 / 35    100.0         0  29864 / 29864     100.0
-gv_model_bank.sv                  72 / 72    100.0         0    7889 / 7976      98.9
+gv_model_bank.sv                  72 / 72    100.0         0    7896 / 7976      99.0
 gv_pair.sv                        14 / 14    100.0         0      112 / 112     100.0
-gv_pair_mass.sv                   29 / 29    100.0         0      778 / 780      99.7
+gv_pair_mass.sv                   29 / 29    100.0         0      780 / 780     100.0
 gv_rate.sv                        16 / 16    100.0         0      728 / 728     100.0
-gv_readout.sv                     50 / 50    100.0         0    1664 / 1668      99.8
+gv_readout.sv                     50 / 50    100.0         0    1668 / 1668     100.0
 gv_score.sv                       14 / 21     66.7         7  63780 / 64674      98.6
 gv_sort.sv                        23 / 40     57.5        17  24818 / 25306      98.1
 gv_spy.sv                         59 / 59    100.0         0      752 / 752     100.0
 gv_swap.sv                        33 / 33    100.0         0      426 / 426     100.0
-gv_top.sv                           2 / 2    100.0         0    3777 / 4028      93.8
+gv_top.sv                           2 / 2    100.0         0    3901 / 4028      96.8
 gv_tree_lane.sv                   46 / 46    100.0         0    1822 / 1842      98.9
 gv_unpack.sv                      13 / 22     59.1         9    7494 / 7494     100.0
-Total                           882 / 916     96.3        34  163064 / 165406      98.6
+Total                           882 / 916     96.3        34  163399 / 165406      98.8
 ============================  ===========  =======  ========  =============  ========
 
 4.3 Lines that no test reaches
@@ -303,24 +303,22 @@ Every other line and branch point of the RTL is reached.
 4.4 Signals that never toggle
 -----------------------------
 
-The ports and registers with bits that never rose and fell in the runs of 4.2
-are listed below. Bits of the same signal are summed over its instances and
-parameter sets.
+The ports and registers with bits that did not both rise and fall in the runs of
+4.2 are listed below. Bits of the same signal are summed over its instances and
+parameter sets. The node read addresses are declared at the width of the deepest
+level, so the upper bits of the shallow levels are constant zero. The two low
+APB address bits stay zero because these top-level runs make only word-aligned
+accesses (the register unit test makes the misaligned ones). The reset input
+starts low and rises once, and falls again only in the reset tests.
 
 ==================  ============================  ================
 Unit                Signal                        Bits not toggled
 ==================  ============================  ================
-gv_delay            i_data[]                      1 of 52
-gv_final            i_veto_mask[]                 1 of 64
 gv_lane_tables      i_rd_addr[][]                 5 of 48
-gv_model_bank       base_r[][][]                  22 of 192
-gv_model_bank       g_lane[].host_write_r         1 of 32
+gv_model_bank       base_r[][][]                  19 of 192
 gv_model_bank       i_rd_addr[][][]               21 of 192
-gv_model_bank       o_base[][][]                  22 of 192
-gv_readout          drops_r[]                     1 of 32
-gv_readout          o_drops[]                     1 of 32
+gv_model_bank       o_base[][][]                  19 of 192
 gv_top              i_apb_paddr[]                 2 of 20
-gv_top              i_daq_tready                  1 of 1
 gv_top              i_rst_n                       1 of 1
 gv_top              o_daq_busy                    never toggles
 gv_tree_lane        o_rd_addr[][]                 5 of 48
@@ -335,7 +333,8 @@ them. A point is named by its bound module and its label. Verilator merges the
 instances of a generate loop into one point, so points that must be told apart
 per lane, rule, beat, class or level are written out one by one. Every point in
 ``dv/coverage/cover_points.txt`` must be in the data with at least one hit, and
-so must every point that the data holds.
+so must every point that the data holds. In the runs of 4.2 every one of the 117 points
+is hit.
 
 The cover points are listed below.
 
