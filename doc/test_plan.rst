@@ -232,14 +232,19 @@ harness build otherwise takes several times longer.
 
 The figures below were measured on the coverage builds of 4.1, but not by one
 complete ``make coverage`` run. That run was made on a shared machine at a load
-average of about 30 on 8 cores, where the 32-lane harness build took 26 minutes
-(largest compiler process 0.92 GB, four in parallel) and then timed out at the
-30-minute build limit of the second run, the unit builds took 1 to 8 minutes
-each (at most 0.55 GB), and the 100-event ``powerup`` run took 72 to 227 s. The
-harness build was then finished by hand from the same generated sources. The
-figures merge every unit run of ``make test`` with these top-level runs of the
-default build: ``physics_saturate``, ``physics_skewed``, ``powerup``, ``rules_w1``, ``rules_w256``, ``spy_edges``, ``swap_cancel``. The other top-level runs, the minimum build and
-the agreement test are not in them. Line % counts excluded points as missed.
+average of about 30 on 8 cores. There the unit builds took 1 to 8 minutes each
+(at most 0.55 GB in one process) and every unit run passed. The minimum-build
+harness took 28 minutes (0.70 GB), and all eight of its runs passed. The 32-lane
+harness build took 26 minutes (0.92 GB, four compiler processes in parallel) in
+a first run and timed out at the 30-minute build limit in the complete run, so
+its runs were not made there. It was then finished by hand from the same
+generated sources, and these of its runs were made on it, each passing:
+``degraded_heavy``, ``latency_255_daq_block``, ``physics_saturate``,
+``physics_skewed``, ``powerup``, ``rules_all4``, ``rules_w1``, ``rules_w256``,
+``spy_edges``, ``swap_cancel``, ``swap_disable``. The other runs of the default
+build, and the agreement test, are not in the figures. Top-level runs were slow
+on the loaded machine (the 100-event ``powerup`` run took 72 to 227 s). Line %
+counts excluded points as missed.
 
 The line and toggle figures of each RTL file are listed below.
 
@@ -249,17 +254,17 @@ File                          Line points   Line %  Excluded  Toggle points  Tog
 common/gv_delay.sv                  6 / 6    100.0         0      374 / 374     100.0
 common/gv_ram_1r1w.sv               6 / 6    100.0         0      802 / 802     100.0
 common/gv_ram_1rw.sv                5 / 5    100.0         0      220 / 220     100.0
-gv_csr.sv                       129 / 129    100.0         0    3120 / 3330      93.7
+gv_csr.sv                       129 / 129    100.0         0    3122 / 3332      93.7
 gv_csr_counters.sv                13 / 13    100.0         0    1090 / 1090     100.0
 gv_csr_decode.sv                  42 / 42    100.0         0      362 / 362     100.0
 gv_feat.sv                        35 / 35    100.0         0      969 / 988      98.1
-gv_final.sv                       72 / 72    100.0         0    7927 / 8034      98.7
+gv_final.sv                       72 / 72    100.0         0    8005 / 8034      99.6
 gv_lane_rx.sv                     77 / 77    100.0         0    1278 / 1284      99.5
 gv_lane_tables.sv                 35 / 35    100.0         0    1768 / 1794      98.6
 gv_link_align.sv                  41 / 41    100.0         0      874 / 874     100.0
 gv_mass_term.sv                   15 / 16     93.8         1      574 / 604      95.0
 gv_menu.sv                        35 / 35    100.0         0  29864 / 29864     100.0
-gv_model_bank.sv                  72 / 72    100.0         0    7896 / 7976      99.0
+gv_model_bank.sv                  72 / 72    100.0         0    7906 / 7976      99.1
 gv_pair.sv                        14 / 14    100.0         0      112 / 112     100.0
 gv_pair_mass.sv                   29 / 29    100.0         0      780 / 780     100.0
 gv_rate.sv                        16 / 16    100.0         0      728 / 728     100.0
@@ -268,10 +273,10 @@ gv_score.sv                       14 / 21     66.7         7  63780 / 64674     
 gv_sort.sv                        23 / 40     57.5        17  24818 / 25306      98.1
 gv_spy.sv                         59 / 59    100.0         0      752 / 752     100.0
 gv_swap.sv                        33 / 33    100.0         0      426 / 426     100.0
-gv_top.sv                           2 / 2    100.0         0    3901 / 4028      96.8
+gv_top.sv                           2 / 2    100.0         0    3935 / 4028      97.7
 gv_tree_lane.sv                   46 / 46    100.0         0    1822 / 1842      98.9
 gv_unpack.sv                      13 / 22     59.1         9    7494 / 7494     100.0
-Total                           882 / 916     96.3        34  163399 / 165406      98.8
+Total                           882 / 916     96.3        34  163523 / 165408      98.9
 ============================  ===========  =======  ========  =============  ========
 
 4.3 Lines that no test reaches
@@ -315,12 +320,11 @@ starts low and rises once, and falls again only in the reset tests.
 Unit                Signal                        Bits not toggled
 ==================  ============================  ================
 gv_lane_tables      i_rd_addr[][]                 5 of 48
-gv_model_bank       base_r[][][]                  19 of 192
+gv_model_bank       base_r[][][]                  14 of 192
 gv_model_bank       i_rd_addr[][][]               21 of 192
-gv_model_bank       o_base[][][]                  19 of 192
+gv_model_bank       o_base[][][]                  14 of 192
 gv_top              i_apb_paddr[]                 2 of 20
 gv_top              i_rst_n                       1 of 1
-gv_top              o_daq_busy                    never toggles
 gv_tree_lane        o_rd_addr[][]                 5 of 48
 ==================  ============================  ================
 
