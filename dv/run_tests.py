@@ -6,15 +6,18 @@
 import argparse
 import os
 import re
+import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "test"
+COVER_BUILD = ROOT / "build" / "coverage"
 RTL_F = "rtl/gv.f"
 ASAP7_F = "rtl/gv_asap7.f"
 WAIVERS = "rtl/lint/verilator.vlt"
@@ -29,6 +32,17 @@ VERILATOR_COMMON = [
     "-Wno-lint", "-Wno-style",
 ]
 
+# Coverage builds add line, toggle and user cover points and the bound cover
+# modules. Each run writes its own data file, merged after the last run.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-toggle", "--coverage-user"]
+COVER_SOURCES = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "cover").glob("*.sv"))
+TIME = "/usr/bin/time"
+
+# The constructors that register every coverage point are megabytes of straight
+# code, so they are compiled without optimization, and the evaluation at -O2.
+# The harness's own -O2 is dropped from its flags, where it would override both.
+COVER_MAKEFLAGS = ["-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
+
 # Verilator's own closing report, printed after the testbench's last line
 SIM_TRAILER = re.compile(r"^- (\S+:\d+: (Second )?[Vv]erilog \$finish|S i m u l a t i o n|Verilator: )")
 
@@ -40,6 +54,8 @@ class Run:
         self.cmd = cmd
         self.build = build
         self.log = build.dir / f"run_{label.replace(' ', '_')}.log"
+        self.env = None
+        self.coverage = None
 
 
 class Build:
@@ -63,11 +79,11 @@ def read_list(path):
     return lines
 
 
-def run_command(cmd, log, timeout):
+def run_command(cmd, log, timeout, env=None):
     """Run cmd from the repository root into log. Returns (exit code, timed out)."""
     with open(log, "w") as out:
         proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                stdin=subprocess.DEVNULL, start_new_session=True)
+                                stdin=subprocess.DEVNULL, start_new_session=True, env=env)
         try:
             return proc.wait(timeout=timeout), False
         except subprocess.TimeoutExpired:
@@ -99,18 +115,21 @@ def extra_args(path):
     return args
 
 
-def unit_tests(builds, runs):
+def unit_tests(builds, runs, coverage):
+    build_root = COVER_BUILD if coverage else BUILD
     for tb_dir in sorted((ROOT / "dv" / "unit").glob("*/")):
         name = tb_dir.name
         tb = tb_dir / f"tb_{name}.sv"
         if not tb.exists():
             continue
-        out = BUILD / name
+        out = build_root / name
         cmd = VERILATOR_COMMON + [
             "--binary", "--timing", "--timescale", "1ns/1ps", "-j", "2",
             "-f", RTL_F, WAIVERS,
         ]
         cmd += extra_args(tb_dir / "extra.f")
+        if coverage:
+            cmd += COVERAGE_FLAGS + COVER_SOURCES
         cmd += [str(tb.relative_to(ROOT)), "--top-module", f"tb_{name}",
                 "-Mdir", str(out), "-o", f"tb_{name}"]
         build = Build(name, out, cmd)
@@ -119,15 +138,20 @@ def unit_tests(builds, runs):
         for seed in seeds:
             if not seed.isdigit():
                 raise SystemExit(f"error: {tb_dir}/seeds.txt: bad seed '{seed}'")
-            runs.append(Run(name, f"{name} seed={seed}",
-                            [str(out / f"tb_{name}"), "+verilator+rand+reset+2",
-                             f"+verilator+seed+{seed}", f"+seed={seed}", "+verilator+quiet"],
-                            build))
+            run = Run(name, f"{name} seed={seed}",
+                      [str(out / f"tb_{name}"), "+verilator+rand+reset+2",
+                       f"+verilator+seed+{seed}", f"+seed={seed}", "+verilator+quiet"],
+                      build)
+            if coverage:
+                run.coverage = build_root / "data" / f"{name}_seed{seed}"
+                run.cmd.append(f"+verilator+coverage+file+{run.coverage / 'coverage.dat'}")
+            runs.append(run)
 
 
-def top_tests(builds, runs, listing):
+def top_tests(builds, runs, listing, coverage):
     if not listing.exists():
         return
+    build_root = COVER_BUILD if coverage else BUILD
     harness = {}
     for line in read_list(listing):
         fields = line.split()
@@ -135,14 +159,14 @@ def top_tests(builds, runs, listing):
             raise SystemExit(f"error: {listing.relative_to(ROOT)}: bad line '{line}'")
         name, build_name, args = fields[0], fields[1], fields[2:]
         if build_name not in harness:
-            out = BUILD / f"top_{build_name}"
+            out = build_root / f"top_{build_name}"
             sources = sorted((ROOT / "dv" / "top").glob("*.cpp"))
             sources += sorted((ROOT / "dv" / "top" / "model").glob("*.cpp"))
             params = BUILD_PARAMS[build_name]
             # The harness runs the RAM wrappers on the ASAP7 macro models
             cmd = VERILATOR_COMMON + [
                 "--cc", "--exe", "--build", "-j", "4",
-                "-CFLAGS", "-O2 -std=c++17",
+                "-CFLAGS", "-std=c++17" if coverage else "-O2 -std=c++17",
                 "-CFLAGS", f"-I{ROOT / 'dv' / 'top'} -I{ROOT / 'dv' / 'top' / 'model'}",
                 "-DGV_ASAP7", "-f", ASAP7_F,
                 "-f", RTL_F, WAIVERS, "--top-module", "gv_top",
@@ -152,22 +176,35 @@ def top_tests(builds, runs, listing):
             for key, value in params.items():
                 cmd += [f"-G{key}={value}", "-CFLAGS", f"-DGV_{key}={value}"]
             cmd += [str(src.relative_to(ROOT)) for src in sources]
+            if coverage:
+                cmd += COVERAGE_FLAGS + COVER_SOURCES + COVER_MAKEFLAGS
             harness[build_name] = Build(f"top_{build_name}", out, cmd)
             builds.append(harness[build_name])
         build = harness[build_name]
-        runs.append(Run(name, name, [str(build.dir / "Vgv_top")] + args
-                        + ["+verilator+rand+reset+2"], build))
+        run = Run(name, name, [str(build.dir / "Vgv_top")] + args + ["+verilator+rand+reset+2"], build)
+        if coverage:
+            set_coverage_dir(run, build_root / "data" / name)
+        runs.append(run)
 
 
-def agreement_test(builds, runs, scale):
+def set_coverage_dir(run, directory):
+    """The harness writes one data file per process into GV_COVERAGE_DIR."""
+    run.coverage = directory
+    run.env = dict(os.environ, GV_COVERAGE_DIR=str(directory))
+
+
+def agreement_test(builds, runs, scale, coverage):
     """Float64 agreement of the accept bits, on the default build's harness."""
     build = next((b for b in builds if b.name == "top_default"), None)
     if build is None:
         raise SystemExit("error: the agreement test needs the default top-level build")
-    out = ROOT / "build" / "agreement" / scale
-    runs.append(Run("agreement", "agreement",
-                    [sys.executable, "dv/scripts/agreement.py", "--harness", str(build.dir / "Vgv_top"),
-                     "--scale", scale, "--out", str(out)], build))
+    out = ROOT / "build" / ("coverage" if coverage else "agreement") / scale
+    run = Run("agreement", "agreement",
+              [sys.executable, "dv/scripts/agreement.py", "--harness", str(build.dir / "Vgv_top"),
+               "--scale", scale, "--out", str(out)], build)
+    if coverage:
+        set_coverage_dir(run, COVER_BUILD / "data" / "agreement")
+    runs.append(run)
 
 
 # =============================================================================
@@ -181,7 +218,13 @@ def main():
                         help="run the long top-level tests of dv/top/tests_full.txt only")
     parser.add_argument("--agreement", choices=["quick", "full"], default="quick",
                         help="event count of the float64 agreement test")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, toggle and user coverage into build/coverage and "
+                             "merge every run's data into build/coverage/coverage.dat")
     opts = parser.parse_args()
+    if opts.coverage and opts.full:
+        parser.error("--coverage runs the tests of make test, not --full")
+    started = time.monotonic()
 
     jobs = int(os.environ.get("JOBS", "4"))
     timeout = float(os.environ.get("TEST_TIMEOUT", "900"))
@@ -189,12 +232,12 @@ def main():
 
     builds, runs = [], []
     if not opts.full:
-        unit_tests(builds, runs)
+        unit_tests(builds, runs, opts.coverage)
     unit_count = len(runs)
     listing = "tests_full.txt" if opts.full else "tests.txt"
-    top_tests(builds, runs, ROOT / "dv" / "top" / listing)
+    top_tests(builds, runs, ROOT / "dv" / "top" / listing, opts.coverage)
     if not opts.full:
-        agreement_test(builds, runs, opts.agreement)
+        agreement_test(builds, runs, opts.agreement, opts.coverage)
     print(f"{unit_count} unit runs, {len(runs) - unit_count} top runs")
     unit_names = {run.test for run in runs[:unit_count]}
     top_names = [run.test for run in runs[unit_count:]]
@@ -225,32 +268,33 @@ def main():
             print("error: dv/top/prepare.py failed")
             return 1
 
-    # Builds
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {}
-        for build in builds:
-            build.dir.mkdir(parents=True, exist_ok=True)
-            futures[pool.submit(run_command, build.cmd, build.dir / "build.log", timeout)] = build
-        for future in as_completed(futures):
-            build = futures[future]
-            code, timed_out = future.result()
-            build.ok = code == 0 and not timed_out
-            if timed_out:
-                build.message = "build timed out"
-            elif code != 0:
-                build.message = f"build failed ({code})"
-            state = "ok" if build.ok else build.message
-            print(f"BUILD  {build.name}: {state}  [{(build.dir / 'build.log').relative_to(ROOT)}]",
-                  flush=True)
-
-    # Runs
+    # Builds and runs share one pool, and each build's runs start as soon as
+    # it is done. Top-level harness builds take several GB each, so they run
+    # one at a time, the first ahead of the unit builds and the rest after.
     results = {}
+    top_lock = threading.Lock()
+    top_builds = [build for build in builds if build.name.startswith("top_")]
+    builds = top_builds[:1] + [b for b in builds if b not in top_builds] + top_builds[1:]
+
+    def make(build):
+        build.dir.mkdir(parents=True, exist_ok=True)
+        cmd = build.cmd
+        if opts.coverage:
+            cmd = [TIME, "-v", "-o", str(build.dir / "time.txt")] + cmd
+        limit = timeout * 2 if opts.coverage else timeout
+        if build in top_builds:
+            with top_lock:
+                return run_command(cmd, build.dir / "build.log", limit)
+        return run_command(cmd, build.dir / "build.log", limit)
 
     def execute(run):
         if not run.build.ok:
             return False, run.build.message, 0.0
         start = time.monotonic()
-        code, timed_out = run_command(run.cmd, run.log, timeout)
+        if run.coverage is not None:
+            shutil.rmtree(run.coverage, ignore_errors=True)
+            run.coverage.mkdir(parents=True)
+        code, timed_out = run_command(run.cmd, run.log, timeout, run.env)
         elapsed = time.monotonic() - start
         if timed_out:
             return False, f"timed out after {timeout:.0f} s", elapsed
@@ -258,29 +302,93 @@ def main():
             return False, f"exit status {code}", elapsed
         if "TEST PASSED" not in last_line(run.log):
             return False, "no TEST PASSED on the last line", elapsed
+        if run.coverage is not None and not list(run.coverage.glob("*.dat")):
+            return False, "no coverage data written", elapsed
         return True, "", elapsed
 
+    def report_build(build, code, timed_out):
+        build.ok = code == 0 and not timed_out
+        if timed_out:
+            build.message = "build timed out"
+        elif code != 0:
+            build.message = f"build failed ({code})"
+        state = "ok" if build.ok else build.message
+        if opts.coverage and build.ok:
+            state += f" ({resources(build.dir / 'time.txt')})"
+        print(f"BUILD  {build.name}: {state}  [{(build.dir / 'build.log').relative_to(ROOT)}]",
+              flush=True)
+
+    def report_run(run, passed, reason, elapsed):
+        xfail = run.test in known
+        if passed:
+            state = "XPASS" if xfail else "PASS"
+        else:
+            state = "XFAIL" if xfail else "FAIL"
+        results[run.label] = state
+        detail = f"  {reason}" if reason else ""
+        log = run.log if run.log.exists() else run.build.dir / "build.log"
+        print(f"{state:5}  {run.label} ({elapsed:.1f} s){detail}  [{log.relative_to(ROOT)}]",
+              flush=True)
+
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(execute, run): run for run in runs}
-        for future in as_completed(futures):
-            run = futures[future]
-            passed, reason, elapsed = future.result()
-            xfail = run.test in known
-            if passed:
-                state = "XPASS" if xfail else "PASS"
-            else:
-                state = "XFAIL" if xfail else "FAIL"
-            results[run.label] = state
-            detail = f"  {reason}" if reason else ""
-            log = run.log if run.log.exists() else run.build.dir / "build.log"
-            print(f"{state:5}  {run.label} ({elapsed:.1f} s){detail}  [{log.relative_to(ROOT)}]",
-                  flush=True)
+        pending = {pool.submit(make, build): build for build in builds}
+        while pending:
+            done, _ = wait(pending, return_when=FIRST_COMPLETED)
+            for future in done:
+                item = pending.pop(future)
+                if isinstance(item, Build):
+                    report_build(item, *future.result())
+                    for run in runs:
+                        if run.build is item:
+                            pending[pool.submit(execute, run)] = run
+                else:
+                    report_run(item, *future.result())
 
     counts = {state: list(results.values()).count(state)
               for state in ("PASS", "FAIL", "XFAIL", "XPASS")}
     print(f"{counts['XFAIL']} xfail, {counts['XPASS']} xpass")
     print(f"{counts['PASS'] + counts['XPASS']} passed, {counts['FAIL']} failed")
+    if opts.coverage and not merge_coverage(runs):
+        return 1
+    if opts.coverage:
+        print(f"coverage run took {time.monotonic() - started:.0f} s")
     return 1 if counts["FAIL"] else 0
+
+
+# =============================================================================
+# Coverage
+# =============================================================================
+
+def resources(path):
+    """Wall time and peak resident memory of a build, from /usr/bin/time -v."""
+    text = path.read_text() if path.exists() else ""
+    wall = re.search(r"Elapsed \(wall clock\) time.*: (\S+)", text)
+    peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    if not wall or not peak:
+        return "no time report"
+    return f"{wall.group(1)} wall, peak {int(peak.group(1)) / 1e6:.2f} GB"
+
+
+def merge_coverage(runs):
+    """Merge the data files of every run into build/coverage/coverage.dat."""
+    files = []
+    for run in runs:
+        if run.coverage is not None:
+            files += sorted(str(p) for p in run.coverage.glob("*.dat"))
+    merged = COVER_BUILD / "coverage.dat"
+    if merged.exists():
+        merged.unlink()
+    if not files:
+        print("error: no coverage data to merge")
+        return False
+    result = subprocess.run(["verilator_coverage", "--write", str(merged)] + files,
+                            cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0 or not merged.exists():
+        print(result.stdout + result.stderr)
+        print("error: verilator_coverage could not merge the coverage data")
+        return False
+    print(f"merged {len(files)} coverage data files into {merged.relative_to(ROOT)}")
+    return True
 
 
 if __name__ == "__main__":

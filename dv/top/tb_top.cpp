@@ -24,6 +24,11 @@
 #include "model/model_selftest.h"
 #include "rule_check.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include <unistd.h>
+
+#include "verilated_cov.h"
+#endif
 
 #ifndef GV_TREE_LANES
 #define GV_TREE_LANES 32
@@ -1082,6 +1087,19 @@ int testRunConstants(Bench& bench) {
 // Main
 // =============================================================================
 
+// Coverage data is written while the model is alive, one file per process
+// because the agreement script starts several runs at once. A run with no model
+// still writes a file, so every run leaves one.
+void writeCoverage(VerilatedContext* context) {
+#if VM_COVERAGE
+  if (const char* dir = std::getenv("GV_COVERAGE_DIR"))
+    context->coverageFilename(std::string(dir) + "/top_" + std::to_string(getpid()) + ".dat");
+  context->coveragep()->write();
+#else
+  (void)context;
+#endif
+}
+
 int main(int argc, char** argv) {
   using namespace gvtb;
   Options o;
@@ -1118,6 +1136,9 @@ int main(int argc, char** argv) {
     return 1;
   }
   if (o.test == "selftest") {
+    auto context = std::make_unique<VerilatedContext>();
+    context->commandArgs(argc, argv);
+    writeCoverage(context.get());
     std::printf("TEST PASSED\n");
     return 0;
   }
@@ -1153,6 +1174,8 @@ int main(int argc, char** argv) {
     std::printf("unknown test \"%s\"\nTEST FAILED\n", o.test.c_str());
     return 1;
   }
+
+  writeCoverage(context.get());
   std::printf("TEST PASSED\n");
   return 0;
 }
