@@ -64,7 +64,7 @@ check-top: check-files
 	  exit 1; \
 	fi
 
-lint: check-tables $(addprefix lint-build-,$(BUILDS))
+lint: check-tables format-check $(addprefix lint-build-,$(BUILDS))
 
 # The generated table package must match its generator
 check-tables:

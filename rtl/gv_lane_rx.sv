@@ -5,25 +5,25 @@
 module gv_lane_rx
   import gv_pkg::*;
 #(
-    parameter int unsigned LANE = 0
+  parameter int unsigned LANE = 0
 ) (
-    input  logic                                           i_clk,
-    input  logic                                           i_rst_n,
-    input  logic                                           i_run_en,
-    input  logic                                           i_valid,
-    input  logic                                           i_start,
-    input  logic        [     LANE_W-1:0]                  i_data,
-    // Entries opened now, open to the checked trailer, read at the next edge, read now
-    input  logic        [OPEN_EVENTS-1:0]                  i_ev_alloc,
-    input  logic        [OPEN_EVENTS-1:0]                  i_ev_open,
-    input  logic        [OPEN_EVENTS-1:0][      TAG_W-1:0] i_ev_tag,
-    input  logic        [OPEN_EVENTS-1:0][OPEN_EVENTS-1:0] i_ev_older,
-    input  logic        [OPEN_EVENTS-1:0]                  i_ev_last,
-    input  logic        [OPEN_EVENTS-1:0]                  i_ev_read,
-    output logic                                           o_good,
-    output lane_flags_t                                    o_flags,
-    output logic        [  OBJ_WORDS-1:0][     LANE_W-1:0] o_words,
-    output logic        [     N_LCNT-1:0]                  o_inc
+  input  logic                                           i_clk,
+  input  logic                                           i_rst_n,
+  input  logic                                           i_run_en,
+  input  logic                                           i_valid,
+  input  logic                                           i_start,
+  input  logic        [     LANE_W-1:0]                  i_data,
+  // Entries opened now, open to the checked trailer, read at the next edge, read now
+  input  logic        [OPEN_EVENTS-1:0]                  i_ev_alloc,
+  input  logic        [OPEN_EVENTS-1:0]                  i_ev_open,
+  input  logic        [OPEN_EVENTS-1:0][      TAG_W-1:0] i_ev_tag,
+  input  logic        [OPEN_EVENTS-1:0][OPEN_EVENTS-1:0] i_ev_older,
+  input  logic        [OPEN_EVENTS-1:0]                  i_ev_last,
+  input  logic        [OPEN_EVENTS-1:0]                  i_ev_read,
+  output logic                                           o_good,
+  output lane_flags_t                                    o_flags,
+  output logic        [  OBJ_WORDS-1:0][     LANE_W-1:0] o_words,
+  output logic        [     N_LCNT-1:0]                  o_inc
 );
 
   // ===========================================================================

@@ -5,24 +5,24 @@
 module gv_lane_tables
   import gv_pkg::*;
 #(
-    parameter bit MULTICLASS_EN = 1'b1
+  parameter bit MULTICLASS_EN = 1'b1
 ) (
-    input  logic                                                         i_clk,
-    input  logic                                                         i_rst_n,
-    input  logic      [     LEVELS-1:0]                                  i_rd_en,
-    input  logic      [     LEVELS-1:0]                                  i_rd_bank,
-    input  logic      [     LEVELS-1:0][   NODE_ADDR_W-1:0]              i_rd_addr,
-    output node_t     [     LEVELS-1:0]                                  o_rd_node,
-    output leaf_row_t                                                    o_rd_leaf,
-    output logic      [            1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] o_class,
-    input  logic      [     LEVELS-1:0]                                  i_host_node_en,
-    input  logic                                                         i_host_leaf_en,
-    input  logic                                                         i_host_class_en,
-    input  logic                                                         i_host_write,
-    input  logic                                                         i_host_bank,
-    input  logic      [NODE_ADDR_W-1:0]                                  i_host_addr,
-    input  logic      [           31:0]                                  i_host_wdata,
-    output logic      [           31:0]                                  o_host_rdata
+  input  logic                                                         i_clk,
+  input  logic                                                         i_rst_n,
+  input  logic      [     LEVELS-1:0]                                  i_rd_en,
+  input  logic      [     LEVELS-1:0]                                  i_rd_bank,
+  input  logic      [     LEVELS-1:0][   NODE_ADDR_W-1:0]              i_rd_addr,
+  output node_t     [     LEVELS-1:0]                                  o_rd_node,
+  output leaf_row_t                                                    o_rd_leaf,
+  output logic      [            1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] o_class,
+  input  logic      [     LEVELS-1:0]                                  i_host_node_en,
+  input  logic                                                         i_host_leaf_en,
+  input  logic                                                         i_host_class_en,
+  input  logic                                                         i_host_write,
+  input  logic                                                         i_host_bank,
+  input  logic      [NODE_ADDR_W-1:0]                                  i_host_addr,
+  input  logic      [           31:0]                                  i_host_wdata,
+  output logic      [           31:0]                                  o_host_rdata
 );
 
   localparam int unsigned NODE_W = $bits(node_t);
@@ -109,15 +109,15 @@ module gv_lane_tables
       // The tree read wins the port. The host never addresses a bank that events
       // read, and the assertion below checks it.
       gv_ram_1rw #(
-          .DEPTH(DEPTH),
-          .WIDTH(NODE_W)
+        .DEPTH(DEPTH),
+        .WIDTH(NODE_W)
       ) u_ram (
-          .i_clk  (i_clk),
-          .i_en   (tree_en || host_en),
-          .i_we   (host_en && i_host_write && !tree_en),
-          .i_addr (tree_en ? i_rd_addr[k][ADDR_W-1:0] : i_host_addr[ADDR_W-1:0]),
-          .i_wdata(i_host_wdata[NODE_W-1:0]),
-          .o_rdata(ram_node[k][b])
+        .i_clk  (i_clk),
+        .i_en   (tree_en || host_en),
+        .i_we   (host_en && i_host_write && !tree_en),
+        .i_addr (tree_en ? i_rd_addr[k][ADDR_W-1:0] : i_host_addr[ADDR_W-1:0]),
+        .i_wdata(i_host_wdata[NODE_W-1:0]),
+        .o_rdata(ram_node[k][b])
       );
 
 `ifndef SYNTHESIS
@@ -146,15 +146,15 @@ module gv_lane_tables
     assign host_en = i_host_leaf_en && (i_host_bank == 1'(b));
 
     gv_ram_1rw #(
-        .DEPTH(TREES_PER_LANE << (LEVELS - 1)),
-        .WIDTH(ROW_W)
+      .DEPTH(TREES_PER_LANE << (LEVELS - 1)),
+      .WIDTH(ROW_W)
     ) u_ram (
-        .i_clk  (i_clk),
-        .i_en   (tree_en || host_en),
-        .i_we   (host_en && i_host_write && !tree_en),
-        .i_addr (tree_en ? i_rd_addr[LEVELS-1][ROW_ADDR_W-1:0] : i_host_addr[ROW_ADDR_W-1:0]),
-        .i_wdata(i_host_wdata[ROW_W-1:0]),
-        .o_rdata(ram_row[b])
+      .i_clk  (i_clk),
+      .i_en   (tree_en || host_en),
+      .i_we   (host_en && i_host_write && !tree_en),
+      .i_addr (tree_en ? i_rd_addr[LEVELS-1][ROW_ADDR_W-1:0] : i_host_addr[ROW_ADDR_W-1:0]),
+      .i_wdata(i_host_wdata[ROW_W-1:0]),
+      .o_rdata(ram_row[b])
     );
 
 `ifndef SYNTHESIS
@@ -237,7 +237,7 @@ module gv_lane_tables
 
   a_host_one_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {i_host_node_en, i_host_leaf_en, i_host_class_en}
+    {i_host_node_en, i_host_leaf_en, i_host_class_en}
   ));
 `endif
 

@@ -5,25 +5,25 @@
 module gv_link_align
   import gv_pkg::*;
 (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic                                 i_run_en,
-    input  logic                                 i_evt_marker,
-    input  logic         [TAG_W-1:0]             i_evt_tag,
-    input  logic                                 i_evt_bank,
-    input  logic         [LANES-1:0][LANE_W-1:0] i_lane_data,
-    input  logic         [LANES-1:0]             i_lane_valid,
-    input  logic         [LANES-1:0]             i_lane_start,
-    output logic                                 o_marker_open,
-    output logic                                 o_open,
-    output logic         [TAG_W-1:0]             o_open_tag,
-    output logic                                 o_open_seq_ok,
-    output logic                                 o_open_first,
-    output aligned_evt_t                         o_evt,
-    output logic                                 o_marker_drop,
-    output logic                                 o_marker_idle,
-    output logic                                 o_tag_seq,
-    output logic         [LANES-1:0][N_LCNT-1:0] o_lane_inc
+  input  logic                                 i_clk,
+  input  logic                                 i_rst_n,
+  input  logic                                 i_run_en,
+  input  logic                                 i_evt_marker,
+  input  logic         [TAG_W-1:0]             i_evt_tag,
+  input  logic                                 i_evt_bank,
+  input  logic         [LANES-1:0][LANE_W-1:0] i_lane_data,
+  input  logic         [LANES-1:0]             i_lane_valid,
+  input  logic         [LANES-1:0]             i_lane_start,
+  output logic                                 o_marker_open,
+  output logic                                 o_open,
+  output logic         [TAG_W-1:0]             o_open_tag,
+  output logic                                 o_open_seq_ok,
+  output logic                                 o_open_first,
+  output aligned_evt_t                         o_evt,
+  output logic                                 o_marker_drop,
+  output logic                                 o_marker_idle,
+  output logic                                 o_tag_seq,
+  output logic         [LANES-1:0][N_LCNT-1:0] o_lane_inc
 );
 
   // ===========================================================================
@@ -200,24 +200,24 @@ module gv_link_align
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     gv_lane_rx #(
-        .LANE(l)
+      .LANE(l)
     ) u_lane (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_run_en  (i_run_en),
-        .i_valid   (i_lane_valid[l]),
-        .i_start   (i_lane_start[l]),
-        .i_data    (i_lane_data[l]),
-        .i_ev_alloc(ev_alloc),
-        .i_ev_open (ev_open_r),
-        .i_ev_tag  (ev_tag_r),
-        .i_ev_older(ev_older_r),
-        .i_ev_last (ev_last_r),
-        .i_ev_read (ev_read_r),
-        .o_good    (lane_good[l]),
-        .o_flags   (lane_flags[l]),
-        .o_words   (lane_words[l]),
-        .o_inc     (o_lane_inc[l])
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_run_en  (i_run_en),
+      .i_valid   (i_lane_valid[l]),
+      .i_start   (i_lane_start[l]),
+      .i_data    (i_lane_data[l]),
+      .i_ev_alloc(ev_alloc),
+      .i_ev_open (ev_open_r),
+      .i_ev_tag  (ev_tag_r),
+      .i_ev_older(ev_older_r),
+      .i_ev_last (ev_last_r),
+      .i_ev_read (ev_read_r),
+      .o_good    (lane_good[l]),
+      .o_flags   (lane_flags[l]),
+      .o_words   (lane_words[l]),
+      .o_inc     (o_lane_inc[l])
     );
   end
 

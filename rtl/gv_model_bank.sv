@@ -5,37 +5,37 @@
 module gv_model_bank
   import gv_pkg::*;
 #(
-    parameter int unsigned TREE_LANES    = 32,
-    parameter bit          MULTICLASS_EN = 1'b1
+  parameter int unsigned TREE_LANES    = 32,
+  parameter bit          MULTICLASS_EN = 1'b1
 ) (
-    input  logic                                                                     i_clk,
-    input  logic                                                                     i_rst_n,
-    input  logic                                                                     i_bank_sel,
-    input  tbl_req_t                                                                 i_tbl_req,
-    output tbl_rsp_t                                                                 o_tbl_rsp,
-    input  logic                                                                     i_run_en,
-    input  logic                                                                     i_run_stop,
-    input  logic                                                                     i_marker_open,
-    input  logic      [     TAG_W-1:0]                                               i_evt_tag,
-    output logic                                                                     o_evt_bank,
-    input  logic                                                                     i_open,
-    input  logic      [     TAG_W-1:0]                                               i_open_tag,
-    input  logic                                                                     i_open_seq_ok,
-    input  logic                                                                     i_dec_valid,
-    input  swap_cmd_t                                                                i_swap_cmd,
-    output logic                                                                     o_swap_refuse,
-    output logic                                                                     o_swap_commit,
-    output swap_state_t                                                              o_swap_state,
-    input  logic      [TREE_LANES-1:0][ LEVELS-1:0]                                  i_rd_en,
-    input  logic      [TREE_LANES-1:0][ LEVELS-1:0]                                  i_rd_bank,
-    input  logic      [TREE_LANES-1:0][ LEVELS-1:0][   NODE_ADDR_W-1:0]              i_rd_addr,
-    output node_t     [TREE_LANES-1:0][ LEVELS-1:0]                                  o_rd_node,
-    output leaf_row_t [TREE_LANES-1:0]                                               o_rd_leaf,
-    output logic      [TREE_LANES-1:0][        1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] o_class,
-    output logic      [           1:0][N_CLASS-1:0][       SCORE_W-1:0]              o_base,
-    output cut_t      [           1:0][ N_CUTS-1:0]                                  o_cut,
-    output trig_t     [           1:0][ N_TRIG-1:0]                                  o_trig,
-    output logic      [           1:0][ N_TRIG-1:0][    PRESCALE_W-1:0]              o_prescale
+  input  logic                                                                       i_clk,
+  input  logic                                                                       i_rst_n,
+  input  logic                                                                       i_bank_sel,
+  input  tbl_req_t                                                                   i_tbl_req,
+  output tbl_rsp_t                                                                   o_tbl_rsp,
+  input  logic                                                                       i_run_en,
+  input  logic                                                                       i_run_stop,
+  input  logic                                                                       i_marker_open,
+  input  logic        [     TAG_W-1:0]                                               i_evt_tag,
+  output logic                                                                       o_evt_bank,
+  input  logic                                                                       i_open,
+  input  logic        [     TAG_W-1:0]                                               i_open_tag,
+  input  logic                                                                       i_open_seq_ok,
+  input  logic                                                                       i_dec_valid,
+  input  swap_cmd_t                                                                  i_swap_cmd,
+  output logic                                                                       o_swap_refuse,
+  output logic                                                                       o_swap_commit,
+  output swap_state_t                                                                o_swap_state,
+  input  logic        [TREE_LANES-1:0][ LEVELS-1:0]                                  i_rd_en,
+  input  logic        [TREE_LANES-1:0][ LEVELS-1:0]                                  i_rd_bank,
+  input  logic        [TREE_LANES-1:0][ LEVELS-1:0][   NODE_ADDR_W-1:0]              i_rd_addr,
+  output node_t       [TREE_LANES-1:0][ LEVELS-1:0]                                  o_rd_node,
+  output leaf_row_t   [TREE_LANES-1:0]                                               o_rd_leaf,
+  output logic        [TREE_LANES-1:0][        1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] o_class,
+  output logic        [           1:0][N_CLASS-1:0][       SCORE_W-1:0]              o_base,
+  output cut_t        [           1:0][ N_CUTS-1:0]                                  o_cut,
+  output trig_t       [           1:0][ N_TRIG-1:0]                                  o_trig,
+  output logic        [           1:0][ N_TRIG-1:0][    PRESCALE_W-1:0]              o_prescale
 );
 
   localparam int unsigned WORD_W = 32;
@@ -58,22 +58,22 @@ module gv_model_bank
   // ===========================================================================
 
   gv_swap u_swap (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_bank_sel   (i_bank_sel),
-      .i_run_en     (i_run_en),
-      .i_run_stop   (i_run_stop),
-      .i_marker_open(i_marker_open),
-      .i_evt_tag    (i_evt_tag),
-      .o_evt_bank   (o_evt_bank),
-      .i_open       (i_open),
-      .i_open_tag   (i_open_tag),
-      .i_open_seq_ok(i_open_seq_ok),
-      .i_dec_valid  (i_dec_valid),
-      .i_cmd        (i_swap_cmd),
-      .o_refuse     (o_swap_refuse),
-      .o_commit     (o_swap_commit),
-      .o_state      (o_swap_state)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_bank_sel   (i_bank_sel),
+    .i_run_en     (i_run_en),
+    .i_run_stop   (i_run_stop),
+    .i_marker_open(i_marker_open),
+    .i_evt_tag    (i_evt_tag),
+    .o_evt_bank   (o_evt_bank),
+    .i_open       (i_open),
+    .i_open_tag   (i_open_tag),
+    .i_open_seq_ok(i_open_seq_ok),
+    .i_dec_valid  (i_dec_valid),
+    .i_cmd        (i_swap_cmd),
+    .o_refuse     (o_swap_refuse),
+    .o_commit     (o_swap_commit),
+    .o_state      (o_swap_state)
   );
 
   // ===========================================================================
@@ -265,24 +265,24 @@ module gv_model_bank
     assign lane_class_en[l] = req_valid_r && req_lane_r[l] && req_class_r;
 
     gv_lane_tables #(
-        .MULTICLASS_EN(MULTICLASS_EN)
+      .MULTICLASS_EN(MULTICLASS_EN)
     ) u_tables (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_rd_en        (i_rd_en[l]),
-        .i_rd_bank      (i_rd_bank[l]),
-        .i_rd_addr      (i_rd_addr[l]),
-        .o_rd_node      (o_rd_node[l]),
-        .o_rd_leaf      (o_rd_leaf[l]),
-        .o_class        (o_class[l]),
-        .i_host_node_en (lane_node_en[l]),
-        .i_host_leaf_en (lane_leaf_en[l]),
-        .i_host_class_en(lane_class_en[l]),
-        .i_host_write   (host_write_r),
-        .i_host_bank    (host_bank_r),
-        .i_host_addr    (host_addr_r),
-        .i_host_wdata   (host_wdata_r),
-        .o_host_rdata   (lane_rdata[l])
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_rd_en        (i_rd_en[l]),
+      .i_rd_bank      (i_rd_bank[l]),
+      .i_rd_addr      (i_rd_addr[l]),
+      .o_rd_node      (o_rd_node[l]),
+      .o_rd_leaf      (o_rd_leaf[l]),
+      .o_class        (o_class[l]),
+      .i_host_node_en (lane_node_en[l]),
+      .i_host_leaf_en (lane_leaf_en[l]),
+      .i_host_class_en(lane_class_en[l]),
+      .i_host_write   (host_write_r),
+      .i_host_bank    (host_bank_r),
+      .i_host_addr    (host_addr_r),
+      .i_host_wdata   (host_wdata_r),
+      .o_host_rdata   (lane_rdata[l])
     );
   end
 
@@ -454,23 +454,23 @@ module gv_model_bank
 
   a_rsp_has_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_rsp.valid |-> $past(
-      i_tbl_req.valid, 2
+    i_tbl_req.valid, 2
   ));
 
   a_one_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r |-> $onehot0(
-      {
-        req_node_r,
-        req_leaf_r,
-        req_class_r,
-        req_base_r,
-        req_cut_thr_r,
-        req_cut_cfg_r,
-        req_trig_lo_r,
-        req_trig_hi_r,
-        req_trig_mode_r,
-        req_prescale_r
-      }
+    {
+      req_node_r,
+      req_leaf_r,
+      req_class_r,
+      req_base_r,
+      req_cut_thr_r,
+      req_cut_cfg_r,
+      req_trig_lo_r,
+      req_trig_hi_r,
+      req_trig_mode_r,
+      req_prescale_r
+    }
   ));
 `endif
 

@@ -8,44 +8,44 @@ package gv_pkg;
   // Input lanes and frames
   // ===========================================================================
 
-  localparam int unsigned LANES          = 8;
-  localparam int unsigned LANE_W         = 64;
-  localparam int unsigned FRAME_WORDS    = 8;
-  localparam int unsigned OBJ_WORDS      = 7;
-  localparam int unsigned SLOTS          = LANES * OBJ_WORDS;
-  localparam int unsigned FRAME_SLOTS    = 4;
-  localparam int unsigned OPEN_EVENTS    = 4;
-  localparam int unsigned TAG_W          = 16;
-  localparam int unsigned CRC_W          = 16;
-  localparam logic [15:0] CRC_POLY       = 16'h1021;
-  localparam logic [15:0] CRC_INIT       = 16'hFFFF;
-  localparam int unsigned CYCLE_W        = 12;
+  localparam int unsigned LANES = 8;
+  localparam int unsigned LANE_W = 64;
+  localparam int unsigned FRAME_WORDS = 8;
+  localparam int unsigned OBJ_WORDS = 7;
+  localparam int unsigned SLOTS = LANES * OBJ_WORDS;
+  localparam int unsigned FRAME_SLOTS = 4;
+  localparam int unsigned OPEN_EVENTS = 4;
+  localparam int unsigned TAG_W = 16;
+  localparam int unsigned CRC_W = 16;
+  localparam logic [15:0] CRC_POLY = 16'h1021;
+  localparam logic [15:0] CRC_INIT = 16'hFFFF;
+  localparam int unsigned CYCLE_W = 12;
 
   // Event timing, in clock edges after the marker edge
   localparam int unsigned MARKER_SPACING = 8;
-  localparam int unsigned SKEW_MAX       = 16;
-  localparam int unsigned TRAILER_LAST   = 23;
-  localparam int unsigned READ_AT        = 25;
-  localparam int unsigned UNPACK_AT      = 26;
-  localparam int unsigned SORT_AT        = 29;
-  localparam int unsigned START_AT       = 33;
-  localparam int unsigned FEAT_AT        = 34;
-  localparam int unsigned LEAF_AT        = 52;
-  localparam int unsigned SCORE_AT       = 54;
-  localparam int unsigned MENU_AT        = 55;
-  localparam int unsigned FINAL_AT       = 56;
+  localparam int unsigned SKEW_MAX = 16;
+  localparam int unsigned TRAILER_LAST = 23;
+  localparam int unsigned READ_AT = 25;
+  localparam int unsigned UNPACK_AT = 26;
+  localparam int unsigned SORT_AT = 29;
+  localparam int unsigned START_AT = 33;
+  localparam int unsigned FEAT_AT = 34;
+  localparam int unsigned LEAF_AT = 52;
+  localparam int unsigned SCORE_AT = 54;
+  localparam int unsigned MENU_AT = 55;
+  localparam int unsigned FINAL_AT = 56;
   localparam int unsigned NATURAL_LATENCY = 57;
-  localparam int unsigned LATENCY_MAX    = 255;
-  localparam int unsigned LATENCY_W      = 8;
+  localparam int unsigned LATENCY_MAX = 255;
+  localparam int unsigned LATENCY_W = 8;
 
   // Object word types
   typedef enum logic [2:0] {
-    OBJ_NONE  = 3'd0,
-    OBJ_JET   = 3'd1,
-    OBJ_EGAM  = 3'd2,
-    OBJ_MUON  = 3'd3,
-    OBJ_TAU   = 3'd4,
-    OBJ_SUM   = 3'd5
+    OBJ_NONE = 3'd0,
+    OBJ_JET  = 3'd1,
+    OBJ_EGAM = 3'd2,
+    OBJ_MUON = 3'd3,
+    OBJ_TAU  = 3'd4,
+    OBJ_SUM  = 3'd5
   } obj_type_e;
 
   typedef struct packed {
@@ -65,26 +65,26 @@ package gv_pkg;
   } trailer_t;
 
   // Fixed slot map, slot = 7 * lane + word
-  localparam int unsigned N_JETS      = 16;
-  localparam int unsigned N_EGAM      = 16;
-  localparam int unsigned N_MUON      = 8;
-  localparam int unsigned N_TAU       = 8;
-  localparam int unsigned N_SUMS      = 8;
-  localparam int unsigned SLOT_JET0   = 0;
-  localparam int unsigned SLOT_EGAM0  = 16;
-  localparam int unsigned SLOT_MUON0  = 32;
-  localparam int unsigned SLOT_TAU0   = 40;
-  localparam int unsigned SLOT_SUM0   = 48;
+  localparam int unsigned N_JETS = 16;
+  localparam int unsigned N_EGAM = 16;
+  localparam int unsigned N_MUON = 8;
+  localparam int unsigned N_TAU = 8;
+  localparam int unsigned N_SUMS = 8;
+  localparam int unsigned SLOT_JET0 = 0;
+  localparam int unsigned SLOT_EGAM0 = 16;
+  localparam int unsigned SLOT_MUON0 = 32;
+  localparam int unsigned SLOT_TAU0 = 40;
+  localparam int unsigned SLOT_SUM0 = 48;
 
   // Energy sum slots
-  localparam int unsigned SUM_ET      = 0;
-  localparam int unsigned SUM_HT      = 1;
-  localparam int unsigned SUM_MET     = 2;
-  localparam int unsigned SUM_MHT     = 3;
-  localparam int unsigned SUM_ETEM    = 4;
-  localparam int unsigned SUM_HTFWD   = 5;
-  localparam int unsigned SUM_USER0   = 6;
-  localparam int unsigned SUM_USER1   = 7;
+  localparam int unsigned SUM_ET = 0;
+  localparam int unsigned SUM_HT = 1;
+  localparam int unsigned SUM_MET = 2;
+  localparam int unsigned SUM_MHT = 3;
+  localparam int unsigned SUM_ETEM = 4;
+  localparam int unsigned SUM_HTFWD = 5;
+  localparam int unsigned SUM_USER0 = 6;
+  localparam int unsigned SUM_USER1 = 7;
 
   // Per-lane, per-event flags
   typedef struct packed {
@@ -96,19 +96,19 @@ package gv_pkg;
 
   // Event side band, travels with every event
   typedef struct packed {
-    logic                          valid;
-    logic [TAG_W-1:0]              tag;
-    logic                          bank;
-    logic                          seq_err;
-    logic                          run_first;
-    lane_flags_t [LANES-1:0]       lane_flags;
+    logic                    valid;
+    logic [TAG_W-1:0]        tag;
+    logic                    bank;
+    logic                    seq_err;
+    logic                    run_first;
+    lane_flags_t [LANES-1:0] lane_flags;
   } evt_info_t;
 
   // Aligned read, one clock per event
   typedef struct packed {
-    evt_info_t                     info;
-    logic [LANES-1:0]              lane_good;
-    logic [SLOTS-1:0][LANE_W-1:0]  words;
+    evt_info_t                    info;
+    logic [LANES-1:0]             lane_good;
+    logic [SLOTS-1:0][LANE_W-1:0] words;
   } aligned_evt_t;
 
   // ===========================================================================
@@ -123,17 +123,17 @@ package gv_pkg;
     logic [19:0] qual;
   } obj_t;
 
-  localparam int unsigned LEAD_JETS   = 4;
-  localparam int unsigned LEAD_EGAM   = 2;
-  localparam int unsigned LEAD_MUON   = 2;
-  localparam int unsigned LEAD_TAU    = 2;
-  localparam int unsigned LEAD_OBJS   = 10;
+  localparam int unsigned LEAD_JETS = 4;
+  localparam int unsigned LEAD_EGAM = 2;
+  localparam int unsigned LEAD_MUON = 2;
+  localparam int unsigned LEAD_TAU = 2;
+  localparam int unsigned LEAD_OBJS = 10;
 
   // Leading object order in the sorted list
-  localparam int unsigned LEAD_J0     = 0;
-  localparam int unsigned LEAD_E0     = 4;
-  localparam int unsigned LEAD_M0     = 6;
-  localparam int unsigned LEAD_T0     = 8;
+  localparam int unsigned LEAD_J0 = 0;
+  localparam int unsigned LEAD_E0 = 4;
+  localparam int unsigned LEAD_M0 = 6;
+  localparam int unsigned LEAD_T0 = 8;
 
   typedef struct packed {
     obj_t [N_JETS-1:0] jet;
@@ -156,33 +156,33 @@ package gv_pkg;
   // Feature vector
   // ===========================================================================
 
-  localparam int unsigned N_FEAT        = 128;
-  localparam int unsigned FEAT_IDX_W    = 7;
-  localparam int unsigned KEY_W         = 16;
-  localparam int unsigned LEVELS        = 6;
+  localparam int unsigned N_FEAT = 128;
+  localparam int unsigned FEAT_IDX_W = 7;
+  localparam int unsigned KEY_W = 16;
+  localparam int unsigned LEVELS = 6;
 
-  localparam int unsigned F_RAW0        = 0;
-  localparam int unsigned F_COUNT0      = 40;
-  localparam int unsigned F_SUM0        = 44;
-  localparam int unsigned F_DERIVED0    = 52;
-  localparam int unsigned F_PAIR0       = 56;
+  localparam int unsigned F_RAW0 = 0;
+  localparam int unsigned F_COUNT0 = 40;
+  localparam int unsigned F_SUM0 = 44;
+  localparam int unsigned F_DERIVED0 = 52;
+  localparam int unsigned F_PAIR0 = 56;
 
-  localparam int unsigned F_HT_LEAD     = 52;
-  localparam int unsigned F_PT_LEPTON   = 53;
-  localparam int unsigned F_MET_PHI     = 54;
-  localparam int unsigned F_MHT_PHI     = 55;
+  localparam int unsigned F_HT_LEAD = 52;
+  localparam int unsigned F_PT_LEPTON = 53;
+  localparam int unsigned F_MET_PHI = 54;
+  localparam int unsigned F_MHT_PHI = 55;
 
   // Raw entry of leading object o: 4 * o + field
-  localparam int unsigned RAW_PT        = 0;
-  localparam int unsigned RAW_ETA       = 1;
-  localparam int unsigned RAW_PHI       = 2;
-  localparam int unsigned RAW_QUAL      = 3;
+  localparam int unsigned RAW_PT = 0;
+  localparam int unsigned RAW_ETA = 1;
+  localparam int unsigned RAW_PHI = 2;
+  localparam int unsigned RAW_QUAL = 3;
 
   // Pairwise entry of pair p: F_PAIR0 + 3 * p + field
-  localparam int unsigned PAIR_DETA     = 0;
-  localparam int unsigned PAIR_DPHI     = 1;
-  localparam int unsigned PAIR_MASS     = 2;
-  localparam int unsigned N_PAIRS       = 24;
+  localparam int unsigned PAIR_DETA = 0;
+  localparam int unsigned PAIR_DPHI = 1;
+  localparam int unsigned PAIR_MASS = 2;
+  localparam int unsigned N_PAIRS = 24;
 
   typedef struct packed {
     logic             valid;
@@ -198,58 +198,58 @@ package gv_pkg;
 
   // Pair table, leading object indices (j0-j3 0-3, e0-e1 4-5, m0-m1 6-7, t0-t1 8-9)
   localparam pair_t [N_PAIRS-1:0] PAIRS = {
-    pair_t'{a: 4'd6, b: 4'd8},   // 23 m0 t0
-    pair_t'{a: 4'd4, b: 4'd8},   // 22 e0 t0
-    pair_t'{a: 4'd5, b: 4'd6},   // 21 e1 m0
-    pair_t'{a: 4'd4, b: 4'd7},   // 20 e0 m1
-    pair_t'{a: 4'd4, b: 4'd6},   // 19 e0 m0
-    pair_t'{a: 4'd1, b: 4'd8},   // 18 j1 t0
-    pair_t'{a: 4'd0, b: 4'd8},   // 17 j0 t0
-    pair_t'{a: 4'd1, b: 4'd7},   // 16 j1 m1
-    pair_t'{a: 4'd1, b: 4'd6},   // 15 j1 m0
-    pair_t'{a: 4'd0, b: 4'd7},   // 14 j0 m1
-    pair_t'{a: 4'd0, b: 4'd6},   // 13 j0 m0
-    pair_t'{a: 4'd1, b: 4'd5},   // 12 j1 e1
-    pair_t'{a: 4'd1, b: 4'd4},   // 11 j1 e0
-    pair_t'{a: 4'd0, b: 4'd5},   // 10 j0 e1
-    pair_t'{a: 4'd0, b: 4'd4},   //  9 j0 e0
-    pair_t'{a: 4'd8, b: 4'd9},   //  8 t0 t1
-    pair_t'{a: 4'd6, b: 4'd7},   //  7 m0 m1
-    pair_t'{a: 4'd4, b: 4'd5},   //  6 e0 e1
-    pair_t'{a: 4'd2, b: 4'd3},   //  5 j2 j3
-    pair_t'{a: 4'd1, b: 4'd3},   //  4 j1 j3
-    pair_t'{a: 4'd1, b: 4'd2},   //  3 j1 j2
-    pair_t'{a: 4'd0, b: 4'd3},   //  2 j0 j3
-    pair_t'{a: 4'd0, b: 4'd2},   //  1 j0 j2
-    pair_t'{a: 4'd0, b: 4'd1}    //  0 j0 j1
+    pair_t'{a: 4'd6, b: 4'd8},  // 23 m0 t0
+    pair_t'{a: 4'd4, b: 4'd8},  // 22 e0 t0
+    pair_t'{a: 4'd5, b: 4'd6},  // 21 e1 m0
+    pair_t'{a: 4'd4, b: 4'd7},  // 20 e0 m1
+    pair_t'{a: 4'd4, b: 4'd6},  // 19 e0 m0
+    pair_t'{a: 4'd1, b: 4'd8},  // 18 j1 t0
+    pair_t'{a: 4'd0, b: 4'd8},  // 17 j0 t0
+    pair_t'{a: 4'd1, b: 4'd7},  // 16 j1 m1
+    pair_t'{a: 4'd1, b: 4'd6},  // 15 j1 m0
+    pair_t'{a: 4'd0, b: 4'd7},  // 14 j0 m1
+    pair_t'{a: 4'd0, b: 4'd6},  // 13 j0 m0
+    pair_t'{a: 4'd1, b: 4'd5},  // 12 j1 e1
+    pair_t'{a: 4'd1, b: 4'd4},  // 11 j1 e0
+    pair_t'{a: 4'd0, b: 4'd5},  // 10 j0 e1
+    pair_t'{a: 4'd0, b: 4'd4},  //  9 j0 e0
+    pair_t'{a: 4'd8, b: 4'd9},  //  8 t0 t1
+    pair_t'{a: 4'd6, b: 4'd7},  //  7 m0 m1
+    pair_t'{a: 4'd4, b: 4'd5},  //  6 e0 e1
+    pair_t'{a: 4'd2, b: 4'd3},  //  5 j2 j3
+    pair_t'{a: 4'd1, b: 4'd3},  //  4 j1 j3
+    pair_t'{a: 4'd1, b: 4'd2},  //  3 j1 j2
+    pair_t'{a: 4'd0, b: 4'd3},  //  2 j0 j3
+    pair_t'{a: 4'd0, b: 4'd2},  //  1 j0 j2
+    pair_t'{a: 4'd0, b: 4'd1}  //  0 j0 j1
   };
 
   // Mass code: value = (512 + mant) / 512 * 2^(exp - MASS_BIAS), exp 0 is zero
-  localparam int unsigned MASS_EXP_W    = 7;
-  localparam int unsigned MASS_MANT_W   = 9;
-  localparam int          MASS_BIAS     = 64;
+  localparam int unsigned MASS_EXP_W = 7;
+  localparam int unsigned MASS_MANT_W = 9;
+  localparam int MASS_BIAS = 64;
 
   // Mass-squared terms: 32-LSB segments with base, slope and curve, value
   // M * 2^(K - 47) with an 18-bit mantissa M and a 6-bit exponent K
-  localparam int unsigned MASS_ARG_W    = 12;
-  localparam int unsigned MASS_OFS_W    = 5;
-  localparam int unsigned MASS_SEG_W    = MASS_ARG_W - MASS_OFS_W;
+  localparam int unsigned MASS_ARG_W = 12;
+  localparam int unsigned MASS_OFS_W = 5;
+  localparam int unsigned MASS_SEG_W = MASS_ARG_W - MASS_OFS_W;
   localparam int unsigned MASS_SINH_SEGS = 128;
-  localparam int unsigned MASS_SIN_SEGS  = 65;
-  localparam int unsigned MASS_BASE_W   = 17;
-  localparam int unsigned MASS_SLOPE_W  = 20;
-  localparam int unsigned MASS_CURVE_W  = 15;
-  localparam int unsigned MASS_KEXP_W   = 6;
-  localparam int unsigned MASS_EXTRA_W  = 8;
-  localparam int unsigned MASS_TERM_W   = 18;
-  localparam int unsigned MASS_NORM_W   = 16;
+  localparam int unsigned MASS_SIN_SEGS = 65;
+  localparam int unsigned MASS_BASE_W = 17;
+  localparam int unsigned MASS_SLOPE_W = 20;
+  localparam int unsigned MASS_CURVE_W = 15;
+  localparam int unsigned MASS_KEXP_W = 6;
+  localparam int unsigned MASS_EXTRA_W = 8;
+  localparam int unsigned MASS_TERM_W = 18;
+  localparam int unsigned MASS_NORM_W = 16;
   localparam int unsigned MASS_CODE_OFS = 4;
 
   typedef struct packed {
-    logic        [MASS_BASE_W-1:0]  base;
-    logic        [MASS_SLOPE_W-1:0] slope;
+    logic [MASS_BASE_W-1:0]         base;
+    logic [MASS_SLOPE_W-1:0]        slope;
     logic signed [MASS_CURVE_W-1:0] curve;
-    logic        [MASS_KEXP_W-1:0]  exp;
+    logic [MASS_KEXP_W-1:0]         exp;
   } mass_seg_t;
 
   // ===========================================================================
@@ -257,14 +257,14 @@ package gv_pkg;
   // ===========================================================================
 
   localparam int unsigned TREES_PER_LANE = 8;
-  localparam int unsigned TREE_W         = 3;
-  localparam int unsigned NODE_ADDR_W    = 8;
-  localparam int unsigned LEAF_W         = 16;
-  localparam int unsigned N_CLASS        = 4;
-  localparam int unsigned CLASS_W        = 2;
-  localparam int unsigned SCORE_W        = 24;
-  localparam int unsigned LANE_SUM_W     = 19;
-  localparam int unsigned FLOP_LEVELS    = 3;
+  localparam int unsigned TREE_W = 3;
+  localparam int unsigned NODE_ADDR_W = 8;
+  localparam int unsigned LEAF_W = 16;
+  localparam int unsigned N_CLASS = 4;
+  localparam int unsigned CLASS_W = 2;
+  localparam int unsigned SCORE_W = 24;
+  localparam int unsigned LANE_SUM_W = 19;
+  localparam int unsigned FLOP_LEVELS = 3;
 
   typedef struct packed {
     logic                  dflt_right;
@@ -290,11 +290,11 @@ package gv_pkg;
   // Menu, prescales and final decision
   // ===========================================================================
 
-  localparam int unsigned N_CUTS      = 64;
-  localparam int unsigned N_TRIG      = 64;
-  localparam int unsigned PRESCALE_W  = 16;
-  localparam int unsigned N_RULES     = 4;
-  localparam int unsigned RULE_W_MAX  = 256;
+  localparam int unsigned N_CUTS = 64;
+  localparam int unsigned N_TRIG = 64;
+  localparam int unsigned PRESCALE_W = 16;
+  localparam int unsigned N_RULES = 4;
+  localparam int unsigned RULE_W_MAX = 256;
 
   typedef struct packed {
     logic                  src_feat;
@@ -309,9 +309,9 @@ package gv_pkg;
   } trig_t;
 
   typedef struct packed {
-    logic        enable;
-    logic [8:0]  window;
-    logic [8:0]  max_accepts;
+    logic       enable;
+    logic [8:0] window;
+    logic [8:0] max_accepts;
   } rule_t;
 
   // Decision record, three 128-bit beats
@@ -329,40 +329,40 @@ package gv_pkg;
   } dec_rec_t;
 
   localparam int unsigned REC_BEATS = 3;
-  localparam int unsigned DAQ_W     = 128;
+  localparam int unsigned DAQ_W = 128;
   localparam int unsigned EVT_NUM_W = 32;
 
   // ===========================================================================
   // Readout, rate counters and spy buffer
   // ===========================================================================
 
-  localparam int unsigned DAQ_RECORDS     = 32;
-  localparam int unsigned DAQ_COUNT_W     = 6;
-  localparam int unsigned RATE_AT         = 55;
-  localparam int unsigned SPY_ENTRIES     = 512;
-  localparam int unsigned SPY_ENTRY_W     = 9;
-  localparam int unsigned SPY_WORD_W      = 7;
-  localparam int unsigned SPY_HELD_W      = 11;
-  localparam int unsigned SPY_WORDS       = 126;
-  localparam int unsigned SPY_WORD_TAG    = 112;
-  localparam int unsigned SPY_WORD_FLAGS  = 113;
-  localparam int unsigned SPY_WORD_REC0   = 114;
-  localparam int unsigned SPY_STRIDE      = 'h200;
+  localparam int unsigned DAQ_RECORDS = 32;
+  localparam int unsigned DAQ_COUNT_W = 6;
+  localparam int unsigned RATE_AT = 55;
+  localparam int unsigned SPY_ENTRIES = 512;
+  localparam int unsigned SPY_ENTRY_W = 9;
+  localparam int unsigned SPY_WORD_W = 7;
+  localparam int unsigned SPY_HELD_W = 11;
+  localparam int unsigned SPY_WORDS = 126;
+  localparam int unsigned SPY_WORD_TAG = 112;
+  localparam int unsigned SPY_WORD_FLAGS = 113;
+  localparam int unsigned SPY_WORD_REC0 = 114;
+  localparam int unsigned SPY_STRIDE = 'h200;
 
   // Input half of a spy entry, taken from the aligned read
   typedef struct packed {
-    logic                          seq_err;
-    logic                          bank;
-    logic [TAG_W-1:0]              tag;
-    lane_flags_t [LANES-1:0]       lane_flags;
-    logic [SLOTS-1:0][LANE_W-1:0]  words;
+    logic                         seq_err;
+    logic                         bank;
+    logic [TAG_W-1:0]             tag;
+    lane_flags_t [LANES-1:0]      lane_flags;
+    logic [SLOTS-1:0][LANE_W-1:0] words;
   } spy_in_t;
 
   // ===========================================================================
   // Host table window
   // ===========================================================================
 
-  localparam int unsigned TBL_ADDR_W  = 16;
+  localparam int unsigned TBL_ADDR_W = 16;
 
   typedef struct packed {
     logic                  valid;
@@ -378,75 +378,75 @@ package gv_pkg;
   } tbl_rsp_t;
 
   // Table space word addresses (byte address minus TABLE_BASE, divided by 4)
-  localparam int unsigned TBL_LANE_WORDS   = 1024;
-  localparam int unsigned TBL_NODE0        = 0;
-  localparam int unsigned TBL_LEAF0        = 512;
-  localparam int unsigned TBL_CLASS        = 768;
-  localparam int unsigned TBL_GLOBAL0      = 'h8000;
-  localparam int unsigned TBL_BASE_SCORE0  = 'h8000;
-  localparam int unsigned TBL_CUT0         = 'h8040;
-  localparam int unsigned TBL_TRIG0        = 'h8100;
-  localparam int unsigned TBL_PRESCALE0    = 'h8200;
+  localparam int unsigned TBL_LANE_WORDS = 1024;
+  localparam int unsigned TBL_NODE0 = 0;
+  localparam int unsigned TBL_LEAF0 = 512;
+  localparam int unsigned TBL_CLASS = 768;
+  localparam int unsigned TBL_GLOBAL0 = 'h8000;
+  localparam int unsigned TBL_BASE_SCORE0 = 'h8000;
+  localparam int unsigned TBL_CUT0 = 'h8040;
+  localparam int unsigned TBL_TRIG0 = 'h8100;
+  localparam int unsigned TBL_PRESCALE0 = 'h8200;
 
   // ===========================================================================
   // Register map, byte addresses
   // ===========================================================================
 
-  localparam int unsigned APB_ADDR_W        = 20;
-  localparam logic [19:0] REG_ID            = 20'h00000;
-  localparam logic [19:0] REG_BUILD         = 20'h00004;
-  localparam logic [19:0] REG_CTRL          = 20'h00008;
-  localparam logic [19:0] REG_STATUS        = 20'h0000C;
-  localparam logic [19:0] REG_LATENCY       = 20'h00010;
-  localparam logic [19:0] REG_BANK_SEL      = 20'h00014;
-  localparam logic [19:0] REG_SWAP_CTRL     = 20'h00018;
-  localparam logic [19:0] REG_SWAP_STATUS   = 20'h0001C;
-  localparam logic [19:0] REG_VETO_LO       = 20'h00020;
-  localparam logic [19:0] REG_VETO_HI       = 20'h00024;
-  localparam logic [19:0] REG_ACCEPT_LO     = 20'h00028;
-  localparam logic [19:0] REG_ACCEPT_HI     = 20'h0002C;
-  localparam logic [19:0] REG_RULE0         = 20'h00030;
-  localparam logic [19:0] REG_BOUNDARY      = 20'h00040;
-  localparam logic [19:0] REG_SNAP_SEQ      = 20'h00044;
-  localparam logic [19:0] REG_SPY_CTRL      = 20'h00048;
-  localparam logic [19:0] REG_SPY_STATUS    = 20'h0004C;
-  localparam logic [19:0] REG_DAQ_WATER     = 20'h00050;
-  localparam logic [19:0] REG_DAQ_STATUS    = 20'h00054;
-  localparam logic [19:0] REG_DAQ_DROPS     = 20'h00058;
-  localparam logic [19:0] REG_LAST_TAG      = 20'h00060;
-  localparam logic [19:0] REG_EVENTS        = 20'h00064;
-  localparam logic [19:0] REG_ACCEPTS       = 20'h00068;
-  localparam logic [19:0] REG_MARKER_DROP   = 20'h00100;
-  localparam logic [19:0] REG_MARKER_IDLE   = 20'h00104;
-  localparam logic [19:0] REG_TAG_SEQ       = 20'h00108;
-  localparam logic [19:0] REG_LANE_CNT0     = 20'h00200;
-  localparam int unsigned LANE_CNT_STRIDE   = 'h20;
-  localparam logic [19:0] REG_RATE0         = 20'h00400;
-  localparam logic [19:0] TABLE_BASE        = 20'h10000;
-  localparam logic [19:0] TABLE_END         = 20'h3FFFF;
-  localparam logic [19:0] SPY_BASE          = 20'h80000;
-  localparam logic [19:0] SPY_END           = 20'hBFFFF;
+  localparam int unsigned APB_ADDR_W = 20;
+  localparam logic [19:0] REG_ID = 20'h00000;
+  localparam logic [19:0] REG_BUILD = 20'h00004;
+  localparam logic [19:0] REG_CTRL = 20'h00008;
+  localparam logic [19:0] REG_STATUS = 20'h0000C;
+  localparam logic [19:0] REG_LATENCY = 20'h00010;
+  localparam logic [19:0] REG_BANK_SEL = 20'h00014;
+  localparam logic [19:0] REG_SWAP_CTRL = 20'h00018;
+  localparam logic [19:0] REG_SWAP_STATUS = 20'h0001C;
+  localparam logic [19:0] REG_VETO_LO = 20'h00020;
+  localparam logic [19:0] REG_VETO_HI = 20'h00024;
+  localparam logic [19:0] REG_ACCEPT_LO = 20'h00028;
+  localparam logic [19:0] REG_ACCEPT_HI = 20'h0002C;
+  localparam logic [19:0] REG_RULE0 = 20'h00030;
+  localparam logic [19:0] REG_BOUNDARY = 20'h00040;
+  localparam logic [19:0] REG_SNAP_SEQ = 20'h00044;
+  localparam logic [19:0] REG_SPY_CTRL = 20'h00048;
+  localparam logic [19:0] REG_SPY_STATUS = 20'h0004C;
+  localparam logic [19:0] REG_DAQ_WATER = 20'h00050;
+  localparam logic [19:0] REG_DAQ_STATUS = 20'h00054;
+  localparam logic [19:0] REG_DAQ_DROPS = 20'h00058;
+  localparam logic [19:0] REG_LAST_TAG = 20'h00060;
+  localparam logic [19:0] REG_EVENTS = 20'h00064;
+  localparam logic [19:0] REG_ACCEPTS = 20'h00068;
+  localparam logic [19:0] REG_MARKER_DROP = 20'h00100;
+  localparam logic [19:0] REG_MARKER_IDLE = 20'h00104;
+  localparam logic [19:0] REG_TAG_SEQ = 20'h00108;
+  localparam logic [19:0] REG_LANE_CNT0 = 20'h00200;
+  localparam int unsigned LANE_CNT_STRIDE = 'h20;
+  localparam logic [19:0] REG_RATE0 = 20'h00400;
+  localparam logic [19:0] TABLE_BASE = 20'h10000;
+  localparam logic [19:0] TABLE_END = 20'h3FFFF;
+  localparam logic [19:0] SPY_BASE = 20'h80000;
+  localparam logic [19:0] SPY_END = 20'hBFFFF;
 
-  localparam logic [31:0] ID_VALUE          = 32'h4756_4254;
+  localparam logic [31:0] ID_VALUE = 32'h4756_4254;
 
   // Lane error counters, word offsets within a lane's block
   localparam int unsigned LCNT_ABSENT = 0;
-  localparam int unsigned LCNT_CRC    = 1;
-  localparam int unsigned LCNT_TAG    = 2;
-  localparam int unsigned LCNT_SKEW   = 3;
-  localparam int unsigned LCNT_STRAY  = 4;
-  localparam int unsigned LCNT_TRUNC  = 5;
-  localparam int unsigned N_LCNT      = 6;
-  localparam int unsigned CNT_W       = 32;
+  localparam int unsigned LCNT_CRC = 1;
+  localparam int unsigned LCNT_TAG = 2;
+  localparam int unsigned LCNT_SKEW = 3;
+  localparam int unsigned LCNT_STRAY = 4;
+  localparam int unsigned LCNT_TRUNC = 5;
+  localparam int unsigned N_LCNT = 6;
+  localparam int unsigned CNT_W = 32;
 
   // Swap refusal codes
   typedef enum logic [2:0] {
-    SWAP_OK          = 3'd0,
-    SWAP_NOT_AHEAD   = 3'd1,
-    SWAP_NO_MARKER   = 3'd2,
-    SWAP_BUSY        = 3'd3,
-    SWAP_NOT_ARMED   = 3'd4,
-    SWAP_BAD_CMD     = 3'd5
+    SWAP_OK        = 3'd0,
+    SWAP_NOT_AHEAD = 3'd1,
+    SWAP_NO_MARKER = 3'd2,
+    SWAP_BUSY      = 3'd3,
+    SWAP_NOT_ARMED = 3'd4,
+    SWAP_BAD_CMD   = 3'd5
   } swap_code_e;
 
   // Swap command, valid at the completing edge of a SWAP_CTRL write
@@ -491,8 +491,8 @@ package gv_pkg;
   endfunction
 
   // Record beat b of a decision record, with its event number
-  function automatic logic [DAQ_W-1:0] rec_beat(input dec_rec_t rec, input logic [EVT_NUM_W-1:0] number,
-                                                input int unsigned beat);
+  function automatic logic [DAQ_W-1:0] rec_beat(
+    input dec_rec_t rec, input logic [EVT_NUM_W-1:0] number, input int unsigned beat);
     logic [DAQ_W-1:0] data;
     data = '0;
     case (beat)

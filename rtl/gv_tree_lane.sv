@@ -5,19 +5,19 @@
 module gv_tree_lane
   import gv_pkg::*;
 (
-    input  logic                                                    i_clk,
-    input  logic                                                    i_rst_n,
-    input  logic                                                    i_start,
-    input  logic                                                    i_start_bank,
-    input  feat_vec_t [LEVELS-1:0]                                  i_feat,
-    output logic      [LEVELS-1:0]                                  o_rd_en,
-    output logic      [LEVELS-1:0]                                  o_rd_bank,
-    output logic      [LEVELS-1:0][   NODE_ADDR_W-1:0]              o_rd_addr,
-    input  node_t     [LEVELS-1:0]                                  i_rd_node,
-    input  leaf_row_t                                               i_rd_leaf,
-    input  logic      [       1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] i_class,
-    output logic                                                    o_valid,
-    output lane_sum_t                                               o_sum
+  input  logic                                                    i_clk,
+  input  logic                                                    i_rst_n,
+  input  logic                                                    i_start,
+  input  logic                                                    i_start_bank,
+  input  feat_vec_t [LEVELS-1:0]                                  i_feat,
+  output logic      [LEVELS-1:0]                                  o_rd_en,
+  output logic      [LEVELS-1:0]                                  o_rd_bank,
+  output logic      [LEVELS-1:0][   NODE_ADDR_W-1:0]              o_rd_addr,
+  input  node_t     [LEVELS-1:0]                                  i_rd_node,
+  input  leaf_row_t                                               i_rd_leaf,
+  input  logic      [       1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] i_class,
+  output logic                                                    o_valid,
+  output lane_sum_t                                               o_sum
 );
 
   localparam int unsigned LAST_LEVEL = LEVELS - 1;

@@ -27,8 +27,8 @@ package tb_align_model_pkg;
   // Counter occurrence kinds, lane kinds follow the LCNT order
   localparam int OCC_MARKER_DROP = 6;
   localparam int OCC_MARKER_IDLE = 7;
-  localparam int OCC_TAG_SEQ     = 8;
-  localparam int OCC_KINDS       = 9;
+  localparam int OCC_TAG_SEQ = 8;
+  localparam int OCC_KINDS = 9;
 
   typedef struct {
     int kind;
@@ -85,7 +85,7 @@ package tb_align_model_pkg;
 
   function automatic logic [15:0] text_crc(input string text);
     logic [15:0] crc;
-    logic [7:0]  char;
+    logic [ 7:0] char;
     crc = 16'hFFFF;
     for (int i = 0; i < text.len(); i++) begin
       char = text[i];
@@ -99,16 +99,16 @@ package tb_align_model_pkg;
   // ===========================================================================
 
   class align_event;
-    int               t0;
-    logic [TAG_W-1:0] tag;
-    logic             bank;
-    logic             seq_err;
-    logic             first;
-    logic [LANES-1:0] held;
-    logic [LANES-1:0] flag_crc;
-    logic [LANES-1:0] flag_tag;
-    logic [LANES-1:0] flag_skew;
-    frame_t           frame[LANES];
+    int                 t0;
+    logic   [TAG_W-1:0] tag;
+    logic               bank;
+    logic               seq_err;
+    logic               first;
+    logic   [LANES-1:0] held;
+    logic   [LANES-1:0] flag_crc;
+    logic   [LANES-1:0] flag_tag;
+    logic   [LANES-1:0] flag_skew;
+    frame_t             frame     [LANES];
 
     function new(int t0, logic [TAG_W-1:0] tag, logic bank);
       this.t0   = t0;
@@ -170,30 +170,30 @@ package tb_align_model_pkg;
     localparam int LOG_DEPTH = 14;
 
     // Markers and runs
-    bit               have_last;
-    int               last_open;
-    bit               first_pending;
-    logic [TAG_W-1:0] prev_tag;
-    align_event       events[$];
-    int               opened;
-    int               dropped;
+    bit                     have_last;
+    int                     last_open;
+    bit                     first_pending;
+    logic       [TAG_W-1:0] prev_tag;
+    align_event             events        [        $];
+    int                     opened;
+    int                     dropped;
 
     // Lane assembly
-    bit               in_frame[LANES];
-    bit               dropping[LANES];
-    int               drop_left[LANES];
-    int               start_at[LANES];
-    int               words_in[LANES];
-    frame_t           partial[LANES];
-    int               held_count[LANES];
+    bit                     in_frame      [    LANES];
+    bit                     dropping      [    LANES];
+    int                     drop_left     [    LANES];
+    int                     start_at      [    LANES];
+    int                     words_in      [    LANES];
+    frame_t                 partial       [    LANES];
+    int                     held_count    [    LANES];
 
     // Counter occurrences since the last drain
-    occ_t             occ[$];
-    int               hits[HIT_KINDS];
+    occ_t                   occ           [        $];
+    int                     hits          [HIT_KINDS];
 
     // Recent history for failure reports
-    string            lane_log[LANES][$];
-    string            marker_log[$];
+    string                  lane_log      [    LANES] [$];
+    string                  marker_log    [        $];
 
     function new();
       opened  = 0;
@@ -253,7 +253,8 @@ package tb_align_model_pkg;
     endfunction
 
     function align_event due_open(int at);
-      if (events.size() != 0 && events[events.size()-1].t0 + 1 == at) return events[events.size()-1];
+      if (events.size() != 0 && events[events.size()-1].t0 + 1 == at)
+        return events[events.size()-1];
       return null;
     endfunction
 
@@ -263,7 +264,8 @@ package tb_align_model_pkg;
 
     function void step(int at, cyc_t x);
       if (!x.rst_n) begin
-        if (events.size() != 0) note_marker($sformatf("c=%0d reset drops %0d events", at, events.size()));
+        if (events.size() != 0)
+          note_marker($sformatf("c=%0d reset drops %0d events", at, events.size()));
         dropped += events.size();
         reset();
         return;
@@ -290,8 +292,12 @@ package tb_align_model_pkg;
             if (in_frame[l]) begin
               events[i].flag_skew[l] = 1'b1;
               hits[HIT_IN_PROGRESS]++;
-              note_lane(l, $sformatf("c=%0d frame from c=%0d in progress, skew for tag %04h", at,
-                                     start_at[l], events[i].tag));
+              note_lane(l, $sformatf(
+                        "c=%0d frame from c=%0d in progress, skew for tag %04h",
+                        at,
+                        start_at[l],
+                        events[i].tag
+                        ));
             end
           end
         end
@@ -371,13 +377,13 @@ package tb_align_model_pkg;
 
     // Attribution at the trailer
     function void trailer(int at, int lane);
-      frame_t           frame;
-      int               s;
-      logic [TAG_W-1:0] tag;
-      logic [2:0]       lane_field;
-      bit               crc_ok;
-      align_event       match;
-      string            head;
+      frame_t                 frame;
+      int                     s;
+      logic       [TAG_W-1:0] tag;
+      logic       [      2:0] lane_field;
+      bit                     crc_ok;
+      align_event             match;
+      string                  head;
 
       frame      = partial[lane];
       s          = start_at[lane];
@@ -398,7 +404,7 @@ package tb_align_model_pkg;
         hits[HIT_CRC]++;
         note_lane(lane, {head, " crc wrong"});
 
-      // Rule 2
+        // Rule 2
       end else if (lane_field != 3'(lane) || match == null) begin
         foreach (events[i]) begin
           if (events[i].is_open(at) && events[i].in_window(s)) events[i].flag_tag[lane] = 1'b1;
@@ -407,13 +413,13 @@ package tb_align_model_pkg;
         hits[HIT_NO_MATCH]++;
         note_lane(lane, {head, " no match, stray"});
 
-      // Rule 3a
+        // Rule 3a
       end else if (s < match.t0) begin
         match.flag_skew[lane] = 1'b1;
         hits[HIT_EARLY]++;
         note_lane(lane, $sformatf("%s early for T=%0d", head, match.t0));
 
-      // Rule 3b
+        // Rule 3b
       end else if (!match.held[lane]) begin
         match.held[lane]  = 1'b1;
         match.frame[lane] = frame;
@@ -421,7 +427,7 @@ package tb_align_model_pkg;
         hits[HIT_HELD]++;
         note_lane(lane, $sformatf("%s held for T=%0d", head, match.t0));
 
-      // Rule 3c
+        // Rule 3c
       end else begin
         match.flag_tag[lane] = 1'b1;
         hits[HIT_DUPLICATE]++;
@@ -438,14 +444,14 @@ package tb_align_model_pkg;
   // Gated counters count only while the run is enabled, so an occurrence whose
   // lag span sees RUN_EN change may or may not be counted.
   class count_track;
-    string    name;
-    int       lag;
-    bit       gated;
-    int       dut;
-    int       sure;
-    int       unsure;
-    int       pending[$];
-    int       total;
+    string name;
+    int    lag;
+    bit    gated;
+    int    dut;
+    int    sure;
+    int    unsure;
+    int    pending[$];
+    int    total;
 
     function new(string name, int lag, bit gated);
       this.name  = name;
@@ -478,7 +484,7 @@ package tb_align_model_pkg;
         int ones;
         n    = pending.pop_front();
         ones = 0;
-        for (int k = n; k <= n + lag; k++) ones += int'(run_ring[k % 64]);
+        for (int k = n; k <= n + lag; k++) ones += int'(run_ring[k%64]);
         if (!gated || ones == lag + 1) sure++;
         else if (ones != 0) unsure++;
       end
@@ -487,7 +493,7 @@ package tb_align_model_pkg;
       foreach (pending[i]) begin
         int ones;
         ones = 0;
-        for (int k = pending[i]; k <= at; k++) ones += int'(run_ring[k % 64]);
+        for (int k = pending[i]; k <= at; k++) ones += int'(run_ring[k%64]);
         if (!gated || ones != 0) high++;
       end
 

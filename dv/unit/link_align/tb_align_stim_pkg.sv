@@ -47,10 +47,10 @@ package tb_align_stim_pkg;
   // ===========================================================================
 
   class tb_stim;
-    cyc_t   cyc[$];
-    int     lane_free[LANES];
-    logic   run_val;
-    tb_rng  rng;
+    cyc_t  cyc      [    $];
+    int    lane_free[LANES];
+    logic  run_val;
+    tb_rng rng;
 
     function new(tb_rng rng, logic run_val);
       this.rng     = rng;

@@ -8,56 +8,56 @@ module tb_link_align;
   import tb_align_model_pkg::*;
   import tb_align_stim_pkg::*;
 
-  localparam int PERIOD         = 10;
+  localparam int PERIOD = 10;
   localparam int WATCHDOG_EDGES = 200000;
-  localparam int PULSE_LAG      = 8;
-  localparam int TAG_SEQ_LAG    = 28;
-  localparam int DRAIN          = 48;
+  localparam int PULSE_LAG = 8;
+  localparam int TAG_SEQ_LAG = 28;
+  localparam int DRAIN = 48;
 
   // ===========================================================================
   // DUT
   // ===========================================================================
 
-  logic                              clk;
-  logic                              rst_n;
-  logic                              run_en;
-  logic                              evt_marker;
-  logic [TAG_W-1:0]                  evt_tag;
-  logic                              evt_bank;
-  logic [LANES-1:0][LANE_W-1:0]      lane_data;
-  logic [LANES-1:0]                  lane_valid;
-  logic [LANES-1:0]                  lane_start;
-  logic                              marker_open;
-  logic                              open;
-  logic [TAG_W-1:0]                  open_tag;
-  logic                              open_seq_ok;
-  logic                              open_first;
-  aligned_evt_t                      evt;
-  logic                              marker_drop;
-  logic                              marker_idle;
-  logic                              tag_seq;
-  logic [LANES-1:0][N_LCNT-1:0]      lane_inc;
+  logic                                 clk;
+  logic                                 rst_n;
+  logic                                 run_en;
+  logic                                 evt_marker;
+  logic         [TAG_W-1:0]             evt_tag;
+  logic                                 evt_bank;
+  logic         [LANES-1:0][LANE_W-1:0] lane_data;
+  logic         [LANES-1:0]             lane_valid;
+  logic         [LANES-1:0]             lane_start;
+  logic                                 marker_open;
+  logic                                 open;
+  logic         [TAG_W-1:0]             open_tag;
+  logic                                 open_seq_ok;
+  logic                                 open_first;
+  aligned_evt_t                         evt;
+  logic                                 marker_drop;
+  logic                                 marker_idle;
+  logic                                 tag_seq;
+  logic         [LANES-1:0][N_LCNT-1:0] lane_inc;
 
   gv_link_align u_dut (
-    .i_clk         (clk),
-    .i_rst_n       (rst_n),
-    .i_run_en      (run_en),
-    .i_evt_marker  (evt_marker),
-    .i_evt_tag     (evt_tag),
-    .i_evt_bank    (evt_bank),
-    .i_lane_data   (lane_data),
-    .i_lane_valid  (lane_valid),
-    .i_lane_start  (lane_start),
-    .o_marker_open (marker_open),
-    .o_open        (open),
-    .o_open_tag    (open_tag),
-    .o_open_seq_ok (open_seq_ok),
-    .o_open_first  (open_first),
-    .o_evt         (evt),
-    .o_marker_drop (marker_drop),
-    .o_marker_idle (marker_idle),
-    .o_tag_seq     (tag_seq),
-    .o_lane_inc    (lane_inc)
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_run_en     (run_en),
+    .i_evt_marker (evt_marker),
+    .i_evt_tag    (evt_tag),
+    .i_evt_bank   (evt_bank),
+    .i_lane_data  (lane_data),
+    .i_lane_valid (lane_valid),
+    .i_lane_start (lane_start),
+    .o_marker_open(marker_open),
+    .o_open       (open),
+    .o_open_tag   (open_tag),
+    .o_open_seq_ok(open_seq_ok),
+    .o_open_first (open_first),
+    .o_evt        (evt),
+    .o_marker_drop(marker_drop),
+    .o_marker_idle(marker_idle),
+    .o_tag_seq    (tag_seq),
+    .o_lane_inc   (lane_inc)
   );
 
   initial clk = 1'b0;
@@ -80,27 +80,27 @@ module tb_link_align;
     lane_flags_t flags;
   } hand_t;
 
-  align_model       model;
-  count_track       track_stray[LANES];
-  count_track       track_trunc[LANES];
-  count_track       track_drop;
-  count_track       track_idle;
-  count_track       track_seq;
-  tb_rng            rng;
-  int unsigned      seed;
-  int               now;
-  string            scenario;
-  logic [63:0]      run_ring;
-  logic [TAG_W-1:0] next_tag;
-  bit               in_reset;
+  align_model              model;
+  count_track              track_stray     [LANES];
+  count_track              track_trunc     [LANES];
+  count_track              track_drop;
+  count_track              track_idle;
+  count_track              track_seq;
+  tb_rng                   rng;
+  int unsigned             seed;
+  int                      now;
+  string                   scenario;
+  logic        [     63:0] run_ring;
+  logic        [TAG_W-1:0] next_tag;
+  bit                      in_reset;
 
   // Per scenario
-  hand_t            hand_rel[$];
-  hand_t            hand_abs[$];
-  bit               expect_all_good;
-  int               scen_reads;
-  int               scen_bad_lanes;
-  int               total_reads;
+  hand_t                   hand_rel        [    $];
+  hand_t                   hand_abs        [    $];
+  bit                      expect_all_good;
+  int                      scen_reads;
+  int                      scen_bad_lanes;
+  int                      total_reads;
 
   // ===========================================================================
   // Failure report
@@ -129,9 +129,12 @@ module tb_link_align;
         l = hand_abs[i].lane;
         if (exp.good[l] != hand_abs[i].good || (exp.flags[l] & hand_abs[i].mask) != hand_abs[i].flags) begin
           fail($sformatf("model disagrees with hand-worked case, T=%0d lane %0d", ev.t0, l), l,
-               $sformatf("good %0d, flags %b under mask %b", hand_abs[i].good, hand_abs[i].flags,
-                         hand_abs[i].mask),
-               $sformatf("model good %0d %s", exp.good[l], flag_text(exp.flags[l])));
+               $sformatf(
+               "good %0d, flags %b under mask %b",
+               hand_abs[i].good,
+               hand_abs[i].flags,
+               hand_abs[i].mask
+               ), $sformatf("model good %0d %s", exp.good[l], flag_text(exp.flags[l])));
         end
       end
     end
@@ -150,9 +153,9 @@ module tb_link_align;
     ev = model.due_read(now);
     for (int l = 0; l < LANES; l++) begin
       if (lane_inc[l][LCNT_SKEW:LCNT_ABSENT] !== pulse_due[l]) begin
-        fail($sformatf("lane %0d flag counter pulses at T+26", l), l,
-             $sformatf("%b (skew tag crc absent)", pulse_due[l]),
-             $sformatf("%b", lane_inc[l][LCNT_SKEW:LCNT_ABSENT]));
+        fail($sformatf("lane %0d flag counter pulses at T+26", l), l, $sformatf(
+             "%b (skew tag crc absent)", pulse_due[l]), $sformatf(
+             "%b", lane_inc[l][LCNT_SKEW:LCNT_ABSENT]));
       end
     end
     pulse_due = '0;
@@ -163,8 +166,8 @@ module tb_link_align;
 
     if (ev == null) begin
       if (evt.info.valid !== 1'b0) begin
-        fail("read with no event due", -1, "info.valid 0",
-             $sformatf("info.valid %b tag %04h", evt.info.valid, evt.info.tag));
+        fail("read with no event due", -1, "info.valid 0", $sformatf(
+             "info.valid %b tag %04h", evt.info.valid, evt.info.tag));
       end
       return;
     end
@@ -180,24 +183,29 @@ module tb_link_align;
     end
     if (evt.info.tag !== exp.tag || evt.info.bank !== exp.bank || evt.info.seq_err !== exp.seq_err ||
         evt.info.run_first !== exp.first) begin
-      fail($sformatf("event T=%0d info", ev.t0), -1,
-           $sformatf("tag %04h bank %0d seq_err %0d run_first %0d", exp.tag, exp.bank, exp.seq_err, exp.first),
-           $sformatf("tag %04h bank %0d seq_err %0d run_first %0d", evt.info.tag, evt.info.bank,
-                     evt.info.seq_err, evt.info.run_first));
+      fail($sformatf("event T=%0d info", ev.t0), -1, $sformatf(
+           "tag %04h bank %0d seq_err %0d run_first %0d", exp.tag, exp.bank, exp.seq_err, exp.first
+           ), $sformatf(
+           "tag %04h bank %0d seq_err %0d run_first %0d",
+           evt.info.tag,
+           evt.info.bank,
+           evt.info.seq_err,
+           evt.info.run_first
+           ));
     end
 
     for (int l = 0; l < LANES; l++) begin
       if (!exp.good[l]) scen_bad_lanes++;
       if (evt.lane_good[l] !== exp.good[l] || evt.info.lane_flags[l] !== exp.flags[l]) begin
-        fail($sformatf("event T=%0d tag %04h lane %0d", ev.t0, ev.tag, l), l,
-             $sformatf("good %0d %s", exp.good[l], flag_text(exp.flags[l])),
-             $sformatf("good %b %s", evt.lane_good[l], flag_text(evt.info.lane_flags[l])));
+        fail($sformatf("event T=%0d tag %04h lane %0d", ev.t0, ev.tag, l), l, $sformatf(
+             "good %0d %s", exp.good[l], flag_text(exp.flags[l])), $sformatf(
+             "good %b %s", evt.lane_good[l], flag_text(evt.info.lane_flags[l])));
       end
       if (exp.good[l]) begin
         for (int w = 0; w < OBJ_WORDS; w++) begin
-          if (evt.words[OBJ_WORDS * l + w] !== ev.frame[l][w]) begin
-            fail($sformatf("event T=%0d lane %0d word %0d", ev.t0, l, w), l, $sformatf("%016h", ev.frame[l][w]),
-                 $sformatf("%016h", evt.words[OBJ_WORDS * l + w]));
+          if (evt.words[OBJ_WORDS*l+w] !== ev.frame[l][w]) begin
+            fail($sformatf("event T=%0d lane %0d word %0d", ev.t0, l, w), l, $sformatf(
+                 "%016h", ev.frame[l][w]), $sformatf("%016h", evt.words[OBJ_WORDS*l+w]));
           end
         end
       end
@@ -208,14 +216,15 @@ module tb_link_align;
     align_event ev;
     ev = model.due_open(now);
     if (ev == null) begin
-      if (open !== 1'b0) fail("o_open with no event opened", -1, "o_open 0", $sformatf("o_open %b", open));
+      if (open !== 1'b0)
+        fail("o_open with no event opened", -1, "o_open 0", $sformatf("o_open %b", open));
       return;
     end
     if (open !== 1'b1 || open_tag !== ev.tag || open_first !== ev.first ||
         (!ev.first && open_seq_ok !== !ev.seq_err)) begin
-      fail($sformatf("open of event T=%0d", ev.t0), -1,
-           $sformatf("o_open 1 tag %04h first %0d seq_ok %0d", ev.tag, ev.first, !ev.seq_err),
-           $sformatf("o_open %b tag %04h first %b seq_ok %b", open, open_tag, open_first, open_seq_ok));
+      fail($sformatf("open of event T=%0d", ev.t0), -1, $sformatf(
+           "o_open 1 tag %04h first %0d seq_ok %0d", ev.tag, ev.first, !ev.seq_err), $sformatf(
+           "o_open %b tag %04h first %b seq_ok %b", open, open_tag, open_first, open_seq_ok));
     end
   endfunction
 
@@ -259,13 +268,13 @@ module tb_link_align;
   // Outputs present at this edge come from the state after the edge before,
   // pulses may also react to this edge's inputs.
   function automatic void check_edge(cyc_t x);
-    run_ring[now % 64] = x.run_en;
+    run_ring[now%64] = x.run_en;
     if (x.rst_n) begin
       check_read();
       check_open();
     end else if (in_reset && (open !== 1'b0 || evt.info.valid !== 1'b0)) begin
-      fail("output during reset", -1, "o_open 0, info.valid 0",
-           $sformatf("o_open %b, info.valid %b", open, evt.info.valid));
+      fail("output during reset", -1, "o_open 0, info.valid 0", $sformatf(
+           "o_open %b, info.valid %b", open, evt.info.valid));
     end
     in_reset = !x.rst_n;
     model.step(now, x);
@@ -337,13 +346,16 @@ module tb_link_align;
     end
     $display("[%s] %0d edges, %0d events read, %0d lanes not good", name, sb.length(), scen_reads,
              scen_bad_lanes);
-    $display("  frames: %0d held, %0d crc, %0d no match, %0d early, %0d duplicate, %0d in progress",
-             model.hits[HIT_HELD] - hits_before[HIT_HELD], model.hits[HIT_CRC] - hits_before[HIT_CRC],
-             model.hits[HIT_NO_MATCH] - hits_before[HIT_NO_MATCH], model.hits[HIT_EARLY] - hits_before[HIT_EARLY],
-             model.hits[HIT_DUPLICATE] - hits_before[HIT_DUPLICATE],
-             model.hits[HIT_IN_PROGRESS] - hits_before[HIT_IN_PROGRESS]);
+    $display(
+      "  frames: %0d held, %0d crc, %0d no match, %0d early, %0d duplicate, %0d in progress",
+      model.hits[HIT_HELD] - hits_before[HIT_HELD], model.hits[HIT_CRC] - hits_before[HIT_CRC],
+      model.hits[HIT_NO_MATCH] - hits_before[HIT_NO_MATCH],
+      model.hits[HIT_EARLY] - hits_before[HIT_EARLY],
+      model.hits[HIT_DUPLICATE] - hits_before[HIT_DUPLICATE],
+      model.hits[HIT_IN_PROGRESS] - hits_before[HIT_IN_PROGRESS]);
     $display("  words: %0d truncations, %0d orphans, %0d starts with storage full",
-             model.hits[HIT_TRUNC] - hits_before[HIT_TRUNC], model.hits[HIT_ORPHAN] - hits_before[HIT_ORPHAN],
+             model.hits[HIT_TRUNC] - hits_before[HIT_TRUNC],
+             model.hits[HIT_ORPHAN] - hits_before[HIT_ORPHAN],
              model.hits[HIT_FULL] - hits_before[HIT_FULL]);
     expect_all_good = 0;
   endtask
@@ -381,11 +393,11 @@ module tb_link_align;
     hand_rel.push_back(h);
   endfunction
 
-  localparam lane_flags_t F_NONE   = 4'b0000;
+  localparam lane_flags_t F_NONE = 4'b0000;
   localparam lane_flags_t F_ABSENT = 4'b0001;
-  localparam lane_flags_t F_CRC    = 4'b0010;
-  localparam lane_flags_t F_TAG    = 4'b0100;
-  localparam lane_flags_t F_SKEW   = 4'b1000;
+  localparam lane_flags_t F_CRC = 4'b0010;
+  localparam lane_flags_t F_TAG = 4'b0100;
+  localparam lane_flags_t F_SKEW = 4'b1000;
 
   // ===========================================================================
   // Model self-check on hand-worked cases
@@ -414,13 +426,15 @@ module tb_link_align;
     end
   endfunction
 
-  function automatic void self_lane(string name, read_rec_t reads[$], logic [TAG_W-1:0] tag, int lane,
-                                    logic good, lane_flags_t flags);
+  function automatic void self_lane(string name, read_rec_t reads[$], logic [TAG_W-1:0] tag,
+                                    int lane, logic good, lane_flags_t flags);
     foreach (reads[i]) begin
       if (reads[i].tag == tag) begin
         if (reads[i].good[lane] != good || reads[i].flags[lane] != flags) begin
-          $fatal(1, "model self-check %s: tag %04h lane %0d expected good %0d flags %b, model good %0d flags %b",
-                 name, tag, lane, good, flags, reads[i].good[lane], reads[i].flags[lane]);
+          $fatal(
+            1,
+            "model self-check %s: tag %04h lane %0d expected good %0d flags %b, model good %0d flags %b",
+            name, tag, lane, good, flags, reads[i].good[lane], reads[i].flags[lane]);
         end
         return;
       end
@@ -428,16 +442,17 @@ module tb_link_align;
     $fatal(1, "model self-check %s: tag %04h never read", name, tag);
   endfunction
 
-  function automatic void self_count(string name, occ_count_t counts, int kind, int lane, int value);
+  function automatic void self_count(string name, occ_count_t counts, int kind, int lane,
+                                     int value);
     if (counts[kind][lane] != value) begin
-      $fatal(1, "model self-check %s: count kind %0d lane %0d expected %0d, model %0d", name, kind, lane,
-             value, counts[kind][lane]);
+      $fatal(1, "model self-check %s: count kind %0d lane %0d expected %0d, model %0d", name, kind,
+             lane, value, counts[kind][lane]);
     end
   endfunction
 
   function automatic void model_self_check();
     tb_stim     sb;
-    read_rec_t  reads[$];
+    read_rec_t  reads  [$];
     occ_count_t counts;
     frame_t     f;
 
@@ -446,7 +461,8 @@ module tb_link_align;
     f[0] = 64'h9012_3F9C_1000_0042;
     f[1] = 64'h9004_50C8_F000_0010;
     f[7] = 64'h1234_4000_0000_0000;
-    if (text_crc("123456789") != 16'h29B1) $fatal(1, "crc of 123456789 is %04h", text_crc("123456789"));
+    if (text_crc("123456789") != 16'h29B1)
+      $fatal(1, "crc of 123456789 is %04h", text_crc("123456789"));
     if (frame_crc(f) != 16'h2320) $fatal(1, "crc of the worked frame is %04h", frame_crc(f));
 
     // Duplicate: frame for 10 carries tag 11, skew 8 on every lane
@@ -482,7 +498,8 @@ module tb_link_align;
     model_only(sb, reads, counts);
     for (int e = 0; e < 6; e++) self_lane("skew 16", reads, TAG_W'(100 + e), 0, 1'b1, F_NONE);
     self_lane("skew 17", reads, 16'd100, 1, 1'b0, F_SKEW);
-    for (int e = 1; e < 6; e++) self_lane("skew 17", reads, TAG_W'(100 + e), 1, 1'b0, F_SKEW | F_TAG);
+    for (int e = 1; e < 6; e++)
+    self_lane("skew 17", reads, TAG_W'(100 + e), 1, 1'b0, F_SKEW | F_TAG);
     self_count("skew 17", counts, LCNT_STRAY, 1, 6);
     self_lane("skew 17", reads, 16'd100, 2, 1'b0, F_ABSENT);
 
@@ -637,7 +654,8 @@ module tb_link_align;
           int t;
           t = sb.place(l, t0 + off, sb.frame(l, tag), 0);
           if (off == -7) hand(t0, l, 1'b0, F_SKEW, F_SKEW);
-          if (t < t0 && rng.percent(50)) void'(sb.place(l, t0 + rng.range(0, 8), sb.frame(l, tag), 0));
+          if (t < t0 && rng.percent(50))
+            void'(sb.place(l, t0 + rng.range(0, 8), sb.frame(l, tag), 0));
         end
       end
     end
@@ -647,10 +665,10 @@ module tb_link_align;
 
   // CRC, tag, lane field errors, missing and doubled frames
   function automatic tb_stim scen_errors();
-    tb_stim           sb;
-    int               at;
-    int               skew[LANES];
-    logic [TAG_W-1:0] saved;
+    tb_stim             sb;
+    int                 at;
+    int                 skew  [LANES];
+    logic   [TAG_W-1:0] saved;
 
     sb    = new(rng, 1'b0);
     saved = next_tag;
@@ -737,11 +755,11 @@ module tb_link_align;
 
   // A lane babbles for a while, random words or replayed frames
   function automatic tb_stim scen_babble();
-    tb_stim           sb;
-    int               t0s[$];
-    logic [TAG_W-1:0] tags[$];
-    int               skew[LANES];
-    int               n;
+    tb_stim             sb;
+    int                 t0s [    $];
+    logic   [TAG_W-1:0] tags[    $];
+    int                 skew[LANES];
+    int                 n;
     sb = new(rng, 1'b1);
     n  = 600;
     for (int e = 0; e < n; e++) begin
@@ -753,16 +771,16 @@ module tb_link_align;
 
     for (int l = 0; l < LANES; l++) begin
       int babble_end;
-      int good_after[$];
+      int good_after [$];
       babble_end = 0;
       for (int e = 0; e < n; e++) begin
         // Start a babble of 60 to 200 edges on this lane now and then
         if (rng.percent(2) && t0s[e] >= babble_end) begin
-          int  c0;
-          int  c1;
-          bit  replay;
-          c0     = (sb.lane_free[l] > t0s[e]) ? sb.lane_free[l] : t0s[e];
-          c1     = c0 + rng.range(60, 200);
+          int c0;
+          int c1;
+          bit replay;
+          c0 = (sb.lane_free[l] > t0s[e]) ? sb.lane_free[l] : t0s[e];
+          c1 = c0 + rng.range(60, 200);
           // Events still open when the babble starts can be flagged by it
           while (good_after.size() != 0 && good_after[good_after.size()-1] + int'(TRAILER_LAST) >= c0) begin
             void'(good_after.pop_back());
@@ -802,12 +820,12 @@ module tb_link_align;
 
   // Close markers, idle markers, run changes in traffic, tag jumps
   function automatic tb_stim scen_markers();
-    tb_stim           sb;
-    int               at;
-    int               t0s[$];
-    logic [TAG_W-1:0] tags[$];
-    int               skew[LANES];
-    logic [TAG_W-1:0] tag;
+    tb_stim             sb;
+    int                 at;
+    int                 t0s [    $];
+    logic   [TAG_W-1:0] tags[    $];
+    int                 skew[LANES];
+    logic   [TAG_W-1:0] tag;
 
     sb = new(rng, 1'b0);
 
@@ -909,9 +927,10 @@ module tb_link_align;
           int low;
           int d;
           int gaps;
-          low  = sb.lane_free[l] - at;
+          low = sb.lane_free[l] - at;
           if (low < 0) low = 0;
-          d    = rng.percent(70) ? low : low + rng.range(0, int'(SKEW_MAX) - low < 3 ? int'(SKEW_MAX) - low : 3);
+          d = rng.percent(70) ? low :
+            low + rng.range(0, int'(SKEW_MAX) - low < 3 ? int'(SKEW_MAX) - low : 3);
           gaps = rng.percent(20) ? rng.range(0, int'(SKEW_MAX) - d) : 0;
           void'(sb.place(l, at + d, sb.frame(l, tag), gaps));
         end
@@ -938,7 +957,7 @@ module tb_link_align;
     for (int blk = 0; blk < 16; blk++) begin
       int               r0;
       int               r1;
-      int               skew[LANES];
+      int               skew    [LANES];
       int               variant;
       logic [TAG_W-1:0] tag;
       variant = blk % 3;
@@ -966,7 +985,8 @@ module tb_link_align;
       at  = r1;
       tag = take_tag();
       sb.marker(at, tag, coin());
-      for (int l = 0; l < LANES; l++) void'(sb.place(l, at + (l < 4 ? 0 : skew[l]), sb.frame(l, tag), 0));
+      for (int l = 0; l < LANES; l++)
+      void'(sb.place(l, at + (l < 4 ? 0 : skew[l]), sb.frame(l, tag), 0));
       if (variant != 0) begin
         for (int l = 0; l < 4; l++) hand(at, l, 1'b1);
       end
@@ -1077,8 +1097,8 @@ module tb_link_align;
     play(scen_gaps(), "gaps in frames");
 
     $display("%0d events read over %0d edges", total_reads, now);
-    $display("counter occurrences: MARKER_DROP %0d, MARKER_IDLE %0d, TAG_SEQ %0d", track_drop.total,
-             track_idle.total, track_seq.total);
+    $display("counter occurrences: MARKER_DROP %0d, MARKER_IDLE %0d, TAG_SEQ %0d",
+             track_drop.total, track_idle.total, track_seq.total);
     $display("TEST PASSED");
     $finish;
   end

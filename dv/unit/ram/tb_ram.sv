@@ -213,7 +213,8 @@ module tb_ram #(
     end
 
     $display("1rw: %0d checks, %0d undefined, %0d writes", sp_checks, sp_undefined, sp_writes);
-    $display("1r1w: %0d checks, %0d undefined, %0d collisions", tp_checks, tp_undefined, tp_collisions);
+    $display("1r1w: %0d checks, %0d undefined, %0d collisions", tp_checks, tp_undefined,
+             tp_collisions);
     if (sp_checks < CYCLES / 4 || sp_undefined < CYCLES / 8 || tp_collisions < CYCLES / 50) begin
       errors++;
       $display("ERROR: too little coverage");

@@ -19,25 +19,25 @@ module tb_tree;
   // ===========================================================================
 
   tb_tree_env #(
-      .TREE_LANES   (8),
-      .MULTICLASS_EN(1'b1),
-      .SALT         (1),
-      .FULL_EVENTS  (4000),
-      .LABEL        ("lanes8")
+    .TREE_LANES   (8),
+    .MULTICLASS_EN(1'b1),
+    .SALT         (1),
+    .FULL_EVENTS  (4000),
+    .LABEL        ("lanes8")
   ) u_multi (
-      .i_clk (clk),
-      .o_done(done_multi)
+    .i_clk (clk),
+    .o_done(done_multi)
   );
 
   tb_tree_env #(
-      .TREE_LANES   (4),
-      .MULTICLASS_EN(1'b0),
-      .SALT         (2),
-      .FULL_EVENTS  (2000),
-      .LABEL        ("lanes4_single")
+    .TREE_LANES   (4),
+    .MULTICLASS_EN(1'b0),
+    .SALT         (2),
+    .FULL_EVENTS  (2000),
+    .LABEL        ("lanes4_single")
   ) u_single (
-      .i_clk (clk),
-      .o_done(done_single)
+    .i_clk (clk),
+    .o_done(done_single)
   );
 
   // ===========================================================================

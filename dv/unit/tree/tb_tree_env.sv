@@ -6,102 +6,102 @@ module tb_tree_env
   import gv_pkg::*;
   import tb_tree_pkg::*;
 #(
-    parameter int unsigned TREE_LANES    = 4,
-    parameter bit          MULTICLASS_EN = 1'b1,
-    parameter int unsigned SALT          = 0,
-    parameter int unsigned FULL_EVENTS   = 2000,
-    parameter string       LABEL         = "tree"
+  parameter int unsigned TREE_LANES    = 4,
+  parameter bit          MULTICLASS_EN = 1'b1,
+  parameter int unsigned SALT          = 0,
+  parameter int unsigned FULL_EVENTS   = 2000,
+  parameter string       LABEL         = "tree"
 ) (
-    input  logic i_clk,
-    output logic o_done
+  input  logic i_clk,
+  output logic o_done
 );
 
   typedef tree_bench#(
-      .TREE_LANES   (TREE_LANES),
-      .MULTICLASS_EN(MULTICLASS_EN),
-      .FULL_EVENTS  (FULL_EVENTS)
+    .TREE_LANES   (TREE_LANES),
+    .MULTICLASS_EN(MULTICLASS_EN),
+    .FULL_EVENTS  (FULL_EVENTS)
   ) bench_t;
 
-  bench_t                                                                   bench;
+  bench_t                                                                     bench;
 
   // ===========================================================================
   // Units under test
   // ===========================================================================
 
-  logic                                                                     rst_n;
-  logic                                                                     bank_sel;
-  tbl_req_t                                                                 tbl_req;
-  tbl_rsp_t                                                                 tbl_rsp;
-  logic      [     TAG_W-1:0]                                               evt_tag;
-  logic                                                                     evt_bank;
-  logic      [TREE_LANES-1:0][ LEVELS-1:0]                                  rd_en;
-  logic      [TREE_LANES-1:0][ LEVELS-1:0]                                  rd_bank;
-  logic      [TREE_LANES-1:0][ LEVELS-1:0][   NODE_ADDR_W-1:0]              rd_addr;
-  node_t     [TREE_LANES-1:0][ LEVELS-1:0]                                  rd_node;
-  leaf_row_t [TREE_LANES-1:0]                                               rd_leaf;
-  logic      [TREE_LANES-1:0][        1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] class_out;
-  logic      [           1:0][N_CLASS-1:0][       SCORE_W-1:0]              base_out;
-  cut_t      [           1:0][ N_CUTS-1:0]                                  cut_out;
-  trig_t     [           1:0][ N_TRIG-1:0]                                  trig_out;
-  logic      [           1:0][ N_TRIG-1:0][    PRESCALE_W-1:0]              prescale_out;
-  logic                                                                     start;
-  logic                                                                     start_bank;
-  feat_vec_t [    LEVELS-1:0]                                               feat;
-  logic      [TREE_LANES-1:0]                                               lane_valid;
-  logic                                                                     swap_refuse;
-  logic                                                                     swap_commit;
-  swap_state_t                                                              swap_state;
-  lane_sum_t [TREE_LANES-1:0]                                               lane_sum;
+  logic                                                                       rst_n;
+  logic                                                                       bank_sel;
+  tbl_req_t                                                                   tbl_req;
+  tbl_rsp_t                                                                   tbl_rsp;
+  logic        [     TAG_W-1:0]                                               evt_tag;
+  logic                                                                       evt_bank;
+  logic        [TREE_LANES-1:0][ LEVELS-1:0]                                  rd_en;
+  logic        [TREE_LANES-1:0][ LEVELS-1:0]                                  rd_bank;
+  logic        [TREE_LANES-1:0][ LEVELS-1:0][   NODE_ADDR_W-1:0]              rd_addr;
+  node_t       [TREE_LANES-1:0][ LEVELS-1:0]                                  rd_node;
+  leaf_row_t   [TREE_LANES-1:0]                                               rd_leaf;
+  logic        [TREE_LANES-1:0][        1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] class_out;
+  logic        [           1:0][N_CLASS-1:0][       SCORE_W-1:0]              base_out;
+  cut_t        [           1:0][ N_CUTS-1:0]                                  cut_out;
+  trig_t       [           1:0][ N_TRIG-1:0]                                  trig_out;
+  logic        [           1:0][ N_TRIG-1:0][    PRESCALE_W-1:0]              prescale_out;
+  logic                                                                       start;
+  logic                                                                       start_bank;
+  feat_vec_t   [    LEVELS-1:0]                                               feat;
+  logic        [TREE_LANES-1:0]                                               lane_valid;
+  logic                                                                       swap_refuse;
+  logic                                                                       swap_commit;
+  swap_state_t                                                                swap_state;
+  lane_sum_t   [TREE_LANES-1:0]                                               lane_sum;
 
   gv_model_bank #(
-      .TREE_LANES   (TREE_LANES),
-      .MULTICLASS_EN(MULTICLASS_EN)
+    .TREE_LANES   (TREE_LANES),
+    .MULTICLASS_EN(MULTICLASS_EN)
   ) u_bank (
-      .i_clk        (i_clk),
-      .i_rst_n      (rst_n),
-      .i_bank_sel   (bank_sel),
-      .i_tbl_req    (tbl_req),
-      .o_tbl_rsp    (tbl_rsp),
-      .i_run_en     (1'b0),
-      .i_run_stop   (1'b0),
-      .i_marker_open(1'b0),
-      .i_evt_tag    (evt_tag),
-      .o_evt_bank   (evt_bank),
-      .i_open       (1'b0),
-      .i_open_tag   ('0),
-      .i_open_seq_ok(1'b0),
-      .i_dec_valid  (1'b0),
-      .i_swap_cmd   ('0),
-      .o_swap_refuse(swap_refuse),
-      .o_swap_commit(swap_commit),
-      .o_swap_state (swap_state),
-      .i_rd_en      (rd_en),
-      .i_rd_bank    (rd_bank),
-      .i_rd_addr    (rd_addr),
-      .o_rd_node    (rd_node),
-      .o_rd_leaf    (rd_leaf),
-      .o_class      (class_out),
-      .o_base       (base_out),
-      .o_cut        (cut_out),
-      .o_trig       (trig_out),
-      .o_prescale   (prescale_out)
+    .i_clk        (i_clk),
+    .i_rst_n      (rst_n),
+    .i_bank_sel   (bank_sel),
+    .i_tbl_req    (tbl_req),
+    .o_tbl_rsp    (tbl_rsp),
+    .i_run_en     (1'b0),
+    .i_run_stop   (1'b0),
+    .i_marker_open(1'b0),
+    .i_evt_tag    (evt_tag),
+    .o_evt_bank   (evt_bank),
+    .i_open       (1'b0),
+    .i_open_tag   ('0),
+    .i_open_seq_ok(1'b0),
+    .i_dec_valid  (1'b0),
+    .i_swap_cmd   ('0),
+    .o_swap_refuse(swap_refuse),
+    .o_swap_commit(swap_commit),
+    .o_swap_state (swap_state),
+    .i_rd_en      (rd_en),
+    .i_rd_bank    (rd_bank),
+    .i_rd_addr    (rd_addr),
+    .o_rd_node    (rd_node),
+    .o_rd_leaf    (rd_leaf),
+    .o_class      (class_out),
+    .o_base       (base_out),
+    .o_cut        (cut_out),
+    .o_trig       (trig_out),
+    .o_prescale   (prescale_out)
   );
 
   for (genvar l = 0; l < TREE_LANES; l++) begin : g_lane
     gv_tree_lane u_lane (
-        .i_clk       (i_clk),
-        .i_rst_n     (rst_n),
-        .i_start     (start),
-        .i_start_bank(start_bank),
-        .i_feat      (feat),
-        .o_rd_en     (rd_en[l]),
-        .o_rd_bank   (rd_bank[l]),
-        .o_rd_addr   (rd_addr[l]),
-        .i_rd_node   (rd_node[l]),
-        .i_rd_leaf   (rd_leaf[l]),
-        .i_class     (class_out[l]),
-        .o_valid     (lane_valid[l]),
-        .o_sum       (lane_sum[l])
+      .i_clk       (i_clk),
+      .i_rst_n     (rst_n),
+      .i_start     (start),
+      .i_start_bank(start_bank),
+      .i_feat      (feat),
+      .o_rd_en     (rd_en[l]),
+      .o_rd_bank   (rd_bank[l]),
+      .o_rd_addr   (rd_addr[l]),
+      .i_rd_node   (rd_node[l]),
+      .i_rd_leaf   (rd_leaf[l]),
+      .i_class     (class_out[l]),
+      .o_valid     (lane_valid[l]),
+      .o_sum       (lane_sum[l])
     );
   end
 
@@ -206,10 +206,10 @@ module tb_tree_env
         word = bench.node_word(bench.rnd_range(0, int'(TREE_LANES) - 1), bench.rnd_range(0, 7), 0);
       bench.push_read(word);
       if (bench.bank_known[!bank] && bench.bank_known[bank] && bench.model_read(
-              0, word
-          ) != bench.model_read(
-              1, word
-          )) begin
+          0, word
+        ) != bench.model_read(
+          1, word
+        )) begin
         bench.cov_window_checks++;
       end
     end

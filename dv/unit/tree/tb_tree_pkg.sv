@@ -58,9 +58,9 @@ package tb_tree_pkg;
   // ===========================================================================
 
   class tree_bench #(
-      int unsigned TREE_LANES    = 4,
-      bit          MULTICLASS_EN = 1'b1,
-      int unsigned FULL_EVENTS   = 2000
+    int unsigned TREE_LANES    = 4,
+    bit          MULTICLASS_EN = 1'b1,
+    int unsigned FULL_EVENTS   = 2000
   );
 
     string                                                                          name;
@@ -382,7 +382,7 @@ package tb_tree_pkg;
 
     function logic [15:0] extreme_key();
       case (rnd_range(
-          0, 3
+        0, 3
       ))
         0:       return 16'h0000;
         1:       return 16'h0001;
@@ -504,7 +504,7 @@ package tb_tree_pkg;
           if (k < depth) begin
             nd.dflt_right = 1'(rnd32());
             nd.fidx = chance(60) ? FEAT_IDX_W'(hot_feat[rnd_range(0, HOT_FEATS-1)]) :
-                FEAT_IDX_W'(rnd32());
+              FEAT_IDX_W'(rnd32());
             if (chance(60)) nd.thr = thr_pool[nd.fidx][rnd_range(0, POOL-1)];
             else if (chance(60)) nd.thr = 16'(rnd32());
             else nd.thr = extreme_key();
@@ -542,7 +542,7 @@ package tb_tree_pkg;
 
     function logic [23:0] gen_base();
       case (rnd_range(
-          0, 4
+        0, 4
       ))
         0:       return 24'h7FFFFF;
         1:       return 24'h800000;
@@ -553,7 +553,7 @@ package tb_tree_pkg;
     function void gen_lane(input bit bank, input int lane);
       int style;
       case (rnd_range(
-          0, 9
+        0, 9
       ))
         0:       style = 0;
         1:       style = 1;
@@ -599,7 +599,7 @@ package tb_tree_pkg;
     function int refused_word();
       int lane;
       case (rnd_range(
-          0, 7
+        0, 7
       ))
         0: begin
           lane = rnd_range(0, int'(TREE_LANES) - 1);
@@ -608,7 +608,7 @@ package tb_tree_pkg;
         1: begin
           lane = rnd_range(0, int'(TREE_LANES) - 1);
           return lane * int'(TBL_LANE_WORDS) + rnd_range(
-              int'(TBL_CLASS) + 1, int'(TBL_LANE_WORDS) - 1
+            int'(TBL_CLASS) + 1, int'(TBL_LANE_WORDS) - 1
           );
         end
         2: begin
@@ -669,7 +669,7 @@ package tb_tree_pkg;
           word = rnd_range(int'(TBL_GLOBAL0), int'(TBL_PRESCALE0 + N_TRIG) - 1);
         end
       end while (decode(
-          word
+        word
       ).kind == W_REFUSED);
       return word;
     endfunction
@@ -746,9 +746,9 @@ package tb_tree_pkg;
       nd   = node_t'(m_node[slot_bank[slot]][lane][tree][heap]);
       fv   = slot_vec[slot][nd.fidx];
       $display(
-          "    level %0d node %0d (word %04h): feature %0d threshold %04h dflt %0d, entry valid %0d key %04h",
-          level, slot_path[slot][lane][tree][level], node_word(lane, tree, heap), nd.fidx, nd.thr,
-          nd.dflt_right, fv.valid, fv.key);
+        "    level %0d node %0d (word %04h): feature %0d threshold %04h dflt %0d, entry valid %0d key %04h",
+        level, slot_path[slot][lane][tree][level], node_word(lane, tree, heap), nd.fidx, nd.thr,
+        nd.dflt_right, fv.valid, fv.key);
     endfunction
 
     function void fail_lane(input int slot, input int lane);
@@ -764,10 +764,10 @@ package tb_tree_pkg;
         show_node(slot, lane, t, int'(LEVELS) - 1);
       end
       $display(
-          "  expected sums %0d %0d %0d %0d last leaf %0d class %0d",
-          $signed(slot_exp[slot][lane].class_sum[0]), $signed(slot_exp[slot][lane].class_sum[1]),
-          $signed(slot_exp[slot][lane].class_sum[2]), $signed(slot_exp[slot][lane].class_sum[3]),
-          $signed(slot_exp[slot][lane].last_leaf), slot_exp[slot][lane].last_class);
+        "  expected sums %0d %0d %0d %0d last leaf %0d class %0d",
+        $signed(slot_exp[slot][lane].class_sum[0]), $signed(slot_exp[slot][lane].class_sum[1]),
+        $signed(slot_exp[slot][lane].class_sum[2]), $signed(slot_exp[slot][lane].class_sum[3]),
+        $signed(slot_exp[slot][lane].last_leaf), slot_exp[slot][lane].last_class);
       $display("  seen     sums %0d %0d %0d %0d last leaf %0d class %0d",
                $signed(s_lane_sum[lane].class_sum[0]), $signed(s_lane_sum[lane].class_sum[1]),
                $signed(s_lane_sum[lane].class_sum[2]), $signed(s_lane_sum[lane].class_sum[3]),
@@ -952,10 +952,10 @@ package tb_tree_pkg;
           pend_valid = 1'b0;
           cov_abandoned++;
           if (pend_write && decode(
-                  pend_addr
-              ).kind != W_REFUSED && !unknown_map.exists(
-                  {pend_bank, pend_addr[30:0]}
-              )) begin
+              pend_addr
+            ).kind != W_REFUSED && !unknown_map.exists(
+              {pend_bank, pend_addr[30:0]}
+            )) begin
             host_op_t op;
             unknown_map[{pend_bank, pend_addr[30:0]}] = 1'b1;
             unknown_words[pend_bank]++;
@@ -1107,11 +1107,10 @@ package tb_tree_pkg;
       $display("%s: %0d abandoned requests, %0d writes beside events, %0d ignored writes", name,
                cov_abandoned, cov_traffic_writes, cov_ignored);
       $display(
-          "%s: %0d read port checks, read-back words node %0d leaf %0d class %0d base %0d cut %0d/%0d trig %0d/%0d/%0d prescale %0d refused %0d",
-          name, cov_port_checks, cov_reads[W_NODE], cov_reads[W_LEAF], cov_reads[W_CLASS],
-          cov_reads[W_BASE], cov_reads[W_CUT_THR], cov_reads[W_CUT_CTL], cov_reads[W_TRIG_LO],
-          cov_reads[W_TRIG_HI], cov_reads[W_TRIG_MODE], cov_reads[W_PRESCALE],
-          cov_reads[W_REFUSED]);
+        "%s: %0d read port checks, read-back words node %0d leaf %0d class %0d base %0d cut %0d/%0d trig %0d/%0d/%0d prescale %0d refused %0d",
+        name, cov_port_checks, cov_reads[W_NODE], cov_reads[W_LEAF], cov_reads[W_CLASS],
+        cov_reads[W_BASE], cov_reads[W_CUT_THR], cov_reads[W_CUT_CTL], cov_reads[W_TRIG_LO],
+        cov_reads[W_TRIG_HI], cov_reads[W_TRIG_MODE], cov_reads[W_PRESCALE], cov_reads[W_REFUSED]);
       $display("%s: compares key=thr %0d, key=thr-1 %0d, key=thr+1 %0d, default left %0d right %0d",
                name, cov_equal, cov_below, cov_above, cov_dflt_left, cov_dflt_right);
     endfunction
