@@ -18,7 +18,7 @@ import shutil
 import signal
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -34,6 +34,94 @@ def load_rows():
     lines = TABLE.read_text().splitlines()
     header = lines[0].split("\t")
     return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+# =============================================================================
+# Locating the drawn line
+# =============================================================================
+
+IDENT = re.compile(r"[A-Za-z0-9_$]")
+
+
+def squeeze(text):
+    """Text without whitespace, and the index in text of each character kept."""
+    kept = [(i, ch) for i, ch in enumerate(text) if not ch.isspace()]
+    return "".join(ch for _, ch in kept), [i for i, _ in kept]
+
+
+def find_row(source, old):
+    """Start offsets in source of old, compared without whitespace.
+
+    A match starts a line and does not run into a following identifier, so a
+    row never lands inside a longer statement. It may span lines, so a
+    statement that is reformatted over several lines is still found.
+    """
+    flat, where = squeeze(source)
+    needle, _ = squeeze(old)
+    if not needle:
+        return [], flat, where
+    starts = []
+    at = flat.find(needle)
+    while at >= 0:
+        begin = where[at]
+        line_start = source.rfind("\n", 0, begin) + 1
+        end = where[at + len(needle) - 1] + 1
+        clean_start = source[line_start:begin].strip() == ""
+        clean_end = not (IDENT.match(needle[-1]) and end < len(source) and IDENT.match(source[end]))
+        if clean_start and clean_end:
+            starts.append(at)
+        at = flat.find(needle, at + 1)
+    return starts, flat, where
+
+
+def apply_row(source, row):
+    """The mutated source and the line changed, or None and the reason.
+
+    Only the characters between the common head and tail of the old and the
+    new text are replaced, so the file keeps its own layout.
+    """
+    starts, flat, where = find_row(source, row["old"])
+    line_of = [source.count("\n", 0, where[at]) + 1 for at in starts]
+    if not starts:
+        return None, "the drawn line is not in the file"
+    if len(starts) > 1:
+        # The table's line number picks the nearest of repeated lines
+        hint = int(row["line"])
+        distance = sorted((abs(line - hint), index) for index, line in enumerate(line_of))
+        if distance[0][0] == distance[1][0]:
+            return None, "the drawn line is in the file more than once"
+        starts = [starts[distance[0][1]]]
+        line_of = [line_of[distance[0][1]]]
+
+    old, _ = squeeze(row["old"])
+    new, new_where = squeeze(row["new"])
+    head = 0
+    while head < min(len(old), len(new)) and old[head] == new[head]:
+        head += 1
+    tail = 0
+    while tail < min(len(old), len(new)) - head and old[-1 - tail] == new[-1 - tail]:
+        tail += 1
+    if head == len(old) and head == len(new):
+        return None, "the new text does not differ from the old"
+
+    # Span of the changed characters in the source and in the new text
+    at = starts[0]
+    if head < len(old) - tail:
+        begin = where[at + head]
+        end = where[at + len(old) - tail - 1] + 1
+    else:
+        begin = end = where[at + head - 1] + 1 if head else where[at]
+    if head < len(new) - tail:
+        first, last = new_where[head], new_where[len(new) - tail - 1] + 1
+        insert = row["new"][first:last]
+        # Keep apart the tokens that the new text keeps apart
+        if begin > 0 and IDENT.match(source[begin - 1]) and row["new"][first - 1].isspace():
+            insert = " " + insert
+        if end < len(source) and IDENT.match(source[end]) and row["new"][last:last + 1].isspace():
+            insert = insert + " "
+    else:
+        insert = ""
+    return source[:begin] + insert + source[end:], line_of[0]
 
 
 def prove_mutant(row, copy, proof, timeout):
@@ -73,17 +161,12 @@ def run_mutant(row, timeout):
             shutil.copy2(source, copy / item)
 
     target = copy / row["file"]
-    text = target.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    if number > len(text) or text[number - 1].strip() != row["old"]:
-        # The line may have moved with later edits, but it must still be unique
-        matches = [i + 1 for i, line in enumerate(text) if line.strip() == row["old"]]
-        if len(matches) != 1:
-            return row, "line-gone", "the drawn line is not in the file once"
-        number = matches[0]
-    indent = text[number - 1][:len(text[number - 1]) - len(text[number - 1].lstrip())]
-    text[number - 1] = indent + row["new"] + "\n"
-    target.write_text("".join(text))
+    source = target.read_text() if target.exists() else ""
+    mutated, line = apply_row(source, row)
+    if mutated is None:
+        return row, "line-gone", line
+    target.write_text(mutated)
+    row = dict(row, found=str(line))
 
     proof = PROOFS / f"{row['id']}.eqy"
     if proof.exists():
@@ -108,26 +191,46 @@ def run_mutant(row, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", action="append", help="run this unit's rows")
+    parser.add_argument("--id", action="append", help="run this row")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "4")))
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--locate", action="store_true",
+                        help="only find each row's line in the repository, running nothing")
     opts = parser.parse_args()
+
+    if opts.locate:
+        gone = 0
+        for row in load_rows():
+            path = ROOT / row["file"]
+            mutated, line = apply_row(path.read_text() if path.exists() else "", row)
+            gone += 1 if mutated is None else 0
+            state = f"line {line}" if mutated is not None else f"line gone, {line}"
+            print(f"{row['id']}  {row['file']}  {state}")
+        print(f"{gone} rows with their line gone")
+        return 1 if gone else 0
 
     units = opts.unit or read_list(ROOT / "dv" / "mutants" / "ci_units.txt")
     waived = {line.split()[0] for line in read_list(ROOT / "dv" / "mutants" / "waivers.txt")}
-    rows = [row for row in load_rows() if row["unit"] in units]
+    if opts.id:
+        rows = [row for row in load_rows() if row["id"] in opts.id]
+    else:
+        rows = [row for row in load_rows() if row["unit"] in units]
     if not rows:
         print("error: no mutant rows for the selected units")
         return 1
 
-    with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        results = list(pool.map(lambda row: run_mutant(row, opts.timeout), rows))
-
+    # Rows run in parallel, each with its own copy, and report as they finish
     failed = 0
-    for row, verdict, note in results:
-        ok = verdict in ("killed", "equivalent") or (verdict == "survived" and row["id"] in waived)
-        failed += 0 if ok else 1
-        print(f"{row['id']}  {row['unit']:10} {verdict:11} {row['test']:12} "
-              f"{row['file']}:{row['line']}  {row['op']}  {note}")
+    results = []
+    with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        futures = [pool.submit(run_mutant, row, opts.timeout) for row in rows]
+        for future in as_completed(futures):
+            row, verdict, note = future.result()
+            results.append((row, verdict, note))
+            ok = verdict in ("killed", "equivalent") or (verdict == "survived" and row["id"] in waived)
+            failed += 0 if ok else 1
+            print(f"{row['id']}  {row['unit']:10} {verdict:11} {row['test']:12} "
+                  f"{row['file']}:{row.get('found', row['line'])}  {row['op']}  {note}", flush=True)
     killed = sum(1 for _, verdict, _ in results if verdict == "killed")
     equivalent = sum(1 for _, verdict, _ in results if verdict == "equivalent")
     print(f"{killed} of {len(results)} mutants killed, {equivalent} proved equivalent")

@@ -155,8 +155,7 @@ decide how layout will be split.
   promise it. Which readers depend on the hold has not been checked.
 - Several older RTL and testbench files (for example `gv_pkg`, `gv_lane_rx`,
   `gv_link_align`, `gv_model_bank`, `gv_tree_lane` and the alignment and tree
-  testbenches) are not in the Verible format of `make format-check`. Reformatting
-  them would move the lines that the mutant table names.
+  testbenches) are not in the Verible format of `make format-check`.
 - With markers at least 8 clocks apart a lane never holds four frames, so the
   full-store rule of the alignment is never exercised by a test.
 - The reference model and the RTL are both written from the interface

@@ -9,7 +9,17 @@ to a copy of the repository under `build/mutants/` and runs the named test; a
 build error or a wall-clock time-out is not a kill. A row with a proof file in
 `eqy/` is checked by that equivalence proof instead of its test, and
 `waivers.txt` lists the at most two survivors accepted with a reason. `make
-mutants` runs the rows of the units listed in `ci_units.txt`.
+mutants` runs the rows of the units listed in `ci_units.txt`, up to `JOBS` rows
+at a time (4 if unset).
+
+A row is found by its old text, not by its line number, so the RTL can be
+reformatted without touching the table. The text is compared with all
+whitespace removed, must start a line and may run over several lines. When it
+occurs more than once, the occurrence nearest the table's line number is taken,
+and a tie fails the row as line gone, as does text that is not found. Only the
+characters that differ between the old and the new text are replaced.
+`run.py --locate` finds every row's line without running anything, and `--id`
+and `--unit` select rows.
 
 The table columns are the row id, the unit, the file and line, the operator,
 whether the line is control or data logic, the test that is to catch the fault,
