@@ -8,7 +8,8 @@ Candidate lines are RTL statements of the named files that carry one of the
 operators below, outside comments and outside the assertion section. Lines are
 split into control and data lines and drawn with shuf from a fixed random
 source. Each drawn line gets the first operator of the list that applies, at its
-first occurrence. Rows are only ever appended.
+first occurrence. Lines of earlier rows are found by their text, as run.py finds
+them, and are not drawn again. Rows are only ever appended.
 """
 
 import argparse
@@ -16,6 +17,9 @@ import re
 import subprocess
 import sys
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from run import apply_row  # noqa: E402
 
 # Fixed operator list, in priority order: (name, pattern, replacement)
 OPERATORS = [
@@ -92,7 +96,15 @@ def main():
     pool = [row for path in args.files for row in candidates(path)]
     table = Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else []
-    taken = {tuple(line.split("\t")[2:4]) for line in existing[1:]}
+    taken = set()
+    header = existing[0].split("\t") if existing else []
+    for line in existing[1:]:
+        row = dict(zip(header, line.split("\t")))
+        source = Path(row["file"]).read_text() if Path(row["file"]).exists() else ""
+        _, found = apply_row(source, row)
+        # A row whose line is gone no longer holds any line
+        if isinstance(found, int):
+            taken.add((row["file"], str(found)))
     next_id = len(existing)
     if not existing:
         existing = ["id\tunit\tfile\tline\top\tkind\ttest\told\tnew"]
