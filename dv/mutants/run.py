@@ -18,6 +18,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
@@ -149,6 +150,12 @@ def prove_mutant(row, copy, proof, timeout):
 
 
 def run_mutant(row, timeout):
+    start = time.monotonic()
+    row, verdict, note = try_mutant(row, timeout)
+    return dict(row, seconds=f"{time.monotonic() - start:.0f} s"), verdict, note
+
+
+def try_mutant(row, timeout):
     copy = WORK / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -220,6 +227,7 @@ def main():
         return 1
 
     # Rows run in parallel, each with its own copy, and report as they finish
+    started = time.monotonic()
     failed = 0
     results = []
     with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
@@ -230,11 +238,13 @@ def main():
             ok = verdict in ("killed", "equivalent") or (verdict == "survived" and row["id"] in waived)
             failed += 0 if ok else 1
             print(f"{row['id']}  {row['unit']:10} {verdict:11} {row['test']:12} "
-                  f"{row['file']}:{row.get('found', row['line'])}  {row['op']}  {note}", flush=True)
+                  f"{row['file']}:{row.get('found', row['line'])}  {row['op']}  {row['seconds']}  {note}",
+                  flush=True)
     killed = sum(1 for _, verdict, _ in results if verdict == "killed")
     equivalent = sum(1 for _, verdict, _ in results if verdict == "equivalent")
     print(f"{killed} of {len(results)} mutants killed, {equivalent} proved equivalent")
-    print(f"{len(results) - failed} passed, {failed} failed")
+    print(f"{len(results) - failed} passed, {failed} failed, "
+          f"{(time.monotonic() - started) / 60:.1f} minutes with {opts.jobs} rows at a time")
     return 1 if failed else 0
 
 
