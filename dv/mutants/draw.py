@@ -105,7 +105,8 @@ def main():
         # A row whose line is gone no longer holds any line
         if isinstance(found, int):
             taken.add((row["file"], str(found)))
-    next_id = len(existing)
+    # Ids follow the highest in the table, so a removed row in the middle leaves a gap
+    next_id = max((int(line.split("\t")[0][1:]) for line in existing[1:]), default=0) + 1
     if not existing:
         existing = ["id\tunit\tfile\tline\top\tkind\ttest\told\tnew"]
         next_id = 1
