@@ -21,6 +21,11 @@ characters that differ between the old and the new text are replaced.
 `run.py --locate` finds every row's line without running anything, and `--id`
 and `--unit` select rows.
 
+Row M72 has left the table because it does not build. It inverted the width
+check of the delay line (`WIDTH == 0`), so every instance stopped elaboration
+with its fatal error. The delay line has no other line that an operator applies
+to outside its reset branch, so it keeps the one row M73.
+
 The table columns are the row id, the unit, the file and line, the operator,
 whether the line is control or data logic, the test that is to catch the fault,
 the old text and the new text.
