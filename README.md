@@ -129,6 +129,11 @@ decide how layout will be split.
 
 ## Known issues
 
+- Mutant rows M77, M78 and M79 (the RAM wrappers) survive the RAM unit test on
+  the ASAP7 macro models and have neither a killing test nor a proof yet, so
+  the RAM rows are not run in CI. The equivalence proof of M68 (alignment) has
+  proved its output partition but has not yet been run to its end, and M71
+  (top level) has not been run.
 - 533 MHz is not shown to be met. The 8-lane build misses by 32.7 ps before
   placement (`make synth`), on 18 paths from `i_evt_tag` through the swap arm
   refusal and PSLVERR into the read-data gate of `o_apb_prdata`. Refusals of

@@ -21,11 +21,22 @@ characters that differ between the old and the new text are replaced.
 `run.py --locate` finds every row's line without running anything, and `--id`
 and `--unit` select rows.
 
+The table columns are the row id, the unit, the file and line, the operator,
+whether the line is control or data logic, the test that is to catch the fault,
+the old text and the new text.
+
 Row M72 has left the table because it does not build. It inverted the width
 check of the delay line (`WIDTH == 0`), so every instance stopped elaboration
 with its fatal error. The delay line has no other line that an operator applies
 to outside its reset branch, so it keeps the one row M73.
 
-The table columns are the row id, the unit, the file and line, the operator,
-whether the line is control or data logic, the test that is to catch the fault,
-the old text and the new text.
+Rows M51 to M82 were drawn with seed 5, one draw per file, so that every RTL
+file holds at least two rows where it has enough lines. The top-level rows
+(M51, M52 and M69 to M71) each build the whole top-level harness, which is by
+far the longest part of a row.
+
+The proof of M68 compares the alignment unit through `eqy/eqy_align_view.sv`,
+which passes the aligned event only with its valid, as every reader of that
+event takes it. It matches the lane outputs as well, so each lane is proved
+apart from the alignment logic, which makes the proof long (several hundred
+partitions).
