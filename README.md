@@ -129,11 +129,12 @@ decide how layout will be split.
 
 ## Known issues
 
-- Mutant rows M77, M78 and M79 (the RAM wrappers) survive the RAM unit test on
-  the ASAP7 macro models and have neither a killing test nor a proof yet, so
-  the RAM rows are not run in CI. The equivalence proof of M68 (alignment) has
-  proved its output partition but has not yet been run to its end, and M71
-  (top level) has not been run.
+- Mutant rows M77, M78, M79 and M82 (the RAM wrappers and the 64x25 macro
+  model) survive the RAM unit test on the ASAP7 macro models, so the RAM rows
+  are not run in CI. M68 (the reset value of the aligned read's sequence flag)
+  survives the alignment unit test. Its flag leaves only with an invalid event
+  after reset, but no proof of that has passed yet, so `make mutants` fails on
+  it. None of the five has a killing test or a proof.
 - 533 MHz is not shown to be met. The 8-lane build misses by 32.7 ps before
   placement (`make synth`), on 18 paths from `i_evt_tag` through the swap arm
   refusal and PSLVERR into the read-data gate of `o_apb_prdata`. Refusals of

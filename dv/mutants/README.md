@@ -34,9 +34,3 @@ Rows M51 to M82 were drawn with seed 5, one draw per file, so that every RTL
 file holds at least two rows where it has enough lines. The top-level rows
 (M51, M52 and M69 to M71) each build the whole top-level harness, which is by
 far the longest part of a row.
-
-The proof of M68 compares the alignment unit through `eqy/eqy_align_view.sv`,
-which passes the aligned event only with its valid, as every reader of that
-event takes it. It matches the lane outputs as well, so each lane is proved
-apart from the alignment logic, which makes the proof long (several hundred
-partitions).
