@@ -8,7 +8,8 @@ Candidate lines are RTL statements of the named files that carry one of the
 operators below, outside comments and outside the assertion section. Lines are
 split into control and data lines and drawn with shuf from a fixed random
 source. Each drawn line gets the first operator of the list that applies, at its
-first occurrence. Rows are only ever appended.
+first occurrence. Lines of earlier rows are found by their text, as run.py finds
+them, and are not drawn again. Rows are only ever appended.
 """
 
 import argparse
@@ -16,6 +17,9 @@ import re
 import subprocess
 import sys
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from run import apply_row  # noqa: E402
 
 # Fixed operator list, in priority order: (name, pattern, replacement)
 OPERATORS = [
@@ -92,16 +96,23 @@ def main():
     pool = [row for path in args.files for row in candidates(path)]
     table = Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else []
-    # A drawn line moves with later edits, so it is known by its file and text
-    taken = {(line.split("\t")[2], line.split("\t")[7]) for line in existing[1:]}
-    # Rows whose line is gone leave the table, so the next id follows the largest
+    taken = set()
+    header = existing[0].split("\t") if existing else []
+    for line in existing[1:]:
+        row = dict(zip(header, line.split("\t")))
+        source = Path(row["file"]).read_text() if Path(row["file"]).exists() else ""
+        _, found = apply_row(source, row)
+        # A row whose line is gone no longer holds any line
+        if isinstance(found, int):
+            taken.add((row["file"], str(found)))
+    # Ids follow the highest in the table, so a removed row in the middle leaves a gap
     next_id = max((int(line.split("\t")[0][1:]) for line in existing[1:]), default=0) + 1
     if not existing:
         existing = ["id\tunit\tfile\tline\top\tkind\ttest\told\tnew"]
         next_id = 1
 
     new_rows = []
-    free = [r for r in pool if (r[0], r[2].strip()) not in taken]
+    free = [r for r in pool if (r[0], str(r[1])) not in taken]
     control = sum(1 for r in free if r[6] == "control")
     data = len(free) - control
     # Half control lines, or as near to half as the unit's lines allow
