@@ -6,7 +6,8 @@ module tb_ram #(
   parameter int unsigned SP_DEPTH = 48,
   parameter int unsigned SP_WIDTH = 24,
   parameter int unsigned TP_DEPTH = 64,
-  parameter int unsigned TP_WIDTH = 128
+  parameter int unsigned TP_WIDTH = 128,
+  parameter int unsigned SP_MACRO_ADDR_W = $clog2(SP_DEPTH)
 );
 
   timeunit 1ns; timeprecision 1ps;
@@ -72,25 +73,31 @@ module tb_ram #(
   // Reference state
   // ===========================================================================
 
-  logic        [SP_WIDTH-1:0] sp_model      [SP_DEPTH];
-  bit                         sp_written    [SP_DEPTH];
-  logic        [SP_WIDTH-1:0] sp_expect;
-  bit                         sp_expect_set;
-  bit                         sp_compare;
+  logic        [ SP_WIDTH-1:0] sp_model        [SP_DEPTH];
+  bit                          sp_written      [SP_DEPTH];
+  logic        [ SP_WIDTH-1:0] sp_expect;
+  bit                          sp_expect_set;
+  bit                          sp_compare;
+  logic        [ SP_WIDTH-1:0] sp_idle_word    [       2];
+  bit                          sp_idle_set     [       2];
+  bit                          sp_idle_compare;
+  logic        [SP_ADDR_W-1:0] sp_last_addr;
 
-  logic        [TP_WIDTH-1:0] tp_model      [TP_DEPTH];
-  bit                         tp_written    [TP_DEPTH];
-  logic        [TP_WIDTH-1:0] tp_expect;
-  bit                         tp_expect_set;
-  bit                         tp_compare;
+  logic        [ TP_WIDTH-1:0] tp_model        [TP_DEPTH];
+  bit                          tp_written      [TP_DEPTH];
+  logic        [ TP_WIDTH-1:0] tp_expect;
+  bit                          tp_expect_set;
+  bit                          tp_compare;
 
-  int unsigned                errors;
-  int unsigned                sp_checks;
-  int unsigned                sp_undefined;
-  int unsigned                sp_writes;
-  int unsigned                tp_checks;
-  int unsigned                tp_undefined;
-  int unsigned                tp_collisions;
+  int unsigned                 errors;
+  int unsigned                 sp_checks;
+  int unsigned                 sp_undefined;
+  int unsigned                 sp_idle_checks;
+  int unsigned                 sp_idle_matches;
+  int unsigned                 sp_writes;
+  int unsigned                 tp_checks;
+  int unsigned                 tp_undefined;
+  int unsigned                 tp_collisions;
 
   function automatic logic [TP_WIDTH-1:0] random_wide();
     logic [TP_WIDTH-1:0] value;
@@ -115,6 +122,18 @@ module tb_ram #(
       if (sp_rdata !== sp_expect) begin
         errors++;
         $display("ERROR 1rw: rdata %h, expected %h", sp_rdata, sp_expect);
+      end
+    end
+
+    // Idle read data must not be the word at the address, nor the word that a
+    // macro of the last row would read there
+    if (sp_idle_compare) begin
+      sp_idle_checks++;
+      for (int c = 0; c < 2; c++) begin
+        if (sp_idle_set[c] && sp_rdata === sp_idle_word[c]) begin
+          sp_idle_matches++;
+          break;
+        end
       end
     end
 
@@ -151,6 +170,21 @@ module tb_ram #(
   // Model update for the access about to be sampled at the next rising edge
   task automatic model_access();
     // Single port: data only after a read
+    sp_idle_compare = !sp_en && !sp_we;
+    if (sp_idle_compare) begin
+      logic [SP_ADDR_W-1:0] low_mask;
+      logic [SP_ADDR_W-1:0] row_addr;
+
+      low_mask = SP_ADDR_W'((1 << SP_MACRO_ADDR_W) - 1);
+      row_addr = (sp_addr & low_mask) | (sp_last_addr & ~low_mask);
+      sp_idle_set[0] = sp_written[sp_addr];
+      sp_idle_word[0] = sp_model[sp_addr];
+      sp_idle_set[1] = sp_written[row_addr];
+      sp_idle_word[1] = sp_model[row_addr];
+    end
+    if (sp_en) begin
+      sp_last_addr = sp_addr;
+    end
     sp_expect_set = sp_en && !sp_we && sp_written[sp_addr];
     if (sp_expect_set) begin
       sp_expect = sp_model[sp_addr];
@@ -190,6 +224,8 @@ module tb_ram #(
 
     errors = 0;
     sp_compare = 1'b0;
+    sp_idle_compare = 1'b0;
+    sp_last_addr = '0;
     tp_compare = 1'b0;
     sp_expect_set = 1'b0;
     tp_expect_set = 1'b0;
@@ -215,7 +251,12 @@ module tb_ram #(
     $display("1rw: %0d checks, %0d undefined, %0d writes", sp_checks, sp_undefined, sp_writes);
     $display("1r1w: %0d checks, %0d undefined, %0d collisions", tp_checks, tp_undefined,
              tp_collisions);
-    if (sp_checks < CYCLES / 4 || sp_undefined < CYCLES / 8 || tp_collisions < CYCLES / 50) begin
+    $display("1rw idle: %0d checks, %0d held words", sp_idle_checks, sp_idle_matches);
+    if (sp_idle_matches * 4 > sp_idle_checks) begin
+      errors++;
+      $display("ERROR 1rw: read data after an idle clock is a stored word");
+    end
+    if (sp_idle_checks < CYCLES / 20 || sp_checks < CYCLES / 4 || sp_undefined < CYCLES / 8 || tp_collisions < CYCLES / 50) begin
       errors++;
       $display("ERROR: too little coverage");
     end

@@ -10,7 +10,8 @@ module tb_ram_asap7;
     .SP_DEPTH(128),
     .SP_WIDTH(24),
     .TP_DEPTH(128),
-    .TP_WIDTH(96)
+    .TP_WIDTH(96),
+    .SP_MACRO_ADDR_W(6)
   ) u_check ();
 
 endmodule

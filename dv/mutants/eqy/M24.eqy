@@ -1,0 +1,28 @@
+# =============================================================================
+# M24.eqy : unused-input sinks of gv_score proved harmless
+# =============================================================================
+
+# The mutated condition only adds or removes the sink wires of the class and
+# base inputs, which drive nothing. Proved for the default build of 32 lanes.
+
+# Gold from the repository
+[gold]
+read_slang ../../../rtl/gv_pkg.sv ../../../rtl/gv_score.sv --top gv_score
+prep -top gv_score
+
+# Gate from the mutated copy, the working directory
+[gate]
+read_slang rtl/gv_pkg.sv rtl/gv_score.sv --top gv_score
+prep -top gv_score
+
+# Ports and registers
+[match gv_score]
+nodefault
+gold-match *_r,i_*,o_*
+
+[collect gv_score]
+join *
+
+[strategy sat]
+use sat
+depth 10
