@@ -4,6 +4,7 @@
 
 module tb_csr;
   import gv_pkg::*;
+  import tb_rng_pkg::*;
 
   parameter int unsigned TREE_LANES = 32;
   parameter bit PAIRWISE_EN = 1'b1;
@@ -21,11 +22,7 @@ module tb_csr;
   localparam int unsigned XFER_REG = 0;
   localparam int unsigned XFER_TABLE = 1;
   localparam int unsigned XFER_LOCAL = 2;
-
-  // APB phases
-  localparam int unsigned PHASE_IDLE = 0;
-  localparam int unsigned PHASE_SETUP = 1;
-  localparam int unsigned PHASE_ACCESS = 2;
+  localparam int unsigned XFER_SWAP = 3;  // SWAP_CTRL write, one wait state
 
   // ===========================================================================
   // Clock and DUT
@@ -33,16 +30,6 @@ module tb_csr;
 
   logic                                      clk;
   logic                                      rst_n;
-  logic                                      psel;
-  logic                                      penable;
-  logic                                      pwrite;
-  logic        [ APB_ADDR_W-1:0]             paddr;
-  logic        [           31:0]             pwdata;
-  logic        [            3:0]             pstrb;
-  logic        [            2:0]             pprot;
-  logic        [           31:0]             prdata;
-  logic                                      pready;
-  logic                                      pslverr;
   logic                                      run_en;
   logic        [  LATENCY_W-1:0]             latency;
   logic                                      bank_sel;
@@ -73,81 +60,49 @@ module tb_csr;
   initial clk = 1'b0;
   always #5 clk = !clk;
 
-  gv_csr #(
+  tb_apb_driver #(.MAX_WAITS(MAX_WAITS)) bus (clk);
+
+  tb_csr_dut #(
     .TREE_LANES   (TREE_LANES),
     .PAIRWISE_EN  (PAIRWISE_EN),
     .SPY_EN       (SPY_EN),
     .MULTICLASS_EN(MULTICLASS_EN)
   ) dut (
-    .i_clk        (clk),
-    .i_rst_n      (rst_n),
-    .i_psel       (psel),
-    .i_penable    (penable),
-    .i_pwrite     (pwrite),
-    .i_paddr      (paddr),
-    .i_pwdata     (pwdata),
-    .i_pstrb      (pstrb),
-    .i_pprot      (pprot),
-    .o_prdata     (prdata),
-    .o_pready     (pready),
-    .o_pslverr    (pslverr),
-    .o_run_en     (run_en),
-    .o_latency    (latency),
-    .o_bank_sel   (bank_sel),
-    .o_veto_mask  (veto_mask),
-    .o_accept_mask(accept_mask),
-    .o_rule       (rule),
-    .o_tbl_req    (tbl_req),
-    .i_tbl_rsp    (tbl_rsp),
-    .i_busy       (busy),
-    .i_open       (open),
-    .i_open_tag   (open_tag),
-    .i_accept     (accept),
-    .i_marker_drop(marker_drop),
-    .i_marker_idle(marker_idle),
-    .i_tag_seq    (tag_seq),
-    .i_lane_inc   (lane_inc),
-    .i_raw_valid  (1'b0),
-    .i_raw        ('0),
-    .i_spy_valid  (1'b0),
-    .i_spy_in     ('0),
-    .i_rec_valid  (1'b0),
-    .i_rec        ('0),
-    .i_rec_number ('0),
-    .o_water_high (water_high),
-    .o_water_low  (water_low),
-    .o_cnt_clr    (cnt_clr),
-    .i_daq_held   (daq_held),
-    .i_daq_busy   (daq_busy),
-    .i_daq_drops  (daq_drops),
-    .o_run_stop   (run_stop),
-    .o_swap_cmd   (swap_cmd),
-    .i_swap_refuse(swap_refuse),
-    .i_swap_commit(1'b0),
-    .i_swap_state (swap_state)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .apb        (bus),
+    .run_en     (run_en),
+    .latency    (latency),
+    .bank_sel   (bank_sel),
+    .veto_mask  (veto_mask),
+    .accept_mask(accept_mask),
+    .rule       (rule),
+    .tbl_req    (tbl_req),
+    .tbl_rsp    (tbl_rsp),
+    .busy       (busy),
+    .open       (open),
+    .open_tag   (open_tag),
+    .accept     (accept),
+    .marker_drop(marker_drop),
+    .marker_idle(marker_idle),
+    .tag_seq    (tag_seq),
+    .lane_inc   (lane_inc),
+    .water_high (water_high),
+    .water_low  (water_low),
+    .cnt_clr    (cnt_clr),
+    .daq_held   (daq_held),
+    .daq_busy   (daq_busy),
+    .daq_drops  (daq_drops),
+    .run_stop   (run_stop),
+    .swap_cmd   (swap_cmd),
+    .swap_refuse(swap_refuse),
+    .swap_state (swap_state)
   );
 
   // The swap unit is not in this bench. Its stand-in refuses every arm and
   // cancel and stays idle, and the swap bench covers the rest.
   assign swap_refuse = swap_cmd.arm || swap_cmd.cancel;
   assign swap_state  = '0;
-
-  // ===========================================================================
-  // Stimulus random source
-  // ===========================================================================
-
-  bit [31:0] rng_state;
-
-  function automatic bit [31:0] rnd();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-
-  function automatic bit chance(input int unsigned percent);
-    return (rnd() % 100) < percent;
-  endfunction
 
   // ===========================================================================
   // Reference model of the register map
@@ -310,6 +265,7 @@ module tb_csr;
 
   function automatic int unsigned classify(input bit write, input bit [19:0] addr,
                                            input bit [3:0] strb);
+    if (write && addr == 20'h018) return XFER_SWAP;
     if (addr >= 20'h10000 && addr <= 20'h3FFFF) begin
       if (addr[1:0] != 2'b00 || (write && strb != 4'hF)) return XFER_LOCAL;
       return XFER_TABLE;
@@ -341,40 +297,25 @@ module tb_csr;
   // Per-edge checker
   // ===========================================================================
 
-  int unsigned        phase;
-  int unsigned        xfer_class;
-  bit                 xfer_write;
-  bit          [19:0] xfer_addr;
-  bit          [31:0] xfer_wdata;
-  bit          [ 3:0] xfer_strb;
-  bit                 xfer_done;
-  bit                 xfer_err;
-  bit          [31:0] xfer_rdata;
-  string              xfer_text;
-  bit                 req_expected;
-  bit                 req_expected_next;
-  bit                 pulse_auto;
-  int unsigned        pulse_percent;
-  bit                 busy_auto;
-  bit                 busy_plan;
-  bit                 busy_in_setup;
-  bit                 busy_in_access;
-  bit                 model_valid;
-  longint             cycle;
-  int unsigned        count_done;
-  int unsigned        count_refused;
-  int unsigned        count_table;
-  int unsigned        count_run_const;
+  int unsigned xfer_class;
+  bit          req_expected;
+  bit          req_expected_next;
+  bit          pulse_auto;
+  int unsigned pulse_percent;
+  bit          busy_auto;
+  bit          busy_plan;
+  bit          busy_in_setup;
+  bit          busy_in_access;
+  bit          model_valid;
+  longint      cycle;
+  int unsigned count_done;
+  int unsigned count_refused;
+  int unsigned count_table;
+  int unsigned count_run_const;
 
   function automatic void fail(input string what, input string expected, input string seen);
     $fatal(1, "[cycle %0d] %s\n  stimulus: %s\n  expected: %s\n  seen:     %s", cycle, what,
-           xfer_text, expected, seen);
-  endfunction
-
-  function automatic string describe(input bit write, input bit [19:0] addr, input bit [31:0] data,
-                                     input bit [3:0] strb);
-    if (write) return $sformatf("write 0x%05h data 0x%08h strb 0x%h", addr, data, strb);
-    return $sformatf("read 0x%05h", addr);
+           bus.describe(), expected, seen);
   endfunction
 
   function automatic void set_pulses(input bit [N_PULSES-1:0] level, input bit [15:0] tag);
@@ -400,14 +341,11 @@ module tb_csr;
     daq_busy  = pulse_auto && chance(50);
     daq_drops = pulse_auto ? rnd() : '0;
 
-    if (busy_plan) busy = (phase == PHASE_ACCESS) ? busy_in_access : busy_in_setup;
+    if (busy_plan) busy = bus.penable ? busy_in_access : busy_in_setup;
   endfunction
 
   function automatic void check_outputs();
     rule_t [N_RULES-1:0] rule_exp;
-    if (!rst_n && (pready !== 1'b0 || pslverr !== 1'b0)) begin
-      fail("PREADY or PSLVERR in reset", "0 0", $sformatf("%b %b", pready, pslverr));
-    end
     if (!model_valid) return;
     for (int r = 0; r < N_RULES; r++) begin
       rule_exp[r].enable = m_rule[r][31];
@@ -428,15 +366,7 @@ module tb_csr;
       fail("DAQ water outputs", $sformatf("%h", m_water), $sformatf("%h %h", water_low, water_high
            ));
     end
-    if (pslverr && !pready) fail("PSLVERR without PREADY", "0", "1");
-    if (pready && phase != PHASE_ACCESS) fail("PREADY outside an access phase", "0", "1");
-    if ((!pready || pwrite) && prdata !== '0) begin
-      fail("PRDATA without a read completion", "0", $sformatf("%h", prdata));
-    end
-    if ($isunknown({pready, pslverr, prdata, tbl_req.valid})) begin
-      fail("unknown APB output", "known", $sformatf(
-           "%b %b %h %b", pready, pslverr, prdata, tbl_req.valid));
-    end
+    if ($isunknown(tbl_req.valid)) fail("unknown table request", "known", "x");
   endfunction
 
   // Table request at this edge, answered by the responder
@@ -449,17 +379,17 @@ module tb_csr;
       fail("unexpected table request", "none", "valid");
     if (!tbl_req.valid && req_expected && rst_n) fail("missing table request", "valid", "none");
     if (!tbl_req.valid) return;
-    word = 16'((xfer_addr - 20'h10000) >> 2);
-    if (tbl_req.write !== xfer_write || tbl_req.addr !== word ||
-        (xfer_write && tbl_req.wdata !== xfer_wdata)) begin
+    word = 16'((bus.addr - 20'h10000) >> 2);
+    if (tbl_req.write !== bus.write || tbl_req.addr !== word ||
+        (bus.write && tbl_req.wdata !== bus.wdata)) begin
       fail("table request fields", $sformatf(
-           "write %b addr 0x%04h wdata 0x%08h", xfer_write, word, xfer_wdata), $sformatf(
+           "write %b addr 0x%04h wdata 0x%08h", bus.write, word, bus.wdata), $sformatf(
            "write %b addr 0x%04h wdata 0x%08h", tbl_req.write, tbl_req.addr, tbl_req.wdata));
     end
     taken = 1'b1;
     err   = tbl_refused(word);
-    if (xfer_write) begin
-      if (!err) tbl_mem[word] = xfer_wdata;
+    if (bus.write) begin
+      if (!err) tbl_mem[word] = bus.wdata;
       rdata = rnd();
     end else begin
       rdata = err ? rnd() : tbl_read(word);
@@ -481,6 +411,7 @@ module tb_csr;
     bit        spy_running;
     bit        spy_command;
 
+    bus.sample(cycle, rst_n);
     check_outputs();
     check_request(req_taken, req_err, req_rdata);
     write_now = 1'b0;
@@ -488,57 +419,58 @@ module tb_csr;
     stop_due  = 1'b0;
 
     // Completion
-    if (phase == PHASE_ACCESS && rst_n) begin
-      if (xfer_class == XFER_REG && !pready)
+    if (bus.psel && bus.penable && rst_n) begin
+      if (xfer_class == XFER_REG && !bus.pready)
         fail("register access wait state", "PREADY 1", "PREADY 0");
-      if (xfer_class == XFER_TABLE && pready !== rsp_valid[2]) begin
-        fail("table completion not with the response", $sformatf("PREADY %b", rsp_valid[2]),
-             $sformatf("PREADY %b", pready));
+      if (xfer_class == XFER_SWAP && bus.pready !== (bus.access_index == 1)) begin
+        fail($sformatf("SWAP_CTRL write, access clock %0d", bus.access_index), $sformatf(
+             "PREADY %b", bus.access_index == 1), $sformatf("PREADY %b", bus.pready));
       end
-      if (pready) begin
+      if (xfer_class == XFER_TABLE && bus.pready !== rsp_valid[2]) begin
+        fail("table completion not with the response", $sformatf("PREADY %b", rsp_valid[2]),
+             $sformatf("PREADY %b", bus.pready));
+      end
+      if (bus.pready) begin
         if (xfer_class == XFER_TABLE) begin
           ok   = !rsp_err[2];
-          data = (ok && !xfer_write) ? rsp_rdata[2] : '0;
+          data = (ok && !bus.write) ? rsp_rdata[2] : '0;
         end else if (xfer_class == XFER_LOCAL) begin
           ok   = 1'b0;
           data = '0;
-        end else if (xfer_write) begin
-          ok = model_write_ok(xfer_addr, xfer_wdata, xfer_strb, busy);
+        end else if (bus.write) begin
+          ok = model_write_ok(bus.addr, bus.wdata, bus.strb, busy);
           data = '0;
           write_now = ok;
-          cmd_due = (xfer_addr == 20'h018) && (xfer_strb == 4'hF);
-          stop_due = ok && (xfer_addr == 20'h008) && m_run_en && !xfer_wdata[0];
+          cmd_due = (bus.addr == 20'h018) && (bus.strb == 4'hF);
+          stop_due = ok && (bus.addr == 20'h008) && m_run_en && !bus.wdata[0];
         end else begin
-          ok = model_read(xfer_addr, busy, data);
+          ok = model_read(bus.addr, busy, data);
         end
-        if (pslverr !== !ok || prdata !== data) begin
+        if (bus.pslverr !== !ok || bus.prdata !== data) begin
           fail("completion", $sformatf("PSLVERR %b PRDATA 0x%08h", !ok, data), $sformatf(
-               "PSLVERR %b PRDATA 0x%08h", pslverr, prdata));
+               "PSLVERR %b PRDATA 0x%08h", bus.pslverr, bus.prdata));
         end
-        xfer_done  = 1'b1;
-        xfer_err   = pslverr;
-        xfer_rdata = prdata;
         count_done++;
-        if (pslverr) count_refused++;
+        if (bus.pslverr) count_refused++;
         if (xfer_class == XFER_TABLE) count_table++;
-        if (write_now && is_run_const(xfer_addr)) count_run_const++;
+        if (write_now && is_run_const(bus.addr)) count_run_const++;
       end
     end
 
-    if (rst_n && cnt_clr !== (write_now && xfer_addr == 20'h008 && xfer_wdata[1])) begin
+    if (rst_n && cnt_clr !== (write_now && bus.addr == 20'h008 && bus.wdata[1])) begin
       fail("CNT_CLR strobe", $sformatf("%b", !cnt_clr), $sformatf("%b", cnt_clr));
     end
 
     // Swap command and run stop, at the completing edge only
     if (rst_n && model_valid) begin
-      if (swap_cmd.arm !== (cmd_due && xfer_wdata[16]) ||
-          swap_cmd.cancel !== (cmd_due && xfer_wdata[17]) ||
-          (cmd_due && swap_cmd.tag !== xfer_wdata[15:0])) begin
+      if (swap_cmd.arm !== (cmd_due && bus.wdata[16]) ||
+          swap_cmd.cancel !== (cmd_due && bus.wdata[17]) ||
+          (cmd_due && swap_cmd.tag !== bus.wdata[15:0])) begin
         fail("swap command", $sformatf(
              "arm %b cancel %b tag 0x%04h",
-             cmd_due && xfer_wdata[16],
-             cmd_due && xfer_wdata[17],
-             xfer_wdata[15:0]
+             cmd_due && bus.wdata[16],
+             cmd_due && bus.wdata[17],
+             bus.wdata[15:0]
              ), $sformatf("arm %b cancel %b tag 0x%04h", swap_cmd.arm, swap_cmd.cancel, swap_cmd.tag
              ));
       end
@@ -562,13 +494,13 @@ module tb_csr;
         m_next_boundary = cycle + longint'(m_boundary);
       end
       if (open && m_spy_mark) m_spy_last_open = cycle;
-      spy_command = write_now && (xfer_addr == 20'h048);
-      if (write_now) model_write(xfer_addr, xfer_wdata, clear, run_en_next);
+      spy_command = write_now && (bus.addr == 20'h048);
+      if (write_now) model_write(bus.addr, bus.wdata, clear, run_en_next);
       if (!spy_command && m_spy_freezing && m_spy_last_open < cycle - 23) begin
         m_spy_freezing = 1'b0;
         m_spy_frozen   = 1'b1;
       end
-      m_spy_mark = spy_running || (spy_command && xfer_wdata[1]);
+      m_spy_mark = spy_running || (spy_command && bus.wdata[1]);
       m_run_event = run_en_next && (m_run_event || (open && m_run_en));
       m_run_en = run_en_next;
       if (open) begin
@@ -606,16 +538,14 @@ module tb_csr;
   endfunction
 
   // Stimulus changes one unit after the falling edge, checks run one unit before the rising edge
-  always begin
-    @(negedge clk);
-    #1;
+  always @(bus.drive_point) begin
     drive_pulses();
     tbl_rsp.valid = rsp_valid[1];
     tbl_rsp.err   = rsp_err[1];
     tbl_rsp.rdata = rsp_rdata[1];
-    #3;
-    edge_update();
   end
+
+  always @(bus.check_point) edge_update();
 
   // ===========================================================================
   // Operation list
@@ -809,64 +739,33 @@ module tb_csr;
     @(negedge clk);
   endtask
 
-  task automatic bus_idle();
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = rnd() % 2 == 0;
-    paddr = 20'(rnd());
-    pwdata = rnd();
-    pstrb = 4'(rnd());
-    pprot = 3'(rnd());
-    phase = PHASE_IDLE;
-  endtask
-
+  // Setup phase, then the access phase is driven
   task automatic setup_phase(input op_t op);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = op.write;
-    paddr = op.addr;
-    pwdata = op.write ? op.data : rnd();
-    pstrb = op.write ? op.strb : 4'h0;
-    pprot = 3'(rnd());
     xfer_class = classify(op.write, op.addr, op.strb);
-    xfer_write = op.write;
-    xfer_addr = op.addr;
-    xfer_wdata = op.data;
-    xfer_strb = op.strb;
-    xfer_done = 1'b0;
-    xfer_text = describe(op.write, op.addr, op.data, op.strb);
-    phase = PHASE_SETUP;
     req_expected_next = (xfer_class == XFER_TABLE);
-    step();
-    penable = 1'b1;
-    phase   = PHASE_ACCESS;
+    bus.start(op.write, op.addr, op.data, op.strb, -1, rnd());
   endtask
 
   task automatic transfer(input op_t op);
-    int unsigned waits;
     setup_phase(op);
     if (op.access_open) set_pulses(N_PULSES'(1), op.tag);
-    waits = 0;
-    forever begin
-      step();
-      if (op.access_open) set_pulses('0, '0);
-      if (xfer_done) break;
-      waits++;
-      if (waits > MAX_WAITS) fail("transfer never completes", "PREADY", "no PREADY");
+    step();
+    if (op.access_open) set_pulses('0, '0);
+    bus.finish(rnd());
+    if (xfer_class == XFER_REG && bus.waits != 0)
+      fail("register wait states", "0", $sformatf("%0d", bus.waits));
+    if (xfer_class == XFER_SWAP && bus.waits != 1)
+      fail("SWAP_CTRL write wait states", "1", $sformatf("%0d", bus.waits));
+    if (xfer_class == XFER_TABLE && bus.waits != 3)
+      fail("table wait states", "3", $sformatf("%0d", bus.waits));
+    if (xfer_class == XFER_LOCAL && (bus.waits < 1 || bus.waits > 4)) begin
+      fail("window refusal wait states", "1 to 4", $sformatf("%0d", bus.waits));
     end
-    if (xfer_class == XFER_REG && waits != 0)
-      fail("register wait states", "0", $sformatf("%0d", waits));
-    if (xfer_class == XFER_TABLE && waits != 3)
-      fail("table wait states", "3", $sformatf("%0d", waits));
-    if (xfer_class == XFER_LOCAL && (waits < 1 || waits > 4)) begin
-      fail("window refusal wait states", "1 to 4", $sformatf("%0d", waits));
-    end
-    if (op.check && (xfer_err !== op.refused || (!op.write && xfer_rdata !== op.expected))) begin
+    if (op.check && (bus.err !== op.refused || (!op.write && bus.rdata !== op.expected))) begin
       fail("transfer result", $sformatf(
            "PSLVERR %b PRDATA 0x%08h", op.refused, op.write ? 32'h0 : op.expected), $sformatf(
-           "PSLVERR %b PRDATA 0x%08h", xfer_err, xfer_rdata));
+           "PSLVERR %b PRDATA 0x%08h", bus.err, bus.rdata));
     end
-    bus_idle();
   endtask
 
   task automatic run_op(input op_t op);
@@ -875,20 +774,19 @@ module tb_csr;
       OP_IDLE: repeat (op.count) step();
       OP_RESET: begin
         rst_n = 1'b0;
-        bus_idle();
+        bus.release_bus(rnd());
         repeat (op.count) step();
         rst_n = 1'b1;
       end
       OP_ABANDON: begin
         setup_phase(op);
-        xfer_text = {xfer_text, ", abandoned by reset"};
         repeat (op.count) begin
           step();
-          if (xfer_done) fail("transfer completed before the reset", "no PREADY", "PREADY");
+          if (bus.done) fail("transfer completed before the reset", "no PREADY", "PREADY");
         end
         rst_n = 1'b0;
         repeat (2) step();
-        bus_idle();
+        bus.release_bus(rnd());
         repeat (3) step();
         rst_n = 1'b1;
       end
@@ -916,19 +814,19 @@ module tb_csr;
         // The design's own counters are preloaded, because 2^32 pulses are out of reach here
         preload_error = op.data;
         preload_event = op.expected;
-        force dut.u_counters.marker_cnt_r = {MARKER_COUNTERS{preload_error}};
-        force dut.u_counters.lane_cnt_r = {(LANES * N_LCNT) {preload_error}};
-        force dut.u_counters.events_r = preload_event;
-        force dut.u_counters.accepts_r = preload_event;
+        force dut.u_csr.u_counters.marker_cnt_r = {MARKER_COUNTERS{preload_error}};
+        force dut.u_csr.u_counters.lane_cnt_r = {(LANES * N_LCNT) {preload_error}};
+        force dut.u_csr.u_counters.events_r = preload_event;
+        force dut.u_csr.u_counters.accepts_r = preload_event;
         foreach (m_marker[c]) m_marker[c] = op.data;
         foreach (m_lane[l, c]) m_lane[l][c] = op.data;
         m_events  = op.expected;
         m_accepts = op.expected;
         step();
-        release dut.u_counters.marker_cnt_r;
-        release dut.u_counters.lane_cnt_r;
-        release dut.u_counters.events_r;
-        release dut.u_counters.accepts_r;
+        release dut.u_csr.u_counters.marker_cnt_r;
+        release dut.u_csr.u_counters.lane_cnt_r;
+        release dut.u_csr.u_counters.events_r;
+        release dut.u_csr.u_counters.accepts_r;
       end
       default: fail("operation list", "known operation", $sformatf("%0d", op.kind));
     endcase
@@ -1134,6 +1032,17 @@ module tb_csr;
     wr(20'h018, 32'h0002_0000, 1'b1);
     wr(20'h018, 32'h0003_0000, 1'b1);
     rd_expect(20'h01C, 32'h0);
+
+    // Every SWAP_CTRL write waits one clock, refused for its strobes or not,
+    // back to back too. Reads and misaligned writes complete at once.
+    wr_strb(20'h018, 32'h0001_0005, 4'h7);
+    wr_strb(20'h018, 32'h0000_0005, 4'h0);
+    wr(20'h019, 32'h0001_0005, 1'b1);
+    wr(20'h01B, 32'h0000_0005, 1'b1);
+    rd_expect(20'h018, 32'h0);
+    wr(20'h018, 32'h0000_1234);
+    wr(20'h018, 32'h0001_1234, 1'b1);
+    rd_expect(20'h018, 32'h0);
 
     // Spy window
     rd_expect(20'h80000, 32'h0, 1'b1);
@@ -1399,9 +1308,7 @@ module tb_csr;
   // ===========================================================================
 
   initial begin
-    int unsigned seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    rng_state = 32'h9E37_79B9 ^ (seed * 32'h0100_0193);
+    rng_seed(32'h9E37_79B9);
     rst_n = 1'b0;
     busy = 1'b0;
     busy_auto = 1'b0;
@@ -1416,9 +1323,9 @@ module tb_csr;
     rsp_err = '{default: 1'b0};
     rsp_rdata = '{default: 32'h0};
     tbl_rsp = '0;
-    xfer_text = "none";
     set_pulses('0, '0);
-    bus_idle();
+    bus.init();
+    bus.release_bus(rnd());
     list_registers();
 
     // The first access has its setup phase at the first edge after reset
@@ -1447,13 +1354,9 @@ module tb_csr;
 
     $display("%0d transfers, %0d refused, %0d table, %0d run-constant writes accepted", count_done,
              count_refused, count_table, count_run_const);
-    $display("TEST PASSED (%0d cycles)", cycle);
-    $finish;
+    bus.pass(cycle);
   end
 
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
-  end
+  initial bus.watchdog(WATCHDOG_CYCLES);
 
 endmodule

@@ -4,6 +4,7 @@
 
 module tb_rate;
   import gv_pkg::*;
+  import tb_rng_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 2000000;
   localparam int unsigned RANDOM_OPS = 3000;
@@ -18,95 +19,23 @@ module tb_rate;
   // Clock and DUT
   // ===========================================================================
 
-  logic                      clk;
-  logic                      rst_n;
-  logic                      psel;
-  logic                      penable;
-  logic                      pwrite;
-  logic     [APB_ADDR_W-1:0] paddr;
-  logic     [          31:0] pwdata;
-  logic     [           3:0] pstrb;
-  logic     [          31:0] prdata;
-  logic                      pready;
-  logic                      pslverr;
-  logic                      run_en;
-  logic     [ LATENCY_W-1:0] latency;
-  logic                      bank_sel;
-  logic     [    N_TRIG-1:0] veto_mask;
-  logic     [    N_TRIG-1:0] accept_mask;
-  rule_t    [   N_RULES-1:0] rule;
-  tbl_req_t                  tbl_req;
-  logic                      raw_valid;
-  logic     [    N_TRIG-1:0] raw;
+  logic              clk;
+  logic              rst_n;
+  logic              raw_valid;
+  logic [N_TRIG-1:0] raw;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
 
-  gv_csr dut (
-    .i_clk        (clk),
-    .i_rst_n      (rst_n),
-    .i_psel       (psel),
-    .i_penable    (penable),
-    .i_pwrite     (pwrite),
-    .i_paddr      (paddr),
-    .i_pwdata     (pwdata),
-    .i_pstrb      (pstrb),
-    .i_pprot      (3'b000),
-    .o_prdata     (prdata),
-    .o_pready     (pready),
-    .o_pslverr    (pslverr),
-    .o_run_en     (run_en),
-    .o_latency    (latency),
-    .o_bank_sel   (bank_sel),
-    .o_veto_mask  (veto_mask),
-    .o_accept_mask(accept_mask),
-    .o_rule       (rule),
-    .o_tbl_req    (tbl_req),
-    .i_tbl_rsp    ('0),
-    .i_busy       (1'b0),
-    .i_open       (1'b0),
-    .i_open_tag   ('0),
-    .i_accept     (1'b0),
-    .i_marker_drop(1'b0),
-    .i_marker_idle(1'b0),
-    .i_tag_seq    (1'b0),
-    .i_lane_inc   ('0),
-    .i_raw_valid  (raw_valid),
-    .i_raw        (raw),
-    .i_spy_valid  (1'b0),
-    .i_spy_in     ('0),
-    .i_rec_valid  (1'b0),
-    .i_rec        ('0),
-    .i_rec_number ('0),
-    .o_water_high (),
-    .o_water_low  (),
-    .o_cnt_clr    (),
-    .i_daq_held   ('0),
-    .i_daq_busy   (1'b0),
-    .i_daq_drops  ('0),
-    .o_run_stop   (),
-    .o_swap_cmd   (),
-    .i_swap_refuse(1'b0),
-    .i_swap_commit(1'b0),
-    .i_swap_state ('0)
+  tb_apb_driver #(.MAX_WAITS(MAX_WAITS)) bus (clk);
+
+  tb_csr_dut dut (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .apb      (bus),
+    .raw_valid(raw_valid),
+    .raw      (raw)
   );
-
-  // ===========================================================================
-  // Random numbers
-  // ===========================================================================
-
-  bit [31:0] rng_state;
-
-  function automatic bit [31:0] rnd();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-
-  function automatic bit chance(input int unsigned percent);
-    return (rnd() % 100) < percent;
-  endfunction
 
   // ===========================================================================
   // Reference model of the rate registers
@@ -164,14 +93,6 @@ module tb_rate;
 
   bit          [N_TRIG-1:0] fire_at      [longint];
   int unsigned              fire_percent;
-  bit                       xfer_active;
-  bit                       xfer_done;
-  bit                       xfer_write;
-  bit          [      19:0] xfer_addr;
-  bit          [      31:0] xfer_wdata;
-  bit          [      31:0] xfer_rdata;
-  bit                       xfer_err;
-  longint                   xfer_edge;
   bit                       model_valid;
 
   function automatic void fail(input string what);
@@ -202,89 +123,50 @@ module tb_rate;
 
     fire  = raw_valid ? raw : '0;
     write = 1'b0;
-    if (!rst_n && (pready || pslverr)) fail("PREADY in reset");
-    if (rst_n && xfer_active && psel && penable && pready) begin
-      if (pslverr) fail($sformatf("access 0x%05h refused", xfer_addr));
-      if (!xfer_write && model_valid) begin
-        expected = model_read(xfer_addr);
-        if (prdata !== expected) begin
-          fail($sformatf("read 0x%05h: expected 0x%08h, seen 0x%08h", xfer_addr, expected, prdata));
+    bus.sample(cycle, rst_n);
+    if (bus.completing) begin
+      if (bus.pslverr) fail($sformatf("access 0x%05h refused", bus.addr));
+      if (!bus.write && model_valid) begin
+        expected = model_read(bus.addr);
+        if (bus.prdata !== expected) begin
+          fail($sformatf("read 0x%05h: expected 0x%08h, seen 0x%08h", bus.addr, expected, bus.prdata
+               ));
         end
       end
-      write = xfer_write && (xfer_addr == A_BOUNDARY);
-      xfer_done = 1'b1;
-      xfer_rdata = prdata;
-      xfer_err = pslverr;
-      xfer_edge = cycle;
+      write = bus.write && (bus.addr == A_BOUNDARY);
     end
     if (!rst_n) begin
       model_reset();
       model_valid = 1'b1;
     end else begin
-      model_edge(fire, write, xfer_wdata);
+      model_edge(fire, write, bus.wdata);
     end
     cycle++;
   endfunction
 
-  always begin
-    @(negedge clk);
-    #1;
-    drive_fires();
-    #3;
-    edge_update();
-  end
+  always @(bus.drive_point) drive_fires();
+  always @(bus.check_point) edge_update();
 
   // ===========================================================================
   // APB master
   // ===========================================================================
 
-  // Setup phase at the edge numbered setup_edge, or at the next edge when 0
-  task automatic apb(input bit write, input bit [19:0] addr, input bit [31:0] wdata,
-                     output bit [31:0] rdata, input longint setup_edge = 0);
-    int unsigned waits;
-    if (setup_edge == 0) @(negedge clk);
-    while (cycle < setup_edge) @(negedge clk);
-    if (setup_edge != 0 && cycle != setup_edge) fail("setup edge already passed");
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = addr;
-    pwdata = wdata;
-    pstrb = 4'hF;
-    xfer_active = 1'b1;
-    xfer_done = 1'b0;
-    xfer_write = write;
-    xfer_addr = addr;
-    xfer_wdata = wdata;
-    @(negedge clk);
-    penable = 1'b1;
-    waits   = 0;
-    while (!xfer_done) begin
-      @(negedge clk);
-      waits++;
-      if (waits > MAX_WAITS) fail("transfer never completes");
-    end
-    psel = 1'b0;
-    penable = 1'b0;
-    xfer_active = 1'b0;
-    rdata = xfer_rdata;
-  endtask
-
+  // Setup phase at the edge numbered setup_edge, or after one idle clock when 0
   task automatic wr(input bit [19:0] addr, input bit [31:0] data, input longint setup_edge = 0);
-    bit [31:0] unused;
-    apb(1'b1, addr, data, unused, setup_edge);
+    bus.transfer(1'b1, addr, data, 4'hF, setup_edge);
   endtask
 
   task automatic rd(input bit [19:0] addr, output bit [31:0] data);
-    apb(1'b0, addr, '0, data);
+    bus.transfer(1'b0, addr, '0, 4'hF, 0);
+    data = bus.rdata;
   endtask
 
   task automatic rd_expect(input bit [19:0] addr, input bit [31:0] expected,
                            input longint setup_edge = 0);
-    bit [31:0] data;
-    apb(1'b0, addr, '0, data, setup_edge);
-    if (data !== expected) begin
-      fail($sformatf("directed read 0x%05h: expected 0x%08h, seen 0x%08h", addr, expected, data));
+    bus.transfer(1'b0, addr, '0, 4'hF, setup_edge);
+    if (bus.rdata !== expected) begin
+      fail($sformatf("directed read 0x%05h: expected 0x%08h, seen 0x%08h", addr, expected, bus.rdata
+           ));
     end
   endtask
 
@@ -317,7 +199,7 @@ module tb_rate;
     longint w;
     fire_percent = 0;
     wr(A_BOUNDARY, 32'd40);
-    w = xfer_edge;
+    w = bus.done_edge;
     fire_at[w+39] = bit_of(5);
     fire_at[w+40] = bit_of(5) | bit_of(9);
     fire_at[w+41] = bit_of(5);
@@ -342,12 +224,12 @@ module tb_rate;
     fire_percent = 0;
     wr(A_BOUNDARY, 32'd0);
     rd(A_SNAP_SEQ, seq);
-    w = xfer_edge;
+    w = bus.done_edge;
     for (int k = 1; k <= 6; k++) fire_at[w+10*k] = bit_of(63) | bit_of(0);
     idle(200);
     rd_expect(A_SNAP_SEQ, seq);
     wr(A_BOUNDARY, 32'd25);
-    w = xfer_edge;
+    w = bus.done_edge;
     fire_at[w+24] = bit_of(63);
     wait_edge(w + 26);
     rd_expect(A_SNAP_SEQ, seq + 1);
@@ -366,12 +248,12 @@ module tb_rate;
     fire_percent = 0;
     rd(A_SNAP_SEQ, seq);
     wr(A_BOUNDARY, 32'd30);
-    w = xfer_edge;
+    w = bus.done_edge;
     b = w + 30;
     fire_at[b-1] = bit_of(17);
     fire_at[b] = bit_of(17);
     wr(A_BOUNDARY, 32'd50, b - 1);
-    if (xfer_edge != b) fail("write did not complete at the boundary edge");
+    if (bus.done_edge != b) fail("write did not complete at the boundary edge");
     rd_expect(A_SNAP_SEQ, seq + 1);
     rd_expect(A_RATE0 + 4 * 17, 32'd1);
     rd_expect(A_SNAP_SEQ, seq + 1, b + 49);
@@ -380,14 +262,14 @@ module tb_rate;
 
     // Period 1 written at a boundary edge, then a write one edge before a boundary
     wr(A_BOUNDARY, 32'd20);
-    w = xfer_edge;
+    w = bus.done_edge;
     wr(A_BOUNDARY, 32'd1, w + 19);
     idle(10);
     wr(A_BOUNDARY, 32'd9);
-    w = xfer_edge;
+    w = bus.done_edge;
     rd(A_SNAP_SEQ, seq);
     wr(A_BOUNDARY, 32'd12, w + 7);
-    if (xfer_edge != w + 8) fail("write did not complete one edge before the boundary");
+    if (bus.done_edge != w + 8) fail("write did not complete one edge before the boundary");
     rd_expect(A_SNAP_SEQ, seq);
     wait_edge(w + 8 + 12 + 1);
     rd_expect(A_SNAP_SEQ, seq + 1);
@@ -455,12 +337,12 @@ module tb_rate;
     fire_percent = 0;
     wr(A_BOUNDARY, 32'd0);
     @(negedge clk);
-    force dut.u_rate.count_r = {N_TRIG{32'hFFFF_FFFE}};
+    force dut.u_csr.u_rate.count_r = {N_TRIG{32'hFFFF_FFFE}};
     m_count = {N_TRIG{32'hFFFF_FFFE}};
     @(negedge clk);
-    release dut.u_rate.count_r;
+    release dut.u_csr.u_rate.count_r;
     wr(A_BOUNDARY, 32'd20);
-    w = xfer_edge;
+    w = bus.done_edge;
     fire_at[w+5] = '1;
     fire_at[w+6] = bit_of(1);
     fire_at[w+7] = bit_of(1);
@@ -499,20 +381,12 @@ module tb_rate;
   // ===========================================================================
 
   initial begin
-    int unsigned seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    rng_state = 32'h2545_F491 ^ (seed * 32'h0100_0193);
+    rng_seed(32'h2545_F491);
     rst_n = 1'b0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
+    bus.init();
     raw_valid = 1'b0;
     raw = '0;
     fire_percent = 0;
-    xfer_active = 1'b0;
     model_valid = 1'b0;
     cycle = 0;
     boundaries = 0;
@@ -540,13 +414,9 @@ module tb_rate;
     test_random();
 
     $display("%0d boundaries checked", boundaries);
-    $display("TEST PASSED (%0d cycles)", cycle);
-    $finish;
+    bus.pass(cycle);
   end
 
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
-  end
+  initial bus.watchdog(WATCHDOG_CYCLES);
 
 endmodule

@@ -4,6 +4,7 @@
 
 module tb_spy;
   import gv_pkg::*;
+  import tb_rng_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 3000000;
   localparam int unsigned MAX_WAITS = 8;
@@ -25,98 +26,31 @@ module tb_spy;
   // Clock and DUT
   // ===========================================================================
 
-  logic                      clk;
-  logic                      rst_n;
-  logic                      psel;
-  logic                      penable;
-  logic                      pwrite;
-  logic     [APB_ADDR_W-1:0] paddr;
-  logic     [          31:0] pwdata;
-  logic     [          31:0] prdata;
-  logic                      pready;
-  logic                      pslverr;
-  logic                      run_en;
-  logic     [ LATENCY_W-1:0] latency;
-  logic                      bank_sel;
-  logic     [    N_TRIG-1:0] veto_mask;
-  logic     [    N_TRIG-1:0] accept_mask;
-  rule_t    [   N_RULES-1:0] rule;
-  tbl_req_t                  tbl_req;
-  logic                      open;
-  logic                      in_valid;
-  spy_in_t                   in_data;
-  logic                      rec_valid;
-  dec_rec_t                  rec;
-  logic     [ EVT_NUM_W-1:0] rec_number;
+  logic                     clk;
+  logic                     rst_n;
+  logic                     open;
+  logic                     in_valid;
+  spy_in_t                  in_data;
+  logic                     rec_valid;
+  dec_rec_t                 rec;
+  logic     [EVT_NUM_W-1:0] rec_number;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
 
-  gv_csr dut (
-    .i_clk        (clk),
-    .i_rst_n      (rst_n),
-    .i_psel       (psel),
-    .i_penable    (penable),
-    .i_pwrite     (pwrite),
-    .i_paddr      (paddr),
-    .i_pwdata     (pwdata),
-    .i_pstrb      (4'hF),
-    .i_pprot      (3'b000),
-    .o_prdata     (prdata),
-    .o_pready     (pready),
-    .o_pslverr    (pslverr),
-    .o_run_en     (run_en),
-    .o_latency    (latency),
-    .o_bank_sel   (bank_sel),
-    .o_veto_mask  (veto_mask),
-    .o_accept_mask(accept_mask),
-    .o_rule       (rule),
-    .o_tbl_req    (tbl_req),
-    .i_tbl_rsp    ('0),
-    .i_busy       (1'b0),
-    .i_open       (open),
-    .i_open_tag   ('0),
-    .i_accept     (1'b0),
-    .i_marker_drop(1'b0),
-    .i_marker_idle(1'b0),
-    .i_tag_seq    (1'b0),
-    .i_lane_inc   ('0),
-    .i_raw_valid  (1'b0),
-    .i_raw        ('0),
-    .i_spy_valid  (in_valid),
-    .i_spy_in     (in_data),
-    .i_rec_valid  (rec_valid),
-    .i_rec        (rec),
-    .i_rec_number (rec_number),
-    .o_water_high (),
-    .o_water_low  (),
-    .o_cnt_clr    (),
-    .i_daq_held   ('0),
-    .i_daq_busy   (1'b0),
-    .i_daq_drops  ('0),
-    .o_run_stop   (),
-    .o_swap_cmd   (),
-    .i_swap_refuse(1'b0),
-    .i_swap_commit(1'b0),
-    .i_swap_state ('0)
+  tb_apb_driver #(.MAX_WAITS(MAX_WAITS)) bus (clk);
+
+  tb_csr_dut dut (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .apb       (bus),
+    .open      (open),
+    .spy_valid (in_valid),
+    .spy_in    (in_data),
+    .rec_valid (rec_valid),
+    .rec       (rec),
+    .rec_number(rec_number)
   );
-
-  // ===========================================================================
-  // Random numbers
-  // ===========================================================================
-
-  bit [31:0] rng_state;
-
-  function automatic bit [31:0] rnd();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-
-  function automatic bit chance(input int unsigned percent);
-    return (rnd() % 100) < percent;
-  endfunction
 
   // ===========================================================================
   // Events
@@ -303,16 +237,8 @@ module tb_spy;
   int unsigned        spacing_max;
   longint             next_marker;
   longint             last_marker;
-  bit                 xfer_active;
-  bit                 xfer_done;
-  bit                 xfer_write;
-  bit          [19:0] xfer_addr;
-  bit          [31:0] xfer_wdata;
-  bit          [31:0] xfer_rdata;
-  bit                 xfer_err;
   bit                 xfer_ok;
   bit          [31:0] xfer_expected;
-  longint             xfer_edge;
   bit                 model_valid;
   int                 reads_checked;
   int                 markers_at_freeze;
@@ -355,37 +281,34 @@ module tb_spy;
     bit release_cmd;
     freeze = 1'b0;
     release_cmd = 1'b0;
-    if (!rst_n && (pready || pslverr)) fail("PREADY in reset");
-    if (rst_n && xfer_active && psel && !penable && xfer_addr >= A_SPY) begin
-      xfer_ok = model_spy_read(xfer_addr, xfer_expected) && !xfer_write;
+    bus.sample(cycle, rst_n);
+    if (rst_n && bus.psel && !bus.penable && bus.addr >= A_SPY) begin
+      xfer_ok = model_spy_read(bus.addr, xfer_expected) && !bus.write;
     end
-    if (rst_n && xfer_active && psel && penable && pready) begin
-      if (xfer_addr == A_SPY_STATUS && !xfer_write) begin
+    if (bus.completing) begin
+      if (bus.addr == A_SPY_STATUS && !bus.write) begin
         xfer_ok = 1'b1;
         xfer_expected = model_status();
-      end else if (xfer_addr == A_SPY_CTRL && xfer_write) begin
-        xfer_ok = model_command_ok(xfer_wdata);
+      end else if (bus.addr == A_SPY_CTRL && bus.write) begin
+        xfer_ok = model_command_ok(bus.wdata);
         xfer_expected = '0;
-        freeze = xfer_ok && xfer_wdata[0];
-        release_cmd = xfer_ok && xfer_wdata[1];
+        freeze = xfer_ok && bus.wdata[0];
+        release_cmd = xfer_ok && bus.wdata[1];
       end
-      if (pslverr !== !xfer_ok || prdata !== (xfer_ok && !xfer_write ? xfer_expected : 32'h0)) begin
+      if (bus.pslverr !== !xfer_ok ||
+          bus.prdata !== (xfer_ok && !bus.write ? xfer_expected : 32'h0)) begin
         fail($sformatf(
              "%s 0x%05h data 0x%08h: expected PSLVERR %b PRDATA 0x%08h, seen %b 0x%08h",
-             xfer_write ? "write" : "read",
-             xfer_addr,
-             xfer_wdata,
+             bus.write ? "write" : "read",
+             bus.addr,
+             bus.wdata,
              !xfer_ok,
              xfer_expected,
-             pslverr,
-             prdata
+             bus.pslverr,
+             bus.prdata
              ));
       end
-      if (xfer_addr >= A_SPY && xfer_ok) reads_checked++;
-      xfer_done  = 1'b1;
-      xfer_rdata = prdata;
-      xfer_err   = pslverr;
-      xfer_edge  = cycle;
+      if (bus.addr >= A_SPY && xfer_ok) reads_checked++;
     end
     if (!rst_n) begin
       model_reset();
@@ -397,13 +320,8 @@ module tb_spy;
     cycle++;
   endfunction
 
-  always begin
-    @(negedge clk);
-    #1;
-    drive_events();
-    #3;
-    edge_update();
-  end
+  always @(bus.drive_point) drive_events();
+  always @(bus.check_point) edge_update();
 
   // ===========================================================================
   // APB master
@@ -411,39 +329,16 @@ module tb_spy;
 
   task automatic apb(input bit write, input bit [19:0] addr, input bit [31:0] wdata,
                      output bit [31:0] rdata, input longint setup_edge = 0);
-    int unsigned waits;
-    if (setup_edge == 0) @(negedge clk);
-    while (cycle < setup_edge) @(negedge clk);
-    if (setup_edge != 0 && cycle != setup_edge) fail("setup edge already passed");
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = addr;
-    pwdata = wdata;
-    xfer_active = 1'b1;
-    xfer_done = 1'b0;
-    xfer_write = write;
-    xfer_addr = addr;
-    xfer_wdata = wdata;
     xfer_ok = 1'b0;
     xfer_expected = '0;
-    @(negedge clk);
-    penable = 1'b1;
-    waits   = 0;
-    while (!xfer_done) begin
-      @(negedge clk);
-      waits++;
-      if (waits > MAX_WAITS) fail("transfer never completes");
+    bus.transfer(write, addr, wdata, 4'hF, setup_edge);
+    if (addr < A_SPY && bus.waits != 0) begin
+      fail($sformatf("register access with %0d wait states", bus.waits));
     end
-    if (addr < A_SPY && waits != 1)
-      fail($sformatf("register access with %0d wait states", waits - 1));
-    if (addr >= A_SPY && (waits < 2 || waits > 5)) begin
-      fail($sformatf("spy access with %0d wait states", waits - 1));
+    if (addr >= A_SPY && (bus.waits < 1 || bus.waits > 4)) begin
+      fail($sformatf("spy access with %0d wait states", bus.waits));
     end
-    psel = 1'b0;
-    penable = 1'b0;
-    xfer_active = 1'b0;
-    rdata = xfer_rdata;
+    rdata = bus.rdata;
   endtask
 
   task automatic wr(input bit [19:0] addr, input bit [31:0] data, input longint setup_edge = 0);
@@ -456,7 +351,7 @@ module tb_spy;
   endtask
 
   task automatic expect_err(input bit refused);
-    if (xfer_err !== refused) fail($sformatf("PSLVERR %b, expected %b", xfer_err, refused));
+    if (bus.err !== refused) fail($sformatf("PSLVERR %b, expected %b", bus.err, refused));
   endtask
 
   task automatic idle(input int unsigned cycles);
@@ -573,7 +468,7 @@ module tb_spy;
     spacing_max = 8;
     traffic = 1'b1;
     wr(A_SPY_CTRL, RELEASE, next_marker - 1);
-    if (xfer_edge != events[events.size()-1].marker) fail("release not on a marker edge");
+    if (bus.done_edge != events[events.size()-1].marker) fail("release not on a marker edge");
     expect_err(1'b0);
     while (events.size() < markers_at_freeze) idle(8);
     while (next_marker < cycle + 3) idle(1);
@@ -599,7 +494,7 @@ module tb_spy;
     expect_err(1'b0);
     idle(4);
     wr(A_SPY_CTRL, FREEZE);
-    f = xfer_edge;
+    f = bus.done_edge;
     rd(A_SPY_STATUS, data, f + 1);
     if (data != 32'h2) fail($sformatf("SPY_STATUS at f+2: 0x%08h", data));
     rd(spy_addr(0, 0), data);
@@ -663,21 +558,14 @@ module tb_spy;
   // ===========================================================================
 
   initial begin
-    int unsigned seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    rng_state = 32'h6C07_8965 ^ (seed * 32'h0100_0193);
+    rng_seed(32'h6C07_8965);
     rst_n = 1'b0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
+    bus.init();
     traffic = 1'b0;
     spacing_min = 8;
     spacing_max = 8;
     next_marker = 0;
     last_marker = -100;
-    xfer_active = 1'b0;
     model_valid = 1'b0;
     cycle = 0;
     event_number = 0;
@@ -697,13 +585,9 @@ module tb_spy;
     test_random(1500);
 
     $display("%0d events, %0d spy words checked", events.size(), reads_checked);
-    $display("TEST PASSED (%0d cycles)", cycle);
-    $finish;
+    bus.pass(cycle);
   end
 
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
-  end
+  initial bus.watchdog(WATCHDOG_CYCLES);
 
 endmodule

@@ -4,6 +4,7 @@
 
 module tb_swap;
   import gv_pkg::*;
+  import tb_rng_pkg::*;
 
   localparam int unsigned TREE_LANES = 2;
   localparam int unsigned WATCHDOG_CYCLES = 600000;
@@ -35,20 +36,9 @@ module tb_swap;
 
   logic                                                                        clk;
   logic                                                                        rst_n;
-  logic                                                                        psel;
-  logic                                                                        penable;
-  logic                                                                        pwrite;
-  logic         [APB_ADDR_W-1:0]                                               paddr;
-  logic         [          31:0]                                               pwdata;
-  logic         [          31:0]                                               prdata;
-  logic                                                                        pready;
-  logic                                                                        pslverr;
   logic                                                                        run_en;
   logic         [ LATENCY_W-1:0]                                               latency;
   logic                                                                        bank_sel;
-  logic         [    N_TRIG-1:0]                                               veto_mask;
-  logic         [    N_TRIG-1:0]                                               accept_mask;
-  rule_t        [   N_RULES-1:0]                                               rule;
   tbl_req_t                                                                    tbl_req;
   tbl_rsp_t                                                                    tbl_rsp;
   logic                                                                        busy;
@@ -85,42 +75,31 @@ module tb_swap;
   initial clk = 1'b0;
   always #5 clk = !clk;
 
-  gv_csr #(
+  tb_apb_driver bus (clk);
+
+  tb_csr_dut #(
     .TREE_LANES(TREE_LANES)
   ) u_csr (
-    .i_clk        (clk),
-    .i_rst_n      (rst_n),
-    .i_psel       (psel),
-    .i_penable    (penable),
-    .i_pwrite     (pwrite),
-    .i_paddr      (paddr),
-    .i_pwdata     (pwdata),
-    .i_pstrb      (4'hF),
-    .i_pprot      (3'd0),
-    .o_prdata     (prdata),
-    .o_pready     (pready),
-    .o_pslverr    (pslverr),
-    .o_run_en     (run_en),
-    .o_latency    (latency),
-    .o_bank_sel   (bank_sel),
-    .o_veto_mask  (veto_mask),
-    .o_accept_mask(accept_mask),
-    .o_rule       (rule),
-    .o_tbl_req    (tbl_req),
-    .i_tbl_rsp    (tbl_rsp),
-    .i_busy       (busy),
-    .i_open       (open),
-    .i_open_tag   (open_tag),
-    .i_accept     (1'b0),
-    .i_marker_drop(marker_drop),
-    .i_marker_idle(marker_idle),
-    .i_tag_seq    (tag_seq),
-    .i_lane_inc   (lane_inc),
-    .o_run_stop   (run_stop),
-    .o_swap_cmd   (swap_cmd),
-    .i_swap_refuse(swap_refuse),
-    .i_swap_commit(swap_commit),
-    .i_swap_state (swap_state)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .apb        (bus),
+    .run_en     (run_en),
+    .latency    (latency),
+    .bank_sel   (bank_sel),
+    .tbl_req    (tbl_req),
+    .tbl_rsp    (tbl_rsp),
+    .busy       (busy),
+    .open       (open),
+    .open_tag   (open_tag),
+    .marker_drop(marker_drop),
+    .marker_idle(marker_idle),
+    .tag_seq    (tag_seq),
+    .lane_inc   (lane_inc),
+    .run_stop   (run_stop),
+    .swap_cmd   (swap_cmd),
+    .swap_refuse(swap_refuse),
+    .swap_commit(swap_commit),
+    .swap_state (swap_state)
   );
 
   gv_link_align u_link_align (
@@ -177,23 +156,6 @@ module tb_swap;
     .o_trig       (trig_out),
     .o_prescale   (prescale_out)
   );
-
-  // ===========================================================================
-  // Random source
-  // ===========================================================================
-
-  bit [31:0] rng_state;
-
-  function automatic bit [31:0] rnd();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-
-  function automatic bit chance(input int unsigned percent);
-    return (rnd() % 100) < percent;
-  endfunction
 
   // ===========================================================================
   // Reference model, written from the swap rules of the specification
@@ -291,18 +253,12 @@ module tb_swap;
   // Bus and marker drive
   // ===========================================================================
 
-  // One transfer at a time, handed over by the sequence
-  bit                 req_pending;
-  bit                 req_write;
-  bit          [19:0] req_addr;
-  bit          [31:0] req_data;
-  longint             req_setup_at;
-  bit                 req_done;
-  bit                 req_err;
-  bit          [31:0] req_rdata;
+  // Window state at the setup edge of the transfer on the bus
   bit                 req_lock;
   bit                 req_window_bank;
-  bit                 in_access;
+
+  // Bank the design gave each opened event, by marker edge
+  bit                 dut_bank           [longint];
 
   // Markers every mk_period clocks from mk_next, tags counting from mk_tag
   bit                 mk_on;
@@ -360,24 +316,9 @@ module tb_swap;
       end
     end
 
-    // Bus
+    // Reset, and noise on the bus while no transfer is driven
     rst_n = !rst_plan;
-    if (in_access) begin
-      penable = 1'b1;
-    end else if (req_pending && !req_done && (req_setup_at < 0 || cycle >= req_setup_at)) begin
-      if (req_setup_at >= 0 && cycle != req_setup_at) fail("setup edge missed", "", "");
-      psel = 1'b1;
-      penable = 1'b0;
-      pwrite = req_write;
-      paddr = req_addr;
-      pwdata = req_write ? req_data : 32'(rnd());
-    end else begin
-      psel = 1'b0;
-      penable = 1'b0;
-      pwrite = 1'b0;
-      paddr = 20'(rnd());
-      pwdata = rnd();
-    end
+    if (!bus.psel) bus.release_bus(rnd());
   endfunction
 
   // ===========================================================================
@@ -439,24 +380,17 @@ module tb_swap;
     bit            arm_ok;
     bit            cancel_ok;
     bit     [ 2:0] code;
-    bit     [15:0] newest_now;
     bit     [15:0] ahead;
     bit            run_const_ok;
     int            word;
     event_t        evt;
 
     check_state();
+    bus.sample(cycle, rst_n);
 
     if (!rst_n) begin
-      if (pready !== 1'b0 || pslverr !== 1'b0)
-        fail("APB in reset", "0 0", $sformatf("%b %b", pready, pslverr));
       model_reset();
       model_valid = 1'b1;
-      if (psel && penable) begin
-        in_access = 1'b0;
-        req_done  = 1'b1;
-        req_err   = 1'b1;
-      end
       cycle++;
       return;
     end
@@ -467,17 +401,13 @@ module tb_swap;
 
     // Marker rules
     mopen = evt_marker && m_run_en && m_spaced;
-    bank  = m_bank_sel ^ (m_armed && at_or_after(evt_tag, m_tag));
-    if (mopen && evt_bank !== bank) begin
-      fail("bank at the marker", $sformatf("%b", bank), $sformatf("%b", evt_bank));
-    end
 
     // Commit with the second of two in-sequence events at or after the armed tag
     commit = m_armed && m_pend && m_pend_prev_valid && (m_pend_tag == m_pend_prev_tag + 16'd1) &&
         at_or_after(m_pend_prev_tag, m_tag) && at_or_after(m_pend_tag, m_tag);
 
     // Transfer completing at this edge
-    complete = psel && penable && pready;
+    complete = bus.completing;
     ok = 1'b1;
     data = '0;
     stop = 1'b0;
@@ -486,78 +416,81 @@ module tb_swap;
     cancel_ok = 1'b0;
     code = C_NONE;
     run_const_ok = !m_run_en && (m_flight.size() == 0) && !model_drain();
-    if (psel && penable && !in_access) fail("testbench access state", "", "");
     if (complete) begin
-      if (paddr >= 20'h10000) begin
+      if (bus.addr >= 20'h10000) begin
         ok   = !req_lock;
-        word = int'((paddr - A_PRESCALE0) >> 2);
-        if (ok && !pwrite && m_table_known[req_window_bank][word]) begin
+        word = int'((bus.addr - A_PRESCALE0) >> 2);
+        if (ok && !bus.write && m_table_known[req_window_bank][word]) begin
           data = 32'(m_table[req_window_bank][word]);
-        end else if (ok && !pwrite) begin
-          data = prdata;
+        end else if (ok && !bus.write) begin
+          data = bus.prdata;
         end
-        if (ok && pwrite) begin
-          m_table[req_window_bank][word] = pwdata[15:0];
+        if (ok && bus.write) begin
+          m_table[req_window_bank][word] = bus.wdata[15:0];
           m_table_known[req_window_bank][word] = 1'b1;
         end
         if (!ok) n_table_refused++;
-      end else if (pwrite) begin
-        case (paddr)
+      end else if (bus.write) begin
+        case (bus.addr)
           A_CTRL: begin
-            run_en_next = pwdata[0];
-            stop = m_run_en && !pwdata[0];
+            run_en_next = bus.wdata[0];
+            stop = m_run_en && !bus.wdata[0];
           end
           A_LATENCY: begin
-            ok = run_const_ok && pwdata >= 57 && pwdata <= 255;
-            if (ok) m_latency = pwdata[7:0];
+            ok = run_const_ok && bus.wdata >= 57 && bus.wdata <= 255;
+            if (ok) m_latency = bus.wdata[7:0];
           end
           A_BANK_SEL: begin
             ok = run_const_ok;
           end
           A_SWAP_CTRL: begin
-            newest_now = mopen ? evt_tag : m_newest;
-            ahead = pwdata[15:0] - newest_now;
-            if (pwdata[16] && pwdata[17]) begin
+            // Registered state only: markers up to the wait-state edge are in
+            // m_seen and m_newest, a marker at this edge is not
+            ahead = bus.wdata[15:0] - m_newest;
+            if (bus.wdata[16] && bus.wdata[17]) begin
               code = C_BAD_CMD;
-            end else if (pwdata[16]) begin
-              if (!m_run_en || !(m_seen || mopen)) code = C_NO_MARKER;
+            end else if (bus.wdata[16]) begin
+              if (!m_run_en || !m_seen) code = C_NO_MARKER;
               else if (m_armed || model_drain()) code = C_BUSY;
               else if (!(ahead >= 16'd1 && ahead <= 16'h7FFF)) code = C_NOT_AHEAD;
               arm_ok = (code == C_NONE);
-            end else if (pwdata[17]) begin
+            end else if (bus.wdata[17]) begin
               if (!m_armed || commit) code = C_NOT_ARMED;
               cancel_ok = (code == C_NONE);
             end
             ok = (code == C_NONE);
           end
-          default: fail("testbench address", "", $sformatf("0x%05h", paddr));
+          default: fail("testbench address", "", $sformatf("0x%05h", bus.addr));
         endcase
       end else begin
-        case (paddr)
+        case (bus.addr)
           A_STATUS: data = model_status();
           A_BANK_SEL: data = 32'(m_bank_sel);
           A_SWAP_CTRL: data = 32'(m_tag);
           A_SWAP_STATUS: data = model_swap_status();
           A_CTRL: data = 32'(m_run_en);
-          default: fail("testbench address", "", $sformatf("0x%05h", paddr));
+          default: fail("testbench address", "", $sformatf("0x%05h", bus.addr));
         endcase
       end
-      if (pslverr !== !ok || prdata !== (pwrite ? 32'h0 : (ok ? data : 32'h0))) begin
-        fail($sformatf("%s 0x%05h data 0x%08h", pwrite ? "write" : "read", paddr, pwdata),
-             $sformatf("PSLVERR %b PRDATA 0x%08h", !ok, ok && !pwrite ? data : 32'h0), $sformatf(
-             "PSLVERR %b PRDATA 0x%08h", pslverr, prdata));
+      if (bus.pslverr !== !ok || bus.prdata !== (bus.write ? 32'h0 : (ok ? data : 32'h0))) begin
+        fail($sformatf("%s 0x%05h data 0x%08h", bus.write ? "write" : "read", bus.addr, bus.wdata),
+             $sformatf("PSLVERR %b PRDATA 0x%08h", !ok, ok && !bus.write ? data : 32'h0), $sformatf(
+             "PSLVERR %b PRDATA 0x%08h", bus.pslverr, bus.prdata));
       end
-      if (ok && pwrite && paddr == A_BANK_SEL) m_bank_sel = pwdata[0];
-      in_access = 1'b0;
-      req_done  = 1'b1;
-      req_err   = pslverr;
-      req_rdata = prdata;
-    end else if (psel && !penable) begin
+      if (ok && bus.write && bus.addr == A_BANK_SEL) m_bank_sel = bus.wdata[0];
+    end else if (bus.psel && !bus.penable) begin
       // Setup phase: the window is judged against the state at this edge
-      in_access = 1'b1;
       req_lock = m_armed || model_drain();
       req_window_bank = !m_bank_sel;
     end
+
+    // Bank at the marker, armed also by an arm accepted at this edge
+    bank = m_bank_sel ^
+      (m_armed ? at_or_after(evt_tag, m_tag) : (arm_ok && at_or_after(evt_tag, bus.wdata[15:0])));
+    if (mopen && evt_bank !== bank) begin
+      fail("bank at the marker", $sformatf("%b", bank), $sformatf("%b", evt_bank));
+    end
+    if (mopen) dut_bank[cycle] = evt_bank;
 
     // Swap state
     if (commit) begin
@@ -566,13 +499,13 @@ module tb_swap;
       m_done = 1'b1;
       n_commits++;
     end
-    if (complete && paddr == A_SWAP_CTRL && pwrite && (pwdata[16] || pwdata[17])) begin
+    if (complete && bus.addr == A_SWAP_CTRL && bus.write && (bus.wdata[16] || bus.wdata[17])) begin
       m_code = code;
       n_codes[code]++;
     end
     if (arm_ok) begin
       m_armed = 1'b1;
-      m_tag = pwdata[15:0];
+      m_tag = bus.wdata[15:0];
       m_done = 1'b0;
       m_cancelled = 1'b0;
       n_arms++;
@@ -614,31 +547,28 @@ module tb_swap;
     cycle++;
   endfunction
 
-  always begin
-    @(negedge clk);
-    #1;
-    drive();
-    #3;
-    edge_update();
-  end
+  always @(bus.drive_point) drive();
+  always @(bus.check_point) edge_update();
 
   // ===========================================================================
   // Sequence helpers
   // ===========================================================================
 
+  // Wait states: one for a SWAP_CTRL write, none for another register access
+  function automatic int unsigned reg_waits(input bit write, input bit [19:0] addr);
+    return (write && addr == A_SWAP_CTRL) ? 1 : 0;
+  endfunction
+
+  // One transfer with its setup phase at edge setup_at, or at once when negative
   task automatic apb(input bit write, input bit [19:0] addr, input bit [31:0] data,
                      input longint setup_at, output bit err, output bit [31:0] rdata);
-    req_write = write;
-    req_addr = addr;
-    req_data = data;
-    req_setup_at = setup_at;
-    req_done = 1'b0;
-    req_pending = 1'b1;
-    while (!req_done) @(posedge clk);
-    req_pending = 1'b0;
-    err = req_err;
-    rdata = req_rdata;
-    @(negedge clk);
+    bus.transfer(write, addr, data, 4'hF, setup_at, rnd());
+    if (addr < 20'h10000 && bus.waits != reg_waits(write, addr)) begin
+      fail($sformatf("%s 0x%05h wait states", write ? "write" : "read", addr), $sformatf(
+           "%0d", reg_waits(write, addr)), $sformatf("%0d", bus.waits));
+    end
+    err   = bus.err;
+    rdata = bus.rdata;
   endtask
 
   task automatic wr(input bit [19:0] addr, input bit [31:0] data, input bit refused = 1'b0);
@@ -650,13 +580,24 @@ module tb_swap;
            $sformatf("PSLVERR %b", err));
   endtask
 
-  // Write whose access phase completes at the given edge
+  // Register write whose access phase completes at the given edge
   task automatic wr_at(input longint complete_at, input bit [19:0] addr, input bit [31:0] data,
                        input bit refused);
+    longint setup_at;
+    setup_at = complete_at - 1 - longint'(reg_waits(1'b1, addr));
+    if (cycle > setup_at) fail("testbench: edge already passed", "", "");
+    wr_setup(setup_at, addr, data, refused);
+    if (bus.done_edge != complete_at) begin
+      fail("completing edge", $sformatf("%0d", complete_at), $sformatf("%0d", bus.done_edge));
+    end
+  endtask
+
+  // Write with its setup phase at the given edge
+  task automatic wr_setup(input longint setup_at, input bit [19:0] addr, input bit [31:0] data,
+                          input bit refused);
     bit        err;
     bit [31:0] rdata;
-    if (cycle >= complete_at - 1) fail("testbench: edge already passed", "", "");
-    apb(1'b1, addr, data, complete_at - 1, err, rdata);
+    apb(1'b1, addr, data, setup_at, err, rdata);
     if (err !== refused)
       fail($sformatf("write 0x%05h 0x%08h", addr, data), $sformatf("PSLVERR %b", refused),
            $sformatf("PSLVERR %b", err));
@@ -816,25 +757,93 @@ module tb_swap;
     rd_expect(A_SWAP_STATUS, {16'h0005, 9'd0, C_NONE, 4'b0100});
   endtask
 
-  // Arm for tag X completing at the marker edge of tag X + delta
-  task automatic test_arm_at_marker(input int delta, input bit [15:0] prior);
-    bit     [15:0] x;
-    longint        at;
-    bit            refused;
-    x = 16'h2000 + 16'(delta * 16'h100);
-    step_name = $sformatf("arm at marker X + (%0d)", delta);
-    new_run(1'b0, x - 16'd6, 9);
-    at = marker_edge(x + 16'(delta));
-    refused = (delta >= 0);
-    wr_at(at, A_SWAP_CTRL, ARM | 32'(x), refused);
-    if (refused) begin
-      rd_expect(A_SWAP_STATUS, {prior, 9'd0, C_NOT_AHEAD, 4'b0100});
-    end else begin
-      // The marker at the arm edge keeps the old bank, X commits with X + 1
-      wait_edge(marker_edge(x + 16'd1) + 1);
-      rd_expect(A_BANK_SEL, 32'h1);
-      rd_expect(A_SWAP_STATUS, {x, 9'd0, C_NONE, 4'b0110});
+  // Edges of a SWAP_CTRL write, counted from its setup edge
+  localparam int unsigned AT_SETUP = 0;
+  localparam int unsigned AT_WAIT = 1;
+  localparam int unsigned AT_COMPLETE = 2;
+
+  function automatic string edge_name(input int unsigned at);
+    return (at == AT_SETUP) ? "setup" : (at == AT_WAIT) ? "wait-state" : "completing";
+  endfunction
+
+  // Bank the design gave the event whose marker is at the edge
+  task automatic expect_bank(input longint edge_at, input bit bank, input string label);
+    if (!dut_bank.exists(edge_at))
+      fail({label, ": no event opened"}, $sformatf("edge %0d", edge_at), "none");
+    if (dut_bank[edge_at] !== bank) begin
+      fail({label, ": bank"}, $sformatf("%b", bank), $sformatf("%b", dut_bank[edge_at]));
     end
+  endtask
+
+  // SWAP_STATUS CODE and ARMED, the rest of the word is checked against the model
+  task automatic expect_code(input bit [2:0] code, input bit armed, input string label);
+    bit        err;
+    bit [31:0] rdata;
+    step_name = label;
+    apb(1'b0, A_SWAP_STATUS, 32'h0, -1, err, rdata);
+    if (rdata[6:4] !== code || rdata[0] !== armed) begin
+      fail("SWAP_STATUS CODE and ARMED", $sformatf("%0d %b", code, armed), $sformatf(
+           "%0d %b", rdata[6:4], rdata[0]));
+    end
+  endtask
+
+  // Arm for tag X with a marker of tag X + delta at one edge of the write. The
+  // newest tag before it is X - 2, and the markers after it carry X and X + 1.
+  // From the specification (section 13.2): a marker at the setup or wait-state
+  // edge counts as seen and takes the unarmed bank, so only X - 1 leaves X
+  // ahead. A marker at the completing edge is not checked: the arm is accepted
+  // against X - 2, and the marker takes the new bank when its tag is at or
+  // after X. An accepted arm commits with the in-sequence pair X, X + 1.
+  task automatic test_arm_marker_edge(input int unsigned at, input int delta);
+    bit     [15:0] x;
+    longint        m;
+    bit            accepted;
+    bit            marker_new;
+    x = 16'h2000 + 16'(16'h100 * (3 * at + 1 + delta));
+    step_name = $sformatf(
+      "arm X, marker X %s %0d at the %s edge",
+      (delta < 0) ? "-" : "+",
+      (delta < 0) ? -delta : delta,
+      edge_name(
+        at
+      )
+    );
+    new_run(1'b0, x - 16'd6, 9);
+    m = marker_edge(x - 16'd1);
+    wait_edge(marker_edge(x - 16'd2));
+    mk_override = 1'b1;
+    mk_override_tag = x + 16'(delta);
+    accepted = (at == AT_COMPLETE) || (delta < 0);
+    marker_new = (at == AT_COMPLETE) && (delta >= 0);
+    wr_setup(m - longint'(at), A_SWAP_CTRL, ARM | 32'(x), !accepted);
+    expect_bank(m, marker_new, step_name);
+    expect_code(accepted ? C_NONE : C_NOT_AHEAD, accepted, step_name);
+
+    // The next two events carry X and X + 1
+    wait_edge(m + 19);
+    expect_bank(m + 9, accepted, {step_name, ", event X"});
+    expect_bank(m + 18, accepted, {step_name, ", event X + 1"});
+    rd_expect(A_BANK_SEL, 32'(accepted));
+  endtask
+
+  // Arm with the first marker of the run at one edge of the write: at the setup
+  // or wait-state edge it is the marker NO_MARKER asks for, at the completing
+  // edge it is not, and it keeps the old bank either way.
+  task automatic test_arm_first_marker(input int unsigned at);
+    bit     [15:0] x;
+    longint        m;
+    bit            accepted;
+    x = 16'h4000 + 16'(16'h100 * at);
+    step_name = $sformatf("arm with the first marker of the run at the %s edge", edge_name(at));
+    new_run(1'b0, x - 16'd1, 9);
+    mk_next = cycle + 6;
+    m = mk_next;
+    accepted = (at != AT_COMPLETE);
+    wr_setup(m - longint'(at), A_SWAP_CTRL, ARM | 32'(x), !accepted);
+    expect_bank(m, 1'b0, step_name);
+    expect_code(accepted ? C_NONE : C_NO_MARKER, accepted, step_name);
+    wait_edge(m + 10);
+    expect_bank(m + 9, accepted, {step_name, ", event X"});
   endtask
 
   task automatic test_corrupt_tag();
@@ -894,7 +903,7 @@ module tb_swap;
     clear_at = last_old + longint'(latency_value);
 
     // A window access set up at the clearing edge is refused, one edge later it is served
-    wr_at(clear_at + 1, A_PRESCALE0 + 8, 32'h0000_0022, 1'b1);
+    wr_setup(clear_at, A_PRESCALE0 + 8, 32'h0000_0022, 1'b1);
     wait_edge(clear_at);
     wr(A_PRESCALE0 + 12, 32'h0000_0044);
     rd_expect(A_SWAP_STATUS, {16'h3008, 9'd0, C_BUSY, 4'b0100});
@@ -976,13 +985,16 @@ module tb_swap;
     rd_expect(A_BANK_SEL, 32'h1);
   endtask
 
-  // A cancel at a marker edge leaves that marker on the armed rule
-  task automatic test_cancel_at_marker();
-    step_name = "cancel at a marker edge";
+  // A cancel with a marker at any of its edges leaves that marker on the armed rule
+  task automatic test_cancel_at_marker(input int unsigned at);
+    longint m;
+    step_name = $sformatf("cancel with a marker at its %s edge", edge_name(at));
     new_run(1'b0, 16'h9000, 8);
     idle(4);
     wr(A_SWAP_CTRL, ARM | 32'h9002);
-    wr_at(marker_edge(16'h9002), A_SWAP_CTRL, CANCEL, 1'b0);
+    m = marker_edge(16'h9002);
+    wr_setup(m - longint'(at), A_SWAP_CTRL, CANCEL, 1'b0);
+    expect_bank(m, 1'b1, step_name);
     rd_expect(A_SWAP_STATUS, {16'h9002, 9'd0, C_NONE, 4'b1010});
     rd_expect(A_BANK_SEL, 32'h0);
   endtask
@@ -1044,17 +1056,11 @@ module tb_swap;
   // ===========================================================================
 
   initial begin
-    int unsigned seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    rng_state = 32'h2545_F491 ^ (seed * 32'h0100_0193);
+    rng_seed(32'h2545_F491);
     cycle = 0;
     model_valid = 1'b0;
     rst_n = 1'b0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
+    bus.init();
     evt_marker = 1'b0;
     evt_tag = '0;
     dec_valid = 1'b0;
@@ -1067,25 +1073,23 @@ module tb_swap;
     mk_override = 1'b0;
     mk_random_gap = 1'b0;
     mk_corrupt_percent = 0;
-    req_pending = 1'b0;
-    req_done = 1'b0;
-    in_access = 1'b0;
     m_last_open = -100;
     foreach (m_table_known[b, w]) m_table_known[b][w] = 1'b0;
     model_reset();
 
     test_refusals();
     test_wrap();
-    test_arm_at_marker(-1, 16'h0005);
-    test_arm_at_marker(0, 16'h1F00);
-    test_arm_at_marker(1, 16'h1F00);
+    for (int unsigned at = AT_SETUP; at <= AT_COMPLETE; at++) begin
+      for (int delta = -1; delta <= 1; delta++) test_arm_marker_edge(at, delta);
+      test_arm_first_marker(at);
+    end
     test_corrupt_tag();
     test_commit_drain(57);
     test_commit_drain(255);
     test_drain_edge();
     test_commit_meets(1'b1);
     test_commit_meets(1'b0);
-    test_cancel_at_marker();
+    for (int unsigned at = AT_SETUP; at <= AT_COMPLETE; at++) test_cancel_at_marker(at);
     test_reset_cases();
     test_random();
 
@@ -1094,13 +1098,9 @@ module tb_swap;
     $display("refusal codes: NOT_AHEAD %0d NO_MARKER %0d BUSY %0d NOT_ARMED %0d BAD_CMD %0d",
              n_codes[1], n_codes[2], n_codes[3], n_codes[4], n_codes[5]);
     $display("%0d window accesses refused", n_table_refused);
-    $display("TEST PASSED (%0d cycles)", cycle);
-    $finish;
+    bus.pass(cycle);
   end
 
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
-  end
+  initial bus.watchdog(WATCHDOG_CYCLES);
 
 endmodule
