@@ -142,7 +142,7 @@ elab-build-%: check-top
 	  buf && /^ *connect \\A .*[0-9]+\047[01xz]*x/{bad=1} \
 	  buf && bad && /^ *connect \\Y /{print "error: undriven bits:" substr($$0, index($$0, "Y") + 1); n++; bad=0} \
 	  END{exit n > 0}' $(BUILD_DIR)/elab/$*.il
-	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+	@echo "elab $*: no latch, loop, undriven or multiply driven net, no event or lane input to an output"
 
 # =============================================================================
 # Synthesis and timing

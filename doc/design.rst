@@ -342,7 +342,8 @@ signals are present.
   instantiated.
 * ``gv_link_align`` gains ``o_marker_open``, combinational and high when the
   marker sampled at this edge opens an event. ``gv_model_bank`` uses it with
-  ``i_evt_tag`` for the arm check and the bank choice at the marker edge.
+  ``i_evt_tag`` for the bank choice at the marker edge and to load the seen
+  flag and the newest tag that the arm check reads.
 * ``gv_model_bank`` gains the swap: ``i_run_en``, ``i_run_stop`` (a CTRL write
   of RUN_EN 0 completing while the run is enabled), the arm and cancel commands
   from ``gv_csr`` (valid at the completing edge, with the tag), ``i_open``,
@@ -350,14 +351,30 @@ signals are present.
   decision strobe for the drain, and the swap state (armed, drain, done,
   cancelled, code, armed tag, bank select) back to ``gv_csr``. BANK_SEL itself
   stays in ``gv_csr``, which takes the committed bank from ``gv_model_bank``.
-  The arm and cancel refusal is combinational from ``gv_model_bank`` to the
-  APB completion, because a marker at the completing edge counts as seen.
-  The tag is taken at the setup phase, so the marker only selects between two
-  precomputed compares on that path, which runs from ``i_evt_marker`` and
-  ``i_evt_tag`` to ``o_apb_pslverr``. The swap logic sits in ``gv_swap``. It
+  The arm and cancel refusal reaches the APB completion combinationally, but
+  from registers only (see the swap and register paragraph below). The swap
+  logic sits in ``gv_swap``. It
   tracks the events in flight with a count and, per bank, the position of the
   newest event on that bank counted from the oldest, because decisions leave
   in marker order. DRAIN is a nonzero position on the window bank.
+* Swap commands and the register block. Every SWAP_CTRL write takes one wait
+  state: ``gv_csr`` sends it through the one-clock hold that refused window
+  accesses also use, so PREADY is low in the first access clock, and the
+  command (its bits and tag registered at the setup phase) reaches
+  ``gv_swap`` at the completing edge. ``gv_swap`` decides the refusal from
+  RUN_EN, the seen flag, ARMED, the drain positions and the newest tag as
+  registered, which at the completing edge already hold every marker up to
+  the wait-state edge, so PSLVERR, SWAP_STATUS.CODE and PRDATA depend on
+  registers only and no path runs from ``i_evt_marker``, ``i_evt_tag`` or the
+  lane inputs to an output port. The marker at the completing edge does not
+  take part in the check; the accepted command goes forward into that
+  marker's bank choice instead (the new bank when the marker's tag is at or
+  after the command's tag), so the marker takes the armed bank. Cancel and
+  commit are unchanged: a commit at the completing edge comes from the marker
+  of the wait-state edge, registered as the open strobe. Assertions in
+  ``gv_csr`` check the single wait state and those in ``gv_swap`` that no
+  arm is accepted for a tag at or behind the newest seen tag and that a
+  marker at an accepted arm's edge takes the armed bank.
 * ``gv_final`` gains the rule flags in the record and ``o_rec_number``, the
   event number of the record present at 56 (records since reset).
 * ``gv_readout`` takes ``o_rec_valid``, ``o_rec`` and ``o_rec_number`` (present

@@ -45,7 +45,9 @@ that could be missed.
        given the old bank, so the swap lands one event late.
      - high
      - A marker at the completing edge of the arm counts as seen, so the arm is
-       refused (interface section 13.2).
+       refused (interface section 13.2). Superseded by No. 17: the check now
+       uses the state registered at the wait-state edge, and a marker at the
+       completing edge takes the armed bank.
      - Top-level test ``swap_marker``, with the arm completing on the marker
        edge of tags X-1, X and X+1. Also the swap unit test ``swap``.
    * - 3
@@ -215,3 +217,40 @@ the text. The case below was found that way and fixed in the specification.
      - Spy unit test ``spy`` and top-level tests ``spy_edges`` and
        ``spy_reset``, which check every SPY_STATUS read.
 
+4. Review of the host port timing
+=================================
+
+A review of the paths that cross the block between two port delays found the
+case below. It was fixed in the specification (commit "Decide the swap arm
+refusal from registered state in the specification") and in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - A marker at the completing edge of a SWAP_CTRL arm counted as seen, so
+       ``i_evt_marker`` and ``i_evt_tag`` reached ``o_apb_pslverr`` (and, until
+       the previous fix, ``o_apb_prdata``) combinationally through the arm
+       refusal. The path crosses the block with only the input and output
+       port delays around it, and the 8-lane build missed 533 MHz by 32.7 ps
+       before placement on paths from ``i_evt_tag`` through this refusal into
+       the read-data gate of ``o_apb_prdata``.
+     - low
+     - Every SWAP_CTRL write takes one wait state, and the arm check reads the
+       state registered at the wait-state edge. A marker at the completing
+       edge takes no part in the check and is assigned with the swap armed if
+       the arm is accepted (interface sections 13.2, 14.1 and 18).
+     - Swap unit test ``swap``: an arm for X with a marker of tag X-1, X and X+1
+       at its setup, wait-state and completing edges, and as the first marker
+       of the run, checking PSLVERR, CODE and the bank of that event and the
+       two after it; a cancel with a marker at each edge. Register unit test
+       ``csr``: the wait state of every SWAP_CTRL write, refused or not.
+       Top-level test ``swap_marker`` against the updated reference model.
+       ``make elab`` asserts that no combinational path runs from an event or
+       lane input to an output port.

@@ -23,7 +23,10 @@ seeds with assertions on, and end with a cycle watchdog.
 2. Unit tests
 =============
 
-The unit tests are listed below.
+The unit tests are listed below. The register benches (csr, rate, spy and
+swap) share one APB master and bus checker, ``dv/unit/common/tb_apb_driver.sv``,
+the register block with their common port list, ``tb_csr_dut.sv``, and their
+random source, ``tb_rng_pkg.sv``. Each bench keeps its own model and checks.
 
 ===========  ===================================================================
 Test         Content
@@ -64,7 +67,9 @@ final        Prescales (P 0 and 1, run start and bank change in mid-sequence),
              events of a run, new settings between runs, disabled rules with
              refused values, reset in mid-window.
 csr          APB behaviour, every register's reset value and access, every
-             refusal, run constants, counters, table window wait states
+             refusal, run constants, counters, table window wait states, the
+             one wait state of every SWAP_CTRL write (refused or not) and none
+             for SWAP_CTRL reads and misaligned writes
 readout      Record FIFO and DAQ stream against the testbench's own record
              model: tready always high, random at 8, 20, 50 and 80%, long
              stalls, tready low for 4000 events (overflow and drop count),
@@ -74,8 +79,13 @@ readout      Record FIFO and DAQ stream against the testbench's own record
              after reset, the T+59 bound and the AXI4-Stream rules at every edge
 swap         gv_csr, gv_link_align and gv_model_bank against a model of the
              swap rules: every refusal code, arms for the newest tag, the newest
-             plus one and across the tag wrap, arms completing at the marker
-             edges of X-1, X and X+1, a corrupt tag while armed, commit, DONE,
+             plus one and across the tag wrap, an arm for X with a marker of
+             tag X-1, X or X+1 at its setup, wait-state and completing edges
+             and with the first marker of the run at each edge (refusal code
+             and the bank of each event against literal values from the
+             specification), a cancel with a marker at each of its edges, the
+             one wait state of SWAP_CTRL writes, a corrupt tag while armed,
+             commit, DONE,
              DRAIN to the last old-bank decision at LATENCY 57 and 255, window
              accesses at the drain edges, cancels, a cancel or a run disable
              at the commit edge, resets while armed and draining, STATUS bits,

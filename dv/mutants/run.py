@@ -3,7 +3,8 @@
 # run.py : apply each mutant to a copy and run its test
 # =============================================================================
 """Run the rows of dv/mutants/mutants.tsv whose unit is listed in
-dv/mutants/ci_units.txt (or the units named with --unit).
+dv/mutants/ci_units.txt (or the units named with --unit, or the rows named
+with --row).
 
 A mutant is killed when its test fails in simulation: a mismatch, an assertion
 or the testbench's cycle watchdog. A build error or a wall-clock time-out is not
@@ -108,6 +109,7 @@ def run_mutant(row, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", action="append", help="run this unit's rows")
+    parser.add_argument("--row", action="append", help="run this row only (an id such as M51)")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "4")))
     parser.add_argument("--timeout", type=int, default=600)
     opts = parser.parse_args()
@@ -115,6 +117,8 @@ def main():
     units = opts.unit or read_list(ROOT / "dv" / "mutants" / "ci_units.txt")
     waived = {line.split()[0] for line in read_list(ROOT / "dv" / "mutants" / "waivers.txt")}
     rows = [row for row in load_rows() if row["unit"] in units]
+    if opts.row:
+        rows = [row for row in load_rows() if row["id"] in opts.row]
     if not rows:
         print("error: no mutant rows for the selected units")
         return 1

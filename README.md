@@ -131,8 +131,10 @@ decide how layout will be split.
 - 533 MHz is not shown to be met. The 8-lane build misses by 32.7 ps before
   placement (`make synth`), on 18 paths from `i_evt_tag` through the swap arm
   refusal and PSLVERR into the read-data gate of `o_apb_prdata`. Refusals of
-  writes no longer gate the read data, which takes the tag off that path, but
-  this change has not been synthesized. The 32-lane build missed by 619 ps in
+  writes no longer gate the read data, and the arm refusal now reads registers
+  only (SWAP_CTRL writes take one wait state, interface section 13.2), so no
+  path runs from an event or lane input to an output port. Neither change has
+  been synthesized. The 32-lane build missed by 619 ps in
   its first timing, before the pairwise unit, the swap, the readout and the spy
   buffer were merged, on the host write data of `gv_model_bank`, which drove the
   write ports of all 32 lanes (fanout 460). Each lane now has its own copy of
@@ -147,9 +149,7 @@ decide how layout will be split.
 - Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, because
   the interface specification (section 16) makes them low while reset is low.
   These paths are timed before placement, and the reset buffer tree will take
-  part of their slack in layout. The swap arm refusal is combinational from
-  `i_evt_marker` and `i_evt_tag` to `o_apb_pslverr` (interface section 13.2),
-  so that path also crosses the block with only the port delays around it.
+  part of their slack in layout.
 - The ASAP7 macro models hold read data while the chip enable is low, and the
   RAM wrappers state that hold as their contract. The platform library does not
   promise it. Which readers depend on the hold has not been checked.
