@@ -251,10 +251,13 @@ timed at 533 MHz. Each was shown with the failing case in the first column.
        registered at the wait-state edge. A marker at the completing edge of an
        accepted arm is assigned with the swap armed (interface sections 13.2,
        14.1 and 18).
-     - Swap unit test ``swap``, top-level tests ``swap_marker`` and
-       ``swap_first``, the harness check that no event or lane input changes an
-       APB response in any test, the port to port check of ``make synth`` and
-       the proof ``swap.prove`` of ``make formal``.
+     - Swap unit test ``swap`` (an arm for X with a marker of tag X-1, X and
+       X+1 at its setup, wait-state and completing edges, and as the first
+       marker of the run), register unit test ``csr`` (the wait state of every
+       SWAP_CTRL write), top-level tests ``swap_marker`` and ``swap_first``,
+       the harness check that no event or lane input changes an APB response
+       in any test, the proof ``swap.prove`` of ``make formal``, the path check
+       of ``make elab`` and the port to port check of ``make synth``.
    * - 19
      - The macro models and the wrappers held read data while the port was
        idle, which the macro library does not promise, so a reader that relied
