@@ -554,54 +554,46 @@ harness build otherwise takes several times longer.
 6.2 Results per file
 --------------------
 
-The figures below were measured on the coverage builds of 6.1, but not by one
-complete ``make coverage`` run. That run was made on a shared machine at a load
-average of about 30 on 8 cores. There the unit builds took 1 to 8 minutes each
-(at most 0.55 GB in one process) and every unit run passed. The minimum-build
-harness took 28 minutes (0.70 GB), and all eight of its runs passed. The 32-lane
-harness build took 26 minutes (0.92 GB, four compiler processes in parallel) in
-a first run and timed out at the 30-minute build limit in the complete run, so
-its runs were not made there. It was then finished by hand from the same
-generated sources, and these of its runs were made on it, each passing:
-``degraded_heavy``, ``latency_255_daq_block``, ``physics_saturate``,
-``physics_skewed``, ``powerup``, ``rules_all4``, ``rules_w1``, ``rules_w256``,
-``spy_edges``, ``swap_cancel``, ``swap_disable``. The other runs of the default
-build, and the agreement test, are not in the figures. Top-level runs were slow
-on the loaded machine (the 100-event ``powerup`` run took 72 to 227 s). Line %
-counts excluded points as missed.
+The figures below were measured by one complete ``make coverage`` run of a
+clean checkout, in which all 93 unit and top-level runs passed (the 32-lane
+harness build took 8 minutes and 0.94 GB, the minimum build 8 minutes and
+0.72 GB). Line % counts excluded points as missed.
 
-The line and toggle figures of each RTL file are listed below.
-
-============================  ===========  =======  ========  =============  ========
-File                          Line points   Line %  Excluded  Toggle points  Toggle %
-============================  ===========  =======  ========  =============  ========
-common/gv_delay.sv                  6 / 6    100.0         0      374 / 374     100.0
-common/gv_ram_1r1w.sv               6 / 6    100.0         0      802 / 802     100.0
-common/gv_ram_1rw.sv                5 / 5    100.0         0      220 / 220     100.0
-gv_csr.sv                       129 / 129    100.0         0    3122 / 3332      93.7
-gv_csr_counters.sv                13 / 13    100.0         0    1090 / 1090     100.0
-gv_csr_decode.sv                  42 / 42    100.0         0      362 / 362     100.0
-gv_feat.sv                        35 / 35    100.0         0      969 / 988      98.1
-gv_final.sv                       72 / 72    100.0         0    8005 / 8034      99.6
-gv_lane_rx.sv                     77 / 77    100.0         0    1278 / 1284      99.5
-gv_lane_tables.sv                 35 / 35    100.0         0    1768 / 1794      98.6
-gv_link_align.sv                  41 / 41    100.0         0      874 / 874     100.0
-gv_mass_term.sv                   15 / 16     93.8         1      574 / 604      95.0
-gv_menu.sv                        35 / 35    100.0         0  29864 / 29864     100.0
-gv_model_bank.sv                  72 / 72    100.0         0    7906 / 7976      99.1
-gv_pair.sv                        14 / 14    100.0         0      112 / 112     100.0
-gv_pair_mass.sv                   29 / 29    100.0         0      780 / 780     100.0
-gv_rate.sv                        16 / 16    100.0         0      728 / 728     100.0
-gv_readout.sv                     50 / 50    100.0         0    1668 / 1668     100.0
-gv_score.sv                       14 / 21     66.7         7  63780 / 64674      98.6
-gv_sort.sv                        23 / 40     57.5        17  24818 / 25306      98.1
-gv_spy.sv                         59 / 59    100.0         0      752 / 752     100.0
-gv_swap.sv                        33 / 33    100.0         0      426 / 426     100.0
-gv_top.sv                           2 / 2    100.0         0    3935 / 4028      97.7
-gv_tree_lane.sv                   46 / 46    100.0         0    1822 / 1842      98.9
-gv_unpack.sv                      13 / 22     59.1         9    7494 / 7494     100.0
-Total                           882 / 916     96.3        34  163523 / 165408      98.9
-============================  ===========  =======  ========  =============  ========
+===========================  ===========  ======  ========  ===============  ========
+File                         Line points  Line %  Excluded    Toggle points  Toggle %
+===========================  ===========  ======  ========  ===============  ========
+asap7/fakeram7_2048x39.sv          6 / 6   100.0         0        184 / 184     100.0
+asap7/fakeram7_256x256.sv          6 / 6   100.0         0      1046 / 1046     100.0
+asap7/fakeram7_256x32.sv           6 / 6   100.0         0        150 / 150     100.0
+asap7/fakeram7_64x25.sv            6 / 6   100.0         0        116 / 118      98.3
+asap7/fakeregfile_128x64.sv        6 / 6   100.0         0        356 / 420      84.8
+common/gv_delay.sv                 6 / 6   100.0         0        374 / 374     100.0
+common/gv_ram_1r1w.sv              9 / 9   100.0         0      1406 / 1406     100.0
+common/gv_ram_1rw.sv             12 / 12   100.0         0        662 / 662     100.0
+gv_csr.sv                      129 / 129   100.0         0      3124 / 3334      93.7
+gv_csr_counters.sv               13 / 13   100.0         0      1090 / 1090     100.0
+gv_csr_decode.sv                 42 / 42   100.0         0        362 / 362     100.0
+gv_feat.sv                       35 / 35   100.0         0        969 / 988      98.1
+gv_final.sv                      72 / 72   100.0         0      8034 / 8034     100.0
+gv_lane_rx.sv                    77 / 77   100.0         0      1278 / 1284      99.5
+gv_lane_tables.sv                35 / 35   100.0         0      1768 / 1794      98.6
+gv_link_align.sv                 41 / 41   100.0         0        874 / 874     100.0
+gv_mass_term.sv                  15 / 16    93.8         1        574 / 604      95.0
+gv_menu.sv                       35 / 35   100.0         0    29864 / 29864     100.0
+gv_model_bank.sv                 72 / 72   100.0         0      7919 / 7976      99.3
+gv_pair.sv                       14 / 14   100.0         0        112 / 112     100.0
+gv_pair_mass.sv                  29 / 29   100.0         0        780 / 780     100.0
+gv_rate.sv                       16 / 16   100.0         0        728 / 728     100.0
+gv_readout.sv                    50 / 50   100.0         0      1668 / 1668     100.0
+gv_score.sv                      14 / 21    66.7         7    63780 / 64674      98.6
+gv_sort.sv                       23 / 40    57.5        17    24818 / 25306      98.1
+gv_spy.sv                        59 / 59   100.0         0        752 / 752     100.0
+gv_swap.sv                       35 / 35   100.0         0        428 / 428     100.0
+gv_top.sv                          2 / 2   100.0         0      4002 / 4028      99.4
+gv_tree_lane.sv                  46 / 46   100.0         0      1822 / 1842      98.9
+gv_unpack.sv                     13 / 22    59.1         9      7494 / 7494     100.0
+Total                          924 / 958    96.5        34  166534 / 168376      98.9
+===========================  ===========  ======  ========  ===============  ========
 
 6.3 Lines that no test reaches
 ------------------------------
@@ -734,5 +726,8 @@ below are not run by any target.
   checked in simulation by the top-level tests, at LATENCY 57 and 255 among
   others.
 * A top-level test on the synthesized netlist (section 5.1).
-* A complete ``make coverage`` run. The figures of section 6.2 come from the
-  unit runs and part of the top-level runs, for the reason given there.
+* The mutant rows M77, M78 and M79 of the RAM wrappers, which survive the RAM
+  unit test on the macro models. Each is believed to be equivalent (a sink
+  wire, a column width that still fits every word, and a condition that no
+  instance reaches), but no proof has passed, so the RAM rows are not run in
+  ``make mutants``.
