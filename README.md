@@ -55,7 +55,9 @@ Built and tested:
   without a read, and every test passes with it.
 - The model swap armed on a tag: each event's bank from its own tag while armed,
   the commit at two in-sequence tags, the drain to the last decision of the old
-  bank, cancel, and the refusal codes.
+  bank, cancel, and the refusal codes. The arm is checked against registered
+  state (a SWAP_CTRL write takes one wait state), so no event or lane input
+  reaches an output port through logic.
 - 32 tree lanes of 8 trees, per-class scores with 24-bit saturation, 64 cuts on
   scores or features, 64 trigger bits.
 - Integer prescales, veto and accept masks, four trigger rules (at most N
@@ -70,49 +72,52 @@ Built and tested:
 
 ## Build and test
 
-The per-commit check is `make ci`, which runs `make lint`, `make test`,
-`make elab`, `make mutants` and `make formal`:
+The per-commit check is `make ci`, which runs `make lint`, `make coverage`,
+`make elab`, `make mutants` and `make formal`. `make coverage` runs the tests of
+`make test` with coverage on, so every test runs once in CI.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default build and on the build without the pairwise unit, the spy buffer and multi-class scoring, and a check that the generated mass-squared table package matches its generator |
-| `make test` | Unit testbenches and top-level harness tests on fixed seeds, from random initial state, with assertions on |
-| `make elab` | Yosys `read_slang` of both builds, failing on any latch, combinational loop, undriven or multiply driven net |
-| `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt` |
-| `make formal` | SymbiYosys proofs of the swap, the APB refusals, the readout FIFO, the menu pending queue, the trigger rule counts and, for 40 edges, the lane frame stores (`dv/formal`, section 4 of the test plan) |
+| `make lint` | The Verible format check, Verilator `-Wall` and slang on the default build and on the build without the pairwise unit, the spy buffer and multi-class scoring, each also with the ASAP7 macro mapping, and a check that the generated mass-squared table package matches its generator |
+| `make test` | Unit testbenches and top-level harness tests on fixed seeds, from random initial state, with assertions on. The top-level harness and the tree unit test run the RAM wrappers on the ASAP7 macro models |
+| `make coverage` | The tests of `make test` with Verilator line, toggle and cover-point coverage, merged, with each RTL file's figures. It fails on a test failure, on a cover point with no hit and on a file under 90% of its lines whose unreached lines are not listed with a reason (`dv/coverage/exclusions.txt`) |
+| `make elab` | Yosys `read_slang` of both builds, failing on any latch, combinational loop, undriven or multiply driven net, and on any path through logic from an event or lane input to an output port |
+| `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt`, each found by its text and applied to a copy |
+| `make formal` | SymbiYosys proofs of the swap, the APB refusals, the readout FIFO, the menu pending queue, the trigger rule counts and, for 39 edges, the lane frame stores (`dv/formal`, test plan section 4) |
 | `make formal-all` | The proofs of `make formal`, the latency line proofs and the unbounded lane frame store proof (outside CI) |
 | `make test-full` | The 200,000-event physics run (outside CI) |
 | `make mass` | The mass-squared codes of the pairwise unit against NumPy float64 over more than a million pairs (outside CI) |
 | `make agreement` | Accept bits of top-level runs against an onnxruntime float64 evaluation over 110,500 events (outside CI; `make test` runs 5,100) |
-| `make synth` | Synthesis of the 32-lane and 8-lane builds in the stock ASAP7 flow from `syn/config.mk` and `syn/constraint.sdc`, setup and hold at the slow (WC) and fast (BC) corners at 533 MHz, every combinational port to port path, and cells, area and macros per unit (outside CI). It fails on negative slack and on a port to port path that starts at `i_evt_marker`, `i_evt_tag` or a lane input or has no stated reason |
+| `make synth` | Synthesis of the 32-lane and 8-lane builds in the stock ASAP7 flow from `syn/config.mk` and `syn/constraint.sdc`, setup at the slow (WC) and hold at the fast (BC) corner at 533 MHz, every combinational port to port path, and cells, area and macros per unit (outside CI). It fails on negative slack and on a port to port path that starts at `i_evt_marker`, `i_evt_tag` or a lane input or has no stated reason |
 | `make pnr` | Layout of the 8-lane build unit by unit to detailed route, from the same config and SDC, with routed timing at both corners (outside CI). `make pnr UNIT=<module>` lays out one unit |
+| `make gls` | The synthesized netlists of single units under their own testbenches in Verilator, and from x through reset in Icarus (outside CI, over an hour) |
 
 `make test T=<name>` runs one test and `make lint-units` lints each module alone.
 `.ci/run` installs the Python packages into `build/venv`, checks the tools
-(Verilator 5.052, slang, Yosys 0.69, SymbiYosys, Verible, Python 3.11) and runs `make ci`.
-Everything generated goes under `build/`.
+(Verilator 5.052, slang, Yosys 0.69, eqy, SymbiYosys, Verible, Python 3.11) and
+runs `make ci`. Everything generated goes under `build/`.
 
 ## Layout
 
-The 8-lane build is about 1.4 million cells after synthesis, far more than one
-run of the flow can route, so `make pnr` lays it out unit by unit. Each unit
-goes through the stock ASAP7 flow of OpenROAD-flow-scripts (`$FLOW_HOME`) with
-the unit as the design, the parameters that the 8-lane `gv_top` gives it, and
-the one `syn/config.mk` and `syn/constraint.sdc` that `make synth` uses. The SDC
-puts the same clock and the same separate minimum and maximum delays on every
-non-clock port of whatever design it is read for. After detailed route the flow
-extracts the parasitics, `syn/sta.tcl` times the routed netlist at the WC and BC
-corners, and `syn/pnr_report.py` prints cells, area, utilization, macros,
-wirelength, router DRC count, setup and hold slack at both corners, run time and
-peak memory. A unit fails on negative setup or hold slack at either corner, on
-any router DRC violation, and on a missing or unreadable report. The work
-directory is `build/pnr/<unit>/`.
+The 8-lane build is far more than one run of the flow can route, so `make pnr`
+lays it out unit by unit. Each unit goes through the stock ASAP7 flow of
+OpenROAD-flow-scripts (`$FLOW_HOME`) with the unit as the design, the
+parameters that the 8-lane `gv_top` gives it, and the one `syn/config.mk` and
+`syn/constraint.sdc` that `make synth` uses. The SDC puts the same clock and the
+same separate minimum and maximum delays on every non-clock port of whatever
+design it is read for. After detailed route the flow extracts the parasitics,
+`syn/sta.tcl` times the routed netlist at the WC and BC corners, and
+`syn/pnr_report.py` prints cells, area, utilization, macros, wirelength, router
+DRC count, setup and hold slack at both corners, run time and peak memory. A
+unit fails on negative setup or hold slack at either corner, on any router DRC
+violation, and on a missing or unreadable report. The work directory is
+`build/pnr/<unit>/`.
 
 `make pnr` runs the units below in this order, timing-critical first.
 
 | Unit | Parameters | Contents |
 |---|---|---|
-| `gv_lane_slice` | `MULTICLASS_EN=1` | One `gv_tree_lane` with its `gv_lane_tables` and their macros, joined by `syn/gv_lane_slice.sv` for layout only |
+| `gv_lane_slice` | `MULTICLASS_EN=1` | One `gv_tree_lane` with its `gv_lane_tables` and their 10 macros, joined by `syn/gv_lane_slice.sv` for layout only |
 | `gv_pair_mass` | | The mass-squared engine of one of the 24 pairs |
 | `gv_score` | `TREE_LANES=8`, `MULTICLASS_EN=1` | |
 | `gv_final` | | |
@@ -123,21 +128,16 @@ directory is `build/pnr/<unit>/`.
 | `gv_readout` | | With its two macros |
 | `gv_csr` | `TREE_LANES=8`, all options on | With `gv_rate` and `gv_spy` (28 macros) |
 
-`gv_lane_slice` was 97,570 cells in `make synth` (30,715 for the tree lane and
-66,855 for its tables) while levels 3 and 4 of the lane tables were in flops.
-That is more than one layout run can route on the build machine, so the slice
-is laid out only once those levels are in macros.
-
 The units below are not laid out, because each is more than one layout run can
 route on the build machine. Their cell counts are from `make synth` of the
 8-lane build.
 
 | Unit | Cells | What is needed |
 |---|---|---|
-| `gv_menu` | 81,010 | A split of the 64 cuts and trigger bits into parts |
-| `gv_model_bank` own logic with `gv_swap` | 81,572 | A split of the model-wide tables from the host window and swap. The eight lane tables are laid out in `gv_lane_slice` |
-| `gv_link_align` with eight `gv_lane_rx` | over 67,184 | Each receiver is laid out alone. The marker rules and the aligned read are not laid out |
-| `gv_pair` (24 `gv_pair_mass`) | 235,611 | Each engine is laid out alone |
+| `gv_menu` | 80,807 | A split of the 64 cuts and trigger bits into parts |
+| `gv_model_bank` own logic with `gv_swap` | 81,931 | A split of the model-wide tables from the host window and swap. The eight lane tables are laid out in `gv_lane_slice` |
+| `gv_link_align` with eight `gv_lane_rx` | over 66,592 | Each receiver is laid out alone. The marker rules and the aligned read are not laid out |
+| `gv_pair` (24 `gv_pair_mass`) | 234,295 | Each engine is laid out alone |
 
 The connections between units and the side-band delay lines of `gv_top` are
 not laid out, so no figure here covers a path that crosses a unit boundary.
@@ -154,79 +154,78 @@ The figures below were measured by the make target named with each.
 | Sustained rate, one event every 8 clocks | 200,000 events, none dropped | 200,000 events, none dropped, every decision and record matched | `make test-full` |
 | Mass-squared relative error, both pT above 8 LSB | at most 2^-7 | 2^-9.68 (1.22e-3) worst over 1,039,050 pairs, every code bit-exact to the specification | `make mass` |
 | Fixed-point accept against a float64 evaluation | at least 99.8% of events | 110,500 of 110,500 events agree (100.000%) over eight ensembles, no disagreement | `make agreement` |
-| Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 9 tasks of `make formal` pass in about 13 minutes: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue and rule counts (2 rules, W up to 16) proved unbounded, lane frame stores for 39 edges. Latency line not proved | `make formal`, `make formal-all` |
-| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 50 rows: 42 killed, 6 proved equivalent with eqy, 2 waived | `make mutants` |
-| Slow-corner setup slack at 533 MHz, 8-lane build, before placement | not negative | -32.7 ps, 18 failing endpoints, all from `i_evt_tag` through the swap arm refusal to `o_apb_prdata`; register to register +558.6 ps; hold +2.6 ps | `make synth` |
+| Line and branch coverage | at least 90% of the RTL's lines and branches, every exclusion with a reason | 924 of 958 points (96.5%), every RTL file at 100% of its reachable points, 34 points excluded (constant functions evaluated only at elaboration, and the mass segment guard that the index cannot reach); toggle 166,534 of 168,376 bits (98.9%) | `make coverage` |
+| Cover points | every point of the test plan hit | 117 of 117 hit | `make coverage` |
+| Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 9 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue and rule counts (2 rules, W up to 16) proved unbounded, lane frame stores for 39 edges. The latency line is not proved | `make formal` |
+| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 88 rows: 75 killed, 8 proved equivalent with eqy, 2 waived, 3 surviving (the RAM wrapper rows, outside CI) | `make mutants` |
+| Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | +111.4 ps, from `i_evt_marker` through the swap arm refusal to `o_apb_pslverr`, a path that the registered refusal has since removed; next +434.4 ps from `i_rst_n` to `o_apb_prdata`; register to register +488.7 ps (`gv_sort` to the pT product of `gv_pair_mass`) | `make synth` |
+| Fast-corner hold slack, 32-lane build, before placement | not negative | -2.3 ps, TNS -2,112.8 ps on 928 endpoints, the data pins of the spy input RAM macros; +2.6 ps at the slow corner | `make synth` |
+| Cells, area and macros, 32-lane build | | 2,291,020 cells, 402,972 um2, 350 macros; 3 h 04 min and 6.2 GB peak for synthesis on a shared machine | `make synth` |
+| Slow-corner setup slack at 533 MHz, 8-lane build, before placement | not negative | +415.9 ps, from `i_rst_n` to `o_apb_prdata` (a reset path that interface section 16 requires); register to register +472.3 ps (`gv_sort` to the pT product of `gv_pair_mass`). No path runs from an event or lane input to an output port | `make synth` |
+| Fast-corner hold slack, 8-lane build, before placement | not negative | -2.3 ps, TNS -2,112.8 ps on 928 endpoints, the data pins of the spy input RAM macros; +2.6 ps at the slow corner | `make synth` |
+| Cells, area and macros, 8-lane build | | 1,041,482 cells, 232,704 um2, 110 macros; 1 h 45 min and 3.0 GB peak for synthesis on a shared machine | `make synth` |
 | Netlist simulation, synthesized units | the netlist passes one top-level test and leaves reset from x with every control output known | The netlists of final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1. Ten unit netlists leave reset from x in Icarus with their control outputs known. No top-level test and no reset check of the 8-lane netlist have been run | `make gls` |
-| Cells, area and macros, 8-lane build | | 1,412,436 cells, 283,470 um2, 62 macros | `make synth` |
 | `gv_score` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +530.4 ps at WC and +965.4 ps at BC, hold +32.1 ps at BC and +65.5 ps at WC, TNS 0, 0 DRC violations; 8,504 cells with taps and clock tree, 1,044.4 um2, 47.2 % utilization, 26,398 um of wire; 1 h 42 min and 3.35 GB peak on 4 threads of a heavily loaded machine | `make pnr UNIT=gv_score` |
 
-The synthesis figures are of the block before the read-data gate change
-described in the known issues, and were timed at the slow corner alone, before
-the fast corner and the port to port check were added to `make synth`. The
-8-lane build has these cells per unit (`make synth`), which decide how layout
-is split.
+Both builds were synthesized with levels 3 and 4 of the lane tables in macros.
+The 32-lane netlist was made before a SWAP_CTRL write took its wait state, so
+it still has the combinational swap arm refusal, and the port to port check of
+`make synth` fails on it. The 8-lane netlist has the registered refusal. The two
+runs shared the machine with each other and with test runs, so their run times
+are longer than on an idle machine.
 
-| Unit | Instances | Cells each |
-|---|---|---|
-| `gv_model_bank`, own logic and `gv_swap` | 1 | 81,572 |
-| `gv_lane_tables` (4 macros each) | 8 | 66,855 |
-| `gv_pair` (24 pairs of `gv_pair_mass`) | 1 | 235,611 |
-| `gv_menu` | 1 | 81,010 |
-| `gv_feat`, own logic | 1 | 43,207 |
-| `gv_tree_lane` | 8 | 30,715 |
-| `gv_sort` | 1 | 27,879 |
-| `gv_final` | 1 | 26,368 |
-| `gv_rate` | 1 | 23,248 |
-| `gv_spy` (28 macros) | 1 | 15,193 |
-| `gv_csr`, own logic | 1 | 13,635 |
-| `gv_lane_rx` | 8 | 8,398 |
-| `gv_unpack` | 1 | 7,313 |
-| `gv_score` | 1 | 6,239 |
-| `gv_readout` (2 macros) | 1 | 2,055 |
+The builds have these cells per unit (`make synth`). The per-lane units are
+given once.
+
+| Unit | Instances (32 / 8 lanes) | Cells each, 32-lane build | Cells each, 8-lane build |
+|---|---|---|---|
+| `gv_tree_lane` | 32 / 8 | 30,598 | 30,469 |
+| `gv_lane_tables` (10 macros each) | 32 / 8 | 20,545 | 20,509 |
+| `gv_pair_mass` with its two `gv_mass_term` | 24 / 24 | about 9,400 | about 9,300 |
+| `gv_pair`, own logic | 1 / 1 | 9,673 | 10,135 |
+| `gv_model_bank`, own logic | 1 / 1 | 83,738 | 81,261 |
+| `gv_swap` | 1 / 1 | 755 | 670 |
+| `gv_menu` | 1 / 1 | 80,807 | 80,807 |
+| `gv_feat`, own logic | 1 / 1 | 43,207 | 43,207 |
+| `gv_sort` | 1 / 1 | 27,773 | 27,773 |
+| `gv_final` | 1 / 1 | 25,949 | 26,368 |
+| `gv_rate` | 1 / 1 | 23,204 | 23,204 |
+| `gv_score` | 1 / 1 | 20,438 | 6,139 |
+| `gv_spy` (28 macros) | 1 / 1 | 14,193 | 14,193 |
+| `gv_csr_counters` | 1 / 1 | 12,021 | 11,937 |
+| `gv_lane_rx` | 8 / 8 | 8,346 | 8,324 |
+| `gv_unpack` | 1 / 1 | 7,311 | 7,319 |
+| `gv_csr`, own logic | 1 / 1 | 2,510 | 2,501 |
+| `gv_readout` (2 macros) | 1 / 1 | 2,052 | 2,052 |
 
 ## Known issues
 
-- Mutant rows M77, M78, M79 and M82 (the RAM wrappers and the 64x25 macro
-  model) survive the RAM unit test on the ASAP7 macro models, so the RAM rows
-  are not run in CI. M68 (the reset value of the aligned read's sequence flag)
-  survives the alignment unit test. Its flag leaves only with an invalid event
-  after reset, but no proof of that has passed yet, so `make mutants` fails on
-  it. None of the five has a killing test or a proof.
-- 533 MHz is not shown to be met. The 8-lane build misses by 32.7 ps before
-  placement (`make synth`), on 18 paths from `i_evt_tag` through the swap arm
-  refusal and PSLVERR into the read-data gate of `o_apb_prdata`. Refusals of
-  writes no longer gate the read data, and the arm refusal now reads registers
-  only (SWAP_CTRL writes take one wait state, interface section 13.2), so no
-  path runs from an event or lane input to an output port. Neither change has
-  been synthesized. The 32-lane build missed by 619 ps in
-  its first timing, before the pairwise unit, the swap, the readout and the spy
-  buffer were merged, on the host write data of `gv_model_bank`, which drove the
-  write ports of all 32 lanes (fanout 460). Each lane now has its own copy of
-  the host request.
-  The 32-lane timing of the block as it stands has not been measured.
-- At 8 lanes, `gv_pair` (235,611 cells), `gv_model_bank` with `gv_swap`
-  (81,572), `gv_menu` (81,010), each lane's `gv_lane_tables` (66,855) and the
-  own logic of `gv_feat` (43,207) are over 40,000 cells. The mass-squared
-  tables replicated for the 24 pairs make up most of `gv_pair`. `make pnr` does
-  not lay out `gv_menu`, `gv_model_bank` or the own logic of `gv_link_align`,
-  and no path between units is timed after routing (see Layout). The coverage
-  and formal targets do not exist yet, and the synthesized netlist is not
-  simulated.
-- Only `gv_score` has been laid out (`make pnr UNIT=gv_score`). A run of
-  `gv_final` (26,211 cells after synthesis) was stopped in global placement,
-  and no other unit and no full `make pnr` has been run, so the release check of
-  routed timing and DRC is not met for the block.
-- Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, because
-  the interface specification (section 16) makes them low while reset is low.
-  These paths are timed before placement, and the reset buffer tree will take
-  part of their slack in layout. The swap arm refusal is combinational from
-  `i_evt_marker` and `i_evt_tag` to `o_apb_pslverr` (interface section 13.2),
-  so that path also crosses the block with only the port delays around it.
-- Several older RTL and testbench files (for example `gv_pkg`, `gv_lane_rx`,
-  `gv_link_align`, `gv_model_bank`, `gv_tree_lane` and the alignment and tree
-  testbenches) are not in the Verible format of `make format-check`. Reformatting
-  them would move the lines that the mutant table names.
+- 533 MHz is not shown to be met. Setup slack at the slow corner is positive on
+  both builds before placement (`make synth`), but hold at the fast corner
+  misses by 2.3 ps on 928 endpoints (TNS -2,112.8 ps) on both. Each failing path
+  runs from a `stage_r` flop of `gv_spy` straight into a data pin of a
+  `fakeram7_2048x39` macro of the spy input RAM: the macro needs 50.0 ps of hold
+  and the flop gives its output after 47.7 ps with an ideal clock. Gating the
+  RAM wrapper's write data with its write enable would put one gate in these
+  paths, and layout would add hold buffers, but neither has been done or timed.
+  The 32-lane timing is of the netlist before the registered swap arm refusal,
+  whose worst setup path (+111.4 ps) ran from `i_evt_marker` to
+  `o_apb_pslverr`.
+- Layout has been run for `gv_score` alone (`make pnr UNIT=gv_score`). No
+  other unit and no full `make pnr` has been run, so the release check of routed
+  timing and DRC is not met for the block. `gv_menu`, `gv_model_bank` with
+  `gv_swap`, the own logic of `gv_link_align` and `gv_pair` as a whole are not
+  laid out (see Layout), and no path between units is timed after routing.
+- The synthesized 8-lane netlist has not been simulated. Verilator needed 20 to
+  32 kB per cell on unit netlists (29 to 45 GB predicted for the block) and
+  Icarus about 10 kB per cell, so `make gls` runs unit netlists under their own
+  testbenches and the reset check from x on units only. The pair, feat, tree,
+  csr, rate and swap netlists are not run (too large, or their testbenches
+  force internal counters that a netlist does not keep).
+- Mutant rows M77, M78 and M79 of the RAM wrappers survive the RAM unit test on
+  the macro models, so the RAM rows are not run in `make mutants`. Each is
+  believed equivalent (a sink wire, a column width that still fits every word,
+  and a condition that no instance reaches), but no proof has passed.
 - The full-store rule of the alignment is never exercised by a test. It is
   believed unreachable with markers at least 8 clocks apart, and `make formal`
   shows that it does not apply in the first 39 edges after reset, but no
@@ -237,6 +236,10 @@ is split.
   unbounded proof of the lane frame stores did not finish within their
   time-outs, so `make formal-all` fails. The trigger rules are proved with 2
   rules and windows up to 16 only.
+- Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, because
+  the interface specification (section 16) makes them low while reset is low.
+  These paths are timed before placement, and the reset buffer tree will take
+  part of their slack in layout.
 - The reference model and the RTL are both written from the interface
   specification, so a misreading that both share would not be found. The
   pairwise unit test compares the RTL with a Python reference

@@ -34,3 +34,7 @@ Rows M51 to M82 were drawn with seed 5, one draw per file, so that every RTL
 file holds at least two rows where it has enough lines. The top-level rows
 (M51, M52 and M69 to M71) each build the whole top-level harness, which is by
 far the longest part of a row.
+
+Rows M83 to M90 cover the swap unit and the register block after the arm check
+moved to registered state. They were drawn separately and numbered after the
+others. Row M35 has left the table because that change removed its line.
