@@ -135,7 +135,7 @@ route on the build machine. Their cell counts are from `make synth` of the
 | Unit | Cells | What is needed |
 |---|---|---|
 | `gv_menu` | 80,807 | A split of the 64 cuts and trigger bits into parts |
-| `gv_model_bank` own logic with `gv_swap` | 81,931 | A split of the model-wide tables from the host window and swap. The eight lane tables are laid out in `gv_lane_slice` |
+| `gv_model_bank` own logic with `gv_swap` | 81,931 (247,059 with the lane tables) | A split of the model-wide tables from the host window and swap. The eight lane tables are laid out in `gv_lane_slice` |
 | `gv_link_align` with eight `gv_lane_rx` | over 66,592 | Each receiver is laid out alone. The marker rules and the aligned read are not laid out |
 | `gv_pair` (24 `gv_pair_mass`) | 234,295 | Each engine is laid out alone |
 
@@ -174,29 +174,26 @@ it still has the combinational swap arm refusal, and the port to port check of
 runs shared the machine with each other and with test runs, so their run times
 are longer than on an idle machine.
 
-The builds have these cells per unit (`make synth`). The per-lane units are
-given once.
+The builds have these cells per unit, each with the units below it, as
+`make synth` prints them. A unit repeated per lane or per pair is given once.
 
 | Unit | Instances (32 / 8 lanes) | Cells each, 32-lane build | Cells each, 8-lane build |
 |---|---|---|---|
-| `gv_tree_lane` | 32 / 8 | 30,598 | 30,469 |
-| `gv_lane_tables` (10 macros each) | 32 / 8 | 20,545 | 20,509 |
-| `gv_pair_mass` with its two `gv_mass_term` | 24 / 24 | about 9,400 | about 9,300 |
-| `gv_pair`, own logic | 1 / 1 | 9,673 | 10,135 |
-| `gv_model_bank`, own logic | 1 / 1 | 83,738 | 81,261 |
+| `gv_tree_lane` | 32 / 8 | 30,690 | 30,755 |
+| `gv_lane_tables` (10 macros each) | 32 / 8 | 20,677 | 20,641 |
+| `gv_model_bank` with its lane tables and `gv_swap` | 1 / 1 | 746,157 | 247,059 |
 | `gv_swap` | 1 / 1 | 755 | 670 |
+| `gv_feat` with `gv_pair` | 1 / 1 | 279,529 | 277,502 |
+| `gv_pair` | 1 / 1 | 236,322 | 234,295 |
+| `gv_pair_mass` with its two `gv_mass_term` | 24 / 24 | 9,580 | 9,397 |
 | `gv_menu` | 1 / 1 | 80,807 | 80,807 |
-| `gv_feat`, own logic | 1 / 1 | 43,207 | 43,207 |
+| `gv_csr` with `gv_rate`, `gv_spy` (28 macros) and the counters | 1 / 1 | 52,966 | 52,872 |
 | `gv_sort` | 1 / 1 | 27,773 | 27,773 |
 | `gv_final` | 1 / 1 | 25,949 | 26,368 |
-| `gv_rate` | 1 / 1 | 23,204 | 23,204 |
 | `gv_score` | 1 / 1 | 20,438 | 6,139 |
-| `gv_spy` (28 macros) | 1 / 1 | 14,193 | 14,193 |
-| `gv_csr_counters` | 1 / 1 | 12,021 | 11,937 |
-| `gv_lane_rx` | 8 / 8 | 8,346 | 8,324 |
+| `gv_lane_rx` | 8 / 8 | 8,415 | 8,387 |
 | `gv_unpack` | 1 / 1 | 7,311 | 7,319 |
-| `gv_csr`, own logic | 1 / 1 | 2,510 | 2,501 |
-| `gv_readout` (2 macros) | 1 / 1 | 2,052 | 2,052 |
+| `gv_readout` (2 macros) | 1 / 1 | 2,055 | 2,055 |
 
 ## Known issues
 
