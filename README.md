@@ -136,7 +136,7 @@ route on the build machine. Their cell counts are from `make synth` of the
 |---|---|---|
 | `gv_menu` | 80,807 | A split of the 64 cuts and trigger bits into parts |
 | `gv_model_bank` own logic with `gv_swap` | 81,931 (247,059 with the lane tables) | A split of the model-wide tables from the host window and swap. The eight lane tables are laid out in `gv_lane_slice` |
-| `gv_link_align` with eight `gv_lane_rx` | over 66,592 | Each receiver is laid out alone. The marker rules and the aligned read are not laid out |
+| `gv_link_align` with eight `gv_lane_rx` | over 66,795 | Each receiver is laid out alone. The marker rules and the aligned read are not laid out |
 | `gv_pair` (24 `gv_pair_mass`) | 234,295 | Each engine is laid out alone |
 
 The connections between units and the side-band delay lines of `gv_top` are
