@@ -164,7 +164,7 @@ The figures below were measured by the make target named with each.
 | Slow-corner setup slack at 533 MHz, 8-lane build, before placement | not negative | +415.9 ps, from `i_rst_n` to `o_apb_prdata` (a reset path that interface section 16 requires); register to register +472.3 ps (`gv_sort` to the pT product of `gv_pair_mass`). No path runs from an event or lane input to an output port | `make synth` |
 | Fast-corner hold slack, 8-lane build, before placement | not negative | -2.3 ps, TNS -2,112.8 ps on 928 endpoints, the data pins of the spy input RAM macros; +2.6 ps at the slow corner | `make synth` |
 | Cells, area and macros, 8-lane build | | 1,041,482 cells, 232,704 um2, 110 macros; 1 h 45 min and 3.0 GB peak for synthesis on a shared machine | `make synth` |
-| Netlist simulation, synthesized units | the netlist passes one top-level test and leaves reset from x with every control output known | The netlists of final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1. Ten unit netlists leave reset from x in Icarus with their control outputs known. No top-level test and no reset check of the 8-lane netlist have been run | `make gls` |
+| Netlist simulation, synthesized units | the netlist passes one top-level test and leaves reset from x with every control output known | The netlists of final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1. Ten unit netlists and the whole 8-lane netlist of `make synth` (1,041,372 cells; Icarus build 11 min and 10.3 GB, run 2.4 min and 3.6 GB) leave reset from x in Icarus with their control outputs known. No top-level test has been run on a netlist | `make gls` |
 | `gv_score` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +530.4 ps at WC and +965.4 ps at BC, hold +32.1 ps at BC and +65.5 ps at WC, TNS 0, 0 DRC violations; 8,504 cells with taps and clock tree, 1,044.4 um2, 47.2 % utilization, 26,398 um of wire; 1 h 42 min and 3.35 GB peak on 4 threads of a heavily loaded machine | `make pnr UNIT=gv_score` |
 
 Both builds were synthesized with levels 3 and 4 of the lane tables in macros.
@@ -213,10 +213,10 @@ The builds have these cells per unit, each with the units below it, as
   timing and DRC is not met for the block. `gv_menu`, `gv_model_bank` with
   `gv_swap`, the own logic of `gv_link_align` and `gv_pair` as a whole are not
   laid out (see Layout), and no path between units is timed after routing.
-- The synthesized 8-lane netlist has not been simulated. Verilator needed 20 to
-  32 kB per cell on unit netlists (29 to 45 GB predicted for the block) and
-  Icarus about 10 kB per cell, so `make gls` runs unit netlists under their own
-  testbenches and the reset check from x on units only. The pair, feat, tree,
+- No top-level test has been run on the synthesized 8-lane netlist. Verilator
+  needed 20 to 32 kB per cell on unit netlists (29 to 45 GB predicted for the
+  block), so `make gls` runs unit netlists under their own testbenches. The whole
+  8-lane netlist is checked only by the reset from x in Icarus. The pair, feat, tree,
   csr, rate and swap netlists are not run (too large, or their testbenches
   force internal counters that a netlist does not keep).
 - Mutant rows M77, M78 and M79 of the RAM wrappers survive the RAM unit test on
