@@ -234,6 +234,12 @@ the word being written), so a reader that relied on held data would fail its
 tests. The top-level harness and the tree unit test run the ASAP7 mapping with
 the macro models; the other unit tests run the flop arrays.
 
+Both wrappers pass write data to a macro through a gate on the write enable, so
+the data pins are held at zero on read and idle clocks. The gate also stands in
+every path from a source flop to a data pin, whose clock-to-Q alone falls short
+of the macro's data hold at the fast corner. Synthesis and timing have not been
+run again since the gate was added.
+
 3.5 gv_tree_lane
 ----------------
 

@@ -275,3 +275,16 @@ timed at 533 MHz. Each was shown with the failing case in the first column.
        corner, lists every combinational port to port path, and fails on any
        that starts at the marker, the tag or a lane input.
      - ``make synth`` on the 32-lane and 8-lane builds.
+   * - 21
+     - The write data of the spy input RAM ran from ``stage_r`` flops of
+       ``gv_spy`` straight into the data pins of its ``fakeram7_2048x39``
+       macros. With an ideal clock the flop gives its output after 47.7 ps and
+       the macro needs 50.0 ps of hold, so hold at the fast corner failed by
+       2.3 ps on 928 endpoints in both builds.
+     - high
+     - Both RAM wrappers gate the write data of a macro with its write enable,
+       which puts one gate in every such path (design notes section 3.4). The
+       change has not been synthesized or timed.
+     - RAM unit tests ``ram`` and ``ram_asap7``, tree and spy unit tests and
+       the top-level tests for behaviour. The hold slack is to be shown by
+       ``make synth``, which has not been rerun.

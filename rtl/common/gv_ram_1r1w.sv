@@ -84,9 +84,11 @@ module gv_ram_1r1w #(
     logic [MACRO_ADDR_W-1:0] raddr_pad;
     logic [MACRO_ADDR_W-1:0] waddr_pad;
 
+    // Write data passes a gate on the write enable, so the path from a source
+    // flop meets the data hold of the macro at the fast corner
     always_comb begin
       wdata_pad = '0;
-      wdata_pad[WIDTH-1:0] = i_wdata;
+      wdata_pad[WIDTH-1:0] = i_we ? i_wdata : '0;
     end
 
     assign raddr_pad = MACRO_ADDR_W'(i_raddr);

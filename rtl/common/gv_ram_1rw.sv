@@ -97,10 +97,16 @@ module gv_ram_1rw #(
     logic [ ROWS-1:0][PAD_W-1:0] rdata_row;
     logic [ROW_W-1:0]            row;
     logic [ROW_W-1:0]            row_r;
+    logic                        write_en;
+
+    // Write data passes a gate on the write enable. A flop's clock-to-Q alone
+    // is shorter than the macro's data hold at the fast corner, and the gate
+    // also keeps the data pins still on read and idle clocks.
+    assign write_en = i_en && i_we;
 
     always_comb begin
       wdata_pad = '0;
-      wdata_pad[WIDTH-1:0] = i_wdata;
+      wdata_pad[WIDTH-1:0] = write_en ? i_wdata : '0;
     end
 
     if (ROWS > 1) begin : g_rows

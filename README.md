@@ -202,9 +202,10 @@ The builds have these cells per unit, each with the units below it, as
   misses by 2.3 ps on 928 endpoints (TNS -2,112.8 ps) on both. Each failing path
   runs from a `stage_r` flop of `gv_spy` straight into a data pin of a
   `fakeram7_2048x39` macro of the spy input RAM: the macro needs 50.0 ps of hold
-  and the flop gives its output after 47.7 ps with an ideal clock. Gating the
-  RAM wrapper's write data with its write enable would put one gate in these
-  paths, and layout would add hold buffers, but neither has been done or timed.
+  and the flop gives its output after 47.7 ps with an ideal clock. The RAM
+  wrappers now gate the write data of a macro with its write enable, which puts
+  one gate in each of these paths, but `make synth` has not been run since, so
+  the fix is not timed.
   The 32-lane timing is of the netlist before the registered swap arm refusal,
   whose worst setup path (+111.4 ps) ran from `i_evt_marker` to
   `o_apb_pslverr`.
