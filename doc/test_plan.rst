@@ -32,6 +32,10 @@ random source, ``tb_rng_pkg.sv``. Each bench keeps its own model and checks.
 Test         Content
 ===========  ===================================================================
 ram          RAM wrappers against an array model: latency, hold, collisions
+ram_asap7    The ram checks on the ASAP7 macro models, single port at 128 x 24
+             (two rows of 64x25) and 512 x 48 (two rows of two 256x32
+             columns), two ports at 128 x 96 and 64 x 128 (two columns of
+             each register file)
 delay        Delay line at depths 0, 1 and 5
 link_align   Marker rules, frame assembly, CRC, attribution rules 1 to 3c,
              read at T+25, lane flags and counter pulses. Skews 0 to 24, early
@@ -727,8 +731,6 @@ below are not run by any target.
   checked in simulation by the top-level tests, at LATENCY 57 and 255 among
   others.
 * A top-level test on the synthesized netlist (section 5.1).
-* The mutant rows M77, M78 and M79 of the RAM wrappers, which survive the RAM
-  unit test on the macro models. Each is believed to be equivalent (a sink
-  wire, a column width that still fits every word, and a condition that no
-  instance reaches), but no proof has passed, so the RAM rows are not run in
-  ``make mutants``.
+* An unbounded proof for the RAM wrapper mutant rows M77 and M79. Their
+  miters in ``make mutants`` compare the original and the mutated wrapper for
+  10 clocks from any RAM contents, and for 6 clocks at the two spy shapes.

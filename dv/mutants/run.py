@@ -26,6 +26,7 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 PROOFS = ROOT / "dv" / "mutants" / "eqy"
+MITERS = ROOT / "dv" / "mutants" / "sby"
 
 sys.path.insert(0, str(ROOT / "dv"))
 from run_tests import read_list  # noqa: E402
@@ -125,28 +126,59 @@ def apply_row(source, row):
     return source[:begin] + insert + source[end:], line_of[0]
 
 
-def prove_mutant(row, copy, proof, timeout):
-    # The proof reads the gold design from the repository and the gate from the copy
+def run_proof(copy, cmd, timeout):
+    """Exit code of a proof tool run in the copy, or None on a time-out."""
     with open(copy / "mutant.log", "w") as log:
         try:
-            proc = subprocess.Popen(["eqy", "-f", "-d", "eqy", str(proof)], cwd=copy, stdout=log,
-                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                    start_new_session=True)
+            proc = subprocess.Popen(cmd, cwd=copy, stdout=log, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL, start_new_session=True)
         except OSError as error:
             log.write(f"{error}\n")
-            return row, "error", "eqy did not run"
+            return -1
         try:
-            code = proc.wait(timeout=timeout)
+            return proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(proc.pid, signal.SIGKILL)
             proc.wait()
-            return row, "timeout", "eqy timed out"
+            return None
+
+
+def prove_mutant(row, copy, proof, timeout):
+    # The proof reads the gold design from the repository and the gate from the copy
+    code = run_proof(copy, ["eqy", "-f", "-d", "eqy", str(proof)], timeout)
+    if code is None:
+        return row, "timeout", "eqy timed out"
     output = (copy / "mutant.log").read_text(errors="replace")
     if re.search(r"DONE \(PASS, rc=0\)", output) and code == 0:
         return row, "equivalent", "eqy proof"
     if re.search(r"DONE \((FAIL|UNKNOWN)", output):
         return row, "survived", "eqy found no proof"
     return row, "error", "eqy gave no verdict"
+
+
+def check_miter(row, copy, proof, timeout):
+    """Run every task of a SymbiYosys miter of the repository's RAM and the copy's.
+
+    Each task leaves its own work directory with a status file, and every task
+    that the proof lists must pass.
+    """
+    listed = subprocess.run(["sby", "--dumptasks", str(proof)], capture_output=True, text=True)
+    tasks = listed.stdout.split()
+    if listed.returncode != 0 or not tasks:
+        return row, "error", "sby listed no tasks"
+    code = run_proof(copy, ["sby", "-f", "-j", "2", "--prefix", "sby/miter", str(proof)], timeout)
+    if code is None:
+        return row, "timeout", "sby timed out"
+    status = {}
+    for task in tasks:
+        path = copy / "sby" / f"miter_{task}" / "status"
+        status[task] = path.read_text().split()[0] if path.exists() and path.read_text().strip() else "MISSING"
+    if all(value == "PASS" for value in status.values()) and code == 0:
+        return row, "equivalent", f"sby miter, {len(tasks)} tasks"
+    failed = [task for task, value in status.items() if value == "FAIL"]
+    if failed:
+        return row, "survived", "sby miter failed in " + ", ".join(failed)
+    return row, "error", "sby gave no verdict: " + ", ".join(f"{t} {v}" for t, v in status.items())
 
 
 def run_mutant(row, timeout):
@@ -178,6 +210,9 @@ def try_mutant(row, timeout):
     proof = PROOFS / f"{row['id']}.eqy"
     if proof.exists():
         return prove_mutant(row, copy, proof, timeout)
+    proof = MITERS / f"{row['id']}.sby"
+    if proof.exists():
+        return check_miter(row, copy, proof, timeout)
 
     env = dict(os.environ, JOBS="1", TEST_TIMEOUT=str(timeout))
     result = subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "--test", row["test"]],

@@ -16,6 +16,11 @@ module fakeram7_2048x39 (
 
   logic [BITS-1:0] mem_r[WORDS];
 
+`ifdef FORMAL
+  // Left undriven, so a proof takes any value
+  logic [BITS-1:0] idle_data;
+`endif
+
   always_ff @(posedge clk) begin
     if (ce_in && we_in) begin
       mem_r[addr_in] <= wd_in;
@@ -28,9 +33,13 @@ module fakeram7_2048x39 (
     if (ce_in && !we_in) begin
       rd_out <= mem_r[addr_in];
     end else begin
+`ifdef FORMAL
+      rd_out <= idle_data;
+`else
       rd_out <= BITS'({
         $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
       });
+`endif
     end
   end
 

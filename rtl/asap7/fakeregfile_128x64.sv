@@ -19,6 +19,11 @@ module fakeregfile_128x64 (
 
   logic [BITS-1:0] mem_r[WORDS];
 
+`ifdef FORMAL
+  // Left undriven, so a proof takes any value
+  logic [BITS-1:0] idle_data;
+`endif
+
   // Write mask bits are taken as active high
   always_ff @(posedge wclk) begin
     if (wen_in) begin
@@ -33,7 +38,11 @@ module fakeregfile_128x64 (
     if (ren_in && !(wen_in && waddr_in == raddr_in)) begin
       rdata_out <= mem_r[raddr_in];
     end else begin
+`ifdef FORMAL
+      rdata_out <= idle_data;
+`else
       rdata_out <= BITS'({$urandom, $urandom});
+`endif
     end
   end
 

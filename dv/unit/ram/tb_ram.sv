@@ -3,11 +3,12 @@
 // =============================================================================
 
 module tb_ram #(
-  parameter int unsigned SP_DEPTH = 48,
-  parameter int unsigned SP_WIDTH = 24,
-  parameter int unsigned TP_DEPTH = 64,
-  parameter int unsigned TP_WIDTH = 128,
-  parameter int unsigned SP_MACRO_ADDR_W = $clog2(SP_DEPTH)
+  parameter int unsigned SP_DEPTH        = 48,
+  parameter int unsigned SP_WIDTH        = 24,
+  parameter int unsigned TP_DEPTH        = 64,
+  parameter int unsigned TP_WIDTH        = 128,
+  parameter int unsigned SP_MACRO_ADDR_W = $clog2(SP_DEPTH),
+  parameter bit          STANDALONE      = 1'b1
 );
 
   timeunit 1ns; timeprecision 1ps;
@@ -19,6 +20,7 @@ module tb_ram #(
   localparam int unsigned SP_ADDR_W = $clog2(SP_DEPTH);
   localparam int unsigned TP_ADDR_W = $clog2(TP_DEPTH);
   localparam int unsigned CYCLES = 20000;
+  localparam int unsigned RANDOM_W = 32 * (((SP_WIDTH > TP_WIDTH) ? SP_WIDTH : TP_WIDTH) + 31) / 32;
 
   // ===========================================================================
   // Clock and DUT
@@ -98,10 +100,11 @@ module tb_ram #(
   int unsigned                 tp_checks;
   int unsigned                 tp_undefined;
   int unsigned                 tp_collisions;
+  bit                          done;
 
-  function automatic logic [TP_WIDTH-1:0] random_wide();
-    logic [TP_WIDTH-1:0] value;
-    for (int w = 0; w < TP_WIDTH / 32; w++) begin
+  function automatic logic [RANDOM_W-1:0] random_bits();
+    logic [RANDOM_W-1:0] value;
+    for (int w = 0; w < RANDOM_W / 32; w++) begin
       value[w*32+:32] = $urandom();
     end
     return value;
@@ -156,7 +159,7 @@ module tb_ram #(
     sp_en    = (sp_pick >= 3);
     sp_we    = (sp_pick >= 7) || (phase == 0);
     sp_addr  = SP_ADDR_W'($urandom_range(0, SP_DEPTH - 1));
-    sp_wdata = SP_WIDTH'($urandom());
+    sp_wdata = SP_WIDTH'(random_bits());
 
     // Two port, with forced collisions
     tp_pick  = $urandom_range(0, 9);
@@ -164,7 +167,7 @@ module tb_ram #(
     tp_we    = ($urandom_range(0, 9) >= 5) || (phase == 0);
     tp_raddr = TP_ADDR_W'($urandom_range(0, TP_DEPTH - 1));
     tp_waddr = (tp_pick == 9) ? tp_raddr : TP_ADDR_W'($urandom_range(0, TP_DEPTH - 1));
-    tp_wdata = random_wide();
+    tp_wdata = TP_WIDTH'(random_bits());
   endtask
 
   // Model update for the access about to be sampled at the next rising edge
@@ -223,6 +226,7 @@ module tb_ram #(
     end
 
     errors = 0;
+    done = 1'b0;
     sp_compare = 1'b0;
     sp_idle_compare = 1'b0;
     sp_last_addr = '0;
@@ -248,10 +252,12 @@ module tb_ram #(
       step();
     end
 
-    $display("1rw: %0d checks, %0d undefined, %0d writes", sp_checks, sp_undefined, sp_writes);
-    $display("1r1w: %0d checks, %0d undefined, %0d collisions", tp_checks, tp_undefined,
-             tp_collisions);
-    $display("1rw idle: %0d checks, %0d held words", sp_idle_checks, sp_idle_matches);
+    $display("1rw %0dx%0d: %0d checks, %0d undefined, %0d writes", SP_DEPTH, SP_WIDTH, sp_checks,
+             sp_undefined, sp_writes);
+    $display("1r1w %0dx%0d: %0d checks, %0d undefined, %0d collisions", TP_DEPTH, TP_WIDTH,
+             tp_checks, tp_undefined, tp_collisions);
+    $display("1rw %0dx%0d idle: %0d checks, %0d held words", SP_DEPTH, SP_WIDTH, sp_idle_checks,
+             sp_idle_matches);
     if (sp_idle_matches * 4 > sp_idle_checks) begin
       errors++;
       $display("ERROR 1rw: read data after an idle clock is a stored word");
@@ -263,8 +269,13 @@ module tb_ram #(
     if (errors != 0) begin
       $fatal(1, "TEST FAILED: %0d errors", errors);
     end
-    $display("TEST PASSED");
-    $finish(0);
+
+    // Under a parent testbench, the parent ends the run
+    done = 1'b1;
+    if (STANDALONE) begin
+      $display("TEST PASSED");
+      $finish(0);
+    end
   end
 
 endmodule

@@ -1,4 +1,6 @@
 -DGV_ASAP7
 rtl/asap7/fakeram7_64x25.sv
+rtl/asap7/fakeram7_256x32.sv
+rtl/asap7/fakeregfile_64x64.sv
 rtl/asap7/fakeregfile_128x64.sv
 dv/unit/ram/tb_ram.sv

@@ -157,7 +157,7 @@ The figures below were measured by the make target named with each.
 | Line and branch coverage | at least 90% of the RTL's lines and branches, every exclusion with a reason | 924 of 958 points (96.5%), every RTL file at 100% of its reachable points, 34 points excluded (constant functions evaluated only at elaboration, and the mass segment guard that the index cannot reach); toggle 166,534 of 168,376 bits (98.9%) | `make coverage` |
 | Cover points | every point of the test plan hit | 117 of 117 hit | `make coverage` |
 | Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 9 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue and rule counts (2 rules, W up to 16) proved unbounded, lane frame stores for 39 edges. The latency line is not proved | `make formal` |
-| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 88 rows: 75 killed, 8 proved equivalent with eqy, 2 waived, 3 surviving (the RAM wrapper rows, outside CI) | `make mutants` |
+| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 88 rows: 76 killed, 10 proved equivalent (8 with eqy, 2 with bounded SymbiYosys miters), 2 waived. The RAM rows were run again alone after their changes, the other rows are from the last full run | `make mutants` |
 | Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | +111.4 ps, from `i_evt_marker` through the swap arm refusal to `o_apb_pslverr`, a path that the registered refusal has since removed; next +434.4 ps from `i_rst_n` to `o_apb_prdata`; register to register +488.7 ps (`gv_sort` to the pT product of `gv_pair_mass`) | `make synth` |
 | Fast-corner hold slack, 32-lane build, before placement | not negative | -2.3 ps, TNS -2,112.8 ps on 928 endpoints, the data pins of the spy input RAM macros; +2.6 ps at the slow corner | `make synth` |
 | Cells, area and macros, 32-lane build | | 2,291,020 cells, 402,972 um2, 350 macros; 3 h 04 min and 6.2 GB peak for synthesis on a shared machine | `make synth` |
@@ -220,10 +220,10 @@ The builds have these cells per unit, each with the units below it, as
   8-lane netlist is checked only by the reset from x in Icarus. The pair, feat, tree,
   csr, rate and swap netlists are not run (too large, or their testbenches
   force internal counters that a netlist does not keep).
-- Mutant rows M77, M78 and M79 of the RAM wrappers survive the RAM unit test on
-  the macro models, so the RAM rows are not run in `make mutants`. Each is
-  believed equivalent (a sink wire, a column width that still fits every word,
-  and a condition that no instance reaches), but no proof has passed.
+- Mutant rows M77 and M79 of the RAM wrappers are closed by bounded SymbiYosys
+  miters against the original wrapper, 10 clocks from any RAM contents (6 at the
+  two spy shapes of M77), and not by an unbounded proof. At every shape where
+  their change would take effect, the mutant does not elaborate.
 - The full-store rule of the alignment is never exercised by a test. It is
   believed unreachable with markers at least 8 clocks apart, and `make formal`
   shows that it does not apply in the first 39 edges after reset, but no

@@ -7,8 +7,9 @@ fault from its fixed operator list; rows are only appended, and a row leaves the
 table only when it does not build or its line is gone. `run.py` applies each row
 to a copy of the repository under `build/mutants/` and runs the named test; a
 build error or a wall-clock time-out is not a kill. A row with a proof file in
-`eqy/` is checked by that equivalence proof instead of its test, and
-`waivers.txt` lists the at most two survivors accepted with a reason. `make
+`eqy/` is checked by that equivalence proof instead of its test, and a row with
+a file in `sby/` by that SymbiYosys miter. `waivers.txt` lists the at most two
+survivors accepted with a reason. `make
 mutants` runs the rows of the units listed in `ci_units.txt`, up to `JOBS` rows
 at a time (4 if unset).
 
@@ -38,3 +39,20 @@ far the longest part of a row.
 Rows M83 to M90 cover the swap unit and the register block after the arm check
 moved to registered state. They were drawn separately and numbered after the
 others. Row M35 has left the table because that change removed its line.
+
+The RAM wrapper rows M77 and M79 change a generate condition. At every shape
+where the mutated condition differs from the original, the mutant does not
+elaborate (a reversed part-select, or two drivers of the read data), or the
+original stops with its fatal error. They are closed by the miters in `sby/`,
+which read the wrappers and the macro models of the repository into library
+`gold` and those of the mutated copy into library `gate`, place both side by
+side on the same inputs through a configuration, and assert that their read
+data agree whenever the wrapper defines it: in the clock after a read of a word
+that was written earlier and, in the two-port wrapper, not written in the same
+clock. Each task is one shape of the ASAP7 mapping that the block or the RAM
+unit tests use. The macro models are read with `FORMAL` defined, which turns
+their random read data after an idle or write clock into a free value. The
+checks are bounded (10 clocks, and 6 for the two spy shapes of M77), because
+an unbounded proof would need the RAM contents of both sides as an invariant.
+Row M78 is killed by the second check of the `ram_asap7` test, whose
+single-port array takes two columns of 256x32 macros.
