@@ -157,12 +157,15 @@ def prove_mutant(row, copy, proof, timeout):
 
 
 def check_miter(row, copy, proof, timeout):
-    """Run every task of a SymbiYosys miter of the repository's RAM and the copy's.
+    """Run every task of a SymbiYosys miter of the repository's design and the copy's.
 
     Each task leaves its own work directory with a status file, and every task
     that the proof lists must pass.
     """
-    listed = subprocess.run(["sby", "--dumptasks", str(proof)], capture_output=True, text=True)
+    try:
+        listed = subprocess.run(["sby", "--dumptasks", str(proof)], capture_output=True, text=True)
+    except OSError:
+        return row, "error", "sby did not run"
     tasks = listed.stdout.split()
     if listed.returncode != 0 or not tasks:
         return row, "error", "sby listed no tasks"
