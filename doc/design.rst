@@ -232,7 +232,10 @@ simulation the macro models and the wrappers' flop arrays return random data
 after every clock without a read (and, in the two-port wrapper, after a read of
 the word being written), so a reader that relied on held data would fail its
 tests. The top-level harness and the tree unit test run the ASAP7 mapping with
-the macro models; the other unit tests run the flop arrays.
+the macro models; the other unit tests run the flop arrays. The macro models are
+for simulation only and stay out of the synthesis file list. The four SRAM
+models are shells with the platform's module and port names around one
+parameterized model.
 
 Both wrappers pass write data to a macro through a gate on the write enable, so
 the data pins are held at zero on read and idle clocks. The gate also stands in

@@ -1,5 +1,5 @@
 // =============================================================================
-// fakeram7_64x25.sv : simulation model of the ASAP7 64x25 SRAM macro
+// fakeram7_64x25.sv : ASAP7 64x25 SRAM macro for simulation
 // =============================================================================
 
 module fakeram7_64x25 (
@@ -11,45 +11,16 @@ module fakeram7_64x25 (
   output logic [24:0] rd_out
 );
 
-  localparam int unsigned WORDS = 64;
-  localparam int unsigned BITS = 25;
-
-  logic [BITS-1:0] mem_r[WORDS];
-
-`ifdef FORMAL
-  // Left undriven, so a proof takes any value
-  logic [BITS-1:0] idle_data;
-`endif
-
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem_r[addr_in] <= wd_in;
-    end
-  end
-
-  // The macro library defines rd_out only after a read. After an idle or a
-  // write clock this model returns random data, so no reader relies on a hold.
-  always_ff @(posedge clk) begin
-    if (ce_in && !we_in) begin
-      rd_out <= mem_r[addr_in];
-    end else begin
-`ifdef FORMAL
-      rd_out <= idle_data;
-`else
-      rd_out <= BITS'({
-        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
-      });
-`endif
-    end
-  end
-
-  // ===========================================================================
-  // Assertions
-  // ===========================================================================
-
-`ifndef SYNTHESIS
-  a_ctrl_known :
-  assert property (@(posedge clk) ce_in |-> !$isunknown({we_in, addr_in}));
-`endif
+  gv_fakeram_1rw_model #(
+    .WORDS(64),
+    .BITS (25)
+  ) u_model (
+    .i_clk  (clk),
+    .i_ce   (ce_in),
+    .i_we   (we_in),
+    .i_addr (addr_in),
+    .i_wdata(wd_in),
+    .o_rdata(rd_out)
+  );
 
 endmodule

@@ -1,4 +1,5 @@
 -DGV_ASAP7
+rtl/asap7/gv_fakeram_1rw_model.sv
 rtl/asap7/fakeram7_64x25.sv
 rtl/asap7/fakeram7_256x32.sv
 rtl/asap7/fakeregfile_64x64.sv

@@ -36,6 +36,10 @@ file holds at least two rows where it has enough lines. The top-level rows
 (M51, M52 and M69 to M71) each build the whole top-level harness, which is by
 far the longest part of a row.
 
+Rows M81 and M82 were drawn in the model of the 64x25 macro. The four
+single-port macro models have since become shells around one parameterized
+model, and the two rows name the same lines there.
+
 Rows M83 to M90 cover the swap unit and the register block after the arm check
 moved to registered state. They were drawn separately and numbered after the
 others. Row M35 has left the table because that change removed its line.
