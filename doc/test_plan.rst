@@ -226,7 +226,7 @@ runs the rate counters (``rate_min``) and the refusals of the spy window and
 SPY_CTRL without the spy buffer (``spy_min``).
 
 4. Formal proofs
-=========
+================
 
 ``make formal`` runs SymbiYosys proofs of the units whose correctness is an
 invariant. Each job has a small harness in ``dv/formal/<job>`` that instantiates
@@ -397,7 +397,7 @@ apb         ``gv_csr`` a_rdata_zero, a_read_err_is_slverr,
             a_refused_writes_nothing, a_refused_keeps_state,
             a_swap_refuse_with_cmd, and the csr testbench's refusal checks
 ==========  ===================================================================
-=======
+
 5. Netlist simulation
 =====================
 
