@@ -18,7 +18,8 @@ clock it is due and every decision record, and stops at the first mismatch. All
 tests start from random initial state (``+verilator+rand+reset+2``), run on fixed
 seeds with assertions on, and end with a cycle watchdog.
 
-``make test`` runs every test below that exists. ``make test T=<name>`` runs one.
+``make test`` runs every unit test, every top-level test except the
+200,000-event run, and the agreement test. ``make test T=<name>`` runs one.
 
 2. Unit tests
 =============
@@ -32,6 +33,9 @@ random source, ``tb_rng_pkg.sv``. Each bench keeps its own model and checks.
 Test         Content
 ===========  ===================================================================
 ram          RAM wrappers against an array model: latency, hold, collisions
+ram_asap7    The same check on the ASAP7 mapping, with two rows of
+             ``fakeram7_64x25`` behind the single-port wrapper and two columns
+             of ``fakeregfile_128x64`` behind the two-port wrapper
 delay        Delay line at depths 0, 1 and 5
 link_align   Marker rules, frame assembly, CRC, attribution rules 1 to 3c,
              read at T+25, lane flags and counter pulses. Skews 0 to 24, early
@@ -70,6 +74,17 @@ csr          APB behaviour, every register's reset value and access, every
              refusal, run constants, counters, table window wait states, the
              one wait state of every SWAP_CTRL write (refused or not) and none
              for SWAP_CTRL reads and misaligned writes
+rate         Rate counters and SNAP_SEQ against the testbench's own model:
+             fires just before, at and just after a boundary edge, BOUNDARY 0,
+             a BOUNDARY write completing at a boundary edge, period 1, SNAP_SEQ
+             read around the 64 RATE registers under fires, CNT_CLR, counters
+             near the wrap, reset in mid-period, random periods and fires
+spy          Spy buffer against the testbench's own model: refusals while
+             capturing, a freeze before the buffer is full, a release on a
+             marker edge and a fill past the wrap at full occupancy, a freeze
+             on a marker edge and on the edge before it, a freeze with nothing
+             in flight, reset while freezing and while frozen, and random
+             status reads and commands under traffic
 readout      Record FIFO and DAQ stream against the testbench's own record
              model: tready always high, random at 8, 20, 50 and 80%, long
              stalls, tready low for 4000 events (overflow and drop count),
@@ -128,7 +143,8 @@ splits, two recipes that use the pairwise entries, and one ensemble fitted by a
 NumPy gradient-boosting script (64 trees of depth 5, logistic loss) on synthetic
 events with a heavy resonance decaying to two jets or two leptons over QCD-like
 jets. The fitted ensemble is run on events that the fit did not use, passed to
-the testbench with ``+objects=FILE``. ``make test`` runs 5,100 events and
+the testbench with ``+objects=FILE``. ``make test`` runs 5,100 events (test
+``agreement``) and
 ``make agreement`` 110,500. Both fail below 99.8% or on any missing input.
 
 Every top-level test runs a trigger rule checker on the decision port. It follows
