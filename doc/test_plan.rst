@@ -116,6 +116,72 @@ names end in ``_pair`` use ensembles in which about half of the nodes and featur
 cuts read the pairwise entries 56 to 127, with thresholds drawn near the
 delta-eta, delta-phi and mass codes of the generated pairs.
 
+In every traffic test the lane skews are drawn from 0 to 16 clocks, with lane 0
+at 0 and lane 7 at 16, and the markers are 8 clocks apart unless stated. The
+tests other than the swap and trigger rule tests (section 3.1) are listed below.
+The build is the default build unless the name ends in ``_min``.
+
+=====================  =========================================================
+Test                   Content
+=====================  =========================================================
+model_selftest         The model's own checks against values worked from the
+                       interface specification (CRC, keys, mass codes, scores,
+                       counters and register rules), with no RTL
+powerup                100 events from random initial state, with every register
+                       and lane counter read at its reset value first, and
+                       CNT_CLR under a running run
+physics                10,000 events at full occupancy
+physics_skewed         1,500 events, an ensemble with most trees in class 0
+physics_saturate       1,000 events, an ensemble whose scores saturate at both
+                       ends
+latency_57             500 events at LATENCY 57, every decision at exactly 57
+latency_255            500 events at LATENCY 255
+degraded               5,000 events with faults on up to two lanes in 45% of
+                       the events: CRC errors, wrong tags and lane fields, late,
+                       early and missing frames, truncated frames, frames with
+                       no start, orphan words, gaps in valid, duplicate frames,
+                       tag jumps and close markers, with half of the markers
+                       8 clocks apart and the rest 9 to 30
+degraded_heavy         3,000 events with faults on up to eight lanes in 95% of
+                       the events
+empty                  300 events with every object absent
+reset                  Reset of 2 to 9 clocks in mid-traffic with a table read
+                       waiting, ending on a marker edge, then an APB access and
+                       a lane start word at the first edge after reset, and a
+                       new run on the surviving tables
+reset_on_decision      The same with the reset meeting a due decision, at
+                       LATENCY 60
+runconst               Register map corners, run-constant writes refused during
+                       traffic and while busy and taken when idle, and a new run
+                       on the other bank
+physics_min            5,000 events
+degraded_min           3,000 degraded events
+physics_daq_random     Physics traffic with the ``random`` DAQ mode
+physics_daq_stall      Physics traffic with the ``stall`` DAQ mode
+physics_daq_block      Physics traffic with the ``block`` DAQ mode
+latency_255_daq_block  LATENCY 255 with the ``block`` DAQ mode
+degraded_daq_random    Degraded traffic with the ``random`` DAQ mode
+degraded_daq_block     Degraded traffic with the ``block`` DAQ mode
+reset_daq_stall        The reset test with the ``stall`` DAQ mode
+physics_min_daq_block  Physics traffic in the minimum build, ``block`` DAQ mode
+rate_boundary          The rate counter scenarios below
+rate_boundary_random   The same with the ``random`` DAQ mode at LATENCY 200
+spy_full_57            The spy buffer frozen full and read whole, LATENCY 57
+spy_full_255           The same at LATENCY 255 with the ``stall`` DAQ mode
+spy_edges              Freeze and release at marker edges, a freeze before 512
+                       events, and a freeze with nothing in flight
+spy_reset              Reset while freezing and while frozen
+spy_min                Spy refusals in the build without the spy buffer
+rate_min               The rate counter scenarios in the minimum build
+physics_pair           3,000 events, about half of the nodes and cuts on
+                       pairwise entries
+degraded_pair          3,000 degraded events, pairwise ensemble of depth 6
+empty_pair             300 events with every object absent, pairwise ensemble
+physics_pair_min       2,000 events of a pairwise ensemble in the minimum
+                       build, where every pairwise entry is invalid
+physics_full           200,000 events at full occupancy (``make test-full``)
+=====================  =========================================================
+
 3.1 Float64 agreement
 ---------------------
 
