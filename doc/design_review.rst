@@ -44,10 +44,15 @@ that could be missed.
        The check sees the old newest tag and accepts, but the marker was already
        given the old bank, so the swap lands one event late.
      - high
-     - A marker at the completing edge of the arm counts as seen, so the arm is
-       refused (interface section 13.2).
-     - Top-level test ``swap_marker``, with the arm completing on the marker
-       edge of tags X-1, X and X+1. Also the swap unit test ``swap``.
+     - First fixed by counting a marker at the completing edge of the arm as
+       seen, so that the arm was refused. Replaced by the fix of finding 18:
+       the arm is checked against the state registered at its wait-state edge,
+       and a marker at the completing edge of an accepted arm takes the armed
+       bank, so the event of the armed tag uses the new bank (interface section
+       13.2).
+     - Top-level tests ``swap_marker`` and ``swap_first``, with the setup,
+       wait-state or completing edge of the arm on the marker edge of tags X-1,
+       X and X+1. Also the swap unit test ``swap``.
    * - 3
      - A trigger rule window rewritten under traffic (W from 3 to 6) leaves the
        incremental count with a lasting offset.
@@ -112,8 +117,8 @@ that could be missed.
      - make pnr lays out the 8-lane build unit by unit from one configuration and
        SDC, and make synth synthesizes and times the whole 32-lane and 8-lane
        builds.
-     - make synth (cells per unit of the 8-lane build). make pnr does not
-       exist yet.
+     - make synth (cells per unit of both builds) and make pnr, of which only
+       the layout of ``gv_score`` has been run (README, known issues).
    * - 10
      - gv_sort in three stages cannot use a compare-exchange network (at least four
        layers for the maximum of 16), and gv_feat in five stages is tight.
