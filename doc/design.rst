@@ -110,6 +110,7 @@ with every event. Widths come from ``gv_pkg``.
      input  logic [LANES-1:0][LANE_W-1:0]      i_lane_data,
      input  logic [LANES-1:0]                  i_lane_valid,
      input  logic [LANES-1:0]                  i_lane_start,
+     output logic                              o_marker_open,  // combinational, this edge's marker opens
      output logic                              o_open,         // present at T+1
      output logic [TAG_W-1:0]                  o_open_tag,
      output logic                              o_open_seq_ok,  // tag follows the previous event of the run
@@ -187,8 +188,19 @@ Invalid objects leave gv_unpack with every field zero.
      input  logic                                              i_bank_sel,   // active bank, run constant
      input  tbl_req_t                                          i_tbl_req,
      output tbl_rsp_t                                          o_tbl_rsp,    // exactly 2 clocks after the request
+     input  logic                                              i_run_en,
+     input  logic                                              i_run_stop,
+     input  logic                                              i_marker_open,
      input  logic [TAG_W-1:0]                                  i_evt_tag,
      output logic                                              o_evt_bank,   // combinational
+     input  logic                                              i_open,       // present at T+1
+     input  logic [TAG_W-1:0]                                  i_open_tag,
+     input  logic                                              i_open_seq_ok,
+     input  logic                                              i_dec_valid,
+     input  swap_cmd_t                                         i_swap_cmd,   // at the completing edge
+     output logic                                              o_swap_refuse,
+     output logic                                              o_swap_commit,
+     output swap_state_t                                       o_swap_state,
      input  logic [TREE_LANES-1:0][LEVELS-1:0]                 i_rd_en,
      input  logic [TREE_LANES-1:0][LEVELS-1:0]                 i_rd_bank,
      input  logic [TREE_LANES-1:0][LEVELS-1:0][NODE_ADDR_W-1:0] i_rd_addr,
@@ -304,6 +316,7 @@ the macro models; the other unit tests run the flop arrays.
      output logic [TAG_W-1:0]                       o_dec_tag,
      output logic                                   o_rec_valid,   // present at 56
      output dec_rec_t                               o_rec,
+     output logic [EVT_NUM_W-1:0]                   o_rec_number,
      output logic                                   o_busy         // an event is in flight
    );
 
@@ -348,7 +361,25 @@ specification, including the edge after a marker that opened an event.
      input  logic                          i_marker_drop,
      input  logic                          i_marker_idle,
      input  logic                          i_tag_seq,
-     input  logic [LANES-1:0][N_LCNT-1:0]  i_lane_inc
+     input  logic [LANES-1:0][N_LCNT-1:0]  i_lane_inc,
+     input  logic                          i_raw_valid,   // present at 55
+     input  logic [N_TRIG-1:0]             i_raw,
+     input  logic                          i_spy_valid,   // present at 25
+     input  spy_in_t                       i_spy_in,
+     input  logic                          i_rec_valid,   // present at 56
+     input  dec_rec_t                      i_rec,
+     input  logic [EVT_NUM_W-1:0]          i_rec_number,
+     output logic [DAQ_COUNT_W-1:0]        o_water_high,
+     output logic [DAQ_COUNT_W-1:0]        o_water_low,
+     output logic                          o_cnt_clr,
+     input  logic [DAQ_COUNT_W-1:0]        i_daq_held,
+     input  logic                          i_daq_busy,
+     input  logic [CNT_W-1:0]              i_daq_drops,
+     output logic                          o_run_stop,
+     output swap_cmd_t                     o_swap_cmd,    // at the completing edge
+     input  logic                          i_swap_refuse,
+     input  logic                          i_swap_commit,
+     input  swap_state_t                   i_swap_state
    );
 
 The setup phase decode is placed in ``gv_csr_decode``, which is combinational
@@ -360,8 +391,9 @@ read index. Neither sub-unit adds a register on the access path.
 3.8 New and extended units
 --------------------------
 
-The contracts below extend the units above. Each names the edges at which its
-signals are present.
+The ports below joined the contracts above with the pairwise unit, the swap,
+the readout, the rate counters and the spy buffer. Each paragraph names the
+edges at which its signals are present.
 
 * ``gv_pair`` sits inside ``gv_feat``. It takes ``i_sorted`` (present at 29) and
   gives the 72 pairwise entries to the load of copy 0 at edge 33, so the entries
