@@ -20,6 +20,8 @@ Unit                Job
 ==================  ==========================================================
 gv_link_align       Marker rules, frame assembly, CRC and tag checks, lane
                     flags, aligned read at T+25
+gv_lane_rx          One lane's frame assembly, four frame stores, CRC and
+                    trailer checks (eight under gv_link_align)
 gv_unpack           Slot map decode into typed objects with valid bits
 gv_sort             Leading 4 jets, 2 e/gamma, 2 muons, 2 taus, all-pairs
                     compare then rank select, three stages
@@ -34,6 +36,9 @@ gv_score            Carry-save sum of lane results and base score, saturation
 gv_menu             64 cuts, 64 trigger bits
 gv_pair             Pairwise delta-eta, delta-phi and mass-squared code of the
                     24 pairs, five stages inside gv_feat
+gv_pair_mass        Mass-squared code of one pair (24 under gv_pair)
+gv_mass_term        One mass-squared term from its segment and direct tables
+                    (two under gv_pair_mass)
 gv_final            Prescales, vetoes, trigger rules, accept mask, latency
                     line, record and event number
 gv_readout          Record FIFO, DAQ stream, busy, drop count
@@ -45,6 +50,8 @@ gv_csr_counters     Event, accept, marker and lane error counters and their
                     read selection (under gv_csr)
 gv_rate             64 rate counters, boundary snapshots (under gv_csr)
 gv_spy              512-entry spy buffer (under gv_csr)
+gv_delay            Fixed delay line with a reset valid bit, for the event
+                    side band between the feature hold and the lane results
 gv_top              Wiring only
 ==================  ==========================================================
 
