@@ -625,8 +625,8 @@ adder. Stage 2 is the tightest stage if it does not.
 
 Each pair reads four constant tables, listed below, of 58 bits per entry. The
 logic is replicated 24 times, so the tables hold about 14 kbit of constants per
-pair. In the 8-lane synthesis (``make synth``) ``gv_pair`` is 235,611 cells, of
-which 128,664 are the 48 table-lookup terms.
+pair. In the 8-lane synthesis (``make synth``) ``gv_pair`` is about 235,000
+cells, of which about 129,000 are the 48 table-lookup terms.
 
 One engine per pair is kept. Sharing an engine between two pairs over two
 clocks would remove about half of those cells, but the second pair's code would

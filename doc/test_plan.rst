@@ -511,7 +511,7 @@ Build time and peak memory of every step go to ``build/gls/summary.txt``.
 5.1 Scope
 ---------
 
-The whole 8-lane netlist (1,412,436 cells) is not run under the top-level
+The whole 8-lane netlist (1,041,482 cells) is not run under the top-level
 harness, because it does not fit the machine. The table below gives what the
 Verilator builds of the unit netlists took in Verilator itself, before the C++
 compiler runs.
@@ -526,7 +526,7 @@ score (4 netlists)  41,794    1,047           59.2           202
 menu                81,363    1,718           63.8           578
 ==================  ========  ==============  =============  ===============
 
-At 20 to 32 kB per cell the 8-lane block would need 29 to 45 GB in Verilator
+At 20 to 32 kB per cell the 8-lane block would need 21 to 33 GB in Verilator
 before 1 to 2 GB of C++ is compiled, against the 12 GB that one build may take
 here, and the conversion time grows faster than the cell count.
 
@@ -535,10 +535,10 @@ The tests below run in part or not at all on netlists, for the reasons given.
 ============  =================================================================
 Test          Reason
 ============  =================================================================
-pair          ``gv_pair`` has 235,611 cells, about 5 GB in Verilator
+pair          ``gv_pair`` has 234,295 cells, about 5 GB in Verilator
 feat          The testbench needs ``gv_feat`` with ``gv_pair`` (about 280,000
               cells) beside the build without it
-tree          ``gv_model_bank`` at 8 lanes has about 616,000 cells with its lane
+tree          ``gv_model_bank`` at 8 lanes has about 247,000 cells with its lane
               tables. With the bank from its RTL, the twelve lanes of the
               testbench (about 365,000 cells) took 6 GB in Verilator and were
               stopped after 11 minutes
@@ -547,12 +547,13 @@ swap          ``gv_model_bank`` runs from its RTL, beside the netlists of
 csr, rate     The testbenches force internal counters that a netlist does not
               keep
 delay, ram    These test the RTL wrappers only
+ram_asap7     This tests the RAM wrappers on the macro simulation models
 ============  =================================================================
 
 The Icarus check leaves out ``gv_pair`` and ``gv_model_bank`` alone, whose
-netlists are predicted at 2.5 GB and 6 GB in Icarus (about 10 kB per cell),
+netlists are predicted at about 2.5 GB each in Icarus (about 10 kB per cell),
 and checks ``gv_feat`` in the build without the pairwise unit. Both are inside
-the ``gv_top`` check, which is predicted at about 14 GB.
+the ``gv_top`` check, whose compilation took 10.3 GB (section 5.2).
 
 5.2 Results
 -----------

@@ -214,7 +214,7 @@ The builds have these cells per unit, each with the units below it, as
   `gv_swap`, the own logic of `gv_link_align` and `gv_pair` as a whole are not
   laid out (see Layout), and no path between units is timed after routing.
 - No top-level test has been run on the synthesized 8-lane netlist. Verilator
-  needed 20 to 32 kB per cell on unit netlists (29 to 45 GB predicted for the
+  needed 20 to 32 kB per cell on unit netlists (21 to 33 GB predicted for the
   block), so `make gls` runs unit netlists under their own testbenches. The whole
   8-lane netlist is checked only by the reset from x in Icarus. The pair, feat, tree,
   csr, rate and swap netlists are not run (too large, or their testbenches
