@@ -868,8 +868,10 @@ wins. STRAY and TRUNC count only when RUN_EN is 1 at the edge that samples the
 word that caused them.
 
 SWAP_STATUS codes are 0 none, 1 NOT_AHEAD, 2 NO_MARKER, 3 BUSY, 4 NOT_ARMED, 5
-BAD_CMD. CODE holds the code of the last refused SWAP_CTRL write and is cleared by
-an accepted arm or cancel. DONE and CANCELLED are cleared by an accepted arm.
+BAD_CMD. CODE holds the code of the last SWAP_CTRL write refused with one of
+these codes and is cleared by an accepted arm or cancel. A write refused for its
+PSTRB, and a write with neither ARM nor CANCEL, leave CODE unchanged. DONE and CANCELLED are
+cleared by an accepted arm.
 SWAP_CTRL reads the tag of the last accepted arm in bits 15:0, and
 SWAP_STATUS.ARMED and DRAIN read as STATUS bits 3 and 4.
 
