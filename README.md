@@ -9,10 +9,11 @@ applies prescales, vetoes and the accept mask, and places every decision exactly
 LATENCY clocks after its marker. The block is written in SystemVerilog for one
 533 MHz clock on ASAP7.
 
-The ports, registers and behaviour are specified in `doc/interface.rst`. The
-unit partition and cycle plan are in `doc/design.rst`, the review findings in
-`doc/design_review.rst` and the tests in `doc/test_plan.rst`. Software sees the
-block through `sw/include/gv_regs.h`.
+The ports, registers and behaviour are specified in the interface
+specification. The unit partition and cycle plan are in the design notes, the
+review findings in the design review record and the tests in the test plan. The
+four documents are in `doc/`. Software sees the block through the C register
+header `sw/include/gv_regs.h`.
 
 ## Block diagram
 
