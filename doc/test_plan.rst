@@ -119,7 +119,8 @@ delta-eta, delta-phi and mass codes of the generated pairs.
 In every traffic test the lane skews are drawn from 0 to 16 clocks, with lane 0
 at 0 and lane 7 at 16, and the markers are 8 clocks apart unless stated. The
 tests other than the swap and trigger rule tests (section 3.1) are listed below.
-The build is the default build unless the name ends in ``_min``.
+The build is the minimum build when the name contains ``_min``, otherwise the
+default build.
 
 =====================  =========================================================
 Test                   Content
