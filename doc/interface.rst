@@ -861,6 +861,7 @@ Offset  Name          Access  Reset       Fields
 0x400   RATE i        RO      0           snapshot of trigger bit i at 0x400 + 4i
 ======  ============  ======  ==========  ============================================
 
+Register bits outside the listed fields read as zero and are ignored on write.
 All counters are 32 bits. The error counters (0x100 to 0x2F4) saturate at
 0xFFFFFFFF, the others wrap. CTRL.CNT_CLR clears the error counters, EVENTS,
 ACCEPTS and DAQ_DROPS. When a clear and an increment meet at one edge, the clear
