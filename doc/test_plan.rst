@@ -643,9 +643,9 @@ The figures below were measured by one complete ``make coverage`` run of a
 clean checkout, in which all 93 unit and top-level runs passed (the 32-lane
 harness build took 8 minutes and 0.94 GB, the minimum build 8 minutes and
 0.72 GB). Line % counts excluded points as missed. The macro model
-``fakeregfile_64x64``, which the two-port RAM wrapper takes for arrays of 64
-words or fewer, is instantiated by neither build nor any test, so it has no
-points and is not listed.
+``fakeregfile_64x64``, which the two-port RAM wrapper takes for arrays over 4,096
+bits with at most 64 words, is instantiated by neither build nor any test, so it
+has no points and is not listed.
 
 ===========================  ===========  ======  ========  ===============  ========
 File                         Line points  Line %  Excluded    Toggle points  Toggle %
