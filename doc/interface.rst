@@ -969,8 +969,9 @@ an event whose marker is at f is. FREEZING is set at f. Decision capture goes on
 until the record of the last captured event has been written at its edge
 T\ :sub:`E` + 56. At that edge FREEZING is cleared and FROZEN is set. When no
 captured event is in flight at f, FROZEN is set at f + 1. While frozen the
-entries can be read. A write of SPY_CTRL.RELEASE clears the buffer (entries held
-0), clears FROZEN and restarts capture from the next edge.
+entries can be read. A write of SPY_CTRL.RELEASE that completes at edge r clears
+the buffer (entries held 0), clears FROZEN and restarts capture. An event whose
+marker is at r is captured, as entry 0.
 
 SPY_STATUS reads FREEZING (bit 0), FROZEN (bit 1), the entry of the newest
 captured event (bits 24:16, zero when none) and the number of entries held
