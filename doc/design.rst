@@ -117,7 +117,7 @@ with every event. Widths come from ``gv_pkg``.
      input  logic [LANES-1:0][LANE_W-1:0]      i_lane_data,
      input  logic [LANES-1:0]                  i_lane_valid,
      input  logic [LANES-1:0]                  i_lane_start,
-     output logic                              o_marker_open,  // combinational, this edge's marker opens
+     output logic                              o_marker_open,  // combinational, the marker opens an event
      output logic                              o_open,         // present at T+1
      output logic [TAG_W-1:0]                  o_open_tag,
      output logic                              o_open_seq_ok,  // tag follows the previous event of the run
