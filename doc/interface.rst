@@ -868,27 +868,13 @@ ACCEPTS and DAQ_DROPS. When a clear and an increment meet at one edge, the clear
 wins. STRAY and TRUNC count only when RUN_EN is 1 at the edge that samples the
 word that caused them.
 
-The counters and flags below change at the edges given, so a read completing at
-any later edge includes the change (section 14.1). The lane flag counters are
-given in section 5.3 and DAQ_DROPS in section 12.2.
-
-====================================  ==========================================
-Register                              Edge of the change
-====================================  ==========================================
-MARKER_DROP, MARKER_IDLE, TAG_SEQ     n + 1, for a marker sampled at edge n
-EVENTS, LAST_TAG                      T\ :sub:`E` + 1
-STATUS bit 5, first event of a run    T\ :sub:`E` + 1
-STRAY, TRUNC                          w + 2, for the word sampled at edge w
-ACCEPTS                               T\ :sub:`E` + LATENCY
-====================================  ==========================================
-
 SWAP_STATUS codes are 0 none, 1 NOT_AHEAD, 2 NO_MARKER, 3 BUSY, 4 NOT_ARMED, 5
 BAD_CMD. CODE holds the code of the last SWAP_CTRL write refused with one of
 these codes and is cleared by an accepted arm or cancel. A write refused for its
-PSTRB, and a write with neither ARM nor CANCEL, leave CODE unchanged. DONE and
-CANCELLED are cleared by an accepted arm. SWAP_CTRL reads the tag of the last
-accepted arm in bits 15:0, and SWAP_STATUS.ARMED and DRAIN read as STATUS bits 3
-and 4.
+PSTRB, and a write with neither ARM nor CANCEL, leave CODE unchanged. DONE and CANCELLED are
+cleared by an accepted arm.
+SWAP_CTRL reads the tag of the last accepted arm in bits 15:0, and
+SWAP_STATUS.ARMED and DRAIN read as STATUS bits 3 and 4.
 
 14.3 Run constants
 ------------------
