@@ -258,9 +258,14 @@ PNR_PARAMS_gv_feat       := PAIRWISE_EN 0
 PNR_PARAMS_gv_lane_rx    := LANE 0
 PNR_PARAMS_gv_csr        := TREE_LANES $(PNR_LANES) PAIRWISE_EN 1 SPY_EN 1 MULTICLASS_EN 1
 
+# Core utilization in percent where the pins, not the cells, set the die. The
+# lane slice has 13,237 pins, which need a die perimeter of about 1,270 um.
+PNR_UTIL_gv_lane_slice := 6
+
 PNR_MAKE  = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(abspath syn/config.mk) SYN_LANES=$(PNR_LANES) \
-            GV_UNIT=$* GV_PARAMS="$(PNR_PARAMS_$*)" WORK_HOME=$(abspath $(PNR_DIR)/$*/flow)
+            GV_UNIT=$* GV_PARAMS="$(PNR_PARAMS_$*)" $(if $(PNR_UTIL_$*),GV_UTILIZATION=$(PNR_UTIL_$*)) \
+            WORK_HOME=$(abspath $(PNR_DIR)/$*/flow)
 PNR_BASE  = $(PNR_DIR)/$*/flow/%s/asap7/$*_$(PNR_LANES)/base
 
 pnr:
