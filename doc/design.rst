@@ -20,6 +20,8 @@ Unit                Job
 ==================  ==========================================================
 gv_link_align       Marker rules, frame assembly, CRC and tag checks, lane
                     flags, aligned read at T+25
+gv_lane_rx          One lane's frame assembly, four frame stores, CRC and
+                    trailer checks (eight under gv_link_align)
 gv_unpack           Slot map decode into typed objects with valid bits
 gv_sort             Leading 4 jets, 2 e/gamma, 2 muons, 2 taus, all-pairs
                     compare then rank select, three stages
@@ -34,6 +36,9 @@ gv_score            Carry-save sum of lane results and base score, saturation
 gv_menu             64 cuts, 64 trigger bits
 gv_pair             Pairwise delta-eta, delta-phi and mass-squared code of the
                     24 pairs, five stages inside gv_feat
+gv_pair_mass        Mass-squared code of one pair (24 under gv_pair)
+gv_mass_term        One mass-squared term from its segment and direct tables
+                    (two under gv_pair_mass)
 gv_final            Prescales, vetoes, trigger rules, accept mask, latency
                     line, record and event number
 gv_readout          Record FIFO, DAQ stream, busy, drop count
@@ -45,6 +50,8 @@ gv_csr_counters     Event, accept, marker and lane error counters and their
                     read selection (under gv_csr)
 gv_rate             64 rate counters, boundary snapshots (under gv_csr)
 gv_spy              512-entry spy buffer (under gv_csr)
+gv_delay            Fixed delay line with a reset valid bit, for the event
+                    side band between the feature hold and the lane results
 gv_top              Wiring only
 ==================  ==========================================================
 
@@ -110,6 +117,7 @@ with every event. Widths come from ``gv_pkg``.
      input  logic [LANES-1:0][LANE_W-1:0]      i_lane_data,
      input  logic [LANES-1:0]                  i_lane_valid,
      input  logic [LANES-1:0]                  i_lane_start,
+     output logic                              o_marker_open,  // combinational, the marker opens an event
      output logic                              o_open,         // present at T+1
      output logic [TAG_W-1:0]                  o_open_tag,
      output logic                              o_open_seq_ok,  // tag follows the previous event of the run
@@ -187,8 +195,19 @@ Invalid objects leave gv_unpack with every field zero.
      input  logic                                              i_bank_sel,   // active bank, run constant
      input  tbl_req_t                                          i_tbl_req,
      output tbl_rsp_t                                          o_tbl_rsp,    // exactly 2 clocks after the request
+     input  logic                                              i_run_en,
+     input  logic                                              i_run_stop,
+     input  logic                                              i_marker_open,
      input  logic [TAG_W-1:0]                                  i_evt_tag,
      output logic                                              o_evt_bank,   // combinational
+     input  logic                                              i_open,       // present at T+1
+     input  logic [TAG_W-1:0]                                  i_open_tag,
+     input  logic                                              i_open_seq_ok,
+     input  logic                                              i_dec_valid,
+     input  swap_cmd_t                                         i_swap_cmd,   // at the completing edge
+     output logic                                              o_swap_refuse,
+     output logic                                              o_swap_commit,
+     output swap_state_t                                       o_swap_state,
      input  logic [TREE_LANES-1:0][LEVELS-1:0]                 i_rd_en,
      input  logic [TREE_LANES-1:0][LEVELS-1:0]                 i_rd_bank,
      input  logic [TREE_LANES-1:0][LEVELS-1:0][NODE_ADDR_W-1:0] i_rd_addr,
@@ -313,6 +332,7 @@ run again since the gate was added.
      output logic [TAG_W-1:0]                       o_dec_tag,
      output logic                                   o_rec_valid,   // present at 56
      output dec_rec_t                               o_rec,
+     output logic [EVT_NUM_W-1:0]                   o_rec_number,
      output logic                                   o_busy         // an event is in flight
    );
 
@@ -357,7 +377,25 @@ specification, including the edge after a marker that opened an event.
      input  logic                          i_marker_drop,
      input  logic                          i_marker_idle,
      input  logic                          i_tag_seq,
-     input  logic [LANES-1:0][N_LCNT-1:0]  i_lane_inc
+     input  logic [LANES-1:0][N_LCNT-1:0]  i_lane_inc,
+     input  logic                          i_raw_valid,   // present at 55
+     input  logic [N_TRIG-1:0]             i_raw,
+     input  logic                          i_spy_valid,   // present at 25
+     input  spy_in_t                       i_spy_in,
+     input  logic                          i_rec_valid,   // present at 56
+     input  dec_rec_t                      i_rec,
+     input  logic [EVT_NUM_W-1:0]          i_rec_number,
+     output logic [DAQ_COUNT_W-1:0]        o_water_high,
+     output logic [DAQ_COUNT_W-1:0]        o_water_low,
+     output logic                          o_cnt_clr,
+     input  logic [DAQ_COUNT_W-1:0]        i_daq_held,
+     input  logic                          i_daq_busy,
+     input  logic [CNT_W-1:0]              i_daq_drops,
+     output logic                          o_run_stop,
+     output swap_cmd_t                     o_swap_cmd,    // at the completing edge
+     input  logic                          i_swap_refuse,
+     input  logic                          i_swap_commit,
+     input  swap_state_t                   i_swap_state
    );
 
 The setup phase decode is placed in ``gv_csr_decode``, which is combinational
@@ -369,8 +407,9 @@ read index. Neither sub-unit adds a register on the access path.
 3.8 New and extended units
 --------------------------
 
-The contracts below extend the units above. Each names the edges at which its
-signals are present.
+The ports below joined the contracts above with the pairwise unit, the swap,
+the readout, the rate counters and the spy buffer. Each paragraph names the
+edges at which its signals are present.
 
 * ``gv_pair`` sits inside ``gv_feat``. It takes ``i_sorted`` (present at 29) and
   gives the 72 pairwise entries to the load of copy 0 at edge 33, so the entries
@@ -595,8 +634,8 @@ adder. Stage 2 is the tightest stage if it does not.
 
 Each pair reads four constant tables, listed below, of 58 bits per entry. The
 logic is replicated 24 times, so the tables hold about 14 kbit of constants per
-pair. In the 8-lane synthesis (``make synth``) ``gv_pair`` is 235,611 cells, of
-which 128,664 are the 48 table-lookup terms.
+pair. In the 8-lane synthesis (``make synth``) ``gv_pair`` is about 235,000
+cells, of which about 129,000 are the 48 table-lookup terms.
 
 One engine per pair is kept. Sharing an engine between two pairs over two
 clocks would remove about half of those cells, but the second pair's code would

@@ -18,7 +18,8 @@ clock it is due and every decision record, and stops at the first mismatch. All
 tests start from random initial state (``+verilator+rand+reset+2``), run on fixed
 seeds with assertions on, and end with a cycle watchdog.
 
-``make test`` runs every test below that exists. ``make test T=<name>`` runs one.
+``make test`` runs every unit test, every top-level test except the
+200,000-event run, and the agreement test. ``make test T=<name>`` runs one.
 
 2. Unit tests
 =============
@@ -32,10 +33,11 @@ random source, ``tb_rng_pkg.sv``. Each bench keeps its own model and checks.
 Test         Content
 ===========  ===================================================================
 ram          RAM wrappers against an array model: latency, hold, collisions
-ram_asap7    The ram checks on the ASAP7 macro models, single port at 128 x 24
-             (two rows of 64x25) and 512 x 48 (two rows of two 256x32
-             columns), two ports at 128 x 96 and 64 x 128 (two columns of
-             each register file)
+ram_asap7    The same check on the ASAP7 mapping, twice: two rows of
+             ``fakeram7_64x25`` (128 x 24) and two rows of two
+             ``fakeram7_256x32`` columns (512 x 48) behind the single-port
+             wrapper, two columns of ``fakeregfile_128x64`` (128 x 96) and of
+             ``fakeregfile_64x64`` (64 x 128) behind the two-port wrapper
 delay        Delay line at depths 0, 1 and 5
 link_align   Marker rules, frame assembly, CRC, attribution rules 1 to 3c,
              read at T+25, lane flags and counter pulses. Skews 0 to 24, early
@@ -74,6 +76,17 @@ csr          APB behaviour, every register's reset value and access, every
              refusal, run constants, counters, table window wait states, the
              one wait state of every SWAP_CTRL write (refused or not) and none
              for SWAP_CTRL reads and misaligned writes
+rate         Rate counters and SNAP_SEQ against the testbench's own model:
+             fires just before, at and just after a boundary edge, BOUNDARY 0,
+             a BOUNDARY write completing at a boundary edge, period 1, SNAP_SEQ
+             read around the 64 RATE registers under fires, CNT_CLR, counters
+             near the wrap, reset in mid-period, random periods and fires
+spy          Spy buffer against the testbench's own model: refusals while
+             capturing, a freeze before the buffer is full, a release on a
+             marker edge and a fill past the wrap at full occupancy, a freeze
+             on a marker edge and on the edge before it, a freeze with nothing
+             in flight, reset while freezing and while frozen, and random
+             status reads and commands under traffic
 readout      Record FIFO and DAQ stream against the testbench's own record
              model: tready always high, random at 8, 20, 50 and 80%, long
              stalls, tready low for 4000 events (overflow and drop count),
@@ -105,6 +118,73 @@ names end in ``_pair`` use ensembles in which about half of the nodes and featur
 cuts read the pairwise entries 56 to 127, with thresholds drawn near the
 delta-eta, delta-phi and mass codes of the generated pairs.
 
+In every traffic test the lane skews are drawn from 0 to 16 clocks, with lane 0
+at 0 and lane 7 at 16, and the markers are 8 clocks apart unless stated. The
+tests other than the swap and trigger rule tests (section 3.1) are listed below.
+The build is the minimum build when the name contains ``_min``, otherwise the
+default build.
+
+=====================  =========================================================
+Test                   Content
+=====================  =========================================================
+model_selftest         The model's own checks against values worked from the
+                       interface specification (CRC, keys, mass codes, scores,
+                       counters and register rules), with no RTL
+powerup                100 events from random initial state, with every register
+                       and lane counter read at its reset value first, and
+                       CNT_CLR under a running run
+physics                10,000 events at full occupancy
+physics_skewed         1,500 events, an ensemble with most trees in class 0
+physics_saturate       1,000 events, an ensemble whose scores saturate at both
+                       ends
+latency_57             500 events at LATENCY 57, every decision at exactly 57
+latency_255            500 events at LATENCY 255
+degraded               5,000 events with faults on up to two lanes in 45% of
+                       the events: CRC errors, wrong tags and lane fields, late,
+                       early and missing frames, truncated frames, frames with
+                       no start, orphan words, gaps in valid, duplicate frames,
+                       tag jumps and close markers, with half of the markers
+                       8 clocks apart and the rest 9 to 30
+degraded_heavy         3,000 events with faults on up to eight lanes in 95% of
+                       the events
+empty                  300 events with every object absent
+reset                  Reset of 2 to 9 clocks in mid-traffic with a table read
+                       waiting, ending on a marker edge, then an APB access and
+                       a lane start word at the first edge after reset, and a
+                       new run on the surviving tables
+reset_on_decision      The same with the reset meeting a due decision, at
+                       LATENCY 60
+runconst               Register map corners, run-constant writes refused during
+                       traffic and while busy and taken when idle, and a new run
+                       on the other bank
+physics_min            5,000 events
+degraded_min           3,000 degraded events
+physics_daq_random     Physics traffic with the ``random`` DAQ mode
+physics_daq_stall      Physics traffic with the ``stall`` DAQ mode
+physics_daq_block      Physics traffic with the ``block`` DAQ mode
+latency_255_daq_block  LATENCY 255 with the ``block`` DAQ mode
+degraded_daq_random    Degraded traffic with the ``random`` DAQ mode
+degraded_daq_block     Degraded traffic with the ``block`` DAQ mode
+reset_daq_stall        The reset test with the ``stall`` DAQ mode
+physics_min_daq_block  Physics traffic in the minimum build, ``block`` DAQ mode
+rate_boundary          The rate counter scenarios below
+rate_boundary_random   The same with the ``random`` DAQ mode at LATENCY 200
+spy_full_57            The spy buffer frozen full and read whole, LATENCY 57
+spy_full_255           The same at LATENCY 255 with the ``stall`` DAQ mode
+spy_edges              Freeze and release at marker edges, a freeze before 512
+                       events, and a freeze with nothing in flight
+spy_reset              Reset while freezing and while frozen
+spy_min                Spy refusals in the build without the spy buffer
+rate_min               The rate counter scenarios in the minimum build
+physics_pair           3,000 events, about half of the nodes and cuts on
+                       pairwise entries
+degraded_pair          3,000 degraded events, pairwise ensemble of depth 6
+empty_pair             300 events with every object absent, pairwise ensemble
+physics_pair_min       2,000 events of a pairwise ensemble in the minimum
+                       build, where every pairwise entry is invalid
+physics_full           200,000 events at full occupancy (``make test-full``)
+=====================  =========================================================
+
 3.1 Float64 agreement
 ---------------------
 
@@ -132,7 +212,8 @@ splits, two recipes that use the pairwise entries, and one ensemble fitted by a
 NumPy gradient-boosting script (64 trees of depth 5, logistic loss) on synthetic
 events with a heavy resonance decaying to two jets or two leptons over QCD-like
 jets. The fitted ensemble is run on events that the fit did not use, passed to
-the testbench with ``+objects=FILE``. ``make test`` runs 5,100 events and
+the testbench with ``+objects=FILE``. ``make test`` runs 5,100 events (test
+``agreement``) and
 ``make agreement`` 110,500. Both fail below 99.8% or on any missing input.
 
 Every top-level test runs a trigger rule checker on the decision port. It follows
@@ -230,7 +311,7 @@ runs the rate counters (``rate_min``) and the refusals of the spy window and
 SPY_CTRL without the spy buffer (``spy_min``).
 
 4. Formal proofs
-=========
+================
 
 ``make formal`` runs SymbiYosys proofs of the units whose correctness is an
 invariant. Each job has a small harness in ``dv/formal/<job>`` that instantiates
@@ -401,7 +482,7 @@ apb         ``gv_csr`` a_rdata_zero, a_read_err_is_slverr,
             a_refused_writes_nothing, a_refused_keeps_state,
             a_swap_refuse_with_cmd, and the csr testbench's refusal checks
 ==========  ===================================================================
-=======
+
 5. Netlist simulation
 =====================
 
@@ -433,7 +514,7 @@ Build time and peak memory of every step go to ``build/gls/summary.txt``.
 5.1 Scope
 ---------
 
-The whole 8-lane netlist (1,412,436 cells) is not run under the top-level
+The whole 8-lane netlist (1,041,482 cells) is not run under the top-level
 harness, because it does not fit the machine. The table below gives what the
 Verilator builds of the unit netlists took in Verilator itself, before the C++
 compiler runs.
@@ -448,7 +529,7 @@ score (4 netlists)  41,794    1,047           59.2           202
 menu                81,363    1,718           63.8           578
 ==================  ========  ==============  =============  ===============
 
-At 20 to 32 kB per cell the 8-lane block would need 29 to 45 GB in Verilator
+At 20 to 32 kB per cell the 8-lane block would need 21 to 33 GB in Verilator
 before 1 to 2 GB of C++ is compiled, against the 12 GB that one build may take
 here, and the conversion time grows faster than the cell count.
 
@@ -457,10 +538,10 @@ The tests below run in part or not at all on netlists, for the reasons given.
 ============  =================================================================
 Test          Reason
 ============  =================================================================
-pair          ``gv_pair`` has 235,611 cells, about 5 GB in Verilator
+pair          ``gv_pair`` has 234,295 cells, about 5 GB in Verilator
 feat          The testbench needs ``gv_feat`` with ``gv_pair`` (about 280,000
               cells) beside the build without it
-tree          ``gv_model_bank`` at 8 lanes has about 616,000 cells with its lane
+tree          ``gv_model_bank`` at 8 lanes has about 247,000 cells with its lane
               tables. With the bank from its RTL, the twelve lanes of the
               testbench (about 365,000 cells) took 6 GB in Verilator and were
               stopped after 11 minutes
@@ -469,12 +550,13 @@ swap          ``gv_model_bank`` runs from its RTL, beside the netlists of
 csr, rate     The testbenches force internal counters that a netlist does not
               keep
 delay, ram    These test the RTL wrappers only
+ram_asap7     This tests the RAM wrappers on the macro simulation models
 ============  =================================================================
 
 The Icarus check leaves out ``gv_pair`` and ``gv_model_bank`` alone, whose
-netlists are predicted at 2.5 GB and 6 GB in Icarus (about 10 kB per cell),
+netlists are predicted at about 2.5 GB each in Icarus (about 10 kB per cell),
 and checks ``gv_feat`` in the build without the pairwise unit. Both are inside
-the ``gv_top`` check, which is predicted at about 14 GB.
+the ``gv_top`` check, whose compilation took 10.3 GB (section 5.2).
 
 5.2 Results
 -----------
@@ -562,7 +644,12 @@ harness build otherwise takes several times longer.
 The figures below were measured by one complete ``make coverage`` run of a
 clean checkout, in which all 93 unit and top-level runs passed (the 32-lane
 harness build took 8 minutes and 0.94 GB, the minimum build 8 minutes and
-0.72 GB). Line % counts excluded points as missed.
+0.72 GB). Line % counts excluded points as missed. The macro model
+``fakeregfile_64x64``, which the two-port RAM wrapper takes for arrays over 4,096
+bits with at most 64 words, was instantiated by neither build nor any test in
+that run, so it had no points and is not listed. The ``ram_asap7`` test has
+since added it, and the four SRAM macro models have since become shells around
+``gv_fakeram_1rw_model``. Coverage has not been measured again since.
 
 ===========================  ===========  ======  ========  ===============  ========
 File                         Line points  Line %  Excluded    Toggle points  Toggle %
