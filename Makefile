@@ -147,8 +147,8 @@ mutants:
 # a few minutes, and make formal-all adds the long ones. Any status other than
 # PASS fails the target, and make formal-all goes on to the next task first.
 FORMAL_DIR  := $(BUILD_DIR)/formal
-FORMAL_CI   := swap.prove swap.cover apb.prove apb.cover rules.prove readout.prove readout.cover menu.prove align.bmc
-FORMAL_LONG := latency.prove latency.reduced align.prove
+FORMAL_CI   := swap.prove swap.cover apb.prove apb.cover rules.prove readout.prove readout.cover menu.prove align.prove align.cover
+FORMAL_LONG := latency.prove latency.reduced
 SBY         := sby
 
 # Package constants reduced for a job, as NAME=VALUE

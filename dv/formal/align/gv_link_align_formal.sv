@@ -16,6 +16,8 @@ module gv_link_align_formal
 );
 
   localparam int unsigned SLOT_W = $clog2(FRAME_SLOTS);
+  localparam int unsigned EV_W = $clog2(OPEN_EVENTS);
+  localparam int unsigned AGE_W = 5;
 
   logic first_r = 1'b1;
 
@@ -27,8 +29,10 @@ module gv_link_align_formal
   // Unit
   // ===========================================================================
 
-  // Lane 0 carries any traffic and the other lanes are idle. Markers are free,
-  // and the unit itself drops those closer than eight clocks.
+  // Lane 0 carries any traffic and the other lanes are idle. A lane reads only
+  // the shared event entries, which no lane drives, so lane 0 stands for every
+  // lane. Markers, RUN_EN and reset are free, and the unit itself drops
+  // markers closer than eight clocks.
   logic                                 marker_open;
   logic                                 open;
   logic         [TAG_W-1:0]             open_tag;
@@ -63,6 +67,44 @@ module gv_link_align_formal
   );
 
   // ===========================================================================
+  // Unit state
+  // ===========================================================================
+
+  logic [       EV_W-1:0]             newest;
+  logic [       EV_W-1:0]             behind      [OPEN_EVENTS];
+  logic [OPEN_EVENTS-1:0]             ev_valid;
+  logic [OPEN_EVENTS-1:0][AGE_W-1:0]  ev_age;
+
+  logic                               start_word;
+  logic                               busy;
+  logic                               reuse;
+  logic [        2:0]                 word_cnt;
+  logic [OPEN_EVENTS-1:0]             early;
+  logic [OPEN_EVENTS-1:0]             held;
+  logic [OPEN_EVENTS-1:0]             vd_hold_set;
+  logic                               vd_valid;
+  logic                               vd_hold;
+
+  always_comb begin
+    newest   = u_dut.wr_ptr_r - EV_W'(1);
+    ev_valid = u_dut.ev_valid_r;
+    for (int k = 0; k < OPEN_EVENTS; k++) begin
+      behind[k] = EV_W'(k + 1);
+      ev_age[k] = AGE_W'(u_dut.ev_age_r[k]);
+    end
+
+    start_word  = u_dut.g_lane[0].u_lane.start_word;
+    busy        = u_dut.g_lane[0].u_lane.busy_r;
+    reuse       = u_dut.g_lane[0].u_lane.reuse_slot;
+    word_cnt    = 3'(u_dut.g_lane[0].u_lane.word_cnt_r);
+    early       = u_dut.g_lane[0].u_lane.early_r;
+    held        = u_dut.g_lane[0].u_lane.held_r;
+    vd_hold_set = u_dut.g_lane[0].u_lane.vd_hold_set_r;
+    vd_valid    = u_dut.g_lane[0].u_lane.vd_valid_r;
+    vd_hold     = u_dut.g_lane[0].u_lane.vd_hold_r;
+  end
+
+  // ===========================================================================
   // Slot bookkeeping of lane 0
   // ===========================================================================
 
@@ -71,6 +113,7 @@ module gv_link_align_formal
   logic [FRAME_SLOTS-1:0]                  slot_done;
   logic [FRAME_SLOTS-1:0]                  slot_current;
   logic [FRAME_SLOTS-1:0]                  slot_verdict;
+  logic [FRAME_SLOTS-1:0]                  slot_free;
   logic [FRAME_SLOTS-1:0][OPEN_EVENTS-1:0] slot_refs;
   logic [FRAME_SLOTS-1:0]                  done_expected_r;
 
@@ -79,15 +122,13 @@ module gv_link_align_formal
       slot_fill[f] = u_dut.g_lane[0].u_lane.slot_state_r[f] == 2'd1;
       slot_held[f] = u_dut.g_lane[0].u_lane.slot_state_r[f] == 2'd2;
       slot_done[f] = u_dut.g_lane[0].u_lane.slot_state_r[f] == 2'd3;
-      slot_current[f] = u_dut.g_lane[0].u_lane.reuse_slot &&
-          (u_dut.g_lane[0].u_lane.cur_slot_r == SLOT_W'(f));
-      slot_verdict[f] = u_dut.g_lane[0].u_lane.vd_valid_r &&
-          (u_dut.g_lane[0].u_lane.vd_slot_r == SLOT_W'(f));
+      slot_current[f] = reuse && (u_dut.g_lane[0].u_lane.cur_slot_r == SLOT_W'(f));
+      slot_verdict[f] = vd_valid && (u_dut.g_lane[0].u_lane.vd_slot_r == SLOT_W'(f));
       for (int k = 0; k < OPEN_EVENTS; k++) begin
-        slot_refs[f][k] = u_dut.g_lane[0].u_lane.held_r[k] &&
-            (u_dut.g_lane[0].u_lane.held_slot_r[k] == SLOT_W'(f));
+        slot_refs[f][k] = held[k] && (u_dut.g_lane[0].u_lane.held_slot_r[k] == SLOT_W'(f));
       end
     end
+    slot_free = u_dut.g_lane[0].u_lane.slot_free;
   end
 
   // A released slot is done for exactly one edge
@@ -102,7 +143,7 @@ module gv_link_align_formal
   end
 
   // ===========================================================================
-  // Properties
+  // Slot properties
   // ===========================================================================
 
   always_comb begin
@@ -124,26 +165,104 @@ module gv_link_align_formal
       assert (slot_done == done_expected_r);
 
       // A new frame takes a free slot or the slot of the frame it truncates
-      if (u_dut.g_lane[0].u_lane.new_stored && !u_dut.g_lane[0].u_lane.reuse_slot) begin
-        assert (u_dut.g_lane[0].u_lane.slot_free[u_dut.g_lane[0].u_lane.new_slot]);
+      if (u_dut.g_lane[0].u_lane.new_stored && !reuse) begin
+        assert (slot_free[u_dut.g_lane[0].u_lane.new_slot]);
       end
 
       // A held frame never outlives its event
       for (int k = 0; k < OPEN_EVENTS; k++) begin
-        if (u_dut.g_lane[0].u_lane.held_r[k]) assert (u_dut.ev_open_r[k] || u_dut.ev_read_r[k]);
+        if (held[k]) assert (u_dut.ev_open_r[k] || u_dut.ev_read_r[k]);
       end
     end
   end
 
-  // The full-store rule: a start word that finds all four slots taken. The
-  // proof shows it unreachable, and the cover task searches for a trace.
+  // ===========================================================================
+  // Store bound
+  // ===========================================================================
+
+  // A start word with no frame in progress finds at most three slots taken,
+  // so the full-store rule never applies. The cover task reaches three.
   always_comb begin
     if (!first_r && i_rst_n) begin
-`ifdef GV_FULL_STORE_COVER
-      cover (u_dut.g_lane[0].u_lane.no_room);
+`ifdef GV_STORE_COVER
+      cover (start_word && !busy && $countones(slot_free) == 1);
 `else
+      if (start_word && !busy) assert ($countones(slot_free) >= 1);
       assert (!u_dut.g_lane[0].u_lane.no_room);
 `endif
+    end
+  end
+
+  // ===========================================================================
+  // Invariants for the induction
+  // ===========================================================================
+
+  // Events sit in the ring from the oldest to the newest at least eight clocks
+  // apart. A taken slot belongs to a held frame (age 10 or more), to a verdict
+  // that will hold it (age 9 or more), or to the read of the last edge, after
+  // which no event is older than 18. Three events at most fit those ages.
+  always_comb begin
+    if (!first_r && i_rst_n) begin
+      // Age windows of an entry
+      for (int k = 0; k < OPEN_EVENTS; k++) begin
+        if (ev_valid[k]) assert (ev_age[k] >= AGE_W'(1) && ev_age[k] <= AGE_W'(READ_AT));
+        assert (u_dut.ev_open_r[k] == (ev_valid[k] && ev_age[k] <= AGE_W'(READ_AT - 1)));
+        assert (u_dut.ev_last_r[k] == (ev_valid[k] && ev_age[k] == AGE_W'(READ_AT - 1)));
+        assert (u_dut.ev_read_r[k] == (ev_valid[k] && ev_age[k] == AGE_W'(READ_AT)));
+      end
+
+      // Ring order and spacing
+      for (int k = 0; k < OPEN_EVENTS; k++) begin
+        if (ev_valid[k] && behind[k] != u_dut.wr_ptr_r) begin
+          assert (ev_valid[behind[k]]);
+          assert (ev_age[k] >= ev_age[behind[k]] + AGE_W'(MARKER_SPACING));
+        end
+      end
+      if (ev_valid[newest] && ev_age[newest] < AGE_W'(MARKER_SPACING)) begin
+        assert (AGE_W'(u_dut.gap_r) == AGE_W'(MARKER_SPACING) - ev_age[newest]);
+      end else begin
+        assert (u_dut.gap_r == '0);
+      end
+
+      // Age order
+      for (int k = 0; k < OPEN_EVENTS; k++) begin
+        assert (!u_dut.ev_older_r[k][k]);
+        for (int j = 0; j < OPEN_EVENTS; j++) begin
+          if (j != k && ev_valid[j] && ev_valid[k]) begin
+            assert (u_dut.ev_older_r[j][k] == (ev_age[j] > ev_age[k]));
+          end
+        end
+      end
+
+      // Frame in progress
+      assert (busy == (word_cnt != '0));
+      assert (!(vd_valid && busy));
+      assert (!u_dut.g_lane[0].u_lane.drop_r);
+
+      // A frame that started within an event's life is younger than the event
+      for (int k = 0; k < OPEN_EVENTS; k++) begin
+        if (busy && ev_valid[k] && !early[k]) assert (ev_age[k] >= AGE_W'(word_cnt) + AGE_W'(1));
+      end
+
+      // A verdict that holds names one event, which holds no frame yet
+      assert ($countones(vd_hold_set) <= 1);
+      assert ((vd_hold_set != '0) == (vd_valid && vd_hold));
+      assert ((vd_hold_set & held) == '0);
+      assert (u_dut.g_lane[0].u_lane.vd_rd_hold_r == ((vd_hold_set & u_dut.ev_read_r) != '0));
+
+      // Ages of the events that hold a frame or are about to
+      for (int k = 0; k < OPEN_EVENTS; k++) begin
+        if (vd_hold_set[k]) assert (ev_valid[k] && ev_age[k] >= AGE_W'(FRAME_WORDS + 1));
+        if (held[k]) assert (ev_valid[k] && ev_age[k] >= AGE_W'(FRAME_WORDS + 2));
+      end
+
+      // A done slot follows the read of the last edge
+      assert ($countones(slot_done) <= 1);
+      if (slot_done != '0) begin
+        for (int k = 0; k < OPEN_EVENTS; k++) begin
+          if (ev_valid[k]) assert (ev_age[k] <= AGE_W'(READ_AT + 1 - MARKER_SPACING));
+        end
+      end
     end
   end
 
