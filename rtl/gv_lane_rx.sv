@@ -114,8 +114,6 @@ module gv_lane_rx
 
   logic                                      busy_r;
   logic                                      busy_nxt;
-  logic                                      drop_r;
-  logic                                      drop_nxt;
   logic        [     SLOT_W-1:0]             cur_slot_r;
   logic        [     SLOT_W-1:0]             cur_slot_nxt;
   logic        [ WORD_IDX_W-1:0]             word_cnt_r;
@@ -132,12 +130,8 @@ module gv_lane_rx
   logic                                      obj_word;
   logic                                      trailer;
   logic                                      truncate;
-  logic                                      reuse_slot;
   logic        [FRAME_SLOTS-1:0]             slot_free;
-  logic                                      any_free;
   logic        [     SLOT_W-1:0]             first_free;
-  logic                                      new_stored;
-  logic                                      no_room;
   logic        [     SLOT_W-1:0]             new_slot;
   logic                                      wr_en;
   logic        [     SLOT_W-1:0]             wr_slot;
@@ -150,33 +144,28 @@ module gv_lane_rx
     trailer    = next_word & busy_r & (word_cnt_r == WORD_IDX_W'(OBJ_WORDS));
     obj_word   = next_word & busy_r & (word_cnt_r != WORD_IDX_W'(OBJ_WORDS));
     truncate   = start_word & busy_r;
-    reuse_slot = busy_r & ~drop_r;
 
     // A slot whose frame is discarded by the verdict at this edge is free for a start word
     for (int f = 0; f < FRAME_SLOTS; f++) begin
       slot_free[f] = (slot_state_r[f] == SLOT_FREE) |
                      (vd_valid_r & ~vd_hold_r & (vd_slot_r == SLOT_W'(f)));
     end
-    any_free   = |slot_free;
     first_free = '0;
     for (int f = FRAME_SLOTS - 1; f >= 0; f--) begin
       if (slot_free[f]) first_free = SLOT_W'(f);
     end
 
-    // A truncated frame hands its slot to the new one. With markers at least 8
-    // clocks apart a start finds at most three held frames, so no_room only
-    // guards the specified fallback and is not expected to fire.
-    new_stored   = start_word & (reuse_slot | any_free);
-    no_room      = start_word & ~new_stored;
-    new_slot     = reuse_slot ? cur_slot_r : first_free;
+    // A truncated frame hands its slot to the new one. Markers at least 8
+    // clocks apart leave at most three slots taken at any other start word, so
+    // a free slot is always found.
+    new_slot     = busy_r ? cur_slot_r : first_free;
 
-    wr_en        = new_stored | (obj_word & ~drop_r);
+    wr_en        = start_word | obj_word;
     wr_slot      = start_word ? new_slot : cur_slot_r;
     wr_idx       = start_word ? '0 : word_cnt_r;
 
     busy_nxt     = start_word | (busy_r & ~trailer);
-    drop_nxt     = start_word ? no_room : drop_r;
-    cur_slot_nxt = new_stored ? new_slot : cur_slot_r;
+    cur_slot_nxt = start_word ? new_slot : cur_slot_r;
     if (start_word) begin
       word_cnt_nxt = WORD_IDX_W'(1);
     end else if (obj_word) begin
@@ -217,7 +206,6 @@ module gv_lane_rx
 
   trailer_t                    trailer_word;
   logic     [LANE_W-CRC_W-1:0] trailer_data;
-  logic                        check;
   logic                        crc_ok;
   logic                        lane_ok;
   ev_mask_t                    match;
@@ -239,7 +227,6 @@ module gv_lane_rx
   always_comb begin
     trailer_word = trailer_t'(in_data_r);
     trailer_data = {trailer_word.tag, trailer_word.lane, trailer_word.reserved};
-    check        = trailer & ~drop_r;
     crc_ok       = crc16_trailer(crc_r, trailer_data) == trailer_word.crc;
     lane_ok      = trailer_word.lane == LANE_ID;
 
@@ -260,22 +247,22 @@ module gv_lane_rx
     last_window     = |(window & i_ev_last);
     last_oldest     = |(oldest & i_ev_last);
 
-    stray_frame     = check & ~(lane_ok & hit);
-    by_tag          = check & lane_ok & hit;
+    stray_frame     = trailer & ~(lane_ok & hit);
+    by_tag          = trailer & lane_ok & hit;
     tag_skew        = by_tag & early_hit;
     tag_dup         = by_tag & ~early_hit & dup;
     tag_hold        = by_tag & ~early_hit & ~dup;
     tag_set         = ({OPEN_EVENTS{stray_frame}} & window) | ({OPEN_EVENTS{tag_dup}} & oldest);
 
     // The CRC result comes last, so it gates the verdict at the end
-    vd_valid_nxt    = check;
+    vd_valid_nxt    = trailer;
     vd_slot_nxt     = cur_slot_r;
     vd_hold_nxt     = crc_ok & tag_hold;
-    vd_crc_set_nxt  = (check & ~crc_ok) ? window : '0;
+    vd_crc_set_nxt  = (trailer & ~crc_ok) ? window : '0;
     vd_tag_set_nxt  = crc_ok ? tag_set : '0;
     vd_skew_set_nxt = (crc_ok & tag_skew) ? oldest : '0;
     vd_hold_set_nxt = (crc_ok & tag_hold) ? oldest : '0;
-    vd_rd_crc_nxt   = check & ~crc_ok & last_window;
+    vd_rd_crc_nxt   = trailer & ~crc_ok & last_window;
     vd_rd_tag_nxt   = crc_ok & ((stray_frame & last_window) | (tag_dup & last_oldest));
     vd_rd_skew_nxt  = crc_ok & tag_skew & last_oldest;
     vd_rd_hold_nxt  = crc_ok & tag_hold & last_oldest;
@@ -314,7 +301,7 @@ module gv_lane_rx
     // the read edge still finds the frame held.
     for (int f = 0; f < FRAME_SLOTS; f++) begin
       slot_state_nxt[f] = slot_state_r[f];
-      if (new_stored && new_slot == SLOT_W'(f)) begin
+      if (start_word && new_slot == SLOT_W'(f)) begin
         slot_state_nxt[f] = SLOT_FILL;
       end else if (release_slot[f]) begin
         slot_state_nxt[f] = SLOT_DONE;
@@ -399,7 +386,7 @@ module gv_lane_rx
     inc_nxt[LCNT_CRC] = o_flags.crc;
     inc_nxt[LCNT_TAG] = o_flags.tag;
     inc_nxt[LCNT_SKEW] = o_flags.skew;
-    inc_nxt[LCNT_STRAY] = in_run_r & (orphan | no_room | (crc_ok & stray_frame));
+    inc_nxt[LCNT_STRAY] = in_run_r & (orphan | (crc_ok & stray_frame));
     inc_nxt[LCNT_TRUNC] = in_run_r & truncate;
   end
 
@@ -412,7 +399,6 @@ module gv_lane_rx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r        <= 1'b0;
-      drop_r        <= 1'b0;
       cur_slot_r    <= '0;
       word_cnt_r    <= '0;
       slot_state_r  <= {FRAME_SLOTS{SLOT_FREE}};
@@ -442,7 +428,6 @@ module gv_lane_rx
       inc_r         <= '0;
     end else begin
       busy_r        <= busy_nxt;
-      drop_r        <= drop_nxt;
       cur_slot_r    <= cur_slot_nxt;
       word_cnt_r    <= word_cnt_nxt;
       slot_state_r  <= slot_state_nxt;
@@ -506,23 +491,27 @@ module gv_lane_rx
 
   // Filling slots are the frame in progress and the frame awaiting its verdict
   a_fill_count :
-  assert property ($countones(slot_filling) == 32'(reuse_slot) + 32'(vd_valid_r));
+  assert property ($countones(slot_filling) == 32'(busy_r) + 32'(vd_valid_r));
+
+  // A start word with no frame in progress finds a free slot
+  a_store_room :
+  assert property (start_word && !busy_r |-> slot_free != '0);
 
   a_alloc_free :
-  assert property (new_stored && !reuse_slot |-> slot_free[new_slot]);
+  assert property (start_word && !busy_r |-> slot_free[new_slot]);
 
   a_reuse_fill :
-  assert property (busy_r && !drop_r |-> slot_state_r[cur_slot_r] == SLOT_FILL);
+  assert property (busy_r |-> slot_state_r[cur_slot_r] == SLOT_FILL);
 
   // The frame in progress and the frame awaiting its verdict are the only
   // filling slots, and a released slot is done for one edge only
   a_fill_slots :
-  assert property (!(reuse_slot && vd_valid_r && (cur_slot_r == vd_slot_r)));
+  assert property (!(busy_r && vd_valid_r && (cur_slot_r == vd_slot_r)));
 
   for (genvar f = 0; f < FRAME_SLOTS; f++) begin : g_slot_life
     a_fill_owned :
     assert property ((slot_state_r[f] == SLOT_FILL) ==
-      ((reuse_slot && (cur_slot_r == SLOT_W'(f))) || (vd_valid_r && (vd_slot_r == SLOT_W'(f)))));
+      ((busy_r && (cur_slot_r == SLOT_W'(f))) || (vd_valid_r && (vd_slot_r == SLOT_W'(f)))));
 
     a_done_once :
     assert property (slot_state_r[f] == SLOT_DONE |=> slot_state_r[f] != SLOT_DONE);

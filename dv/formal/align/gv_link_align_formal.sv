@@ -70,20 +70,19 @@ module gv_link_align_formal
   // Unit state
   // ===========================================================================
 
-  logic [       EV_W-1:0]             newest;
-  logic [       EV_W-1:0]             behind      [OPEN_EVENTS];
-  logic [OPEN_EVENTS-1:0]             ev_valid;
-  logic [OPEN_EVENTS-1:0][AGE_W-1:0]  ev_age;
+  logic [       EV_W-1:0]            newest;
+  logic [       EV_W-1:0]            behind      [OPEN_EVENTS];
+  logic [OPEN_EVENTS-1:0]            ev_valid;
+  logic [OPEN_EVENTS-1:0][AGE_W-1:0] ev_age;
 
-  logic                               start_word;
-  logic                               busy;
-  logic                               reuse;
-  logic [        2:0]                 word_cnt;
-  logic [OPEN_EVENTS-1:0]             early;
-  logic [OPEN_EVENTS-1:0]             held;
-  logic [OPEN_EVENTS-1:0]             vd_hold_set;
-  logic                               vd_valid;
-  logic                               vd_hold;
+  logic                              start_word;
+  logic                              busy;
+  logic [            2:0]            word_cnt;
+  logic [OPEN_EVENTS-1:0]            early;
+  logic [OPEN_EVENTS-1:0]            held;
+  logic [OPEN_EVENTS-1:0]            vd_hold_set;
+  logic                              vd_valid;
+  logic                              vd_hold;
 
   always_comb begin
     newest   = u_dut.wr_ptr_r - EV_W'(1);
@@ -95,7 +94,6 @@ module gv_link_align_formal
 
     start_word  = u_dut.g_lane[0].u_lane.start_word;
     busy        = u_dut.g_lane[0].u_lane.busy_r;
-    reuse       = u_dut.g_lane[0].u_lane.reuse_slot;
     word_cnt    = 3'(u_dut.g_lane[0].u_lane.word_cnt_r);
     early       = u_dut.g_lane[0].u_lane.early_r;
     held        = u_dut.g_lane[0].u_lane.held_r;
@@ -122,7 +120,7 @@ module gv_link_align_formal
       slot_fill[f] = u_dut.g_lane[0].u_lane.slot_state_r[f] == 2'd1;
       slot_held[f] = u_dut.g_lane[0].u_lane.slot_state_r[f] == 2'd2;
       slot_done[f] = u_dut.g_lane[0].u_lane.slot_state_r[f] == 2'd3;
-      slot_current[f] = reuse && (u_dut.g_lane[0].u_lane.cur_slot_r == SLOT_W'(f));
+      slot_current[f] = busy && (u_dut.g_lane[0].u_lane.cur_slot_r == SLOT_W'(f));
       slot_verdict[f] = vd_valid && (u_dut.g_lane[0].u_lane.vd_slot_r == SLOT_W'(f));
       for (int k = 0; k < OPEN_EVENTS; k++) begin
         slot_refs[f][k] = held[k] && (u_dut.g_lane[0].u_lane.held_slot_r[k] == SLOT_W'(f));
@@ -137,7 +135,7 @@ module gv_link_align_formal
       done_expected_r <= '0;
     end else begin
       done_expected_r <= u_dut.g_lane[0].u_lane.release_slot & ~(
-          {FRAME_SLOTS{u_dut.g_lane[0].u_lane.new_stored}} &
+          {FRAME_SLOTS{start_word}} &
           (FRAME_SLOTS'(1) << u_dut.g_lane[0].u_lane.new_slot));
     end
   end
@@ -165,7 +163,7 @@ module gv_link_align_formal
       assert (slot_done == done_expected_r);
 
       // A new frame takes a free slot or the slot of the frame it truncates
-      if (u_dut.g_lane[0].u_lane.new_stored && !reuse) begin
+      if (start_word && !busy) begin
         assert (slot_free[u_dut.g_lane[0].u_lane.new_slot]);
       end
 
@@ -180,15 +178,14 @@ module gv_link_align_formal
   // Store bound
   // ===========================================================================
 
-  // A start word with no frame in progress finds at most three slots taken,
-  // so the full-store rule never applies. The cover task reaches three.
+  // A start word with no frame in progress finds at most three slots taken.
+  // The cover task reaches three.
   always_comb begin
     if (!first_r && i_rst_n) begin
 `ifdef GV_STORE_COVER
       cover (start_word && !busy && $countones(slot_free) == 1);
 `else
       if (start_word && !busy) assert ($countones(slot_free) >= 1);
-      assert (!u_dut.g_lane[0].u_lane.no_room);
 `endif
     end
   end
@@ -237,7 +234,6 @@ module gv_link_align_formal
       // Frame in progress
       assert (busy == (word_cnt != '0));
       assert (!(vd_valid && busy));
-      assert (!u_dut.g_lane[0].u_lane.drop_r);
 
       // A frame that started within an event's life is younger than the event
       for (int k = 0; k < OPEN_EVENTS; k++) begin

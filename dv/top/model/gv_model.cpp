@@ -254,13 +254,6 @@ void Model::marker(uint64_t edge, uint16_t tag) {
 // Frame assembly and attribution
 // =============================================================================
 
-int Model::heldFrames(int lane) const {
-  int held = 0;
-  for (const auto& event : events_in_flight_)
-    if (event.held[lane]) ++held;
-  return held;
-}
-
 void Model::incrementLane(int lane, int counter) {
   CounterRange& range = lane_cnt_[lane][counter];
   if (range.lo != 0xFFFFFFFF) ++range.lo;
@@ -289,10 +282,6 @@ void Model::laneWord(uint64_t edge, int lane, bool start, uint64_t data) {
     frame = Frame();
     frame.active = true;
     frame.start = edge;
-    if (heldFrames(lane) >= kFrameSlots) {
-      frame.discard = true;
-      countStray(edge, lane, kCntStray);
-    }
   } else if (!frame.active) {
     countStray(edge, lane, kCntStray);
     return;
@@ -303,7 +292,7 @@ void Model::laneWord(uint64_t edge, int lane, bool start, uint64_t data) {
 
   const Frame complete = frame;
   frame = Frame();
-  if (!complete.discard) attribute(edge, lane, complete);
+  attribute(edge, lane, complete);
 }
 
 void Model::attribute(uint64_t edge, int lane, const Frame& frame) {

@@ -24,7 +24,6 @@ constexpr int kLanes          = 8;
 constexpr int kFrameWords     = 8;
 constexpr int kObjWords       = 7;
 constexpr int kSlots          = 56;
-constexpr int kFrameSlots     = 4;
 constexpr int kSkewMax        = 16;
 constexpr int kTrailerLast    = 23;
 constexpr int kReadAt         = 25;
@@ -289,7 +288,6 @@ class Model {
  private:
   struct Frame {
     bool     active   = false;
-    bool     discard  = false;
     uint64_t start    = 0;
     int      count    = 0;
     uint64_t words[kFrameWords] = {};
@@ -325,7 +323,6 @@ class Model {
   uint32_t tableWord(int bank, uint32_t word);
   void     attribute(uint64_t edge, int lane, const Frame& frame);
   void     readEvent(OpenEvent& event, uint64_t edge);
-  int      heldFrames(int lane) const;
   void     countStray(uint64_t edge, int lane, int counter);
   void     incrementLane(int lane, int counter);
   HostResult registerRead(uint64_t edge, uint32_t addr);

@@ -46,7 +46,6 @@ package tb_align_model_pkg;
     HIT_IN_PROGRESS,
     HIT_TRUNC,
     HIT_ORPHAN,
-    HIT_FULL,
     HIT_KINDS
   } hit_e;
 
@@ -180,12 +179,9 @@ package tb_align_model_pkg;
 
     // Lane assembly
     bit                     in_frame      [    LANES];
-    bit                     dropping      [    LANES];
-    int                     drop_left     [    LANES];
     int                     start_at      [    LANES];
     int                     words_in      [    LANES];
     frame_t                 partial       [    LANES];
-    int                     held_count    [    LANES];
 
     // Counter occurrences since the last drain
     occ_t                   occ           [        $];
@@ -209,12 +205,9 @@ package tb_align_model_pkg;
       prev_tag      = '0;
       events.delete();
       for (int l = 0; l < LANES; l++) begin
-        in_frame[l]   = 0;
-        dropping[l]   = 0;
-        drop_left[l]  = 0;
-        start_at[l]   = 0;
-        words_in[l]   = 0;
-        held_count[l] = 0;
+        in_frame[l] = 0;
+        start_at[l] = 0;
+        words_in[l] = 0;
       end
     endfunction
 
@@ -273,9 +266,7 @@ package tb_align_model_pkg;
 
       // Release events read at an earlier edge
       while (events.size() != 0 && events[0].t0 + int'(READ_AT) <= at) begin
-        align_event done;
-        done = events.pop_front();
-        for (int l = 0; l < LANES; l++) if (done.held[l]) held_count[l]--;
+        events.delete(0);
       end
 
       if (x.marker) marker(at, x.tag, x.bank, x.run_en);
@@ -344,20 +335,10 @@ package tb_align_model_pkg;
           hits[HIT_TRUNC]++;
           note_lane(lane, $sformatf("c=%0d start truncates frame from c=%0d", at, start_at[lane]));
         end
-        in_frame[lane] = 0;
-        dropping[lane] = 0;
-        if (held_count[lane] >= int'(FRAME_SLOTS)) begin
-          dropping[lane]  = 1;
-          drop_left[lane] = FRAME_WORDS - 1;
-          add_occ(LCNT_STRAY, lane, at);
-          hits[HIT_FULL]++;
-          note_lane(lane, $sformatf("c=%0d start finds storage full", at));
-        end else begin
-          in_frame[lane]   = 1;
-          start_at[lane]   = at;
-          words_in[lane]   = 1;
-          partial[lane][0] = data;
-        end
+        in_frame[lane]   = 1;
+        start_at[lane]   = at;
+        words_in[lane]   = 1;
+        partial[lane][0] = data;
       end else if (in_frame[lane]) begin
         partial[lane][words_in[lane]] = data;
         words_in[lane]++;
@@ -365,9 +346,6 @@ package tb_align_model_pkg;
           in_frame[lane] = 0;
           trailer(at, lane);
         end
-      end else if (dropping[lane]) begin
-        drop_left[lane]--;
-        if (drop_left[lane] == 0) dropping[lane] = 0;
       end else begin
         add_occ(LCNT_STRAY, lane, at);
         hits[HIT_ORPHAN]++;
@@ -423,7 +401,6 @@ package tb_align_model_pkg;
       end else if (!match.held[lane]) begin
         match.held[lane]  = 1'b1;
         match.frame[lane] = frame;
-        held_count[lane]++;
         hits[HIT_HELD]++;
         note_lane(lane, $sformatf("%s held for T=%0d", head, match.t0));
 

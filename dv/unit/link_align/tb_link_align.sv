@@ -353,10 +353,9 @@ module tb_link_align;
       model.hits[HIT_EARLY] - hits_before[HIT_EARLY],
       model.hits[HIT_DUPLICATE] - hits_before[HIT_DUPLICATE],
       model.hits[HIT_IN_PROGRESS] - hits_before[HIT_IN_PROGRESS]);
-    $display("  words: %0d truncations, %0d orphans, %0d starts with storage full",
+    $display("  words: %0d truncations, %0d orphans",
              model.hits[HIT_TRUNC] - hits_before[HIT_TRUNC],
-             model.hits[HIT_ORPHAN] - hits_before[HIT_ORPHAN],
-             model.hits[HIT_FULL] - hits_before[HIT_FULL]);
+             model.hits[HIT_ORPHAN] - hits_before[HIT_ORPHAN]);
     expect_all_good = 0;
   endtask
 
