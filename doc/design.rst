@@ -123,13 +123,18 @@ with every event. Widths come from ``gv_pkg``.
 
 The MARKER_DROP, MARKER_IDLE and TAG_SEQ pulses of a marker are present at T+1,
 the ABSENT, CRC, TAG and SKEW pulses of event E at T+26, and the STRAY and TRUNC
-pulses two edges after the word that caused them. With markers at least 8 clocks
-apart a start never finds four frames held, so the full-store rule of the
-interface specification (section 5.1) cannot fire. Its logic is kept for a lane
-that breaks the marker spacing.
-``i_evt_bank`` is combinational from gv_model_bank for the tag on
-``i_evt_tag`` and is stored with the event. The increment pulses for STRAY and
-TRUNC are gated by ``i_run_en``.
+pulses two edges after the word that caused them. ``i_evt_bank`` is
+combinational from gv_model_bank for the tag on ``i_evt_tag`` and is stored with
+the event. The increment pulses for STRAY and TRUNC are gated by ``i_run_en``.
+
+Each lane stores frames in four slots. A start word inside a frame takes the
+slot of the frame that it truncates. Any other start word finds at most three
+slots taken. A slot is taken by an event that holds a frame (at least 10 edges
+after its marker), by a verdict that will hold one (at least 9 edges), or for
+one edge after a read releases it (no other event is then older than 18 edges).
+With events opened at least 8 clocks apart, no more than three events fit those
+ages, so the new frame always takes a free slot. The align proof shows this for
+any lane traffic (test plan section 4.3).
 
 3.2 gv_unpack, gv_sort
 ----------------------

@@ -242,8 +242,6 @@ edge t at which its eighth valid word (the trailer) is sampled.
 * A valid word with ``i_lane_start`` low extends the frame in progress. When no
   frame is in progress it is an orphan word: it is discarded and STRAY is
   incremented.
-* Each lane stores up to four frames. A frame that starts when all four are held
-  is discarded whole (its words are not orphans) and STRAY is incremented.
 
 5.2 Attribution at the trailer
 ------------------------------
@@ -305,8 +303,9 @@ clocks of skew.
 
 A held frame is released at the read of its event. A frame in progress holds its
 storage until its trailer, or until the next start word truncates it, so a broken
-frame never holds storage for good. A lane with correct traffic and any skew from
-0 to 16 never needs more than four frames at once.
+frame never holds storage for good. Because events open at least 8 clocks apart,
+a lane never stores more than three frames besides the one in progress, whatever
+its traffic, so every start word starts a frame.
 
 Event E's read also presents its tag, its bank (section 13) and the flags of all
 eight lanes. The flags are carried in the decision record (section 12).

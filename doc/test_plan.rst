@@ -276,7 +276,8 @@ align    gv_link_align,  The filling slots of a lane are exactly the frame in   
                          belongs to exactly one event and every held frame is in a
                          held slot. A done slot was released at the last edge. A
                          new frame takes a free slot. A held frame never outlives
-                         its event. The full-store rule never applies.
+                         its event. A start word with no frame in progress finds at
+                         most three of the four slots taken (section 4.3).
 apb      gv_csr,         A refused access returns zero in PRDATA, writes no           full size
          gv_csr_decode   register, clears no counter and sends no table request, spy
                          command or swap command (a swap refusal sets only CODE).
@@ -299,19 +300,20 @@ latency.prove    k-induction, depth 3 (yices)            UNKNOWN   113 s     no
 latency.reduced  PDR                                     TIMEOUT   1800 s    no
 rules.prove      k-induction, depth 3 (boolector)        PASS      76 s      yes
 menu.prove       k-induction, depth 24 (yices)           PASS      267 s     yes
-align.prove      PDR                                     TIMEOUT   3000 s    no
-align.bmc        bounded, depth 40 (yices)               PASS      181 s     yes
+align.prove      k-induction, depth 4 (yices)            PASS      10 s      yes
+align.cover      cover, depth 40 (yices)                 PASS      13 s      yes
 apb.prove        k-induction, depth 8 (yices)            PASS      18 s      yes
 apb.cover        cover, depth 12 (yices)                 PASS      16 s      yes
 ===============  ======================================  ========  ========  ===
 
 The cover tasks reach the cases that the proofs are about (a commit meeting a
 cancel or a run disable, DRAIN after a cancel, each refusal code, a drop meeting
-a beat-2 handshake, a stall in mid-record, refusals of every kind and served
-table reads), so no proof holds only because its assumptions exclude the case.
-``make formal`` takes about 13 minutes at the load above. ``make formal-all``
-adds latency.prove, latency.reduced and align.prove, which are left out of CI
-because they do not finish within its budget or do not pass (section 5).
+a beat-2 handshake, a stall in mid-record, refusals of every kind, served
+table reads and a start word that finds three frame slots taken), so no proof
+holds only because its assumptions exclude the case. ``make formal`` takes 3 to
+13 minutes, depending on the load. ``make formal-all`` adds latency.prove and
+latency.reduced, which are left out of CI because they do not finish within its
+budget or do not pass (section 7).
 
 4.2 Harness abstractions
 ------------------------
@@ -337,34 +339,46 @@ that each proof is over every value those parts could produce.
   gv_final and gv_menu at least eight apart. The swap harness holds at most four
   events in flight and decides them in marker order.
 * The align proof drives lane 0 with any words, valid bits and start bits, and
-  markers with any tags at any edge, since the unit itself drops markers closer
-  than 8 clocks. The other seven lanes are idle.
+  markers, RUN_EN and reset at any edge, since the unit itself drops markers
+  closer than 8 clocks. The other seven lanes are idle. A lane reads only the
+  event entries, which no lane drives, and the lanes differ only in their lane
+  number, so lane 0 stands for every lane.
 
 The proofs by induction carry auxiliary assertions that tie the unit's pointers,
 counts and stored words to the harness's own bookkeeping. They are checked as
 properties too.
 
-4.3 The full-store rule
------------------------
+4.3 The frame store bound
+-------------------------
 
-The full-store rule of interface section 5.1 (a start word that finds four
-frames stored) is believed unreachable. A lane's slots are taken by frames held
-for open events, by the frame in progress, by a frame awaiting a verdict that
-will hold it, and for one edge by a slot released at a read. A held frame needs
-its start in its event's window and eight words, so it is held from T+9 at the
-earliest, and it is released at the read at T+25. With markers at least 8
-clocks apart, at most three events hold frames when a start word finds no frame
-in progress, one of them being released, and a frame awaiting a discard verdict
-counts as free. A start word in mid-frame reuses the slot of the frame that it
-truncates.
+Each lane stores frames in four slots. A slot is taken by the frame in
+progress, by a frame awaiting its verdict, by a frame held for an event, and for
+one edge after a read releases it. A start word in mid-frame reuses the slot of
+the frame that it truncates, and a frame awaiting a discard verdict leaves its
+slot free for a start word at the verdict edge. The align.prove task shows that
+a start word with no frame in progress finds at most three slots taken, so a
+free slot is always found. It assumes nothing of the lane traffic, and the
+markers are limited only by the unit's own 8-clock spacing rule. Interface
+section 5.1 therefore has no rule for a full store, and the RTL has no logic
+for one.
 
-The align.bmc task shows that the rule does not apply, and that every slot
-property of the align job holds, in the first 39 edges after reset for any
-traffic on lane 0 and any markers. These edges include four events open at once
-and the release of the first event's frame. A cover search for a start word
-that meets four stored frames found none within 56 edges. The unbounded
-align.prove task (PDR) did not finish within its time-out of 50 minutes, so the
-rule is not proved unreachable and stays in the specification and the RTL.
+The induction closes at depth 3 with the auxiliary assertions below, which
+follow the argument of the design notes (section 3.1).
+
+* Valid events sit in the ring from the oldest to the newest, each at least 8
+  edges older than the next, and the marker spacing count matches the age of
+  the newest event.
+* The open, last and read flags of an event and the age order match its age.
+* An event opened no later than the start of the frame in progress is older
+  than the frame's word count.
+* A verdict that holds a frame names one event, of age 9 or more, that holds no
+  frame yet. An event that holds a frame is of age 10 or more.
+* At most one slot is done, and while one is, no event is older than 18.
+
+With four slots the bound of three is tight, since align.cover reaches a start
+word that finds three slots taken (at step 26). With FRAME_SLOTS set to 3 in a
+copy of the package, the bounded check fails at the same step on the store
+bound, so the harness can see a full store.
 
 4.4 Simulation of the same properties
 -------------------------------------
@@ -391,8 +405,8 @@ rules       ``gv_final`` a_rule_settled, a_rule_count, a_rule_window,
 menu        ``gv_menu`` a_pend_overflow, a_pend_underflow, a_pend_age,
             a_hold_length, and the menu testbench's cut model
 align       ``gv_lane_rx`` a_fill_count, a_fill_slots, a_fill_owned,
-            a_done_once, a_alloc_free, a_reuse_fill, a_held_owned,
-            a_held_once, a_held_alive
+            a_done_once, a_store_room, a_alloc_free, a_reuse_fill,
+            a_held_owned, a_held_once, a_held_alive
 apb         ``gv_csr`` a_rdata_zero, a_read_err_is_slverr,
             a_refused_writes_nothing, a_refused_keeps_state,
             a_swap_refuse_with_cmd, and the csr testbench's refusal checks
@@ -716,14 +730,11 @@ gv_cover_menu                     ``c_score_ge_pass``, ``_fail``, ``c_score_lt_p
 Every part of the block is built and has unit and top-level tests. The checks
 below are not run by any target.
 
-* The full-store rule of the alignment (interface section 5.1). No test
-  reaches it, and section 4.3 gives the reasons it is believed unreachable,
-  which are shown for the first 39 edges after reset only.
-* An unbounded proof of the latency line at LATENCY_MAX 255 and of the lane
-  frame stores. The induction of latency.prove fails on
+* An unbounded proof of the latency line at LATENCY_MAX 255. The induction of
+  latency.prove fails on
   states that its auxiliary assertions should exclude, and the cause has not
-  been found. latency.reduced and align.prove (PDR) did not finish within their
-  time-outs, so ``make formal-all`` fails on all three. The latency line is
+  been found. latency.reduced (PDR) did not finish within its
+  time-out, so ``make formal-all`` fails on both. The latency line is
   checked in simulation by the top-level tests, at LATENCY 57 and 255 among
   others.
 * A top-level test on the synthesized netlist (section 5.1).
