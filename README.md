@@ -9,10 +9,11 @@ applies prescales, vetoes and the accept mask, and places every decision exactly
 LATENCY clocks after its marker. The block is written in SystemVerilog for one
 533 MHz clock on ASAP7.
 
-The ports, registers and behaviour are specified in `doc/interface.rst`. The
-unit partition and cycle plan are in `doc/design.rst`, the review findings in
-`doc/design_review.rst` and the tests in `doc/test_plan.rst`. Software sees the
-block through `sw/include/gv_regs.h`.
+The ports, registers and behaviour are specified in the interface
+specification. The unit partition and cycle plan are in the design notes, the
+review findings in the design review record and the tests in the test plan. The
+four documents are in `doc/`. Software sees the block through the C register
+header `sw/include/gv_regs.h`.
 
 ## Block diagram
 
@@ -214,7 +215,7 @@ The builds have these cells per unit, each with the units below it, as
   `gv_swap`, the own logic of `gv_link_align` and `gv_pair` as a whole are not
   laid out (see Layout), and no path between units is timed after routing.
 - No top-level test has been run on the synthesized 8-lane netlist. Verilator
-  needed 20 to 32 kB per cell on unit netlists (29 to 45 GB predicted for the
+  needed 20 to 32 kB per cell on unit netlists (21 to 33 GB predicted for the
   block), so `make gls` runs unit netlists under their own testbenches. The whole
   8-lane netlist is checked only by the reset from x in Icarus. The pair, feat, tree,
   csr, rate and swap netlists are not run (too large, or their testbenches
