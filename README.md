@@ -167,6 +167,7 @@ The figures below were measured by the make target named with each.
 | Cells, area and macros, 8-lane build | | 1,041,482 cells, 232,704 um2, 110 macros; 1 h 45 min and 3.0 GB peak for synthesis on a shared machine | `make synth` |
 | Netlist simulation, synthesized units | the netlist passes one top-level test and leaves reset from x with every control output known | The netlists of final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1. Ten unit netlists and the whole 8-lane netlist of `make synth` (1,041,372 cells; Icarus build 11 min and 10.3 GB, run 2.4 min and 3.6 GB) leave reset from x in Icarus with their control outputs known. No top-level test has been run on a netlist | `make gls` |
 | `gv_score` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +530.4 ps at WC and +965.4 ps at BC, hold +32.1 ps at BC and +65.5 ps at WC, TNS 0, 0 DRC violations; 8,504 cells with taps and clock tree, 1,044.4 um2, 47.2 % utilization, 26,398 um of wire; 1 h 42 min and 3.35 GB peak on 4 threads of a heavily loaded machine | `make pnr UNIT=gv_score` |
+| `gv_pair_mass` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +163.5 ps at WC and +791.6 ps at BC, hold +31.2 ps at BC and +65.5 ps at WC, TNS 0, 0 DRC violations; 9,609 cells with taps and clock tree, 1,100.8 um2, 40.4 % utilization, 26,923 um of wire; 1 h 04 min and 4.44 GB peak on 6 threads of a heavily loaded machine | `make pnr UNIT=gv_pair_mass` |
 
 Both builds were synthesized with levels 3 and 4 of the lane tables in macros.
 The 32-lane netlist was made before a SWAP_CTRL write took its wait state, so
@@ -210,7 +211,7 @@ The builds have these cells per unit, each with the units below it, as
   The 32-lane timing is of the netlist before the registered swap arm refusal,
   whose worst setup path (+111.4 ps) ran from `i_evt_marker` to
   `o_apb_pslverr`.
-- Layout has been run for `gv_score` alone (`make pnr UNIT=gv_score`). No
+- Layout has been run for `gv_score` and `gv_pair_mass` alone (`make pnr UNIT=<unit>`). No
   other unit and no full `make pnr` has been run, so the release check of routed
   timing and DRC is not met for the block. `gv_menu`, `gv_model_bank` with
   `gv_swap`, the own logic of `gv_link_align` and `gv_pair` as a whole are not
