@@ -147,15 +147,14 @@ mutants:
 # a few minutes, and make formal-all adds the long ones. Any status other than
 # PASS fails the target, and make formal-all goes on to the next task first.
 FORMAL_DIR  := $(BUILD_DIR)/formal
-FORMAL_CI   := swap.prove swap.cover apb.prove apb.cover rules.prove readout.prove readout.cover menu.prove align.bmc
-FORMAL_LONG := latency.prove latency.reduced align.prove
+FORMAL_CI   := swap.prove swap.cover apb.prove apb.cover rules.prove latency.prove readout.prove readout.cover menu.prove align.bmc
+FORMAL_LONG := align.prove
 SBY         := sby
 
 # Package constants reduced for a job, as NAME=VALUE
 FORMAL_PKG_readout := DAQ_RECORDS=4 DAQ_COUNT_W=3
 FORMAL_PKG_swap    := LATENCY_MAX=31 TAG_W=4
 FORMAL_PKG_rules   := RULE_W_MAX=16 N_RULES=2
-FORMAL_PKG_latency.reduced := LATENCY_MAX=95
 
 formal: $(addprefix formal-job-,$(FORMAL_CI))
 

@@ -9,7 +9,8 @@ module gv_final_latency_formal
   input logic i_rst_n,
   input logic i_event,
   input logic i_symbol,
-  input logic i_track
+  input logic i_track,
+  input logic i_quiet
 );
 
   localparam int unsigned WAIT_MAX = LATENCY_MAX - FINAL_AT;
@@ -27,8 +28,9 @@ module gv_final_latency_formal
   // Events
   // ===========================================================================
 
-  // LATENCY is a run constant, held here for the whole trace. An event reaches
-  // the unit at its edge T+56, at least eight clocks after the one before.
+  // LATENCY is a run constant, held here for the whole trace. An event is
+  // sampled by the unit at its edge T+56, at least eight clocks after the one
+  // before, so its decision is due LATENCY - 56 edges later.
   logic      [LATENCY_W-1:0] latency_r;
   logic      [    GAP_W-1:0] gap_r;
   logic                      push;
@@ -91,32 +93,26 @@ module gv_final_latency_formal
   );
 
   // ===========================================================================
-  // Due edges
+  // Tracked edges
   // ===========================================================================
 
-  // Bit k is an event that reached the unit k + 1 edges ago. Its record is
-  // sampled one edge after it reaches the unit, at T+56, so its decision is
-  // due LATENCY - 56 edges after that.
-  logic [WAIT_MAX:0] pushed_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pushed_r <= '0;
-    end else begin
-      pushed_r <= {pushed_r[WAIT_MAX-1:0], push};
-    end
-  end
-
-  // One tracked event carries its tag and the accept cut for it
+  // Two free choices are followed to their due edges: one event, with its tag
+  // and the accept cut for it, and one edge at which no event was sampled.
+  // Either can be any edge of the trace, so the decision of every event
+  // leaves at its due edge and no decision leaves at any other.
   localparam int unsigned SLOT_W = $clog2(LINE_DEPTH);
   localparam int unsigned COUNT_W = SLOT_W + 1;
+  localparam int unsigned SUM_W = LATENCY_W + 2;
+  localparam int unsigned SPACING_W = $clog2(MARKER_SPACING);
 
+  logic [LATENCY_W-1:0] wait_edges;
   logic                 tracked_r;
   logic [    TAG_W-1:0] tracked_tag_r;
   logic                 tracked_accept_r;
   logic [LATENCY_W-1:0] tracked_wait_r;
   logic [   SLOT_W-1:0] tracked_slot_r;
-  logic [LATENCY_W-1:0] wait_edges;
+  logic                 quiet_r;
+  logic [LATENCY_W-1:0] quiet_wait_r;
 
   assign wait_edges = latency_r - LATENCY_W'(FINAL_AT);
 
@@ -137,69 +133,71 @@ module gv_final_latency_formal
     end
   end
 
+  // A reset edge samples no event, and may be chosen too
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !quiet_r) begin
+      quiet_r      <= i_quiet && !push;
+      quiet_wait_r <= wait_edges;
+    end else begin
+      if (quiet_wait_r == '0) quiet_r <= 1'b0;
+      quiet_wait_r <= quiet_wait_r - 1'b1;
+    end
+  end
+
   // ===========================================================================
   // Invariants for the induction
   // ===========================================================================
 
-  // Edges since each line entry was written, and the entries waiting
-  logic [LINE_DEPTH-1:0][LATENCY_W-1:0] slot_age_r;
-  logic [   COUNT_W-1:0]                waiting;
+  // Each entry's edges left to its due edge, the entries written after it
+  // and whether it is held
+  logic [LINE_DEPTH-1:0][LATENCY_W-1:0] remaining;
+  logic [LINE_DEPTH-1:0][   SLOT_W-1:0] newer;
   logic [LINE_DEPTH-1:0]                in_line;
-  logic [LINE_DEPTH-1:0][   SLOT_W-1:0] position;
-
-  always_ff @(posedge i_clk) begin
-    for (int j = 0; j < LINE_DEPTH; j++) begin
-      slot_age_r[j] <= (push && (u_dut.line_wr_r == SLOT_W'(j))) ? '0 : slot_age_r[j] + 1'b1;
-    end
-  end
 
   always_comb begin
-    waiting = '0;
-    for (int k = 0; k < WAIT_MAX; k++) begin
-      if ((LATENCY_W'(k) < wait_edges) && pushed_r[k]) waiting = waiting + 1'b1;
-    end
     for (int j = 0; j < LINE_DEPTH; j++) begin
-      position[j] = SLOT_W'(j) - u_dut.line_rd_r;
-      in_line[j]  = COUNT_W'(position[j]) < u_dut.line_count_r;
+      remaining[j] = u_dut.line_due_r[j] - u_dut.now_r;
+      newer[j]     = u_dut.line_wr_r - 1'b1 - SLOT_W'(j);
+      in_line[j]   = COUNT_W'(newer[j]) < u_dut.line_count_r;
     end
   end
 
+  // Every held entry is placed by its own wait and the entries written after
+  // it, with no count of the events in flight, because matching a count
+  // against a set of entries needs a pigeonhole argument that the solver does
+  // not finish. An entry that k events have followed waits at least 8k edges
+  // less than a new one would, less the edges that the next event must still
+  // wait. The bound also limits the occupancy, and it is kept apart from the
+  // read pointer so that a pop leaves it unchanged.
   always_comb begin
     if (!first_r && i_rst_n) begin
-      assert (u_dut.line_count_r == waiting);
       assert (SLOT_W'(u_dut.line_wr_r - u_dut.line_rd_r) == SLOT_W'(u_dut.line_count_r));
+      assert (u_dut.line_count_r <= COUNT_W'(LINE_HOLD));
+
       for (int j = 0; j < LINE_DEPTH; j++) begin
         if (in_line[j]) begin
-          assert (slot_age_r[j] < wait_edges);
-          assert (pushed_r[slot_age_r[j]]);
-          assert (LATENCY_W'(u_dut.line_due_r[j] - u_dut.now_r) == wait_edges - 1'b1 - slot_age_r[j]);
-          if (in_line[SLOT_W'(j+1)] && (position[SLOT_W'(j+1)] != '0)) begin
-            assert (slot_age_r[SLOT_W'(j+1)] < slot_age_r[j]);
+          assert (remaining[j] < wait_edges);
+          assert (SUM_W'(remaining[j]) + (SUM_W'(newer[j]) + 1'b1 << SPACING_W) <=
+                  SUM_W'(wait_edges) + SUM_W'(gap_r));
+          if (newer[j] != '0) begin
+            assert (SUM_W'(remaining[(j+1)%LINE_DEPTH]) >=
+                    SUM_W'(remaining[j]) + SUM_W'(MARKER_SPACING));
           end
+          if (quiet_r) assert (remaining[j] != quiet_wait_r - 1'b1);
         end
       end
-
-      // Events at least eight edges apart
-      for (int k = 0; k < WAIT_MAX; k++) begin
-        for (int d = 1; d < MARKER_SPACING; d++) begin
-          if (k + d <= WAIT_MAX) assert (!(pushed_r[k] && pushed_r[k+d]));
-        end
-        if ((k < MARKER_SPACING - 1) && pushed_r[k])
-          assert (gap_r == GAP_W'(MARKER_SPACING - 1 - k));
-      end
-      if (pushed_r[MARKER_SPACING-2:0] == '0) assert (gap_r == '0);
 
       // The tracked event in the line
       if (tracked_r) begin
         assert (tracked_wait_r <= wait_edges);
-        assert (pushed_r[wait_edges-tracked_wait_r]);
         if (tracked_wait_r != '0) begin
           assert (in_line[tracked_slot_r]);
-          assert (slot_age_r[tracked_slot_r] == wait_edges - tracked_wait_r);
+          assert (remaining[tracked_slot_r] == tracked_wait_r - 1'b1);
           assert (u_dut.line_tag_r[tracked_slot_r] == tracked_tag_r);
           assert (u_dut.line_accept_r[tracked_slot_r] == tracked_accept_r);
         end
       end
+      if (quiet_r) assert (quiet_wait_r <= wait_edges);
     end
   end
 
@@ -215,14 +213,15 @@ module gv_final_latency_formal
 
     if (!first_r && i_rst_n) begin
       // Exactly at the due edge, and at no other
-      assert (dec_valid == pushed_r[wait_edges]);
-      if (!dec_valid) assert (!dec_accept && (dec_tag == '0));
       if (tracked_r && (tracked_wait_r == '0)) begin
         assert (dec_valid && (dec_tag == tracked_tag_r) && (dec_accept == tracked_accept_r));
       end
+      if (quiet_r && (quiet_wait_r == '0)) assert (!dec_valid);
+      if (!dec_valid) assert (!dec_accept && (dec_tag == '0));
 
-      // The line never fills
-      assert (u_dut.line_count_r <= COUNT_W'(LINE_HOLD));
+      // The line never fills, and holds no more than the interface allows
+      assert (SUM_W'(u_dut.line_count_r) <=
+              (SUM_W'(wait_edges) + SUM_W'(MARKER_SPACING - 1) >> SPACING_W) + 1'b1);
       if (u_dut.line_push && !u_dut.line_pop) assert (u_dut.line_count_r < COUNT_W'(LINE_DEPTH));
     end
   end

@@ -4,17 +4,14 @@
 
 [tasks]
 prove
-reduced
 
 [options]
-prove: mode prove
-prove: depth 3
-reduced: mode prove
+mode prove
+depth 1
 timeout 1800
 
 [engines]
-prove: smtbmc yices
-reduced: abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang --top gv_final_latency_formal gv_pkg.sv gv_final.sv gv_final_latency_formal.sv
@@ -25,6 +22,5 @@ opt_clean
 
 [files]
 prove: ../../../build/formal/latency/prove_pkg/gv_pkg.sv
-reduced: ../../../build/formal/latency/reduced_pkg/gv_pkg.sv
 ../../../rtl/gv_final.sv
 gv_final_latency_formal.sv
