@@ -154,7 +154,6 @@ SBY         := sby
 # Package constants reduced for a job, as NAME=VALUE
 FORMAL_PKG_readout := DAQ_RECORDS=4 DAQ_COUNT_W=3
 FORMAL_PKG_swap    := LATENCY_MAX=31 TAG_W=4
-FORMAL_PKG_rules   := RULE_W_MAX=16 N_RULES=2
 
 formal: $(addprefix formal-job-,$(FORMAL_CI))
 

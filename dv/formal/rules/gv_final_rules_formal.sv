@@ -5,7 +5,7 @@
 module gv_final_rules_formal
   import gv_pkg::*;
 #(
-  parameter int unsigned WINDOW_MAX = 16
+  parameter int unsigned WINDOW_MAX = RULE_W_MAX
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -23,17 +23,6 @@ module gv_final_rules_formal
   always_ff @(posedge i_clk) begin
     first_r <= 1'b0;
   end
-
-  // Accepts among the first length bits of a history
-  function automatic logic [COUNT_W-1:0] ones_below(input logic [RULE_W_MAX-1:0] bits,
-                                                    input int unsigned length);
-    logic [COUNT_W-1:0] total;
-    total = '0;
-    for (int k = 0; k < WINDOW_MAX; k++) begin
-      if ((k < length) && bits[k]) total = total + 1'b1;
-    end
-    return total;
-  endfunction
 
   // ===========================================================================
   // Events
@@ -124,11 +113,38 @@ module gv_final_rules_formal
     end
   end
 
+  // Entry k is the number of accepts among the first k bits of the history.
+  // It is kept as a register that shifts with the history and is tied to the
+  // history bit by bit below, because the induction cannot finish when it
+  // has to match two long chains of additions offset by one bit.
+  logic [RULE_W_MAX:0][COUNT_W-1:0] below_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k <= RULE_W_MAX; k++) below_r[k] <= COUNT_W'(k);
+    end else if (push) begin
+      below_r[0] <= '0;
+      for (int k = 1; k <= RULE_W_MAX; k++) begin
+        below_r[k] <= COUNT_W'(accept) + (restart ? COUNT_W'(k - 1) : below_r[k-1]);
+      end
+    end
+  end
+
   // ===========================================================================
   // Properties
   // ===========================================================================
 
-  always @(posedge i_clk) begin
+  logic [N_RULES-1:0][COUNT_W-1:0] window_count;
+  logic [N_RULES-1:0][COUNT_W-1:0] shifted_count;
+
+  always_comb begin
+    for (int r = 0; r < N_RULES; r++) begin
+      window_count[r]  = below_r[rule_r[r].window-1'b1];
+      shifted_count[r] = below_r[rule_r[r].window] - COUNT_W'(history_r[0]);
+    end
+  end
+
+  always_comb begin
     if (first_r) assume (!i_rst_n);
     for (int r = 0; r < N_RULES; r++) begin
       assume ((rule_r[r].window >= 1) && (rule_r[r].window <= COUNT_W'(WINDOW_MAX)));
@@ -138,30 +154,37 @@ module gv_final_rules_formal
       assert (u_dut.history_r == history_r);
       assert (u_dut.restart_r == restart_r);
 
+      // The reference counts are those of the history
+      assert (below_r[0] == '0);
+      for (int k = 0; k < RULE_W_MAX; k++) begin
+        assert (below_r[k+1] == below_r[k] + COUNT_W'(history_r[k]));
+      end
+
       for (int r = 0; r < N_RULES; r++) begin
         // The running count at each event is the accepts among the last W - 1
         if (push && !restart) begin
-          assert (u_dut.rule_count_r[r] == ones_below(history_r, rule_r[r].window - 1));
+          assert (u_dut.rule_count_r[r] == window_count[r]);
         end
 
         // No window of W events holds more than N accepts
-        if (push && rule_r[r].enable) begin
-          assert (32'(ones_below(restart ? '1 : history_r, rule_r[r].window - 1)) + 32'(accept) <=
-                  32'(rule_r[r].max_accepts) || !accept);
+        if (push && rule_r[r].enable && accept) begin
+          assert (32'(restart ? rule_r[r].window - 1'b1 : window_count[r]) + 1 <=
+                  32'(rule_r[r].max_accepts));
         end
 
-        // The count between events, one step at a time
+        // The count between events, one step at a time. Until the step the
+        // count is that of the history before its newest bit.
         if (!restart_r && !u_dut.rule_shift_r && !u_dut.rule_step_r) begin
-          assert (u_dut.rule_count_r[r] == ones_below(history_r, rule_r[r].window - 1));
+          assert (u_dut.rule_count_r[r] == window_count[r]);
         end
         if (!restart_r && (u_dut.rule_shift_r || u_dut.rule_step_r)) begin
-          assert (u_dut.rule_count_r[r] == ones_below(history_r >> 1, rule_r[r].window - 1));
+          assert (u_dut.rule_count_r[r] == shifted_count[r]);
         end
         if (!restart_r && u_dut.rule_step_r) begin
-          assert (u_dut.rule_enter_r == history_r[0]);
-          assert (u_dut.rule_leave_r[r] == history_r[rule_r[r].window-1]);
+          assert (u_dut.rule_leave_r[r] == history_r[rule_r[r].window-1'b1]);
         end
       end
+      if (!restart_r && u_dut.rule_step_r) assert (u_dut.rule_enter_r == history_r[0]);
       if (u_dut.rule_shift_r) assert (!u_dut.rule_step_r && (gap_r == GAP_W'(MARKER_SPACING - 1)));
       if (u_dut.rule_step_r) assert (gap_r == GAP_W'(MARKER_SPACING - 2));
     end

@@ -7,14 +7,14 @@ prove
 
 [options]
 mode prove
-depth 3
+depth 1
 timeout 1800
 
 [engines]
-smtbmc boolector
+smtbmc bitwuzla
 
 [script]
-read_slang --top gv_final_rules_formal gv_pkg.sv gv_final.sv gv_final_rules_formal.sv
+read_slang --unroll-limit 20000 --top gv_final_rules_formal gv_pkg.sv gv_final.sv gv_final_rules_formal.sv
 prep -top gv_final_rules_formal
 flatten
 cutpoint w:u_dut.candidate
