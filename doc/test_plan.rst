@@ -226,7 +226,7 @@ runs the rate counters (``rate_min``) and the refusals of the spy window and
 SPY_CTRL without the spy buffer (``spy_min``).
 
 4. Formal proofs
-=========
+================
 
 ``make formal`` runs SymbiYosys proofs of the units whose correctness is an
 invariant. Each job has a small harness in ``dv/formal/<job>`` that instantiates
@@ -259,12 +259,12 @@ swap     gv_swap         Each event's bank from its own tag. Commit on the secon
                          DRAIN against the banks of the events in flight. ARMED
                          and the armed tag. One outcome per SWAP_CTRL command, with
                          the refusal code in the order of priority.
-latency  gv_final        Every decision exactly LATENCY - 56 edges after its record   full size, and LATENCY_MAX 95
-                         and at no other edge, with its own tag and accept. The line  in the reduced task
-                         never holds more than ceil((LATENCY - 56) / 8) + 1
-                         decisions.
-rules    gv_final        Each rule's count at every event equals the accepts among    2 rules and W from 1 to 16
-                         the last W - 1 decisions, with the events before a run       (N_RULES 2, RULE_W_MAX 16)
+latency  gv_final        Every decision exactly LATENCY - 56 edges after its record,  full size (LATENCY_MAX 255, LATENCY
+                         with its own tag and accept, and no decision at any other    57 to 255)
+                         edge. The line never holds more than
+                         ceil((LATENCY - 56) / 8) + 1 decisions and never fills.
+rules    gv_final        Each rule's count at every event equals the accepts among    full size (4 rules, W from 1 to
+                         the last W - 1 decisions, with the events before a run       256)
                          counted as accepts. No W consecutive events hold more than
                          N accepts. The count at each step between events.
 menu     gv_menu         The pending entry read at each event's score edge holds      full size
@@ -284,34 +284,35 @@ apb      gv_csr,         A refused access returns zero in PRDATA, writes no     
                          refused.
 =======  ==============  ===========================================================  ================================
 
-The results are listed below. Run times were measured on the shared machine
-under a load of 25 to 40 and are a guide only. ``make formal`` runs the tasks
-marked CI, and ``make formal-all`` runs every task.
+The results are listed below. The CI times are those of one run of ``make
+formal`` on the shared machine under a load of about 6 to 15, and the time of
+align.prove is its time-out in an earlier run of ``make formal-all``. They are a
+guide only. ``make formal`` runs the tasks marked CI, and ``make formal-all``
+runs every task.
 
 ===============  ======================================  ========  ========  ===
 Task             Engine and depth                        Result    Time      CI
 ===============  ======================================  ========  ========  ===
-readout.prove    k-induction, depth 4 (yices)            PASS      140 s     yes
-readout.cover    cover, depth 40 (yices)                 PASS      27 s      yes
-swap.prove       PDR                                     PASS      28 s      yes
-swap.cover       cover, depth 40 (yices)                 PASS      15 s      yes
-latency.prove    k-induction, depth 3 (yices)            UNKNOWN   113 s     no
-latency.reduced  PDR                                     TIMEOUT   1800 s    no
-rules.prove      k-induction, depth 3 (boolector)        PASS      76 s      yes
-menu.prove       k-induction, depth 24 (yices)           PASS      267 s     yes
+readout.prove    k-induction, depth 4 (yices)            PASS      21 s      yes
+readout.cover    cover, depth 40 (yices)                 PASS      4 s       yes
+swap.prove       PDR                                     PASS      3 s       yes
+swap.cover       cover, depth 40 (yices)                 PASS      3 s       yes
+latency.prove    k-induction, depth 1 (bitwuzla)         PASS      245 s     yes
+rules.prove      k-induction, depth 1 (bitwuzla)         PASS      129 s     yes
+menu.prove       k-induction, depth 24 (yices)           PASS      38 s      yes
 align.prove      PDR                                     TIMEOUT   3000 s    no
-align.bmc        bounded, depth 40 (yices)               PASS      181 s     yes
-apb.prove        k-induction, depth 8 (yices)            PASS      18 s      yes
-apb.cover        cover, depth 12 (yices)                 PASS      16 s      yes
+align.bmc        bounded, depth 40 (yices)               PASS      28 s      yes
+apb.prove        k-induction, depth 8 (yices)            PASS      2 s       yes
+apb.cover        cover, depth 12 (yices)                 PASS      4 s       yes
 ===============  ======================================  ========  ========  ===
 
 The cover tasks reach the cases that the proofs are about (a commit meeting a
 cancel or a run disable, DRAIN after a cancel, each refusal code, a drop meeting
 a beat-2 handshake, a stall in mid-record, refusals of every kind and served
 table reads), so no proof holds only because its assumptions exclude the case.
-``make formal`` takes about 13 minutes at the load above. ``make formal-all``
-adds latency.prove, latency.reduced and align.prove, which are left out of CI
-because they do not finish within its budget or do not pass (section 5).
+``make formal`` took 8 minutes in that run. ``make formal-all`` adds align.prove,
+which is left out of CI because it does not finish within its time-out
+(section 7).
 
 4.2 Harness abstractions
 ------------------------
@@ -326,13 +327,15 @@ that each proof is over every value those parts could produce.
 * The accept bit of the latency proof, the candidate bit of the rules proof and
   the group results of the menu proof are cut to free values. The latency and
   menu proofs follow one tracked event, chosen freely, from its input to its
-  output.
+  output. The latency proof also follows one edge at which no event reached the
+  unit, chosen freely, and shows that no decision leaves LATENCY - 56 edges
+  later.
 * The apb proof reads the rate counters, the event and error counters and the
   spy buffer as black boxes with free outputs. Spy responses arrive two edges
   after their request, table responses two edges after theirs, swap refusals
   come only with a swap command and commits only during a run.
 * LATENCY and the rule registers are run constants and are held for the whole
-  trace. The rule windows of the rules proof are limited to 1 to 16.
+  trace.
 * Records reach the readout at least three clocks apart and events reach
   gv_final and gv_menu at least eight apart. The swap harness holds at most four
   events in flight and decides them in marker order.
@@ -342,7 +345,20 @@ that each proof is over every value those parts could produce.
 
 The proofs by induction carry auxiliary assertions that tie the unit's pointers,
 counts and stored words to the harness's own bookkeeping. They are checked as
-properties too.
+properties too. In the latency proof the write pointer less the read pointer
+is the count, and every held entry that k later events have followed obeys the
+following:
+
+* Its wait to its due edge is less than LATENCY - 56.
+* It waits at least 8 edges longer than the entry ahead of it.
+* Its wait is at most LATENCY - 56 - 8(k + 1), plus the edges that the next
+  event must still wait after the last one. This also bounds the count.
+
+None of them counts the events in flight, because matching such a count against
+the held entries needs a pigeonhole argument that the solvers do not finish.
+The rules proof keeps the number of accepts among the first k history bits as a
+register for every k, tied to the history one bit at a time, so that no step
+compares two long chains of additions.
 
 4.3 The full-store rule
 -----------------------
@@ -397,7 +413,7 @@ apb         ``gv_csr`` a_rdata_zero, a_read_err_is_slverr,
             a_refused_writes_nothing, a_refused_keeps_state,
             a_swap_refuse_with_cmd, and the csr testbench's refusal checks
 ==========  ===================================================================
-=======
+
 5. Netlist simulation
 =====================
 
@@ -719,13 +735,8 @@ below are not run by any target.
 * The full-store rule of the alignment (interface section 5.1). No test
   reaches it, and section 4.3 gives the reasons it is believed unreachable,
   which are shown for the first 39 edges after reset only.
-* An unbounded proof of the latency line at LATENCY_MAX 255 and of the lane
-  frame stores. The induction of latency.prove fails on
-  states that its auxiliary assertions should exclude, and the cause has not
-  been found. latency.reduced and align.prove (PDR) did not finish within their
-  time-outs, so ``make formal-all`` fails on all three. The latency line is
-  checked in simulation by the top-level tests, at LATENCY 57 and 255 among
-  others.
+* An unbounded proof of the lane frame stores. align.prove (PDR) did not finish
+  within its time-out, so ``make formal-all`` fails on it.
 * A top-level test on the synthesized netlist (section 5.1).
 * The mutant rows M77, M78 and M79 of the RAM wrappers, which survive the RAM
   unit test on the macro models. Each is believed to be equivalent (a sink

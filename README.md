@@ -83,8 +83,8 @@ The per-commit check is `make ci`, which runs `make lint`, `make coverage`,
 | `make coverage` | The tests of `make test` with Verilator line, toggle and cover-point coverage, merged, with each RTL file's figures. It fails on a test failure, on a cover point with no hit and on a file under 90% of its lines whose unreached lines are not listed with a reason (`dv/coverage/exclusions.txt`) |
 | `make elab` | Yosys `read_slang` of both builds, failing on any latch, combinational loop, undriven or multiply driven net, and on any path through logic from an event or lane input to an output port |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt`, each found by its text and applied to a copy |
-| `make formal` | SymbiYosys proofs of the swap, the APB refusals, the readout FIFO, the menu pending queue, the trigger rule counts and, for 39 edges, the lane frame stores (`dv/formal`, test plan section 4) |
-| `make formal-all` | The proofs of `make formal`, the latency line proofs and the unbounded lane frame store proof (outside CI) |
+| `make formal` | SymbiYosys proofs of the swap, the APB refusals, the readout FIFO, the menu pending queue, the trigger rule counts, the latency line and, for 39 edges, the lane frame stores (`dv/formal`, test plan section 4) |
+| `make formal-all` | The proofs of `make formal` and the unbounded lane frame store proof (outside CI) |
 | `make test-full` | The 200,000-event physics run (outside CI) |
 | `make mass` | The mass-squared codes of the pairwise unit against NumPy float64 over more than a million pairs (outside CI) |
 | `make agreement` | Accept bits of top-level runs against an onnxruntime float64 evaluation over 110,500 events (outside CI; `make test` runs 5,100) |
@@ -156,7 +156,7 @@ The figures below were measured by the make target named with each.
 | Fixed-point accept against a float64 evaluation | at least 99.8% of events | 110,500 of 110,500 events agree (100.000%) over eight ensembles, no disagreement | `make agreement` |
 | Line and branch coverage | at least 90% of the RTL's lines and branches, every exclusion with a reason | 924 of 958 points (96.5%), every RTL file at 100% of its reachable points, 34 points excluded (constant functions evaluated only at elaboration, and the mass segment guard that the index cannot reach); toggle 166,534 of 168,376 bits (98.9%) | `make coverage` |
 | Cover points | every point of the test plan hit | 117 of 117 hit | `make coverage` |
-| Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 9 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue and rule counts (2 rules, W up to 16) proved unbounded, lane frame stores for 39 edges. The latency line is not proved | `make formal` |
+| Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 10 tasks of `make formal` pass in 8 minutes on the shared machine: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue, rule counts (4 rules, W up to 256, 129 s) and latency line (LATENCY_MAX 255, LATENCY 57 to 255, 245 s) proved unbounded, lane frame stores for 39 edges | `make formal` |
 | Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 88 rows: 75 killed, 8 proved equivalent with eqy, 2 waived, 3 surviving (the RAM wrapper rows, outside CI) | `make mutants` |
 | Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | +111.4 ps, from `i_evt_marker` through the swap arm refusal to `o_apb_pslverr`, a path that the registered refusal has since removed; next +434.4 ps from `i_rst_n` to `o_apb_prdata`; register to register +488.7 ps (`gv_sort` to the pT product of `gv_pair_mass`) | `make synth` |
 | Fast-corner hold slack, 32-lane build, before placement | not negative | -2.3 ps, TNS -2,112.8 ps on 928 endpoints, the data pins of the spy input RAM macros; +2.6 ps at the slow corner | `make synth` |
@@ -227,12 +227,8 @@ The builds have these cells per unit, each with the units below it, as
   believed unreachable with markers at least 8 clocks apart, and `make formal`
   shows that it does not apply in the first 39 edges after reset, but no
   unbounded proof has finished, so the rule stays.
-- The latency line has no formal proof. At full size the induction of
-  `latency.prove` fails on states that its auxiliary assertions should exclude,
-  and the cause is not found. The PDR proof with LATENCY_MAX 95 and the
-  unbounded proof of the lane frame stores did not finish within their
-  time-outs, so `make formal-all` fails. The trigger rules are proved with 2
-  rules and windows up to 16 only.
+- The unbounded proof of the lane frame stores (`align.prove`) did not finish
+  within its time-out, so `make formal-all` fails.
 - Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, because
   the interface specification (section 16) makes them low while reset is low.
   These paths are timed before placement, and the reset buffer tree will take
