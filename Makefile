@@ -43,7 +43,7 @@ MASS_SEED  := 11
 MASS_PAIRS := 1800000
 MASS_MIN   := 1000000
 
-.PHONY: all ci lint check-tables lint-units test coverage test-full agreement mass mutants formal formal-all elab synth pnr gls format format-check clean check-top check-files
+.PHONY: all ci lint check-tables lint-units test coverage test-full agreement mass mutants formal elab synth pnr gls format format-check clean check-top check-files
 
 all: ci
 
@@ -143,24 +143,17 @@ mutants:
 # =============================================================================
 
 # Each proof is a SymbiYosys task, named <job>.<task> after its directory under
-# dv/formal and its task in <job>.sby. make formal runs the tasks that finish in
-# a few minutes, and make formal-all adds the long ones. Any status other than
-# PASS fails the target, and make formal-all goes on to the next task first.
+# dv/formal and its task in <job>.sby. Any status other than PASS fails the
+# target.
 FORMAL_DIR  := $(BUILD_DIR)/formal
-FORMAL_CI   := swap.prove swap.cover apb.prove apb.cover rules.prove readout.prove readout.cover menu.prove align.prove align.cover
-FORMAL_LONG := latency.prove latency.reduced
+FORMAL_JOBS := swap.prove swap.cover apb.prove apb.cover rules.prove latency.prove readout.prove readout.cover menu.prove align.prove align.cover
 SBY         := sby
 
 # Package constants reduced for a job, as NAME=VALUE
 FORMAL_PKG_readout := DAQ_RECORDS=4 DAQ_COUNT_W=3
 FORMAL_PKG_swap    := LATENCY_MAX=31 TAG_W=4
-FORMAL_PKG_rules   := RULE_W_MAX=16 N_RULES=2
-FORMAL_PKG_latency.reduced := LATENCY_MAX=95
 
-formal: $(addprefix formal-job-,$(FORMAL_CI))
-
-formal-all:
-	$(MAKE) -k --no-print-directory $(addprefix formal-job-,$(FORMAL_CI) $(FORMAL_LONG))
+formal: $(addprefix formal-job-,$(FORMAL_JOBS))
 
 formal-job-%:
 	@job=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \

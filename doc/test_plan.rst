@@ -344,12 +344,12 @@ swap     gv_swap         Each event's bank from its own tag. Commit on the secon
                          DRAIN against the banks of the events in flight. ARMED
                          and the armed tag. One outcome per SWAP_CTRL command, with
                          the refusal code in the order of priority.
-latency  gv_final        Every decision exactly LATENCY - 56 edges after its record   full size, and LATENCY_MAX 95
-                         and at no other edge, with its own tag and accept. The line  in the reduced task
-                         never holds more than ceil((LATENCY - 56) / 8) + 1
-                         decisions.
-rules    gv_final        Each rule's count at every event equals the accepts among    2 rules and W from 1 to 16
-                         the last W - 1 decisions, with the events before a run       (N_RULES 2, RULE_W_MAX 16)
+latency  gv_final        Every decision exactly LATENCY - 56 edges after its record,  full size (LATENCY_MAX 255, LATENCY
+                         with its own tag and accept, and no decision at any other    57 to 255)
+                         edge. The line never holds more than
+                         ceil((LATENCY - 56) / 8) + 1 decisions and never fills.
+rules    gv_final        Each rule's count at every event equals the accepts among    full size (4 rules, W from 1 to
+                         the last W - 1 decisions, with the events before a run       256)
                          counted as accepts. No W consecutive events hold more than
                          N accepts. The count at each step between events.
 menu     gv_menu         The pending entry read at each event's score edge holds      full size
@@ -370,35 +370,33 @@ apb      gv_csr,         A refused access returns zero in PRDATA, writes no     
                          refused.
 =======  ==============  ===========================================================  ================================
 
-The results are listed below. Run times were measured on the shared machine
-under a load of 25 to 40 and are a guide only. ``make formal`` runs the tasks
-marked CI, and ``make formal-all`` runs every task.
+The results are listed below. The times are those of one run of ``make
+formal`` on the shared machine under a load of about 6 to 15, and the two
+alignment tasks were timed in a run of their own. They are a guide only.
+``make formal`` runs every task.
 
 ===============  ======================================  ========  ========  ===
 Task             Engine and depth                        Result    Time      CI
 ===============  ======================================  ========  ========  ===
-readout.prove    k-induction, depth 4 (yices)            PASS      140 s     yes
-readout.cover    cover, depth 40 (yices)                 PASS      27 s      yes
-swap.prove       PDR                                     PASS      28 s      yes
-swap.cover       cover, depth 40 (yices)                 PASS      15 s      yes
-latency.prove    k-induction, depth 3 (yices)            UNKNOWN   113 s     no
-latency.reduced  PDR                                     TIMEOUT   1800 s    no
-rules.prove      k-induction, depth 3 (boolector)        PASS      76 s      yes
-menu.prove       k-induction, depth 24 (yices)           PASS      267 s     yes
+readout.prove    k-induction, depth 4 (yices)            PASS      21 s      yes
+readout.cover    cover, depth 40 (yices)                 PASS      4 s       yes
+swap.prove       PDR                                     PASS      3 s       yes
+swap.cover       cover, depth 40 (yices)                 PASS      3 s       yes
+latency.prove    k-induction, depth 1 (bitwuzla)         PASS      245 s     yes
+rules.prove      k-induction, depth 1 (bitwuzla)         PASS      129 s     yes
+menu.prove       k-induction, depth 24 (yices)           PASS      38 s      yes
+apb.prove        k-induction, depth 8 (yices)            PASS      2 s       yes
+apb.cover        cover, depth 12 (yices)                 PASS      4 s       yes
 align.prove      k-induction, depth 4 (yices)            PASS      10 s      yes
 align.cover      cover, depth 40 (yices)                 PASS      13 s      yes
-apb.prove        k-induction, depth 8 (yices)            PASS      18 s      yes
-apb.cover        cover, depth 12 (yices)                 PASS      16 s      yes
 ===============  ======================================  ========  ========  ===
 
 The cover tasks reach the cases that the proofs are about (a commit meeting a
 cancel or a run disable, DRAIN after a cancel, each refusal code, a drop meeting
 a beat-2 handshake, a stall in mid-record, refusals of every kind, served
 table reads and a start word that finds three frame slots taken), so no proof
-holds only because its assumptions exclude the case. ``make formal`` takes 3 to
-13 minutes, depending on the load. ``make formal-all`` adds latency.prove and
-latency.reduced, which are left out of CI because they do not finish within its
-budget or do not pass (section 7).
+holds only because its assumptions exclude the case. ``make formal`` took 8
+minutes in that run.
 
 4.2 Harness abstractions
 ------------------------
@@ -413,13 +411,15 @@ that each proof is over every value those parts could produce.
 * The accept bit of the latency proof, the candidate bit of the rules proof and
   the group results of the menu proof are cut to free values. The latency and
   menu proofs follow one tracked event, chosen freely, from its input to its
-  output.
+  output. The latency proof also follows one edge at which no event reached the
+  unit, chosen freely, and shows that no decision leaves LATENCY - 56 edges
+  later.
 * The apb proof reads the rate counters, the event and error counters and the
   spy buffer as black boxes with free outputs. Spy responses arrive two edges
   after their request, table responses two edges after theirs, swap refusals
   come only with a swap command and commits only during a run.
 * LATENCY and the rule registers are run constants and are held for the whole
-  trace. The rule windows of the rules proof are limited to 1 to 16.
+  trace.
 * Records reach the readout at least three clocks apart and events reach
   gv_final and gv_menu at least eight apart. The swap harness holds at most four
   events in flight and decides them in marker order.
@@ -431,7 +431,20 @@ that each proof is over every value those parts could produce.
 
 The proofs by induction carry auxiliary assertions that tie the unit's pointers,
 counts and stored words to the harness's own bookkeeping. They are checked as
-properties too.
+properties too. In the latency proof the write pointer less the read pointer
+is the count, and every held entry that k later events have followed obeys the
+following:
+
+* Its wait to its due edge is less than LATENCY - 56.
+* It waits at least 8 edges longer than the entry ahead of it.
+* Its wait is at most LATENCY - 56 - 8(k + 1), plus the edges that the next
+  event must still wait after the last one. This also bounds the count.
+
+None of them counts the events in flight, because matching such a count against
+the held entries needs a pigeonhole argument that the solvers do not finish.
+The rules proof keeps the number of accepts among the first k history bits as a
+register for every k, tied to the history one bit at a time, so that no step
+compares two long chains of additions.
 
 4.3 The frame store bound
 -------------------------
@@ -821,13 +834,6 @@ gv_cover_menu                     ``c_score_ge_pass``, ``_fail``, ``c_score_lt_p
 Every part of the block is built and has unit and top-level tests. The checks
 below are not run by any target.
 
-* An unbounded proof of the latency line at LATENCY_MAX 255. The induction of
-  latency.prove fails on
-  states that its auxiliary assertions should exclude, and the cause has not
-  been found. latency.reduced (PDR) did not finish within its
-  time-out, so ``make formal-all`` fails on both. The latency line is
-  checked in simulation by the top-level tests, at LATENCY 57 and 255 among
-  others.
 * A top-level test on the synthesized netlist (section 5.1).
 * An unbounded proof for the RAM wrapper mutant rows M77 and M79. Their
   miters in ``make mutants`` compare the original and the mutated wrapper for
