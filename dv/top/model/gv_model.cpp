@@ -267,9 +267,16 @@ void Model::incrementLane(int lane, int counter) {
   if (range.hi != 0xFFFFFFFF) ++range.hi;
 }
 
-// STRAY and TRUNC count only while the run is enabled. Which edge's RUN_EN
-// gates them is left open, so near a RUN_EN change either outcome is allowed.
-void Model::countStray(uint64_t edge, int lane, int counter) {
+// STRAY and TRUNC count only while the run is enabled, as RUN_EN stands
+// before any write at the edge of the word. An orphan or truncating word
+// is that word itself, so its count is exact. A frame under rule 2 runs
+// from its start to its trailer, and near a RUN_EN change either outcome
+// is allowed for it.
+void Model::countStray(uint64_t edge, int lane, int counter, bool exact) {
+  if (exact) {
+    if (run_en_) incrementLane(lane, counter);
+    return;
+  }
   while (!stray_log_.empty() && stray_log_.front().edge + kStrayGuard < edge) stray_log_.pop_front();
   CounterRange& range = lane_cnt_[lane][counter];
   if (run_en_changed_ && edge <= run_en_change_edge_ + kStrayGuard) {
@@ -285,16 +292,16 @@ void Model::laneWord(uint64_t edge, int lane, bool start, uint64_t data) {
   Frame& frame = frame_[lane];
 
   if (start) {
-    if (frame.active) countStray(edge, lane, kCntTrunc);
+    if (frame.active) countStray(edge, lane, kCntTrunc, true);
     frame = Frame();
     frame.active = true;
     frame.start = edge;
     if (heldFrames(lane) >= kFrameSlots) {
       frame.discard = true;
-      countStray(edge, lane, kCntStray);
+      countStray(edge, lane, kCntStray, true);
     }
   } else if (!frame.active) {
-    countStray(edge, lane, kCntStray);
+    countStray(edge, lane, kCntStray, true);
     return;
   }
 
@@ -339,7 +346,7 @@ void Model::attribute(uint64_t edge, int lane, const Frame& frame) {
   if (target == nullptr) {
     for (auto& e : events_in_flight_)
       if (is_open(e) && in_window(e)) e.flags[lane].tag = true;
-    countStray(edge, lane, kCntStray);
+    countStray(edge, lane, kCntStray, false);
     return;
   }
 
@@ -376,9 +383,12 @@ void Model::endEdge(uint64_t edge) {
     events_in_flight_.pop_front();
   }
 
-  while (!decisions_.empty() && decisions_.front().edge == edge) {
-    if (decisions_.front().accept) ++accepts_;
-    decisions_.pop_front();
+  // A decision stays in the list through its own edge, because STATUS.BUSY
+  // held at that edge is still 1 for a write completing there
+  while (!decisions_.empty() && decisions_.front().edge < edge) decisions_.pop_front();
+  for (const auto& decision : decisions_) {
+    if (decision.edge != edge) break;
+    if (decision.accept) ++accepts_;
     last_activity_edge_ = edge;
   }
 
@@ -459,8 +469,7 @@ bool Model::isRunConstant(uint32_t addr) const {
 HostResult Model::hostRead(uint64_t edge, uint32_t addr) {
   HostResult result;
   if (addr & 3) {
-    result.err_known = false;
-    result.check_mask = 0;
+    result.err = true;
     return result;
   }
   if (addr >= kTableBase && addr <= kTableEnd) {

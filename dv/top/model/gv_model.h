@@ -326,7 +326,7 @@ class Model {
   void     attribute(uint64_t edge, int lane, const Frame& frame);
   void     readEvent(OpenEvent& event, uint64_t edge);
   int      heldFrames(int lane) const;
-  void     countStray(uint64_t edge, int lane, int counter);
+  void     countStray(uint64_t edge, int lane, int counter, bool exact);
   void     incrementLane(int lane, int counter);
   HostResult registerRead(uint64_t edge, uint32_t addr);
   HostResult registerWrite(uint64_t edge, uint32_t addr, uint32_t data);
