@@ -8,6 +8,7 @@
 #include <cinttypes>
 #include <cstdint>
 #include <cstdio>
+#include <functional>
 #include <string>
 
 #include "lanes.h"
@@ -59,8 +60,12 @@ class DaqSink {
   DaqMode  mode() const { return mode_; }
   const DaqStats& stats() const { return stats_; }
 
+  // A scripted ready replaces the mode while it is set
+  void setScript(std::function<bool()> script) { script_ = std::move(script); }
+
   // Ready for the coming edge
   bool ready() {
+    if (script_) return script_();
     switch (mode_) {
       case DaqMode::kAlways: return true;
       case DaqMode::kRandom: return (random_.bits() & 1) != 0;
@@ -169,6 +174,7 @@ class DaqSink {
   bool     open_      = true;
   int      hold_      = 0;
   int      beat_      = 0;
+  std::function<bool()> script_;
 };
 
 }  // namespace gvtb

@@ -539,6 +539,16 @@ class Bench {
   }
 
   const std::deque<std::pair<uint64_t, uint16_t>>& scheduledMarkers() const { return markers_; }
+
+  // Scripted stimulus beside the traffic generator, markers kept in edge order
+  void addMarker(uint64_t edge, uint16_t tag) {
+    if (edge <= edge_) fail("stimulus error: scripted marker in the past");
+    auto place = markers_.begin();
+    while (place != markers_.end() && place->first < edge) ++place;
+    if (place != markers_.end() && place->first == edge) fail("stimulus error: two markers at one edge");
+    markers_.insert(place, {edge, tag});
+  }
+  LaneDriver& lane(int l) { return lanes_[l]; }
   void setResultHook(std::function<void(const gv::EventResult&)> hook) { result_hook_ = std::move(hook); }
   const RuleChecker& ruleChecker() const { return rule_check_; }
 
@@ -1082,6 +1092,7 @@ int testRunConstants(Bench& bench) {
 #include "tb_rules.h"
 #include "tb_swap.h"
 #include "tests_readout.h"
+#include "tb_edge.h"
 
 // =============================================================================
 // Main
@@ -1169,7 +1180,8 @@ int main(int argc, char** argv) {
     testRate(bench);
   } else if (o.test == "spy") {
     testSpy(bench);
-  } else if (gvtb::runSwapTest(bench, argc, argv) || gvtb::runRuleTest(bench, argc, argv)) {
+  } else if (gvtb::runSwapTest(bench, argc, argv) || gvtb::runRuleTest(bench, argc, argv) ||
+             gvtb::runEdgeTest(bench, argc, argv)) {
   } else {
     std::printf("unknown test \"%s\"\nTEST FAILED\n", o.test.c_str());
     return 1;

@@ -1,0 +1,1322 @@
+// =============================================================================
+// tb_edge.h : boundary and meeting-request tests of the top-level testbench
+// =============================================================================
+
+#ifndef GV_TB_EDGE_H
+#define GV_TB_EDGE_H
+
+#include <cinttypes>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <string>
+#include <vector>
+
+namespace gvtb {
+
+// =============================================================================
+// Scripted frames
+// =============================================================================
+
+// One lane frame of a scripted event. Offsets count from the marker edge.
+struct FramePlan {
+  int      start      = 0;
+  int      words      = gv::kFrameWords;  // fewer leaves the frame in progress
+  int      gap_word   = 1;                // word that the idle clocks precede
+  int      gaps       = 0;
+  bool     start_bit  = true;
+  bool     corrupt    = false;
+  int      lane_field = -1;               // -1 sends the lane's own number
+  uint16_t tag        = 0;
+};
+
+class EdgeScript {
+ public:
+  EdgeScript(Bench& bench, uint64_t seed) : bench_(bench), random_(seed) {}
+
+  Random& random() { return random_; }
+
+  uint64_t object(int slot) {
+    const int type = gv::slotType(slot);
+    const bool present = random_.chance(0.7);
+    const int word_type = random_.chance(0.05) ? random_.range(0, 7) : type;
+    const uint16_t pt = uint16_t(random_.chance(0.1) ? random_.range(0, 15) : random_.range(0, 3000));
+    return gv::objectWord(present, word_type, pt, random_.range(-1500, 1500), uint16_t(random_.range(0, 4095)),
+                          uint32_t(random_.bits() & 0xFFFFF));
+  }
+
+  // Frame of lane for the marker at edge, queued behind the lane's earlier items
+  void frame(uint64_t marker, int lane, const FramePlan& plan) {
+    uint64_t words[gv::kFrameWords];
+    for (int w = 0; w < gv::kObjWords; ++w) words[w] = object(gv::kObjWords * lane + w);
+    const int field = plan.lane_field < 0 ? lane : plan.lane_field;
+    words[gv::kObjWords] = gv::trailerWord(plan.tag, field, 0);
+    words[gv::kObjWords] = gv::trailerWord(plan.tag, field, gv::frameCrc(words));
+    if (plan.corrupt) words[random_.range(0, gv::kObjWords)] ^= 1ull << random_.range(0, 63);
+    const int64_t first = int64_t(marker) + plan.start;
+    if (first <= int64_t(bench_.edge())) bench_.fail("stimulus error: scripted frame starts in the past");
+    for (int w = 0; w < plan.words; ++w) {
+      LaneItem item;
+      item.earliest = w == 0 ? first : -1;
+      item.start = w == 0 && plan.start_bit;
+      item.gap = w == plan.gap_word ? plan.gaps : 0;
+      item.data = words[w];
+      bench_.lane(lane).push(item);
+    }
+  }
+
+  // Single word with the start bit low at edge
+  void orphan(int lane, uint64_t edge) {
+    LaneItem item;
+    item.earliest = int64_t(edge);
+    item.data = random_.bits() & ~(1ull << 63);
+    bench_.lane(lane).push(item);
+  }
+
+  // Marker with a good frame on every lane at the given skews
+  void event(uint64_t marker, uint16_t tag, const int* skew) {
+    bench_.addMarker(marker, tag);
+    for (int l = 0; l < gv::kLanes; ++l) {
+      FramePlan plan;
+      plan.start = skew[l];
+      plan.tag = tag;
+      frame(marker, l, plan);
+    }
+  }
+
+ private:
+  Bench& bench_;
+  Random random_;
+};
+
+// =============================================================================
+// Timed accesses and literal checks
+// =============================================================================
+
+// Transfer whose access phase completes at edge
+ApbOp accessAt(Bench& bench, const ApbOp& op, uint64_t edge) {
+  const uint64_t waits = (op.write && op.addr == gv::kRegSwapCtrl) ? 1 : 0;
+  while (!bench.apbIdle()) bench.tick();
+  if (edge < bench.edge() + 1 + waits) bench.fail("stimulus error: completing edge already passed");
+  while (bench.edge() + 1 + waits < edge) bench.tick();
+  const ApbOp done = bench.transfer(op);
+  if (done.edge != edge) bench.fail("stimulus error: timed transfer completed at another edge");
+  return done;
+}
+
+ApbOp readAtEdge(Bench& bench, uint32_t addr, uint64_t edge) {
+  ApbOp op;
+  op.addr = addr;
+  return accessAt(bench, op, edge);
+}
+
+ApbOp writeAtEdge(Bench& bench, uint32_t addr, uint32_t data, uint64_t edge) {
+  ApbOp op;
+  op.write = true;
+  op.addr = addr;
+  op.data = data;
+  return accessAt(bench, op, edge);
+}
+
+// Values stated by the datasheet, checked apart from the model
+void expectRefused(Bench& bench, const ApbOp& op, bool refused, const char* what) {
+  if (op.err != refused) {
+    char text[200];
+    std::snprintf(text, sizeof text, "%s: %s of 0x%05x at edge %" PRIu64 " %s, the datasheet has it %s", what,
+                  op.write ? "write" : "read", op.addr, op.edge, op.err ? "refused" : "accepted",
+                  refused ? "refused" : "accepted");
+    bench.fail(text);
+  }
+}
+
+// In a collecting test every literal mismatch is printed and the test fails
+// at its end, so that one run reports every boundary
+struct LiteralChecks {
+  bool collect = false;
+  int  misses  = 0;
+};
+LiteralChecks literal_checks;
+
+void expectField(Bench& bench, const ApbOp& op, uint32_t mask, uint32_t value, const char* what) {
+  if (op.err || (op.rdata & mask) != value) {
+    char text[200];
+    std::snprintf(text, sizeof text, "%s: read of 0x%05x at edge %" PRIu64 " gave 0x%08x (PSLVERR %d), bits 0x%08x "
+                  "should be 0x%08x",
+                  what, op.addr, op.edge, op.rdata, int(op.err), mask, value);
+    if (!literal_checks.collect) bench.fail(text);
+    std::printf("LITERAL MISMATCH: %s\n", text);
+    ++literal_checks.misses;
+  }
+}
+
+void endCollecting(Bench& bench) {
+  literal_checks.collect = false;
+  if (literal_checks.misses != 0) {
+    char text[96];
+    std::snprintf(text, sizeof text, "%d values differ from the datasheet", literal_checks.misses);
+    bench.fail(text);
+  }
+}
+
+void expectCount(Bench& bench, uint32_t addr, uint32_t value, const char* what) {
+  const ApbOp op = bench.read(addr);
+  expectField(bench, op, 0xFFFFFFFF, value, what);
+}
+
+void quiet(Bench& bench) {
+  waitIdle(bench);
+  bench.run(gv::kQuietEdges + 4);
+}
+
+// Both banks loaded with one ensemble, bank 1 active
+Ensemble loadBothBanks(Bench& bench, int latency) {
+  resetFor(bench, 4);
+  const Ensemble ensemble = requireEnsemble(bench, bench.options().ensemble);
+  loadTables(bench, ensemble);
+  bench.write(gv::kRegBankSel, 1);
+  loadTables(bench, ensemble);
+  configure(bench, 1, latency, ensemble.veto_mask, ensemble.accept_mask);
+  return ensemble;
+}
+
+const int kSpreadSkew[gv::kLanes] = {0, 2, 4, 6, 8, 10, 12, 14};
+
+// =============================================================================
+// LATENCY changed between runs, STATUS.BUSY at its two ends
+// =============================================================================
+
+// Each run changes LATENCY, at the decision edge of the last event (refused,
+// BUSY is still 1 there) or at the edge after it (taken), with a marker at
+// the taking edge while the run is off. The next run starts at once.
+int testEdgeLatency(Bench& bench) {
+  bench.setTrafficConfig(physicsTraffic());
+  bench.setMaxCycles(3000000);
+  const int latencies[] = {255, 57, 255, 58, 200, 57, 64, 255, 57};
+  const int runs = int(sizeof latencies / sizeof latencies[0]);
+  loadBothBanks(bench, latencies[0]);
+  Traffic& traffic = bench.traffic();
+  uint32_t idle_markers = 0;
+
+  for (int k = 0; k < runs; ++k) {
+    const int latency = latencies[k];
+    const bool even = k % 2 == 0;
+
+    // Run start and the first marker, STATUS read at the marker edge or the one after
+    const ApbOp enable = bench.write(gv::kRegCtrl, 1);
+    const uint64_t first = enable.edge + (even ? 3 : 1);
+    traffic.start(first, 24 + 3 * k);
+    const ApbOp status = readAtEdge(bench, gv::kRegStatus, even ? first : first + 1);
+    expectField(bench, status, 0x03, even ? 0x01 : 0x03, "STATUS at the first marker of a run");
+
+    // Last marker, then the run off
+    bench.waitStimulus();
+    const uint64_t last = bench.model().lastOpenEdge();
+    enableRun(bench, false);
+    const uint64_t decision = last + uint64_t(latency);
+    const int next = latencies[(k + 1) % runs];
+    const uint64_t taken = even ? decision + 2 : decision + 1;
+    bench.addMarker(taken, uint16_t(0xA000 + k));
+
+    if (even) {
+      if (k == 2)
+        expectRefused(bench, writeAtEdge(bench, gv::kRegLatency, uint32_t(next), decision - 2), true,
+                      "LATENCY write two edges before the last decision");
+      expectRefused(bench, writeAtEdge(bench, gv::kRegLatency, uint32_t(next), decision), true,
+                    "LATENCY write at the decision edge of the last event");
+    } else {
+      const ApbOp busy = readAtEdge(bench, gv::kRegStatus, decision - 1);
+      expectField(bench, busy, 0x03, 0x02, "STATUS one edge before the last decision");
+    }
+    ++idle_markers;
+    expectRefused(bench, writeAtEdge(bench, gv::kRegLatency, uint32_t(next), taken), false,
+                  "LATENCY write at the first edge after the last decision");
+    const ApbOp after = bench.read(gv::kRegStatus);
+    expectField(bench, after, 0x23, 0x00, "STATUS after the last decision");
+    expectCount(bench, gv::kRegLatency, uint32_t(next), "LATENCY after its write");
+    std::printf("run %d: LATENCY %d, last marker %" PRIu64 ", decision %" PRIu64 ", LATENCY %d taken at %" PRIu64 "\n",
+                k, latency, last, decision, next, taken);
+  }
+
+  quiet(bench);
+  expectCount(bench, gv::kRegMarkerIdle, idle_markers, "MARKER_IDLE");
+  compareCounters(bench);
+  printStats(bench);
+  requireDecisions(bench);
+  const Stats& s = bench.stats();
+  if (s.latency_min != gv::kNaturalLatency || s.latency_max != 255) bench.fail("coverage: LATENCY 57 or 255 not seen");
+  return 0;
+}
+
+// =============================================================================
+// STATUS bits at the edges of an event and a run
+// =============================================================================
+
+// One event per run. STATUS is read at the marker edge plus 0 to 3 and at the
+// decision edge minus 1 to plus 1, against the values the datasheet gives.
+int testEdgeStatus(Bench& bench) {
+  bench.setMaxCycles(2000000);
+  loadBothBanks(bench, 60);
+  EdgeScript script(bench, bench.options().seed);
+  uint16_t tag = 0x7000;
+  // The reads one edge after the marker come last, so that a fault in the
+  // event-opened bit does not hide the others
+  const int offsets[] = {0, 2, 3, 0, 2, 3, 1, 1};
+  for (int round = 0; round < 8; ++round) {
+    const int after = offsets[round];
+    const ApbOp enable = bench.write(gv::kRegCtrl, 1);
+    const uint64_t m = enable.edge + 4;
+    script.event(m, tag++, kSpreadSkew);
+    const ApbOp first = readAtEdge(bench, gv::kRegStatus, m + uint64_t(after));
+    const uint32_t open = after >= 1 ? 0x23 : 0x01;
+    expectField(bench, first, 0x23, open, "STATUS RUN_EN, BUSY and event-opened bits after the first marker");
+    script.event(m + 8, tag++, kSpreadSkew);
+    const ApbOp off = writeAtEdge(bench, gv::kRegCtrl, 0, m + 8 + 3);
+    expectField(bench, bench.read(gv::kRegStatus), 0x23, 0x02, "STATUS after the run disable with events in flight");
+    const uint64_t decision = m + 8 + 60;
+    const int place = round % 3 - 1;
+    const ApbOp end = readAtEdge(bench, gv::kRegStatus, decision + uint64_t(int64_t(place)));
+    expectField(bench, end, 0x03, place <= 0 ? 0x02 : 0x00, "STATUS BUSY at the end of the last event");
+    (void)off;
+    waitIdle(bench);
+  }
+  quiet(bench);
+  compareCounters(bench);
+  printStats(bench);
+  requireDecisions(bench);
+  return 0;
+}
+
+// =============================================================================
+// Marker spacing across RUN_EN changes and reset, STRAY and TRUNC at RUN_EN edges
+// =============================================================================
+
+int testEdgeSpacing(Bench& bench) {
+  bench.setMaxCycles(2000000);
+  loadBothBanks(bench, gv::kNaturalLatency);
+  EdgeScript script(bench, bench.options().seed);
+  enableRun(bench, true);
+
+  // Markers at 7 and 8 clocks, drops in a row, and the spacing kept over a
+  // run restart
+  const uint64_t b = bench.edge() + 20;
+  const uint16_t t0 = 0x4000;
+  script.event(b, t0, kSpreadSkew);
+  bench.addMarker(b + 7, 0x1111);
+  script.event(b + 8, uint16_t(t0 + 1), kSpreadSkew);
+  script.event(b + 16, uint16_t(t0 + 2), kSpreadSkew);
+  bench.addMarker(b + 17, 0x2222);
+  bench.addMarker(b + 23, 0x3333);
+  script.event(b + 24, uint16_t(t0 + 3), kSpreadSkew);
+  bench.addMarker(b + 29, 0x4444);
+  bench.addMarker(b + 31, 0x5555);
+  script.event(b + 32, uint16_t(t0 + 0x100), kSpreadSkew);
+  script.event(b + 40, uint16_t(t0 + 0x101), kSpreadSkew);
+  script.event(b + 48, uint16_t(t0 + 0x103), kSpreadSkew);
+  bench.addMarker(b + 53, 0x6666);
+  bench.addMarker(b + 57, 0x7777);
+  script.event(b + 59, uint16_t(t0 + 0x200), kSpreadSkew);
+
+  writeAtEdge(bench, gv::kRegCtrl, 0, b + 26);
+  writeAtEdge(bench, gv::kRegCtrl, 1, b + 28);
+  writeAtEdge(bench, gv::kRegCtrl, 0, b + 50);
+  writeAtEdge(bench, gv::kRegCtrl, 1, b + 58);
+  quiet(bench);
+  expectCount(bench, gv::kRegEvents, 8, "EVENTS after the spacing script");
+  expectCount(bench, gv::kRegMarkerDrop, 5, "MARKER_DROP after the spacing script");
+  expectCount(bench, gv::kRegMarkerIdle, 2, "MARKER_IDLE after the spacing script");
+  expectCount(bench, gv::kRegTagSeq, 1, "TAG_SEQ after the spacing script");
+  expectCount(bench, gv::kRegLastTag, 0x10000u | uint16_t(t0 + 0x200), "LAST_TAG after the spacing script");
+  compareCounters(bench);
+
+  // An event opened one edge before a reset, then a marker five clocks after
+  // it in the first run after the reset
+  const uint64_t r = bench.edge() + 10;
+  bench.addMarker(r, 0x0100);
+  bench.addMarker(r + 3, 0x0200);
+  script.orphan(0, r + 3);
+  script.event(r + 5, 0x0300, kSpreadSkew);
+  script.event(r + 13, 0x0301, kSpreadSkew);
+  while (bench.edge() < r + 1) bench.tick();
+  if (bench.model().eventsCounter() != 9) bench.fail("stimulus error: the marker before the reset opened no event");
+  bench.setResetLow(true);
+  bench.run(2);
+  bench.abandonApb();
+  bench.setResetLow(false);
+  ApbOp enable;
+  enable.write = true;
+  enable.addr = gv::kRegCtrl;
+  enable.data = 1;
+  bench.queue(enable);
+  bench.waitApb();
+  if (bench.edge() != r + 5) bench.fail("stimulus error: the CTRL write after the reset did not complete at r + 4");
+  quiet(bench);
+  expectCount(bench, gv::kRegEvents, 2, "EVENTS after the reset");
+  expectCount(bench, gv::kRegMarkerIdle, 1, "MARKER_IDLE after the reset");
+  expectCount(bench, gv::kRegMarkerDrop, 0, "MARKER_DROP after the reset");
+  expectCount(bench, gv::kRegLaneCnt0 + 4 * gv::kCntStray, 0, "lane 0 STRAY after an orphan at the first edge");
+
+  // Orphans and truncating starts at the edges of RUN_EN writes
+  const uint64_t c = bench.edge() + 10;
+  script.orphan(1, c);
+  script.orphan(2, c + 1);
+  FramePlan partial;
+  partial.start = 0;
+  partial.words = 2;
+  script.frame(c - 3, 5, partial);
+  script.frame(c, 5, partial);
+  script.frame(c + 1, 5, partial);
+  writeAtEdge(bench, gv::kRegCtrl, 0, c);
+  const uint64_t d = c + 6;
+  script.orphan(3, d);
+  script.orphan(4, d + 1);
+  script.frame(d - 3, 6, partial);
+  script.frame(d, 6, partial);
+  script.frame(d + 1, 6, partial);
+  writeAtEdge(bench, gv::kRegCtrl, 1, d);
+  writeAtEdge(bench, gv::kRegCtrl, 0, d + 20);
+  quiet(bench);
+  const uint32_t stray[gv::kLanes] = {0, 1, 0, 0, 1, 0, 0, 0};
+  const uint32_t trunc[gv::kLanes] = {0, 0, 0, 0, 0, 1, 1, 0};
+  for (int l = 0; l < gv::kLanes; ++l) {
+    char what[64];
+    std::snprintf(what, sizeof what, "lane %d STRAY at a RUN_EN edge", l);
+    expectCount(bench, gv::kRegLaneCnt0 + gv::kLaneCntStride * uint32_t(l) + 4 * gv::kCntStray, stray[l], what);
+    std::snprintf(what, sizeof what, "lane %d TRUNC at a RUN_EN edge", l);
+    expectCount(bench, gv::kRegLaneCnt0 + gv::kLaneCntStride * uint32_t(l) + 4 * gv::kCntTrunc, trunc[l], what);
+  }
+  compareCounters(bench);
+  printStats(bench);
+  requireDecisions(bench);
+  return 0;
+}
+
+// =============================================================================
+// Prescale and rule state over run restarts with events in flight
+// =============================================================================
+
+// Expected prescaled bit and accept of the always-firing trigger, from the
+// datasheet's prescale and rule steps, for one prescale per bank and rule 0
+class AlwaysBitModel {
+ public:
+  AlwaysBitModel(Bench& bench, const uint32_t prescale[2], uint32_t window, uint32_t limit)
+      : bench_(bench), window_(window), limit_(limit) {
+    prescale_[0] = prescale[0];
+    prescale_[1] = prescale[1];
+  }
+
+  void step(const gv::EventResult& x, bool run_first) {
+    if (run_first != x.run_first) fail(x, "run start", run_first, x.run_first);
+    if (run_first || (have_bank_ && x.bank != bank_)) count_ = 0;
+    have_bank_ = true;
+    bank_ = x.bank;
+    bool pass = false;
+    const uint32_t p = prescale_[x.bank];
+    if (p != 0) {
+      if (count_ + 1 >= p) {
+        pass = true;
+        count_ = 0;
+      } else {
+        ++count_;
+      }
+    }
+    if (run_first) history_.assign(256, true);
+    uint32_t accepted = 0;
+    for (uint32_t k = 0; k + 1 < window_ && k < history_.size(); ++k)
+      if (history_[history_.size() - 1 - k]) ++accepted;
+    const bool stop = pass && accepted >= limit_;
+    const bool accept = pass && !stop;
+    history_.push_back(accept);
+    while (history_.size() > 256) history_.pop_front();
+    if (((x.prescaled >> kAlwaysBit) & 1) != pass) fail(x, "prescaled bit 63", pass, (x.prescaled >> kAlwaysBit) & 1);
+    if ((x.rule_flags & 1) != uint32_t(stop)) fail(x, "rule 0 flag", stop, x.rule_flags & 1);
+    if (x.accept != accept) fail(x, "accept", accept, x.accept);
+    if (pass) ++passes_;
+    if (stop) ++stops_;
+    ++events_;
+  }
+
+  uint64_t passes() const { return passes_; }
+  uint64_t stops() const { return stops_; }
+  uint64_t events() const { return events_; }
+
+ private:
+  void fail(const gv::EventResult& x, const char* what, uint64_t expected, uint64_t seen) {
+    char text[200];
+    std::snprintf(text, sizeof text, "model against the prescale and rule steps: event %u tag 0x%04x bank %d %s "
+                  "expected %" PRIu64 " model %" PRIu64,
+                  x.number, x.tag, x.bank, what, expected, seen);
+    bench_.fail(text);
+  }
+
+  Bench&           bench_;
+  uint32_t         prescale_[2] = {};
+  uint32_t         window_ = 1;
+  uint32_t         limit_ = 0;
+  uint32_t         count_ = 0;
+  bool             have_bank_ = false;
+  int              bank_ = 0;
+  std::deque<bool> history_;
+  uint64_t         passes_ = 0, stops_ = 0, events_ = 0;
+};
+
+// The always-firing trigger and its prescale in both banks, accept mask and rule 0
+void alwaysBitSetup(Bench& bench, const Ensemble& first, const Ensemble& second, const uint32_t prescale[2],
+                    uint32_t rule) {
+  resetFor(bench, 4);
+  loadTables(bench, second);
+  loadAlwaysTrigger(bench, prescale[1]);
+  bench.write(gv::kRegBankSel, 1);
+  loadTables(bench, first);
+  loadAlwaysTrigger(bench, prescale[0]);
+  configure(bench, 0, gv::kNaturalLatency, 0, 1ull << kAlwaysBit);
+  if (bench.write(gv::kRegRule0, rule).err) bench.fail("stimulus error: rule 0 write refused");
+}
+
+int testEdgeRestart(Bench& bench) {
+  const Options& o = bench.options();
+  bench.setMaxCycles(2000000);
+  const Ensemble ensemble = requireEnsemble(bench, o.ensemble);
+  const uint32_t prescale[2] = {3, 3};
+  alwaysBitSetup(bench, ensemble, ensemble, prescale, ruleWord(5, 2));
+  AlwaysBitModel literal(bench, prescale, 5, 2);
+  std::map<uint16_t, bool> first_of_run;
+  bench.setResultHook([&](const gv::EventResult& x) { literal.step(x, first_of_run.count(x.tag) != 0); });
+  EdgeScript script(bench, o.seed);
+  uint16_t tag = 0x0FF0;
+  auto events = [&](uint64_t from, int count, bool first) {
+    for (int i = 0; i < count; ++i, ++tag) {
+      if (i == 0 && first) first_of_run[tag] = true;
+      script.event(from + 8 * uint64_t(i), tag, kSpreadSkew);
+    }
+  };
+
+  // Run 1, disabled at the marker of its last event and enabled two edges
+  // later with seven of its events in flight
+  enableRun(bench, true);
+  uint64_t b = bench.edge() + 20;
+  events(b, 20, true);
+  writeAtEdge(bench, gv::kRegCtrl, 0, b + 8 * 19);
+  writeAtEdge(bench, gv::kRegCtrl, 1, b + 8 * 19 + 2);
+  if (bench.model().eventsCounter() != 20) bench.fail("stimulus error: the marker at the run disable opened no event");
+
+  // Run 2 starts with a tag out of sequence, which is not flagged
+  tag = uint16_t(tag + 0x55);
+  b = b + 8 * 20;
+  events(b, 17, true);
+
+  // Run 3: disabled between markers and enabled at a marker edge, whose marker
+  // is idle, so the next marker is the first of the run
+  writeAtEdge(bench, gv::kRegCtrl, 0, b + 8 * 16 + 3);
+  const uint64_t idle = b + 8 * 16 + 9;
+  bench.addMarker(idle, tag++);
+  writeAtEdge(bench, gv::kRegCtrl, 1, idle);
+  b = idle + 8;
+  events(b, 25, true);
+
+  // Run 4: enabled again while still enabled (CNT_CLR with RUN_EN 1), which is no run start
+  writeAtEdge(bench, gv::kRegCtrl, 3, b + 8 * 10 + 4);
+  b = b + 8 * 25;
+  events(b, 12, false);
+  bench.waitStimulus();
+  quiet(bench);
+  compareCounters(bench);
+  printStats(bench);
+  requireDecisions(bench);
+  std::printf("always bit: %" PRIu64 " events, %" PRIu64 " prescale passes, %" PRIu64 " stopped by rule 0\n",
+              literal.events(), literal.passes(), literal.stops());
+  if (literal.events() != 20 + 17 + 25 + 12 || literal.stops() == 0) bench.fail("coverage: events or rule stops missing");
+  return 0;
+}
+
+// =============================================================================
+// Counter clear under degraded traffic
+// =============================================================================
+
+// CNT_CLR with RUN_EN 1 clears the counters only: the run goes on, the record
+// event numbers go on, and LAST_TAG stays. The clears fall four edges after a
+// marker, away from the edges at which the datasheet leaves the increment open.
+int testEdgeCntClr(Bench& bench) {
+  const Options& o = bench.options();
+  TrafficConfig config = degradedTraffic(o);
+  config.full_rate = 1.0;
+  config.p_close_marker = 0;
+  bench.setTrafficConfig(config);
+  bench.setMaxCycles(budget(o.events, 16));
+  bringUp(bench, gv::kNaturalLatency, false);
+  bench.write(gv::kRegRule0, ruleWord(9, 5));
+  Traffic& traffic = bench.traffic();
+
+  // Clears under traffic, four edges after a marker, away from the edges at
+  // which the datasheet leaves the lane flag and accept increments open
+  traffic.setNextTag(0x0F01);
+  traffic.start(bench.edge() + 20, o.events);
+  const uint64_t phase = traffic.nextMarker() % 8;
+  const uint32_t lane_reads[] = {gv::kRegLaneCnt0 + 4 * gv::kCntAbsent, gv::kRegLaneCnt0 + 0x20 + 4 * gv::kCntCrc};
+  int clears = 0;
+  while (traffic.running()) {
+    bench.run(uint64_t(300 + bench.traffic().generated() % 97));
+    uint64_t edge = bench.edge() + 3;
+    while (edge % 8 != (phase + 4) % 8) ++edge;
+    const ApbOp op = writeAtEdge(bench, gv::kRegCtrl, 3, edge);
+    if (op.err) bench.fail("CTRL write refused");
+    ++clears;
+    bench.read(gv::kRegCtrl);
+    for (uint32_t addr : lane_reads) bench.read(addr);
+  }
+  bench.waitStimulus();
+  quiet(bench);
+  expectCount(bench, gv::kRegLastTag, 0x10000u | traffic.lastTag(), "LAST_TAG after the clears");
+  std::printf("counter clears under traffic: %d\n", clears);
+  if (clears < 4) bench.fail("coverage: too few clears under traffic");
+  compareCounters(bench);
+  printStats(bench);
+  requireDecisions(bench);
+  return 0;
+}
+
+// =============================================================================
+// Edges at which the lane counters step
+// =============================================================================
+
+// An orphan word, a truncating start and a rule 2 frame, each followed by a
+// STRAY or TRUNC read at the edge of the word (old value) or the edge after
+// it (new value), and ABSENT read at T+27 of an event with a missing frame
+int testEdgeCounterEdges(Bench& bench) {
+  bench.setMaxCycles(2000000);
+  literal_checks.collect = true;
+  loadBothBanks(bench, gv::kNaturalLatency);
+  EdgeScript script(bench, bench.options().seed);
+  enableRun(bench, true);
+  const uint32_t stride = gv::kLaneCntStride;
+  for (int round = 0; round < 4; ++round) {
+    const uint32_t late = uint32_t(round % 2);
+    const uint32_t before = uint32_t(round);
+
+    // Orphan on lane 1
+    uint64_t e = bench.edge() + 10;
+    script.orphan(1, e);
+    expectField(bench, readAtEdge(bench, gv::kRegLaneCnt0 + stride + 4 * gv::kCntStray, e + late), 0xFFFFFFFF,
+                before + late, "lane 1 STRAY after an orphan word");
+
+    // Truncating start on lane 2
+    e = bench.edge() + 10;
+    FramePlan partial;
+    partial.words = 2;
+    script.frame(e - 4, 2, partial);
+    script.frame(e, 2, partial);
+    FramePlan rest;
+    rest.words = 1;
+    rest.start_bit = false;
+    for (int w = 0; w < gv::kFrameWords - 2; ++w) script.frame(e + 2 + uint64_t(w), 2, rest);
+    expectField(bench, readAtEdge(bench, gv::kRegLaneCnt0 + 2 * stride + 4 * gv::kCntTrunc, e + late), 0xFFFFFFFF,
+                before + late, "lane 2 TRUNC after a truncating start");
+
+    // Rule 2 frame on lane 3, tag of no open event, trailer at e + 7
+    e = bench.edge() + 10;
+    FramePlan stray;
+    stray.tag = 0x5A5A;
+    script.frame(e, 3, stray);
+    expectField(bench, readAtEdge(bench, gv::kRegLaneCnt0 + 3 * stride + 4 * gv::kCntStray, e + 7 + late),
+                0xFFFFFFFF, before + late, "lane 3 STRAY after a frame with an unknown tag");
+
+    // Event with no frame on lane 4: ABSENT is read at T+27
+    e = bench.edge() + 10;
+    bench.addMarker(e, uint16_t(0x6000 + round));
+    for (int l = 0; l < gv::kLanes; ++l) {
+      if (l == 4) continue;
+      FramePlan p;
+      p.tag = uint16_t(0x6000 + round);
+      p.start = kSpreadSkew[l];
+      script.frame(e, l, p);
+    }
+    expectField(bench, readAtEdge(bench, gv::kRegLaneCnt0 + 4 * stride + 4 * gv::kCntAbsent, e + 27), 0xFFFFFFFF,
+                uint32_t(round + 1), "lane 4 ABSENT at T+27");
+    quiet(bench);
+  }
+
+  // EVENTS, MARKER_DROP and MARKER_IDLE read at the marker edge (old value)
+  // and the edge after it (new value)
+  for (int round = 0; round < 2; ++round) {
+    const uint32_t late = uint32_t(round);
+    const uint32_t events = bench.model().eventsCounter();
+    uint64_t e = bench.edge() + 10;
+    script.event(e, uint16_t(0x6100 + round), kSpreadSkew);
+    expectField(bench, readAtEdge(bench, gv::kRegEvents, e + late), 0xFFFFFFFF, events + late,
+                "EVENTS after a marker that opens an event");
+    const uint32_t drops = bench.model().markerDrops();
+    bench.addMarker(e + 4, 0x7777);
+    expectField(bench, readAtEdge(bench, gv::kRegMarkerDrop, e + 4 + late), 0xFFFFFFFF, drops + late,
+                "MARKER_DROP after a close marker");
+    quiet(bench);
+    enableRun(bench, false);
+    const uint32_t idles = bench.model().markerIdles();
+    e = bench.edge() + 10;
+    bench.addMarker(e, 0x7778);
+    expectField(bench, readAtEdge(bench, gv::kRegMarkerIdle, e + late), 0xFFFFFFFF, idles + late,
+                "MARKER_IDLE after a marker with the run off");
+    enableRun(bench, true);
+  }
+
+  // A clear at the edge of an isolated marker: the clear wins
+  const uint64_t m = bench.edge() + 10;
+  script.event(m, 0x6200, kSpreadSkew);
+  bench.addMarker(m + 3, 0x7777);
+  writeAtEdge(bench, gv::kRegCtrl, 3, m);
+  quiet(bench);
+  expectCount(bench, gv::kRegEvents, 0, "EVENTS cleared at the marker edge");
+  expectCount(bench, gv::kRegMarkerDrop, 1, "MARKER_DROP after the clear");
+  expectCount(bench, gv::kRegLastTag, 0x16200, "LAST_TAG after the clear");
+  endCollecting(bench);
+  compareCounters(bench);
+  printStats(bench);
+  requireDecisions(bench);
+  return 0;
+}
+
+// =============================================================================
+// Attribution at the edges of the window, the trailer limit and the read
+// =============================================================================
+
+struct ExpectFlags {
+  bool     good = true;
+  uint32_t nibble = 0;  // {skew, tag, crc, absent}
+};
+
+int testEdgeAlign(Bench& bench) {
+  const Options& o = bench.options();
+  bench.setMaxCycles(2000000);
+  loadBothBanks(bench, gv::kNaturalLatency);
+  EdgeScript script(bench, o.seed);
+  // Expected flags per tag, one entry per event with that tag, in event order
+  std::map<uint16_t, std::deque<std::array<ExpectFlags, gv::kLanes>>> expect;
+  uint64_t checked = 0;
+  bench.setResultHook([&](const gv::EventResult& x) {
+    const auto found = expect.find(x.tag);
+    if (found == expect.end() || found->second.empty()) return;
+    const std::array<ExpectFlags, gv::kLanes> lanes = found->second.front();
+    found->second.pop_front();
+    for (int l = 0; l < gv::kLanes; ++l) {
+      const ExpectFlags& e = lanes[size_t(l)];
+      if (x.lane_good[l] != e.good || x.flags[l].nibble() != e.nibble) {
+        char text[200];
+        std::snprintf(text, sizeof text, "model against the attribution rules: tag 0x%04x lane %d good %d flags 0x%x, "
+                      "the datasheet gives good %d flags 0x%x",
+                      x.tag, l, int(x.lane_good[l]), x.flags[l].nibble(), int(e.good), e.nibble);
+        bench.fail(text);
+      }
+    }
+    ++checked;
+  });
+  const uint32_t kAbsent = 1, kCrc = 2, kTag = 4, kSkew = 8;
+  auto flags = [](uint32_t nibble) {
+    ExpectFlags e;
+    e.good = nibble == 0;
+    e.nibble = nibble;
+    return e;
+  };
+  enableRun(bench, true);
+
+  for (int round = 0; round < 3; ++round) {
+    const uint16_t base_tag = uint16_t(0x2000 + 0x100 * round);
+
+    // E1: window and trailer limits, an early frame and a truncated one
+    const uint64_t t1 = bench.edge() + 30;
+    const uint16_t tag1 = base_tag;
+    bench.addMarker(t1, tag1);
+    {
+      FramePlan p;
+      p.tag = tag1;
+      p.start = 0;
+      script.frame(t1, 0, p);
+      p.start = 16;
+      script.frame(t1, 1, p);
+      p.gaps = 1;
+      p.gap_word = 7;
+      script.frame(t1, 2, p);
+      p = FramePlan();
+      p.tag = tag1;
+      p.start = -1;
+      script.frame(t1, 3, p);
+      p.start = 17;
+      script.frame(t1, 4, p);
+      p.start = 9;
+      p.gaps = 7;
+      p.gap_word = 1 + round;
+      script.frame(t1, 5, p);
+      p.gaps = 8;
+      script.frame(t1, 6, p);
+      p = FramePlan();
+      p.tag = tag1;
+      p.start = 1;
+      p.words = 3;
+      script.frame(t1, 7, p);
+      p.start = 4;
+      p.words = gv::kFrameWords;
+      script.frame(t1, 7, p);
+    }
+    expect[tag1].push_back({flags(0), flags(0), flags(kSkew), flags(kSkew), flags(kSkew), flags(0), flags(kSkew), flags(0)});
+
+    // E2: CRC, duplicate, wrong lane field, unknown tag, absent, orphans
+    const uint64_t t2 = t1 + 48;
+    const uint16_t tag2 = uint16_t(tag1 + 1);
+    bench.addMarker(t2, tag2);
+    {
+      FramePlan p;
+      p.tag = tag2;
+      p.corrupt = true;
+      script.frame(t2, 0, p);
+      script.frame(t2, 1, p);
+      p.corrupt = false;
+      p.start = 8;
+      script.frame(t2, 0, p);
+      p.start = 0;
+      script.frame(t2, 2, p);
+      p.start = 8 + round;
+      script.frame(t2, 2, p);
+      p.start = 3;
+      p.lane_field = 4;
+      script.frame(t2, 3, p);
+      p.lane_field = -1;
+      p.tag = uint16_t(tag2 + 5);
+      script.frame(t2, 4, p);
+      p.tag = tag2;
+      script.orphan(6, t2 + 2);
+      p.start = 3;
+      script.frame(t2, 6, p);
+      p.start = 16;
+      p.start_bit = false;
+      script.frame(t2, 7, p);
+    }
+    expect[tag2].push_back({flags(0), flags(kCrc), flags(kTag), flags(kTag), flags(kTag), flags(kAbsent), flags(0),
+                           flags(kAbsent)});
+
+    // E3 and E4 eight clocks apart: a late frame of E3 falls under rule 2 for
+    // E4, an early frame of E4 is skew, and E4's tag before E4 opens is unknown
+    const uint64_t t3 = t2 + 48;
+    const uint64_t t4 = t3 + 8;
+    const uint16_t tag3 = uint16_t(tag2 + 1);
+    const uint16_t tag4 = uint16_t(tag3 + 1);
+    bench.addMarker(t3, tag3);
+    bench.addMarker(t4, tag4);
+    {
+      FramePlan p;
+      p.tag = tag3;
+      p.start = 16;
+      p.gaps = 1;
+      p.gap_word = 4;
+      script.frame(t3, 0, p);
+      p = FramePlan();
+      p.tag = tag4;
+      p.start = 17;
+      script.frame(t4, 0, p);
+
+      p = FramePlan();
+      p.tag = tag4;
+      p.start = -6;
+      script.frame(t4, 1, p);
+      p.tag = tag3;
+      p.start = 10;
+      script.frame(t3, 1, p);
+
+      p = FramePlan();
+      p.tag = tag4;
+      p.start = 0;
+      script.frame(t3, 2, p);
+      p.tag = tag3;
+      p.start = 8;
+      script.frame(t3, 2, p);
+      p.tag = tag4;
+      p.start = 8;
+      script.frame(t4, 2, p);
+
+      for (int l = 3; l < gv::kLanes; ++l) {
+        p = FramePlan();
+        p.tag = tag3;
+        p.start = l == 7 ? 16 : l;
+        script.frame(t3, l, p);
+        p.tag = tag4;
+        p.start = l == 7 ? 16 : l;
+        script.frame(t4, l, p);
+      }
+    }
+    expect[tag3].push_back({flags(kSkew), flags(0), flags(kTag), flags(0), flags(0), flags(0), flags(0), flags(0)});
+    expect[tag4].push_back(
+        {flags(kSkew | kTag), flags(kSkew), flags(0), flags(0), flags(0), flags(0), flags(0), flags(0)});
+
+    // E5 and E6 with one tag: the oldest open event takes each frame. A frame
+    // for E6 inside E5's window is a duplicate for E5 and leaves E6 absent.
+    const uint64_t t5 = t4 + 56;
+    const uint64_t t6 = t5 + 8;
+    const uint16_t tag5 = uint16_t(tag4 + 1);
+    bench.addMarker(t5, tag5);
+    bench.addMarker(t6, tag5);
+    {
+      for (int l = 0; l < gv::kLanes; ++l) {
+        FramePlan p;
+        p.tag = tag5;
+        p.start = l == 4 ? 0 : l;
+        script.frame(t5, l, p);
+        p.start = l == 4 ? 0 : 9 + (l % 4);
+        script.frame(t6, l, p);
+      }
+    }
+    std::array<ExpectFlags, gv::kLanes> first5, second5;
+    for (int l = 0; l < gv::kLanes; ++l) {
+      first5[size_t(l)] = flags(l == 4 ? kTag : 0);
+      second5[size_t(l)] = flags(l == 4 ? kAbsent : 0);
+    }
+    expect[tag5].push_back(first5);
+    expect[tag5].push_back(second5);
+    while (bench.edge() < t6 + 80) bench.tick();
+    expect.clear();
+  }
+  quiet(bench);
+  compareCounters(bench);
+  printStats(bench);
+  requireDecisions(bench);
+  std::printf("events checked against the attribution rules: %" PRIu64 "\n", checked);
+  if (checked != 3 * 6) bench.fail("coverage: not every scripted event was checked");
+  return 0;
+}
+
+// =============================================================================
+// Prescale counters and a rule window over swaps, cancels and corrupt tags
+// =============================================================================
+
+int testEdgePrescaleSwap(Bench& bench) {
+  const Options& o = bench.options();
+  bench.setTrafficConfig(physicsTraffic());
+  bench.setMaxCycles(2000000);
+  SwapTest t(bench);
+  const Ensemble first = requireEnsemble(bench, o.ensemble);
+  const Ensemble second = requireEnsemble(bench, o.ensemble2.empty() ? o.ensemble : o.ensemble2);
+  const uint32_t prescale[2] = {3, 4};
+  alwaysBitSetup(bench, first, second, prescale, ruleWord(7, 2));
+  t.planSteady();
+  AlwaysBitModel literal(bench, prescale, 7, 2);
+  bool run_first = true;
+  bench.setResultHook([&](const gv::EventResult& x) {
+    t.checkBank(x);
+    literal.step(x, run_first);
+    run_first = false;
+  });
+  Traffic& traffic = bench.traffic();
+  enableRun(bench, true);
+  t.startTraffic();
+  t.runEvents(23);
+
+  // Swap under traffic, then back, with host accesses at the commit edge: a
+  // refused run-constant write or a STATUS read there, then the edges after
+  for (int s = 0; s < 2; ++s) {
+    const uint16_t tag = uint16_t(traffic.lastTag() + 5 + s);
+    const int old_bank = t.model().bankSel();
+    t.planSwap(tag);
+    t.arm(tag, true);
+    const uint64_t commit = t.markerEdgeOf(uint16_t(tag + 1)) + 1;
+    if (s == 0) {
+      expectRefused(bench, writeAtEdge(bench, gv::kRegBankSel, uint32_t(1 - old_bank), commit), true,
+                    "BANK_SEL write at the commit edge during the run");
+      expectRefused(bench, t.tableAccessAt(commit + 1, false, t.randomWord(), 0), true,
+                    "table read set up at the edge after the commit, while old-bank events drain");
+    } else {
+      expectField(bench, readAtEdge(bench, gv::kRegStatus, commit), 0x1C, 0x18 | (uint32_t(old_bank) << 2),
+                  "STATUS at the commit edge");
+      expectField(bench, readAtEdge(bench, gv::kRegSwapStatus, commit + 2), 0x7, 0x6,
+                  "SWAP_STATUS two edges after the commit");
+    }
+    expectCount(bench, gv::kRegBankSel, uint32_t(1 - old_bank), "BANK_SEL after the commit");
+    t.waitCommit();
+    t.waitDrain();
+    t.runEvents(13);
+  }
+
+  // Cancel at the marker edge of the armed tag: that event alone takes the
+  // new bank, so the counters clear at it and again at the event after it
+  {
+    const uint16_t tag = uint16_t(traffic.lastTag() + 4);
+    t.planSwap(tag);
+    t.plan().extra_new.insert(tag);
+    t.plan().tag = uint16_t(tag ^ 0x8000);
+    t.arm(tag, true);
+    const uint64_t m = t.markerEdgeOf(tag);
+    if (t.writeAt(m + 1, gv::kRegSwapCtrl, t.swapCommand(0, false, true)).err) bench.fail("late cancel refused");
+    t.waitDrain();
+    t.runEvents(11);
+  }
+
+  // One corrupt tag in the new half while armed, then the swap
+  {
+    const uint16_t tag = uint16_t(traffic.lastTag() + 200);
+    const uint16_t corrupt = uint16_t(tag + 9);
+    t.planSwap(tag);
+    t.plan().extra_new.insert(corrupt);
+    t.arm(tag, true);
+    traffic.stop();
+    bench.waitStimulus();
+    uint16_t real = uint16_t(traffic.lastTag() + 1);
+    sendChunk(bench, real, 7);
+    sendChunk(bench, corrupt, 1);
+    real = uint16_t(real + 7);
+    sendChunk(bench, real, int(uint16_t(tag - real)) + 20);
+    t.waitCommit();
+    bench.waitStimulus();
+    t.waitDrain();
+  }
+  t.finish();
+  std::printf("always bit: %" PRIu64 " events, %" PRIu64 " prescale passes, %" PRIu64 " stopped by rule 0\n",
+              literal.events(), literal.passes(), literal.stops());
+  if (literal.stops() == 0) bench.fail("coverage: rule 0 never stopped a candidate");
+  return 0;
+}
+
+// =============================================================================
+// Register map and window refusals under traffic
+// =============================================================================
+
+int testEdgeApbMap(Bench& bench) {
+  const Options& o = bench.options();
+  bench.setTrafficConfig(physicsTraffic());
+  bench.setMaxCycles(budget(o.events, 8) + 600000);
+  bringUp(bench, gv::kNaturalLatency, false);
+  bench.traffic().start(bench.edge() + 20, 1000000);
+  const bool spy = bench.model().config().spy_en;
+
+  // Every word address of the register space, read. Reads are checked by the model.
+  uint32_t served = 0;
+  for (uint32_t addr = 0; addr < 0x1000; addr += 4) {
+    const ApbOp op = bench.read(addr);
+    if (!op.err) ++served;
+  }
+  // 0x000 to 0x01C, masks, rules, 0x040 to 0x04C, DAQ, 0x060 to 0x068, 0x100 to 0x108, lanes, RATE
+  const uint32_t mapped = 8 + 4 + 4 + 4 + 3 + 3 + 3 + gv::kLanes * gv::kLaneCounters + gv::kTriggers;
+  if (served != mapped) {
+    char text[96];
+    std::snprintf(text, sizeof text, "register reads served %u, the register map has %u", served, mapped);
+    bench.fail(text);
+  }
+
+  // Writes to every register that is not plainly writable, all refused
+  // during the run (run constants included)
+  const uint32_t writable[] = {gv::kRegCtrl, gv::kRegSwapCtrl, gv::kRegBoundary, gv::kRegSpyCtrl, gv::kRegDaqWater};
+  for (uint32_t addr = 0; addr < 0x1000; addr += 4) {
+    bool skip = false;
+    for (uint32_t w : writable) skip = skip || addr == w;
+    if (skip) continue;
+    const ApbOp op = bench.write(addr, uint32_t(addr * 0x9E3779B9u));
+    expectRefused(bench, op, true, "write of a read-only, unmapped or run-constant register during a run");
+  }
+
+  // Misaligned accesses, strobes, reads with PSTRB 0 and the unmapped ranges
+  const uint32_t misaligned[] = {0x001, 0x002, 0x003, 0x00D, 0x041, 0x403, gv::kTableBase + 2,
+                                 gv::kSpyBase + 1};
+  for (uint32_t addr : misaligned) {
+    expectRefused(bench, bench.read(addr), true, "misaligned read");
+    if (addr != gv::kRegSwapCtrl + 1) expectRefused(bench, bench.write(addr, 0x12345678), true, "misaligned write");
+  }
+  const uint32_t strobes[] = {0x0, 0x1, 0x3, 0x7, 0xE, 0x8};
+  for (uint32_t strb : strobes) {
+    expectRefused(bench, bench.write(gv::kRegBoundary, 0x1000 + strb, strb), true, "BOUNDARY write with PSTRB not 0xF");
+    expectRefused(bench, bench.write(gv::kRegDaqWater, 0x0410, strb), true, "DAQ_WATER write with PSTRB not 0xF");
+  }
+  expectCount(bench, gv::kRegBoundary, 0, "BOUNDARY after refused writes");
+  expectCount(bench, gv::kRegDaqWater, gv::kDaqWaterReset, "DAQ_WATER after refused writes");
+  {
+    ApbOp op;
+    op.addr = gv::kRegId;
+    op.strb = 0;
+    const ApbOp done = bench.transfer(op);
+    expectField(bench, done, 0xFFFFFFFF, gv::kIdValue, "ID read with PSTRB 0");
+  }
+  const uint32_t unmapped[] = {0x01000, 0x0FFFC, 0x08000, 0x40000, 0x5A5A4, 0x7FFFC, 0xC0000, 0xE0000, 0xFFFFC};
+  for (uint32_t addr : unmapped) {
+    expectRefused(bench, bench.read(addr), true, "read outside the address map");
+    expectRefused(bench, bench.write(addr, 1), true, "write outside the address map");
+  }
+
+  // Table window holes, read and written
+  const uint32_t lanes = uint32_t(bench.model().config().tree_lanes);
+  std::vector<uint32_t> holes = {63, 127, 511, 769, 800, 1023, 0x8004, 0x803F, 0x80C0, 0x80FF, 0x8103, 0x81FF,
+                                 0x8240, 0x8FFF, 0xBFFF};
+  holes.push_back((lanes - 1) * gv::kLaneWords + 63);
+  holes.push_back((lanes - 1) * gv::kLaneWords + 1023);
+  for (uint32_t word : holes) {
+    expectRefused(bench, bench.read(gv::kTableBase + 4 * word), true, "read of a table window hole");
+    expectRefused(bench, bench.write(gv::kTableBase + 4 * word, 0xFFFFFFFF), true, "write of a table window hole");
+  }
+
+  // Spy window while running, and written
+  expectRefused(bench, bench.read(gv::kSpyBase), true, "spy read while not frozen");
+  expectRefused(bench, bench.write(gv::kSpyBase, 1), true, "spy write");
+  if (!spy) expectRefused(bench, bench.write(gv::kRegSpyCtrl, 1), true, "SPY_CTRL write without the spy buffer");
+
+  // Registers unchanged: the run goes on with its constants
+  expectCount(bench, gv::kRegLatency, gv::kNaturalLatency, "LATENCY after refused writes");
+  expectCount(bench, gv::kRegBankSel, 1, "BANK_SEL after refused writes");
+  expectField(bench, bench.read(gv::kRegCtrl), 0xFFFFFFFF, 1, "CTRL after refused writes");
+  expectCount(bench, gv::kRegId, gv::kIdValue, "ID after refused writes");
+  bench.traffic().stop();
+  bench.drain();
+  compareCounters(bench);
+  printStats(bench);
+  requireDecisions(bench);
+  return 0;
+}
+
+// =============================================================================
+// Spy buffer under degraded traffic
+// =============================================================================
+
+int testEdgeSpyDegraded(Bench& bench) {
+  const Options& o = bench.options();
+  bench.setTrafficConfig(degradedTraffic(o));
+  bench.setMaxCycles(3000000);
+  bringUp(bench, o.latency, false);
+  const gv::Readout& readout = bench.model().readout();
+  std::map<uint32_t, gv::EventResult> bad;
+  bench.setResultHook([&](const gv::EventResult& x) {
+    for (int l = 0; l < gv::kLanes; ++l)
+      if (!x.lane_good[l]) {
+        bad[x.number] = x;
+        break;
+      }
+  });
+  bench.traffic().start(bench.edge() + 20, 1000000);
+  while (bench.stats().events < uint64_t(gv::kSpyEntries + 300)) bench.tick();
+
+  const uint64_t freeze = bench.edge() + 5;
+  writeAtEdge(bench, gv::kRegSpyCtrl, 1, freeze);
+  waitFrozen(bench);
+  readEntries(bench, allHeld(bench));
+
+  // Words of a lane that is not good read as zero, the flags word as in the record
+  const uint32_t captured = readout.spyCaptured();
+  const uint32_t held = readout.spyHeld();
+  const uint32_t oldest = captured - held;
+  uint64_t zero_checked = 0;
+  for (uint32_t n = oldest; n < captured; ++n) {
+    // Event numbers count from reset like the spy entries, since there was no release
+    const auto found = bad.find(n);
+    if (found == bad.end()) continue;
+    const gv::EventResult& x = found->second;
+    const uint32_t entry = n % uint32_t(gv::kSpyEntries);
+    const uint32_t at = gv::kSpyBase + gv::kSpyStride * entry;
+    for (int l = 0; l < gv::kLanes; ++l) {
+      if (x.lane_good[l]) continue;
+      for (int w = 0; w < 2 * gv::kObjWords; ++w) {
+        const ApbOp op = bench.read(at + 4 * uint32_t(2 * gv::kObjWords * l + w));
+        expectField(bench, op, 0xFFFFFFFF, 0, "spy object word of a lane that is not good");
+        ++zero_checked;
+      }
+    }
+    const ApbOp flags = bench.read(at + 4 * gv::kSpyWordFlags);
+    expectField(bench, flags, 0xFFFFFFFF, x.lane_flag_word(), "spy lane flags word");
+    const ApbOp tag = bench.read(at + 4 * gv::kSpyWordTag);
+    expectField(bench, tag, 0x3FFFF, uint32_t(x.tag) | (uint32_t(x.bank) << 16) | (uint32_t(x.seq_err) << 17),
+                "spy tag word");
+  }
+  std::printf("spy: %u entries held, %" PRIu64 " words of bad lanes read as zero\n", held, zero_checked);
+  if (zero_checked == 0) bench.fail("coverage: no bad lane in the frozen buffer");
+  spyCtrl(bench, 2, false);
+  bench.traffic().stop();
+  bench.drain();
+  compareCounters(bench);
+  printStats(bench);
+  requireDecisions(bench);
+  return 0;
+}
+
+// =============================================================================
+// DAQ_WATER extremes and the full FIFO meeting a beat-2 handshake
+// =============================================================================
+
+int testEdgeDaqWater(Bench& bench) {
+  bench.setTrafficConfig(physicsTraffic());
+  bench.setMaxCycles(2000000);
+  loadBothBanks(bench, 60);
+  bench.write(gv::kRegAcceptLo, 0);
+  bench.write(gv::kRegAcceptHi, 0);
+  enableRun(bench, true);
+  Traffic& traffic = bench.traffic();
+  traffic.start(bench.edge() + 20, 1000000);
+  const uint64_t arrival_phase = (traffic.nextMarker() + gv::kRecordAt) % 8;
+  // Edges a - 2, a - 1 and a of an arrival edge a share one period number
+  auto period = [&](uint64_t e) { return (e + 10 - arrival_phase) / 8; };
+  auto dropEdge = [&](uint64_t e) { return e % 8 == arrival_phase && period(e) % 2 == 1; };
+  int mode = 0;
+  bench.daq().setScript([&]() -> bool {
+    const uint64_t e = bench.edge();
+    if (mode == 0) return true;
+    if (mode == 1) return false;
+    // Beat 2 at an arrival edge in every other 8-clock period
+    return period(e) % 2 == 1 && (e + 10 - arrival_phase) % 8 <= 2;
+  });
+  gv::Readout& readout = bench.model().readout();
+  auto water = [&](uint32_t high, uint32_t low) {
+    if (bench.write(gv::kRegDaqWater, (low << 8) | high).err) bench.fail("DAQ_WATER write refused");
+    bench.read(gv::kRegDaqWater);
+  };
+
+  // HIGH 0: busy at every edge, empty FIFO included
+  water(0, 0);
+  bench.run(200);
+  if (!readout.daqBusy()) bench.fail("model: not busy with HIGH 0");
+  // HIGH above the FIFO size: busy clears at the first empty FIFO and stays
+  // clear with the FIFO full
+  water(63, 0);
+  bench.run(100);
+  mode = 1;
+  bench.run(8 * 40);
+  if (readout.held() != gv::kDaqRecords || readout.daqBusy()) bench.fail("stimulus error: FIFO not full or busy");
+  bench.read(gv::kRegDaqStatus);
+  // LOW above HIGH, then LOW equal to HIGH, while draining and refilling
+  water(20, 40);
+  mode = 0;
+  bench.run(60);
+  mode = 1;
+  bench.run(8 * 40);
+  water(16, 16);
+  mode = 0;
+  bench.run(70);
+  mode = 1;
+  bench.run(8 * 40);
+  water(24, 8);
+
+  // Full FIFO, and beat 2 taken at the arrival edges of every other record
+  const uint64_t drops_before = readout.dropsTotal();
+  mode = 2;
+  bench.run(8 * 60);
+  const uint64_t met = readout.dropsTotal() - drops_before;
+  bench.read(gv::kRegDaqStatus);
+  bench.read(gv::kRegDaqDrops);
+
+  // CNT_CLR at a drop edge and one edge after a drop: DAQ_DROPS reads 0, then 1
+  uint64_t edge = bench.edge() + 4;
+  while (!dropEdge(edge)) ++edge;
+  writeAtEdge(bench, gv::kRegCtrl, 3, edge);
+  const ApbOp cleared = readAtEdge(bench, gv::kRegDaqDrops, edge + 2);
+  expectField(bench, cleared, 0xFFFFFFFF, 0, "DAQ_DROPS after a clear at a drop edge");
+  edge += 16;
+  writeAtEdge(bench, gv::kRegCtrl, 3, edge + 1);
+  const ApbOp after = readAtEdge(bench, gv::kRegDaqDrops, edge + 3);
+  expectField(bench, after, 0xFFFFFFFF, 0, "DAQ_DROPS after a clear one edge after a drop");
+  const ApbOp next = readAtEdge(bench, gv::kRegDaqDrops, edge + 17);
+  expectField(bench, next, 0xFFFFFFFF, 1, "DAQ_DROPS one drop after the clear");
+  mode = 0;
+  bench.daq().setScript(nullptr);
+  traffic.stop();
+  bench.drain();
+  compareCounters(bench);
+  printStats(bench);
+  std::printf("DAQ: %" PRIu64 " records dropped while beat 2 of the oldest was taken at the same edge\n", met);
+  if (met < 20) bench.fail("coverage: the full FIFO met too few beat-2 handshakes");
+  return 0;
+}
+
+// =============================================================================
+// Every lane at the skew limit, with lane faults at full occupancy
+// =============================================================================
+
+int testEdgeSkewMax(Bench& bench) {
+  const Options& o = bench.options();
+  TrafficConfig config = degradedTraffic(o);
+  config.full_rate = 1.0;
+  config.p_close_marker = 0;
+  bench.setTrafficConfig(config);
+  bench.setMaxCycles(budget(o.events, 16));
+  for (int l = 0; l < gv::kLanes; ++l) bench.traffic().setSkew(l, gv::kSkewMax);
+  uint64_t at_limit = 0;
+  bench.setResultHook([&](const gv::EventResult& x) {
+    for (int l = 0; l < gv::kLanes; ++l) at_limit += x.lane_good[l];
+  });
+  bringUp(bench, o.latency, false);
+  bench.traffic().start(bench.edge() + 20, o.events);
+  bench.drain();
+  compareCounters(bench);
+  printStats(bench);
+  requireDecisions(bench);
+  const Stats& s = bench.stats();
+  std::printf("good lanes with the trailer at T+23: %" PRIu64 "\n", at_limit);
+  if (s.lane_flag[0] == 0 || s.lane_flag[1] == 0 || s.lane_flag[2] == 0 || s.lane_flag[3] == 0 ||
+      at_limit < s.events)
+    bench.fail("coverage: a lane flag or enough good lanes at the limit missing");
+  return 0;
+}
+
+// =============================================================================
+// Rate counters over a reset in mid-period
+// =============================================================================
+
+int testEdgeRateReset(Bench& bench) {
+  bench.setTrafficConfig(physicsTraffic());
+  bench.setMaxCycles(2000000);
+  const Ensemble ensemble = loadBothBanks(bench, gv::kNaturalLatency);
+  gv::Readout& readout = bench.model().readout();
+  enableRun(bench, true);
+  bench.traffic().start(bench.edge() + 20, 1000000);
+  bench.write(gv::kRegBoundary, 333);
+  bench.run(2000);
+  readRates(bench);
+  if (readout.snapSeq() == 0) bench.fail("stimulus error: no boundary before the reset");
+
+  // Reset halfway through a period, under traffic
+  const uint64_t next = readout.nextBoundary();
+  while (bench.edge() + 160 < next) bench.tick();
+  while (!bench.apbIdle()) bench.tick();
+  bench.setResetLow(true);
+  bench.run(3);
+  bench.abandonApb();
+  bench.setResetLow(false);
+  expectCount(bench, gv::kRegBoundary, 0, "BOUNDARY after reset");
+  expectCount(bench, gv::kRegSnapSeq, 0, "SNAP_SEQ after reset");
+  readRatesOnce(bench);
+
+  // The run again on bank 0, fires counted long before BOUNDARY is written
+  configure(bench, 0, gv::kNaturalLatency, ensemble.veto_mask, ensemble.accept_mask);
+  enableRun(bench, true);
+  bench.run(3000);
+  bench.write(gv::kRegBoundary, 500);
+  bench.run(480);
+  bench.write(gv::kRegBoundary, 700);
+  const uint64_t first = readout.nextBoundary();
+  while (bench.edge() <= first + 2) bench.tick();
+  if (readout.snapSeq() != 1) bench.fail("stimulus error: the first boundary after reset was not the only one");
+  readRates(bench);
+  uint32_t total = 0;
+  for (int i = 0; i < gv::kTriggers; ++i) total += readout.rate(i);
+  std::printf("rate: first snapshot after reset holds %u fires\n", total);
+  if (total == 0) bench.fail("coverage: no fire in the first period after reset");
+  bench.traffic().stop();
+  bench.drain();
+  compareCounters(bench);
+  printStats(bench);
+  requireDecisions(bench);
+  return 0;
+}
+
+// =============================================================================
+// Dispatch
+// =============================================================================
+
+bool runEdgeTest(Bench& bench, int argc, char** argv) {
+  (void)argc;
+  (void)argv;
+  const std::string& name = bench.options().test;
+  if (name == "edge_latency") return testEdgeLatency(bench), true;
+  if (name == "edge_status") return testEdgeStatus(bench), true;
+  if (name == "edge_spacing") return testEdgeSpacing(bench), true;
+  if (name == "edge_restart") return testEdgeRestart(bench), true;
+  if (name == "edge_cnt_clr") return testEdgeCntClr(bench), true;
+  if (name == "edge_counter_edges") return testEdgeCounterEdges(bench), true;
+  if (name == "edge_align") return testEdgeAlign(bench), true;
+  if (name == "edge_prescale_swap") return testEdgePrescaleSwap(bench), true;
+  if (name == "edge_apb_map") return testEdgeApbMap(bench), true;
+  if (name == "edge_spy_degraded") return testEdgeSpyDegraded(bench), true;
+  if (name == "edge_daq_water") return testEdgeDaqWater(bench), true;
+  if (name == "edge_skew_max") return testEdgeSkewMax(bench), true;
+  if (name == "edge_rate_reset") return testEdgeRateReset(bench), true;
+  return false;
+}
+
+}  // namespace gvtb
+
+#endif
