@@ -280,15 +280,26 @@ edge_align          Three rounds of six scripted events: frames starting at
                     rule 2 for the next, a frame of the next event before its
                     marker, and two events with one tag. Every lane's good bit
                     and flags are checked against section 5.
+edge_objects        Scripted objects: sixteen jets of one pT, invalid objects
+                    of higher pT, a valid pT of 0, saturated HT and lepton sum,
+                    delta-phi across the wrap and at half a turn, delta-eta
+                    4095, the worked examples of the mass code, every object
+                    absent, and jets on lanes with CRC errors. Leading slots
+                    and feature entries are checked against sections 6 and 7.
+                    It runs in both builds (``edge_objects_min``).
 edge_prescale_swap  Prescale 3 in one bank and 4 in the other on the
                     always-firing trigger, rule 0 at W 7, N 2, over two swaps,
                     a cancel at the marker edge of the armed tag and a corrupt
-                    tag while armed, checked as in edge_restart
+                    tag while armed, checked as in edge_restart. A BANK_SEL
+                    write (refused) and a STATUS read complete at the commit
+                    edge, with a table read and a SWAP_STATUS read after it.
 edge_apb_map        Under traffic, every word of the register space read and
                     every register that is not plainly writable written
                     (refused), misaligned reads and writes, writes with PSTRB
                     not 0xF, a read with PSTRB 0, the unmapped ranges, the
-                    table window holes and the spy window while running
+                    table window holes and the spy window while running,
+                    BUILD, and the unused bits of a class word and a base
+                    score. It runs in both builds (``edge_apb_map_min``).
 edge_spy_degraded   Spy buffer frozen under degraded traffic and read whole.
                     The object words of every lane that is not good read as
                     zero, and the flags and tag words match the record.

@@ -45,10 +45,14 @@ class EdgeScript {
                           uint32_t(random_.bits() & 0xFFFFF));
   }
 
-  // Frame of lane for the marker at edge, queued behind the lane's earlier items
-  void frame(uint64_t marker, int lane, const FramePlan& plan) {
+  // Frame of lane for the marker at edge, queued behind the lane's earlier
+  // items, with random objects or the given slot words
+  void frame(uint64_t marker, int lane, const FramePlan& plan, const uint64_t* slots = nullptr) {
     uint64_t words[gv::kFrameWords];
-    for (int w = 0; w < gv::kObjWords; ++w) words[w] = object(gv::kObjWords * lane + w);
+    for (int w = 0; w < gv::kObjWords; ++w) {
+      const int slot = gv::kObjWords * lane + w;
+      words[w] = slots != nullptr ? slots[slot] : object(slot);
+    }
     const int field = plan.lane_field < 0 ? lane : plan.lane_field;
     words[gv::kObjWords] = gv::trailerWord(plan.tag, field, 0);
     words[gv::kObjWords] = gv::trailerWord(plan.tag, field, gv::frameCrc(words));
@@ -880,6 +884,154 @@ int testEdgeAlign(Bench& bench) {
 }
 
 // =============================================================================
+// Objects at the limits of the sort and the features
+// =============================================================================
+
+// Scripted events with ties in pT, invalid objects above valid ones, saturated
+// sums, delta-phi across the wrap and at half a turn, delta-eta at its
+// extremes, and the worked examples of the mass code
+int testEdgeObjects(Bench& bench) {
+  bench.setMaxCycles(2000000);
+  loadBothBanks(bench, gv::kNaturalLatency);
+  EdgeScript script(bench, bench.options().seed);
+  const bool pairwise = bench.model().config().pairwise_en;
+  enableRun(bench, true);
+
+  struct Check {
+    int      feature;
+    bool     valid;
+    uint16_t key;
+  };
+  std::map<uint16_t, std::vector<Check>> checks;
+  std::map<uint16_t, std::vector<std::pair<int, int>>> leads;  // leading object, slot
+  uint64_t checked = 0;
+  bench.setResultHook([&](const gv::EventResult& x) {
+    for (const Check& c : checks[x.tag]) {
+      const gv::Feature& f = x.feat[c.feature];
+      if (f.valid != c.valid || f.key != c.key) {
+        char text[200];
+        std::snprintf(text, sizeof text, "model against the feature rules: tag 0x%04x entry %d valid %d key 0x%04x, "
+                      "the datasheet gives valid %d key 0x%04x",
+                      x.tag, c.feature, int(f.valid), f.key, int(c.valid), c.key);
+        bench.fail(text);
+      }
+      ++checked;
+    }
+    for (const auto& lead : leads[x.tag]) {
+      if (x.lead[lead.first].slot != lead.second) {
+        char text[160];
+        std::snprintf(text, sizeof text, "model against the sort rules: tag 0x%04x leading object %d is slot %d, "
+                      "the datasheet gives slot %d",
+                      x.tag, lead.first, x.lead[lead.first].slot, lead.second);
+        bench.fail(text);
+      }
+      ++checked;
+    }
+  });
+
+  auto word = [](bool present, int type, uint16_t pt, int eta, uint16_t phi) {
+    return gv::objectWord(present, type, pt, eta, phi, 0x1234);
+  };
+  auto send = [&](uint64_t marker, uint16_t tag, const uint64_t* slots, uint32_t corrupt_lanes) {
+    bench.addMarker(marker, tag);
+    for (int l = 0; l < gv::kLanes; ++l) {
+      FramePlan p;
+      p.tag = tag;
+      p.start = kSpreadSkew[l];
+      p.corrupt = (corrupt_lanes >> l) & 1;
+      script.frame(marker, l, p, slots);
+    }
+  };
+  auto pairKey = [&](bool valid, uint16_t key) -> std::pair<bool, uint16_t> {
+    return {valid && pairwise, uint16_t(valid && pairwise ? key : 0)};
+  };
+  auto addPair = [&](uint16_t tag, int pair, uint16_t deta, uint16_t dphi, uint16_t mass) {
+    const auto d = pairKey(true, deta), p = pairKey(true, dphi), m = pairKey(true, mass);
+    checks[tag].push_back({56 + 3 * pair, d.first, d.second});
+    checks[tag].push_back({57 + 3 * pair, p.first, p.second});
+    checks[tag].push_back({58 + 3 * pair, m.first, m.second});
+  };
+
+  uint16_t tag = 0x3000;
+  uint64_t marker = bench.edge() + 20;
+  for (int round = 0; round < 4; ++round) {
+    uint64_t slots[gv::kSlots];
+
+    // Sixteen jets of one pT: the lower slot leads. One jet of higher pT has
+    // the e/gamma type and one is not present, so neither is valid.
+    for (int s = 0; s < gv::kSlots; ++s) slots[s] = 0;
+    for (int j = 0; j < 16; ++j) slots[j] = word(true, 1, 100, 10 * j, uint16_t(100 * j));
+    slots[5] = word(true, 2, 9000, 0, 0);
+    slots[6] = word(false, 1, 9000, 0, 0);
+    send(marker, tag, slots, 0);
+    leads[tag] = {{0, 0}, {1, 1}, {2, 2}, {3, 3}};
+    checks[tag] = {{40, true, 14}, {41, true, 0}, {52, true, 400}, {53, true, 0}, {16, false, 0}};
+    ++tag;
+    marker += 8;
+
+    // Saturated HT and lepton sum, a valid jet of pT 0 ahead of invalid ones
+    for (int s = 0; s < gv::kSlots; ++s) slots[s] = word(false, 0, 500, 0, 0);
+    for (int j = 0; j < 4; ++j) slots[10 + j] = word(true, 1, 65535, -2048 + j, 0);
+    slots[2] = word(true, 1, 0, 0, 0);
+    slots[3] = word(true, 3, 60000, 0, 0);
+    slots[16] = word(true, 2, 65535, 0, 0);
+    slots[32] = word(true, 3, 2, 0, 0);
+    for (int k = 0; k < 8; ++k) slots[48 + k] = word(true, 5, uint16_t(1000 * k + 1), 0, uint16_t(4095 - k));
+    send(marker, tag, slots, 0);
+    leads[tag] = {{0, 10}, {3, 13}, {4, 16}, {6, 32}};
+    checks[tag] = {{40, true, 5},  {41, true, 1},  {42, true, 1}, {43, true, 0},  {52, true, 65535},
+                   {53, true, 65535}, {44 + 2, true, 2001}, {54, true, 4093}, {55, true, 4092}, {1, true, 0}};
+    ++tag;
+    marker += 8;
+
+    // Pairs: across the phi wrap, half a turn with delta-eta 4095, and the
+    // worked examples of the mass code on e/gamma, muon and tau pairs
+    for (int s = 0; s < gv::kSlots; ++s) slots[s] = 0;
+    slots[0] = word(true, 1, 65535, -2048, 4095);
+    slots[1] = word(true, 1, 65535, 2047, 1);
+    slots[2] = word(true, 1, 65535, 2047, 2047);
+    slots[16] = word(true, 2, 9, 100, 7);
+    slots[17] = word(true, 2, 9, 100, 8);
+    slots[32] = word(true, 3, 40, -5, 4000);
+    slots[33] = word(true, 3, 25, -5, 4000 - 2048);
+    slots[40] = word(true, 4, 1, 0, 0);
+    slots[41] = word(true, 4, 1, 1, 0);
+    send(marker, tag, slots, 0);
+    leads[tag] = {{0, 0}, {1, 1}, {2, 2}, {4, 16}, {5, 17}, {6, 32}, {7, 33}, {8, 40}, {9, 41}};
+    checks[tag] = {{1, true, gv::etaKey(uint16_t(-2048 & 0xFFF))}, {5, true, gv::etaKey(2047)}};
+    checks[tag].push_back({56, pairwise, uint16_t(pairwise ? 4095 : 0)});
+    checks[tag].push_back({57, pairwise, uint16_t(pairwise ? 2 : 0)});
+    addPair(tag, 1, 4095, 2048, 0xEE1C);
+    addPair(tag, 6, 0, 1, 0x671F);
+    addPair(tag, 7, 0, 2048, 0x97E8);
+    addPair(tag, 8, 1, 0, 0x6000);
+    ++tag;
+    marker += 8;
+
+    // Every object absent, then every jet on lanes with a CRC error
+    for (int s = 0; s < gv::kSlots; ++s) slots[s] = word(false, gv::slotType(s), 700, 0, 0);
+    send(marker, tag, slots, 0);
+    checks[tag] = {{0, false, 0}, {40, true, 0}, {44, false, 0}, {52, true, 0}, {53, true, 0}, {54, false, 0}};
+    ++tag;
+    marker += 8;
+    for (int s = 0; s < gv::kSlots; ++s) slots[s] = word(true, gv::slotType(s), uint16_t(50 + s), 0, 0);
+    send(marker, tag, slots, 0x07);
+    checks[tag] = {{40, true, 0}, {41, true, 11}, {0, false, 0}, {16, true, 50 + 31}};
+    leads[tag] = {{4, 31}, {5, 30}};
+    ++tag;
+    marker += 8 + 8 * uint64_t(round);
+  }
+  bench.waitStimulus();
+  quiet(bench);
+  compareCounters(bench);
+  printStats(bench);
+  requireDecisions(bench);
+  std::printf("feature and sort values checked against the datasheet: %" PRIu64 "\n", checked);
+  if (checked == 0) bench.fail("coverage: no value checked");
+  return 0;
+}
+
+// =============================================================================
 // Prescale counters and a rule window over swaps, cancels and corrupt tags
 // =============================================================================
 
@@ -1047,7 +1199,23 @@ int testEdgeApbMap(Bench& bench) {
   // Spy window while running, and written
   expectRefused(bench, bench.read(gv::kSpyBase), true, "spy read while not frozen");
   expectRefused(bench, bench.write(gv::kSpyBase, 1), true, "spy write");
-  if (!spy) expectRefused(bench, bench.write(gv::kRegSpyCtrl, 1), true, "SPY_CTRL write without the spy buffer");
+  if (!spy) {
+    expectRefused(bench, bench.write(gv::kRegSpyCtrl, 1), true, "SPY_CTRL write without the spy buffer");
+    expectCount(bench, gv::kRegSpyStatus, 0, "SPY_STATUS without the spy buffer");
+  }
+
+  // BUILD, and the unused bits of a class word and a base score in the window
+  const gv::BuildConfig& config = bench.model().config();
+  const uint32_t build = uint32_t(config.tree_lanes) | (uint32_t(config.pairwise_en) << 8) |
+                         (uint32_t(config.spy_en) << 9) | (uint32_t(config.multiclass_en) << 10) |
+                         (uint32_t(gv::kNaturalLatency) << 16) | (1u << 24);
+  expectCount(bench, gv::kRegBuild, build, "BUILD");
+  const uint32_t class_word = gv::kTableBase + 4 * gv::kClassWord;
+  const uint32_t base_one = gv::kTableBase + 4 * (gv::kBaseScore0 + 1);
+  expectRefused(bench, bench.write(class_word, 0xFFFFFFFF), false, "class word write");
+  expectRefused(bench, bench.write(base_one, 0xFFFFFFFF), false, "base score 1 write");
+  expectCount(bench, class_word, config.multiclass_en ? 0xFFFF : 0, "class word with every bit written");
+  expectCount(bench, base_one, config.multiclass_en ? 0xFFFFFF : 0, "base score 1 with every bit written");
 
   // Registers unchanged: the run goes on with its constants
   expectCount(bench, gv::kRegLatency, gv::kNaturalLatency, "LATENCY after refused writes");
@@ -1308,6 +1476,7 @@ bool runEdgeTest(Bench& bench, int argc, char** argv) {
   if (name == "edge_cnt_clr") return testEdgeCntClr(bench), true;
   if (name == "edge_counter_edges") return testEdgeCounterEdges(bench), true;
   if (name == "edge_align") return testEdgeAlign(bench), true;
+  if (name == "edge_objects") return testEdgeObjects(bench), true;
   if (name == "edge_prescale_swap") return testEdgePrescaleSwap(bench), true;
   if (name == "edge_apb_map") return testEdgeApbMap(bench), true;
   if (name == "edge_spy_degraded") return testEdgeSpyDegraded(bench), true;
