@@ -158,7 +158,7 @@ swap_57           Four swaps back to back under full occupancy at LATENCY 57,
                   last drain edge and a table write after it
 swap_255          The same at LATENCY 255
 swap_min          The same in the minimum build
-swap_57_daq_stall swap_57 with the DAQ sink in stall mode, so that commits
+swap_stall        swap_57 with the DAQ sink in stall mode, so that commits
                   and drains meet readout stalls and busy
 swap_marker       Arms for events in the pipeline and at newest + 0x7FFF and
                   newest + 0x8000. An arm for X with its setup, wait-state or
@@ -238,84 +238,92 @@ the specification states for its case directly, such as a refusal, a STATUS bit
 at a given edge, a counter value or a lane's flags, so that a fault shared by
 the model and the design is also found. They are listed below.
 
-==================  ============================================================
-Test                Content
-==================  ============================================================
-edge_latency        Nine runs that change LATENCY between 255, 57, 58, 64 and
-                    200. The write is refused two edges before and at the
-                    decision edge of the last event, taken at the edge after it
-                    or the one after that with an idle marker at the same edge,
-                    and the next run starts at once. STATUS RUN_EN and BUSY at
-                    the first marker of each run and one edge later.
-edge_status         STATUS read at the first marker of a run plus 0 to 3 edges,
-                    after a run disable with events in flight, and one edge
-                    before, at and after the last decision edge (section 3.1)
-edge_spacing        Markers 7 and 8 clocks after an opened event, drops in a
-                    row, the spacing kept over a run disable and enable, idle
-                    markers that do not count, a marker five clocks after an
-                    event that reset discarded (opened), and orphan words and
-                    truncating starts at the completing edge of a RUN_EN write
-                    and the edge after it, each with exact counter values
-edge_restart        The always-firing trigger with prescale 3 and rule 0 at
-                    W 5, N 2 over four runs: a disable at a marker edge and an
-                    enable two edges later with seven events in flight, a first
-                    event with a tag out of sequence, an enable at a marker edge
-                    (idle marker) and a CNT_CLR write with RUN_EN 1, which is no
-                    run start. Prescaled bit, rule flag and accept of every
-                    event are checked against the prescale and rule steps
-                    written out in the test.
-edge_cnt_clr        CNT_CLR with RUN_EN 1 under degraded full-rate traffic
-                    with rule 0 enabled: the run, the record event numbers and
-                    LAST_TAG go on, and the counters after the traffic match
-edge_counter_edges  STRAY after an orphan and a frame with an unknown tag,
-                    TRUNC after a truncating start, EVENTS, MARKER_DROP and
-                    MARKER_IDLE after their marker, each read at its edge and
-                    the edge after, ABSENT read at T+27, and CNT_CLR at the
-                    edge of a marker that opens an event
-edge_align          Three rounds of six scripted events: frames starting at
-                    T-1, T, T+16 and T+17, trailers at T+23 and T+24 with idle
-                    clocks, a truncated frame, a CRC error beside a good frame,
-                    a duplicate, a wrong lane field, an unknown tag, an orphan,
-                    a frame with no start bit, a late frame of one event under
-                    rule 2 for the next, a frame of the next event before its
-                    marker, and two events with one tag. Every lane's good bit
-                    and flags are checked against section 5.
-edge_objects        Scripted objects: sixteen jets of one pT, invalid objects
-                    of higher pT, a valid pT of 0, saturated HT and lepton sum,
-                    delta-phi across the wrap and at half a turn, delta-eta
-                    4095, the worked examples of the mass code, every object
-                    absent, and jets on lanes with CRC errors. Leading slots
-                    and feature entries are checked against sections 6 and 7.
-                    It runs in both builds (``edge_objects_min``).
-edge_prescale_swap  Prescale 3 in one bank and 4 in the other on the
-                    always-firing trigger, rule 0 at W 7, N 2, over two swaps,
-                    a cancel at the marker edge of the armed tag and a corrupt
-                    tag while armed, checked as in edge_restart. A BANK_SEL
-                    write (refused) and a STATUS read complete at the commit
-                    edge, with a table read and a SWAP_STATUS read after it.
-edge_apb_map        Under traffic, every word of the register space read and
-                    every register that is not plainly writable written
-                    (refused), misaligned reads and writes, writes with PSTRB
-                    not 0xF, a read with PSTRB 0, the unmapped ranges, the
-                    table window holes and the spy window while running,
-                    BUILD, and the unused bits of a class word and a base
-                    score. It runs in both builds (``edge_apb_map_min``).
-edge_spy_degraded   Spy buffer frozen under degraded traffic and read whole.
-                    The object words of every lane that is not good read as
-                    zero, and the flags and tag words match the record.
-edge_daq_water      DAQ_WATER with HIGH 0, HIGH 63, LOW above HIGH and LOW
-                    equal to HIGH, and a scripted ready that takes beat 2 of
-                    the oldest record at the arrival edge of a record into a
-                    full FIFO, with CNT_CLR at a drop edge and one edge after it
-edge_skew_max       Every lane at skew 16 with lane faults at full occupancy,
-                    so every good trailer arrives at T+23
-edge_rate_reset     Reset in mid-period with boundaries running, then fires
-                    counted long before BOUNDARY is written again, all in the
-                    first snapshot
-==================  ============================================================
+======================  ============================================================
+Test                    Content
+======================  ============================================================
+edge_latency            Nine runs that change LATENCY between 255, 57, 58, 64 and
+                        200. The write is refused two edges before and at the
+                        decision edge of the last event, taken at the edge after it
+                        or the one after that with an idle marker at the same edge,
+                        and the next run starts at once. STATUS RUN_EN and BUSY at
+                        the first marker of each run and one edge later.
+edge_status             STATUS read at the first marker of a run plus 0 to 3 edges,
+                        after a run disable with events in flight, and one edge
+                        before, at and after the last decision edge (section 3.1)
+edge_spacing            Markers 7 and 8 clocks after an opened event, drops in a
+                        row, the spacing kept over a run disable and enable, idle
+                        markers that do not count, a marker five clocks after an
+                        event that reset discarded (opened), and orphan words and
+                        truncating starts at the completing edge of a RUN_EN write
+                        and the edge after it, each with exact counter values
+edge_restart            The always-firing trigger with prescale 3 and rule 0 at
+                        W 5, N 2 over four runs: a disable at a marker edge and an
+                        enable two edges later with seven events in flight, a first
+                        event with a tag out of sequence, an enable at a marker edge
+                        (idle marker) and a CNT_CLR write with RUN_EN 1, which is no
+                        run start. Prescaled bit, rule flag and accept of every
+                        event are checked against the prescale and rule steps
+                        written out in the test.
+edge_restart_255        edge_restart at LATENCY 255, with up to 26 events in flight
+                        at each run start
+edge_cnt_clr            CNT_CLR with RUN_EN 1 under degraded full-rate traffic
+                        with rule 0 enabled: the run, the record event numbers and
+                        LAST_TAG go on, and the counters after the traffic match
+edge_counter_edges      STRAY after an orphan and a frame with an unknown tag,
+                        TRUNC after a truncating start, EVENTS, MARKER_DROP and
+                        MARKER_IDLE after their marker, each read at its edge and
+                        the edge after, ABSENT read at T+27, and CNT_CLR at the
+                        edge of a marker that opens an event
+edge_align              Three rounds of six scripted events: frames starting at
+                        T-1, T, T+16 and T+17, trailers at T+23 and T+24 with idle
+                        clocks, a truncated frame, a CRC error beside a good frame,
+                        a duplicate, a wrong lane field, an unknown tag, an orphan,
+                        a frame with no start bit, a late frame of one event under
+                        rule 2 for the next, a frame of the next event before its
+                        marker, and two events with one tag. Every lane's good bit
+                        and flags are checked against section 5.
+edge_objects            Scripted objects: sixteen jets of one pT, invalid objects
+                        of higher pT, a valid pT of 0, saturated HT and lepton sum,
+                        delta-phi across the wrap and at half a turn, delta-eta
+                        4095, the worked examples of the mass code, every object
+                        absent, and jets on lanes with CRC errors. Leading slots
+                        and feature entries are checked against sections 6 and 7.
+                        It runs in both builds (``edge_objects_min``).
+edge_prescale_swap      Prescale 3 in one bank and 4 in the other on the
+                        always-firing trigger, rule 0 at W 7, N 2, over two swaps,
+                        a cancel at the marker edge of the armed tag and a corrupt
+                        tag while armed, checked as in edge_restart. A BANK_SEL
+                        write (refused) and a STATUS read complete at the commit
+                        edge, with a table read and a SWAP_STATUS read after it.
+edge_prescale_swap_255  edge_prescale_swap at LATENCY 255, so every drain is long
+edge_apb_map            Under traffic, every word of the register space read and
+                        every register that is not plainly writable written
+                        (refused), misaligned reads and writes, writes with PSTRB
+                        not 0xF, a read with PSTRB 0, the unmapped ranges, the
+                        table window holes and the spy window while running,
+                        BUILD, and the unused bits of a class word and a base
+                        score. It runs in both builds (``edge_apb_map_min``).
+edge_spy_degraded       Spy buffer frozen under degraded traffic and read whole.
+                        The object words of every lane that is not good read as
+                        zero, and the flags and tag words match the record.
+edge_daq_water          DAQ_WATER with HIGH 0, HIGH 63, LOW above HIGH and LOW
+                        equal to HIGH, and a scripted ready that takes beat 2 of
+                        the oldest record at the arrival edge of a record into a
+                        full FIFO, with CNT_CLR at a drop edge and one edge after it
+edge_skew_max           Every lane at skew 16 with lane faults at full occupancy,
+                        so every good trailer arrives at T+23
+edge_rate_reset         Reset in mid-period with boundaries running, then fires
+                        counted long before BOUNDARY is written again, all in the
+                        first snapshot
+edge_reset_apb          Reset falling at the wait-state edge and at the completing
+                        edge of a SWAP_CTRL arm, at the completing edge of a
+                        BOUNDARY write and of a cancel while armed. Nothing of the
+                        cut transfer remains, and the first transfers, a new run
+                        and a swap after each reset act normally.
+======================  ============================================================
 
 4. Formal proofs
-=========
+================
 
 ``make formal`` runs SymbiYosys proofs of the units whose correctness is an
 invariant. Each job has a small harness in ``dv/formal/<job>`` that instantiates
@@ -486,7 +494,7 @@ apb         ``gv_csr`` a_rdata_zero, a_read_err_is_slverr,
             a_refused_writes_nothing, a_refused_keeps_state,
             a_swap_refuse_with_cmd, and the csr testbench's refusal checks
 ==========  ===================================================================
-=======
+
 5. Netlist simulation
 =====================
 

@@ -472,7 +472,7 @@ void alwaysBitSetup(Bench& bench, const Ensemble& first, const Ensemble& second,
   bench.write(gv::kRegBankSel, 1);
   loadTables(bench, first);
   loadAlwaysTrigger(bench, prescale[0]);
-  configure(bench, 0, gv::kNaturalLatency, 0, 1ull << kAlwaysBit);
+  configure(bench, 0, bench.options().latency, 0, 1ull << kAlwaysBit);
   if (bench.write(gv::kRegRule0, rule).err) bench.fail("stimulus error: rule 0 write refused");
 }
 
@@ -1462,6 +1462,69 @@ int testEdgeRateReset(Bench& bench) {
 }
 
 // =============================================================================
+// Reset meeting host transfers
+// =============================================================================
+
+// A SWAP_CTRL arm and a CTRL write abandoned by a reset that falls at their
+// wait-state or completing edge leave nothing behind, and the first transfers
+// after the reset act normally
+int testEdgeResetApb(Bench& bench) {
+  bench.setTrafficConfig(physicsTraffic());
+  bench.setMaxCycles(3000000);
+  SwapTest t(bench);
+  t.bringUpBanks(bench.options().latency);
+  Traffic& traffic = bench.traffic();
+  enableRun(bench, true);
+  t.startTraffic();
+  t.runEvents(20);
+
+  for (int round = 0; round < 4; ++round) {
+    // An arm that would be accepted, cut by a reset at its wait-state edge
+    // and at its completing edge, a BOUNDARY write cut at its completing
+    // edge, and a cancel of an armed swap cut at its completing edge
+    while (!bench.apbIdle()) bench.tick();
+    const uint16_t tag = uint16_t(traffic.lastTag() + 10);
+    if (round == 3) {
+      t.planSwap(tag);
+      t.arm(tag, true);
+    }
+    ApbOp op;
+    op.write = true;
+    op.addr = round == 2 ? uint32_t(gv::kRegBoundary) : uint32_t(gv::kRegSwapCtrl);
+    op.data = round == 2 ? 100u : t.swapCommand(tag, round < 2, round == 3);
+    bench.queue(op);
+    bench.run(round == 1 || round == 3 ? 2 : 1);
+    if (bench.apbIdle()) bench.fail("stimulus error: the transfer completed before the reset");
+    t.plan().on = false;
+    bench.setResetLow(true);
+    bench.run(2);
+    bench.abandonApb();
+    bench.setResetLow(false);
+
+    // First transfer after the reset, then the swap and run state
+    expectCount(bench, gv::kRegSwapStatus, 0, "SWAP_STATUS after a reset that cut a SWAP_CTRL write");
+    expectCount(bench, gv::kRegSwapCtrl, 0, "SWAP_CTRL after a reset that cut a SWAP_CTRL write");
+    expectField(bench, bench.read(gv::kRegStatus), 0x3F, 0, "STATUS after a reset that cut a write");
+    expectCount(bench, gv::kRegCtrl, 0, "CTRL after a reset that cut a write");
+    expectCount(bench, gv::kRegBoundary, 0, "BOUNDARY after a reset that cut its write");
+
+    // A new run on bank 0 and a swap that commits
+    configure(bench, 0, bench.options().latency, t.first().veto_mask, t.first().accept_mask);
+    t.planSteady();
+    enableRun(bench, true);
+    t.runEvents(12);
+    const uint16_t next = uint16_t(traffic.lastTag() + 10);
+    t.planSwap(next);
+    t.arm(next, true);
+    t.waitCommit();
+    t.waitDrain();
+    t.runEvents(5);
+  }
+  t.finish();
+  return 0;
+}
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -1483,6 +1546,7 @@ bool runEdgeTest(Bench& bench, int argc, char** argv) {
   if (name == "edge_daq_water") return testEdgeDaqWater(bench), true;
   if (name == "edge_skew_max") return testEdgeSkewMax(bench), true;
   if (name == "edge_rate_reset") return testEdgeRateReset(bench), true;
+  if (name == "edge_reset_apb") return testEdgeResetApb(bench), true;
   return false;
 }
 
