@@ -233,7 +233,7 @@ int testEdgeLatency(Bench& bench) {
     }
     ++idle_markers;
     expectRefused(bench, writeAtEdge(bench, gv::kRegLatency, uint32_t(next), taken), false,
-                  "LATENCY write at the first edge after the last decision");
+                  "LATENCY write one or two edges after the last decision");
     const ApbOp after = bench.read(gv::kRegStatus);
     expectField(bench, after, 0x23, 0x00, "STATUS after the last decision");
     expectCount(bench, gv::kRegLatency, uint32_t(next), "LATENCY after its write");
@@ -274,13 +274,12 @@ int testEdgeStatus(Bench& bench) {
     const uint32_t open = after >= 1 ? 0x23 : 0x01;
     expectField(bench, first, 0x23, open, "STATUS RUN_EN, BUSY and event-opened bits after the first marker");
     script.event(m + 8, tag++, kSpreadSkew);
-    const ApbOp off = writeAtEdge(bench, gv::kRegCtrl, 0, m + 8 + 3);
+    writeAtEdge(bench, gv::kRegCtrl, 0, m + 8 + 3);
     expectField(bench, bench.read(gv::kRegStatus), 0x23, 0x02, "STATUS after the run disable with events in flight");
     const uint64_t decision = m + 8 + 60;
     const int place = round % 3 - 1;
     const ApbOp end = readAtEdge(bench, gv::kRegStatus, decision + uint64_t(int64_t(place)));
     expectField(bench, end, 0x03, place <= 0 ? 0x02 : 0x00, "STATUS BUSY at the end of the last event");
-    (void)off;
     waitIdle(bench);
   }
   quiet(bench);
@@ -1528,9 +1527,7 @@ int testEdgeResetApb(Bench& bench) {
 // Dispatch
 // =============================================================================
 
-bool runEdgeTest(Bench& bench, int argc, char** argv) {
-  (void)argc;
-  (void)argv;
+bool runEdgeTest(Bench& bench) {
   const std::string& name = bench.options().test;
   if (name == "edge_latency") return testEdgeLatency(bench), true;
   if (name == "edge_status") return testEdgeStatus(bench), true;

@@ -1181,7 +1181,7 @@ int main(int argc, char** argv) {
   } else if (o.test == "spy") {
     testSpy(bench);
   } else if (gvtb::runSwapTest(bench, argc, argv) || gvtb::runRuleTest(bench, argc, argv) ||
-             gvtb::runEdgeTest(bench, argc, argv)) {
+             gvtb::runEdgeTest(bench)) {
   } else {
     std::printf("unknown test \"%s\"\nTEST FAILED\n", o.test.c_str());
     return 1;
