@@ -311,7 +311,10 @@ edge_daq_water          DAQ_WATER with HIGH 0, HIGH 63, LOW above HIGH and LOW
                         the oldest record at the arrival edge of a record into a
                         full FIFO, with CNT_CLR at a drop edge and one edge after it
 edge_skew_max           Every lane at skew 16 with lane faults at full occupancy,
-                        so every good trailer arrives at T+23
+                        so every good trailer arrives at T+23, and a late frame
+                        keeps its lane late until a missing or truncated frame.
+                        In ``edge_skew_max_clean`` there are no lane faults and
+                        every lane of every event must be good.
 edge_rate_reset         Reset in mid-period with boundaries running, then fires
                         counted long before BOUNDARY is written again, all in the
                         first snapshot

@@ -1403,9 +1403,12 @@ int testEdgeSkewMax(Bench& bench) {
   requireDecisions(bench);
   const Stats& s = bench.stats();
   std::printf("good lanes with the trailer at T+23: %" PRIu64 "\n", at_limit);
-  if (s.lane_flag[0] == 0 || s.lane_flag[1] == 0 || s.lane_flag[2] == 0 || s.lane_flag[3] == 0 ||
-      at_limit < s.events)
+  if (o.fault_rate == 0) {
+    if (at_limit != s.events * gv::kLanes) bench.fail("a lane with its trailer at T+23 was not good");
+  } else if (s.lane_flag[0] == 0 || s.lane_flag[1] == 0 || s.lane_flag[2] == 0 || s.lane_flag[3] == 0 ||
+             at_limit < s.events) {
     bench.fail("coverage: a lane flag or enough good lanes at the limit missing");
+  }
   return 0;
 }
 
