@@ -44,10 +44,15 @@ that could be missed.
        The check sees the old newest tag and accepts, but the marker was already
        given the old bank, so the swap lands one event late.
      - high
-     - A marker at the completing edge of the arm counts as seen, so the arm is
-       refused (interface section 13.2).
-     - Top-level test ``swap_marker``, with the arm completing on the marker
-       edge of tags X-1, X and X+1. Also the swap unit test ``swap``.
+     - First fixed by counting a marker at the completing edge of the arm as
+       seen, so that the arm was refused. Replaced by the fix of finding 18:
+       the arm is checked against the state registered at its wait-state edge,
+       and a marker at the completing edge of an accepted arm takes the armed
+       bank, so the event of the armed tag uses the new bank (interface section
+       13.2).
+     - Top-level tests ``swap_marker`` and ``swap_first``, with the setup,
+       wait-state or completing edge of the arm on the marker edge of tags X-1,
+       X and X+1. Also the swap unit test ``swap``.
    * - 3
      - A trigger rule window rewritten under traffic (W from 3 to 6) leaves the
        incremental count with a lasting offset.
@@ -112,8 +117,8 @@ that could be missed.
      - make pnr lays out the 8-lane build unit by unit from one configuration and
        SDC, and make synth synthesizes and times the whole 32-lane and 8-lane
        builds.
-     - make synth (cells per unit of the 8-lane build). make pnr does not
-       exist yet.
+     - make synth (cells per unit of both builds) and make pnr, of which only
+       the layout of ``gv_score`` has been run (README, known issues).
    * - 10
      - gv_sort in three stages cannot use a compare-exchange network (at least four
        layers for the maximum of 16), and gv_feat in five stages is tight.
@@ -275,3 +280,16 @@ timed at 533 MHz. Each was shown with the failing case in the first column.
        corner, lists every combinational port to port path, and fails on any
        that starts at the marker, the tag or a lane input.
      - ``make synth`` on the 32-lane and 8-lane builds.
+   * - 21
+     - The write data of the spy input RAM ran from ``stage_r`` flops of
+       ``gv_spy`` straight into the data pins of its ``fakeram7_2048x39``
+       macros. With an ideal clock the flop gives its output after 47.7 ps and
+       the macro needs 50.0 ps of hold, so hold at the fast corner failed by
+       2.3 ps on 928 endpoints in both builds.
+     - high
+     - Both RAM wrappers gate the write data of a macro with its write enable,
+       which puts one gate in every such path (design notes section 3.4). The
+       change has not been synthesized or timed.
+     - RAM unit tests ``ram`` and ``ram_asap7``, tree and spy unit tests and
+       the top-level tests for behaviour. The hold slack is to be shown by
+       ``make synth``, which has not been rerun.

@@ -242,8 +242,6 @@ edge t at which its eighth valid word (the trailer) is sampled.
 * A valid word with ``i_lane_start`` low extends the frame in progress. When no
   frame is in progress it is an orphan word: it is discarded and STRAY is
   incremented.
-* Each lane stores up to four frames. A frame that starts when all four are held
-  is discarded whole (its words are not orphans) and STRAY is incremented.
 
 5.2 Attribution at the trailer
 ------------------------------
@@ -305,8 +303,9 @@ clocks of skew.
 
 A held frame is released at the read of its event. A frame in progress holds its
 storage until its trailer, or until the next start word truncates it, so a broken
-frame never holds storage for good. A lane with correct traffic and any skew from
-0 to 16 never needs more than four frames at once.
+frame never holds storage for good. Because events open at least 8 clocks apart,
+a lane never stores more than three frames besides the one in progress, whatever
+its traffic, so every start word starts a frame.
 
 Event E's read also presents its tag, its bank (section 13) and the flags of all
 eight lanes. The flags are carried in the decision record (section 12).
@@ -861,6 +860,7 @@ Offset  Name          Access  Reset       Fields
 0x400   RATE i        RO      0           snapshot of trigger bit i at 0x400 + 4i
 ======  ============  ======  ==========  ============================================
 
+Register bits outside the listed fields read as zero and are ignored on write.
 All counters are 32 bits. The error counters (0x100 to 0x2F4) saturate at
 0xFFFFFFFF, the others wrap. CTRL.CNT_CLR clears the error counters, EVENTS,
 ACCEPTS and DAQ_DROPS. When a clear and an increment meet at one edge, the clear
@@ -868,8 +868,10 @@ wins. STRAY and TRUNC count only when RUN_EN is 1 at the edge that samples the
 word that caused them.
 
 SWAP_STATUS codes are 0 none, 1 NOT_AHEAD, 2 NO_MARKER, 3 BUSY, 4 NOT_ARMED, 5
-BAD_CMD. CODE holds the code of the last refused SWAP_CTRL write and is cleared by
-an accepted arm or cancel. DONE and CANCELLED are cleared by an accepted arm.
+BAD_CMD. CODE holds the code of the last SWAP_CTRL write refused with one of
+these codes and is cleared by an accepted arm or cancel. A write refused for its
+PSTRB, and a write with neither ARM nor CANCEL, leave CODE unchanged. DONE and CANCELLED are
+cleared by an accepted arm.
 SWAP_CTRL reads the tag of the last accepted arm in bits 15:0, and
 SWAP_STATUS.ARMED and DRAIN read as STATUS bits 3 and 4.
 
@@ -966,8 +968,9 @@ an event whose marker is at f is. FREEZING is set at f. Decision capture goes on
 until the record of the last captured event has been written at its edge
 T\ :sub:`E` + 56. At that edge FREEZING is cleared and FROZEN is set. When no
 captured event is in flight at f, FROZEN is set at f + 1. While frozen the
-entries can be read. A write of SPY_CTRL.RELEASE clears the buffer (entries held
-0), clears FROZEN and restarts capture from the next edge.
+entries can be read. A write of SPY_CTRL.RELEASE that completes at edge r clears
+the buffer (entries held 0), clears FROZEN and restarts capture. An event whose
+marker is at r is captured, as entry 0.
 
 SPY_STATUS reads FREEZING (bit 0), FROZEN (bit 1), the entry of the newest
 captured event (bits 24:16, zero when none) and the number of entries held
