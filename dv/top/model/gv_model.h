@@ -323,7 +323,7 @@ class Model {
   uint32_t tableWord(int bank, uint32_t word);
   void     attribute(uint64_t edge, int lane, const Frame& frame);
   void     readEvent(OpenEvent& event, uint64_t edge);
-  void     countStray(uint64_t edge, int lane, int counter);
+  void     countStray(uint64_t edge, int lane, int counter, bool exact);
   void     incrementLane(int lane, int counter);
   HostResult registerRead(uint64_t edge, uint32_t addr);
   HostResult registerWrite(uint64_t edge, uint32_t addr, uint32_t data);
