@@ -16,6 +16,9 @@ rtl/gv_swap.sv
 rtl/gv_model_bank.sv
 rtl/gv_tree_lane.sv
 rtl/gv_score.sv
+rtl/gv_menu_feat_cut.sv
+rtl/gv_menu_score_cut.sv
+rtl/gv_menu_trig.sv
 rtl/gv_menu.sv
 rtl/gv_final.sv
 rtl/gv_rate.sv

@@ -18,216 +18,62 @@ module gv_menu
   output logic      [N_TRIG-1:0]             o_raw
 );
 
-  // The feature cuts are spread over the hold, one group per clock, so only a
-  // group's worth of feature selects is built.
-  localparam int unsigned GROUPS = MARKER_SPACING;
-  localparam int unsigned GROUP_CUTS = N_CUTS / GROUPS;
-  localparam int unsigned HOLD_POS_W = $clog2(GROUPS);
-  localparam int unsigned LAST_POS = GROUPS - 1;
-
-  // Feature results wait from the start of the hold to the score
-  localparam int unsigned FEAT_WAIT = SCORE_AT - FEAT_AT;
-  localparam int unsigned PEND_HOLD = (FEAT_WAIT + MARKER_SPACING - 1) / MARKER_SPACING;
-  localparam int unsigned PEND_PTR_W = $clog2(PEND_HOLD);
-  localparam int unsigned PEND_DEPTH = 1 << PEND_PTR_W;
-
   // ===========================================================================
-  // Feature hold tracking
+  // Feature cuts
   // ===========================================================================
 
-  // A hold lasts one marker spacing, so a valid sample after a full hold
-  // starts the next event even when the two holds touch.
-  logic                  hold_r;
-  logic [HOLD_POS_W-1:0] hold_pos_r;
-  logic                  hold_first;
-  logic [HOLD_POS_W-1:0] hold_pos;
+  logic [N_CUTS-1:0] feat_pass;
 
-  assign hold_first = i_feat_info.valid && (!hold_r || (hold_pos_r == HOLD_POS_W'(LAST_POS)));
-  assign hold_pos   = hold_first ? '0 : hold_pos_r + 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hold_r     <= 1'b0;
-      hold_pos_r <= '0;
-    end else begin
-      hold_r <= i_feat_info.valid;
-      if (i_feat_info.valid) hold_pos_r <= hold_pos;
-    end
-  end
+  gv_menu_feat_cut u_feat_cut (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_feat_info  (i_feat_info),
+    .i_feat       (i_feat),
+    .i_cut        (i_cut),
+    .i_score_valid(i_info.valid),
+    .o_pass       (feat_pass)
+  );
 
   // ===========================================================================
-  // Feature cuts, one group per hold clock
-  // ===========================================================================
-
-  cut_t  [    GROUPS-1:0][GROUP_CUTS-1:0] bank_cut;
-  logic                                   sel_valid_r;
-  logic  [HOLD_POS_W-1:0]                 sel_pos_r;
-  feat_t [GROUP_CUTS-1:0]                 sel_feat_r;
-  logic  [GROUP_CUTS-1:0]                 sel_op_lt_r;
-  logic  [GROUP_CUTS-1:0][     KEY_W-1:0] sel_thr_r;
-  logic  [GROUP_CUTS-1:0]                 group_pass;
-
-  assign bank_cut = i_cut[i_feat_info.bank];
-
-  // The selected feature is registered before its compare, because the cut
-  // select, the 128:1 feature select and the compare do not fit one clock.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sel_valid_r <= 1'b0;
-    end else begin
-      sel_valid_r <= i_feat_info.valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    sel_pos_r <= hold_pos;
-    for (int k = 0; k < GROUP_CUTS; k++) begin
-      sel_feat_r[k]  <= i_feat[bank_cut[hold_pos][k].idx];
-      sel_op_lt_r[k] <= bank_cut[hold_pos][k].op_lt;
-      sel_thr_r[k]   <= bank_cut[hold_pos][k].thr[KEY_W-1:0];
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < GROUP_CUTS; k++) begin
-      group_pass[k] = sel_feat_r[k].valid &&
-        (sel_op_lt_r[k] ? (sel_feat_r[k].key < sel_thr_r[k]) : (sel_feat_r[k].key >= sel_thr_r[k]));
-    end
-  end
-
-  // ===========================================================================
-  // Pending feature results
-  // ===========================================================================
-
-  // An entry is filled over the hold and counts once its last group is in
-  logic [PEND_DEPTH-1:0][N_CUTS-1:0] pend_r;
-  logic [PEND_PTR_W-1:0]             pend_wr_r;
-  logic [PEND_PTR_W-1:0]             pend_rd_r;
-  logic [  PEND_PTR_W:0]             pend_count_r;
-  logic                              pend_push;
-  logic                              pend_pop;
-  logic [    N_CUTS-1:0]             pend_head;
-
-  assign pend_push = sel_valid_r && (sel_pos_r == HOLD_POS_W'(LAST_POS));
-  assign pend_pop  = i_info.valid;
-  assign pend_head = pend_r[pend_rd_r];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_wr_r    <= '0;
-      pend_rd_r    <= '0;
-      pend_count_r <= '0;
-    end else begin
-      if (pend_push) pend_wr_r <= pend_wr_r + 1'b1;
-      if (pend_pop) pend_rd_r <= pend_rd_r + 1'b1;
-      pend_count_r <= pend_count_r + (PEND_PTR_W + 1)'(pend_push) - (PEND_PTR_W + 1)'(pend_pop);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (sel_valid_r) pend_r[pend_wr_r][GROUP_CUTS*sel_pos_r+:GROUP_CUTS] <= group_pass;
-  end
-
-  // ===========================================================================
-  // Score cuts and cut results
+  // Score cuts
   // ===========================================================================
 
   logic [N_CUTS-1:0] cut_pass;
 
-  for (genvar j = 0; j < N_CUTS; j++) begin : g_score_cut
-    cut_t                      cut;
-    logic signed [SCORE_W-1:0] score;
-    logic signed [SCORE_W-1:0] thr;
-    logic                      score_pass;
-
-    assign cut = i_cut[i_info.bank][j];
-    assign score = i_scores[cut.idx[CLASS_W-1:0]];
-    assign thr = cut.thr;
-    assign score_pass = cut.op_lt ? (score < thr) : (score >= thr);
-    assign cut_pass[j] = cut.src_feat ? pend_head[j] : score_pass;
-  end
+  gv_menu_score_cut u_score_cut (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_info     (i_info),
+    .i_scores   (i_scores),
+    .i_cut      (i_cut),
+    .i_feat_pass(feat_pass),
+    .o_cut_pass (cut_pass),
+    .o_info     (o_info),
+    .o_scores   (o_scores)
+  );
 
   // ===========================================================================
   // Trigger bits
   // ===========================================================================
 
-  logic [N_TRIG-1:0] fire;
-
-  for (genvar i = 0; i < N_TRIG; i++) begin : g_trig
-    trig_t              trig;
-    logic  [N_CUTS-1:0] hits;
-
-    assign trig = i_trig[i_info.bank][i];
-    assign hits = cut_pass & trig.mask;
-    assign fire[i] = (trig.mask != '0) && (trig.mode_or ? (hits != '0) : (hits == trig.mask));
-  end
-
-  // ===========================================================================
-  // Output register
-  // ===========================================================================
-
-  logic                   info_valid_r;
-  logic      [N_TRIG-1:0] raw_r;
-  evt_info_t              info_r;
-  scores_t                scores_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      info_valid_r <= 1'b0;
-      raw_r        <= '0;
-    end else begin
-      info_valid_r <= i_info.valid;
-      raw_r        <= i_info.valid ? fire : '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    info_r   <= i_info;
-    scores_r <= i_scores;
-  end
-
-  always_comb begin
-    o_info       = info_r;
-    o_info.valid = info_valid_r;
-  end
-
-  assign o_scores = scores_r;
-  assign o_raw    = raw_r;
-
-  // Only the valid bit and the bank of the feature event are needed
-  evt_info_t unused_feat_info;
-
-  assign unused_feat_info = i_feat_info;
+  gv_menu_trig u_trig (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_valid   (i_info.valid),
+    .i_bank    (i_info.bank),
+    .i_cut_pass(cut_pass),
+    .i_trig    (i_trig),
+    .o_raw     (o_raw)
+  );
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  default disable iff (!i_rst_n);
-
-  default clocking @(posedge i_clk);
-  endclocking
-
-  // The entry being filled needs a free slot
-  a_pend_overflow :
-  assert property (sel_valid_r && (sel_pos_r == '0) |-> (pend_count_r < (PEND_PTR_W + 1)'(PEND_DEPTH)));
-
-  a_pend_underflow :
-  assert property (pend_pop |-> (pend_count_r != '0));
-
-  // Every event's feature results are used exactly when its score arrives
-  a_pend_age :
-  assert property (pend_push |-> ##(FEAT_WAIT-LAST_POS-1) pend_pop);
-
-  a_hold_length :
-  assert property (hold_first |=> i_feat_info.valid [* LAST_POS]);
-
-  a_hold_bank :
-  assert property (i_feat_info.valid && !hold_first |-> $stable(i_feat_info.bank));
-
-  a_info_known :
-  assert property (!$isunknown(o_info.valid));
+  // The menu answers each scored event in the next clock
+  a_info_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_info.valid |=> o_info.valid);
 `endif
 
 endmodule

@@ -108,7 +108,7 @@ module gv_menu_formal
       tracked_age_r <= tracked_age_r + 1'b1;
       if (tracked_age_r == WAIT_W'(FEAT_WAIT)) tracked_r <= 1'b0;
       if ((tracked_age_r >= WAIT_W'(1)) && (tracked_age_r <= WAIT_W'(GROUPS))) begin
-        expected_r[GROUP_CUTS*group+:GROUP_CUTS] <= u_dut.group_pass;
+        expected_r[GROUP_CUTS*group+:GROUP_CUTS] <= u_dut.u_feat_cut.group_pass;
       end
     end
   end
@@ -125,7 +125,7 @@ module gv_menu_formal
   logic [PEND_PTR_W-1:0] older;
 
   always_ff @(posedge i_clk) begin
-    if (tracked_r && (tracked_age_r == WAIT_W'(1))) tracked_entry_r <= u_dut.pend_wr_r;
+    if (tracked_r && (tracked_age_r == WAIT_W'(1))) tracked_entry_r <= u_dut.u_feat_cut.pend_wr_r;
   end
 
   always_comb begin
@@ -137,26 +137,26 @@ module gv_menu_formal
 
   always @(posedge i_clk) begin
     if (!first_r && i_rst_n) begin
-      assert (PEND_PTR_W'(u_dut.pend_wr_r - u_dut.pend_rd_r) == PEND_PTR_W'(u_dut.pend_count_r));
+      assert (PEND_PTR_W'(u_dut.u_feat_cut.pend_wr_r - u_dut.u_feat_cut.pend_rd_r) == PEND_PTR_W'(u_dut.u_feat_cut.pend_count_r));
       if (tracked_r) begin
         assert ((tracked_age_r >= WAIT_W'(1)) && (tracked_age_r <= WAIT_W'(FEAT_WAIT)));
         assert (started_r[tracked_age_r-1]);
       end
       if (tracked_r && (tracked_age_r >= WAIT_W'(2))) begin
-        assert (tracked_entry_r == PEND_PTR_W'(u_dut.pend_rd_r + older));
+        assert (tracked_entry_r == PEND_PTR_W'(u_dut.u_feat_cut.pend_rd_r + older));
         for (int g = 0; g < GROUPS; g++) begin
           if (g + 1 < int'(tracked_age_r)) begin
-            assert (u_dut.pend_r[tracked_entry_r][GROUP_CUTS*g+:GROUP_CUTS] ==
+            assert (u_dut.u_feat_cut.pend_r[tracked_entry_r][GROUP_CUTS*g+:GROUP_CUTS] ==
                     expected_r[GROUP_CUTS*g+:GROUP_CUTS]);
           end
         end
       end
-      if (u_dut.sel_valid_r) begin
-        assert (u_dut.sel_pos_r == 3'(started_r[0] ? 0 : started_r[1] ? 1 : started_r[2] ? 2 :
+      if (u_dut.u_feat_cut.sel_valid_r) begin
+        assert (u_dut.u_feat_cut.sel_pos_r == 3'(started_r[0] ? 0 : started_r[1] ? 1 : started_r[2] ? 2 :
             started_r[3] ? 3 : started_r[4] ? 4 : started_r[5] ? 5 : started_r[6] ? 6 : 7));
       end
-      assert (u_dut.sel_valid_r == (started_r[GROUPS-1:0] != '0));
-      assert (u_dut.hold_r == (started_r[GROUPS-2:0] != '0) || (u_dut.hold_r && started_r[GROUPS-1]));
+      assert (u_dut.u_feat_cut.sel_valid_r == (started_r[GROUPS-1:0] != '0));
+      assert (u_dut.u_feat_cut.hold_r == (started_r[GROUPS-2:0] != '0) || (u_dut.u_feat_cut.hold_r && started_r[GROUPS-1]));
     end
   end
 
@@ -170,14 +170,16 @@ module gv_menu_formal
     if (!first_r && i_rst_n) begin
       // Order, loss and duplication
       if (tracked_r && (tracked_age_r == WAIT_W'(FEAT_WAIT))) begin
-        assert (info.valid && (u_dut.pend_head == expected_r));
+        assert (info.valid && (u_dut.u_feat_cut.pend_head == expected_r));
       end
 
       // The count is the events written and not yet scored
-      assert (u_dut.pend_count_r == (PEND_PTR_W + 1)'($countones(started_r[FEAT_WAIT-1:GROUPS])));
-      if (u_dut.pend_pop) assert (u_dut.pend_count_r != '0);
-      if (u_dut.sel_valid_r && (u_dut.sel_pos_r == '0)) begin
-        assert (u_dut.pend_count_r < (PEND_PTR_W + 1)'(1 << PEND_PTR_W));
+      assert (u_dut.u_feat_cut.pend_count_r == (PEND_PTR_W + 1)'($countones(
+        started_r[FEAT_WAIT-1:GROUPS]
+      )));
+      if (u_dut.u_feat_cut.pend_pop) assert (u_dut.u_feat_cut.pend_count_r != '0);
+      if (u_dut.u_feat_cut.sel_valid_r && (u_dut.u_feat_cut.sel_pos_r == '0)) begin
+        assert (u_dut.u_feat_cut.pend_count_r < (PEND_PTR_W + 1)'(1 << PEND_PTR_W));
       end
     end
   end
