@@ -13,6 +13,8 @@ rtl/gv_pair.sv
 rtl/gv_feat.sv
 rtl/gv_lane_tables.sv
 rtl/gv_swap.sv
+rtl/gv_model_bank_window.sv
+rtl/gv_model_bank_tables.sv
 rtl/gv_model_bank.sv
 rtl/gv_tree_lane.sv
 rtl/gv_score.sv

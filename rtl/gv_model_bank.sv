@@ -39,19 +39,6 @@ module gv_model_bank
 );
 
   localparam int unsigned WORD_W = 32;
-  localparam int unsigned LANE_OFF_W = $clog2(TBL_LANE_WORDS);
-  localparam int unsigned LANE_IDX_W = $clog2(TBL_GLOBAL0 / TBL_LANE_WORDS);
-  localparam int unsigned INDEX_W = $clog2(N_TRIG);
-  localparam int unsigned BASE_N = MULTICLASS_EN ? N_CLASS : 1;
-
-  // Cut configuration word
-  localparam int unsigned CUT_SRC_BIT = FEAT_IDX_W;
-  localparam int unsigned CUT_OP_BIT = FEAT_IDX_W + 1;
-
-  // Trigger word offsets
-  localparam logic [1:0] TRIG_LO = 2'd0;
-  localparam logic [1:0] TRIG_HI = 2'd1;
-  localparam logic [1:0] TRIG_MODE = 2'd2;
 
   // ===========================================================================
   // Bank choice and swap
@@ -77,193 +64,64 @@ module gv_model_bank
   );
 
   // ===========================================================================
-  // Window decode
+  // Host window
   // ===========================================================================
 
-  logic [ TBL_ADDR_W-1:0] word;
-  logic [ LANE_IDX_W-1:0] word_lane;
-  logic [ LANE_OFF_W-1:0] word_off;
-  logic [     TREE_W-1:0] node_tree;
-  logic [     LEVELS-1:0] heap_next;
-  logic [ TBL_ADDR_W-1:0] base_rel;
-  logic [ TBL_ADDR_W-1:0] cut_rel;
-  logic [ TBL_ADDR_W-1:0] trig_rel;
-  logic [ TBL_ADDR_W-1:0] prescale_rel;
-  logic                   lane_ok;
+  logic                                    dec_base;
+  logic                                    dec_cut_thr;
+  logic                                    dec_cut_cfg;
+  logic                                    dec_trig_lo;
+  logic                                    dec_trig_hi;
+  logic                                    dec_trig_mode;
+  logic                                    dec_prescale;
+  logic [NODE_ADDR_W-1:0]                  dec_addr;
+  logic                                    table_write;
+  logic                                    table_read;
+  logic [     WORD_W-1:0]                  table_rdata;
+  logic [ TREE_LANES-1:0][     LEVELS-1:0] lane_node_en;
+  logic [ TREE_LANES-1:0]                  lane_leaf_en;
+  logic [ TREE_LANES-1:0]                  lane_class_en;
+  logic [ TREE_LANES-1:0]                  lane_write;
+  logic [ TREE_LANES-1:0]                  lane_bank;
+  logic [ TREE_LANES-1:0][NODE_ADDR_W-1:0] lane_addr;
+  logic [ TREE_LANES-1:0][     WORD_W-1:0] lane_wdata;
+  logic [ TREE_LANES-1:0][     WORD_W-1:0] lane_rdata;
 
-  logic                   dec_mapped;
-  logic [ TREE_LANES-1:0] dec_lane;
-  logic [     LEVELS-1:0] dec_node;
-  logic                   dec_leaf;
-  logic                   dec_class;
-  logic                   dec_base;
-  logic                   dec_cut_thr;
-  logic                   dec_cut_cfg;
-  logic                   dec_trig_lo;
-  logic                   dec_trig_hi;
-  logic                   dec_trig_mode;
-  logic                   dec_prescale;
-  logic [NODE_ADDR_W-1:0] dec_addr;
-
-  assign word         = i_tbl_req.addr;
-  assign word_lane    = word[LANE_OFF_W+:LANE_IDX_W];
-  assign word_off     = word[LANE_OFF_W-1:0];
-  assign node_tree    = word_off[LEVELS+:TREE_W];
-  assign heap_next    = word_off[LEVELS-1:0] + LEVELS'(1);
-  assign base_rel     = word - TBL_ADDR_W'(TBL_BASE_SCORE0);
-  assign cut_rel      = word - TBL_ADDR_W'(TBL_CUT0);
-  assign trig_rel     = word - TBL_ADDR_W'(TBL_TRIG0);
-  assign prescale_rel = word - TBL_ADDR_W'(TBL_PRESCALE0);
-  assign lane_ok      = (32'(word_lane) < TREE_LANES);
-
-  always_comb begin
-    for (int l = 0; l < TREE_LANES; l++) begin
-      dec_lane[l] = (32'(word_lane) == l);
-    end
-  end
-
-  always_comb begin
-    dec_mapped    = 1'b0;
-    dec_node      = '0;
-    dec_leaf      = 1'b0;
-    dec_class     = 1'b0;
-    dec_base      = 1'b0;
-    dec_cut_thr   = 1'b0;
-    dec_cut_cfg   = 1'b0;
-    dec_trig_lo   = 1'b0;
-    dec_trig_hi   = 1'b0;
-    dec_trig_mode = 1'b0;
-    dec_prescale  = 1'b0;
-    dec_addr      = '0;
-
-    if (32'(word) < TBL_GLOBAL0) begin
-      if (32'(word_off) < TBL_LEAF0) begin
-        // Level k holds the heap indices with h + 1 = 2^k + n. Index 63 matches no
-        // level and is refused.
-        for (int k = 0; k < LEVELS; k++) begin
-          if ((heap_next >> k) == LEVELS'(1)) begin
-            dec_node[k] = lane_ok;
-            dec_mapped  = lane_ok;
-            dec_addr    = (NODE_ADDR_W'(node_tree) << k) | NODE_ADDR_W'(heap_next ^ (1 << k));
-          end
-        end
-      end else if (32'(word_off) < TBL_CLASS) begin
-        dec_mapped = lane_ok;
-        dec_leaf   = lane_ok;
-        dec_addr   = word_off[NODE_ADDR_W-1:0];
-      end else if (32'(word_off) == TBL_CLASS) begin
-        dec_mapped = lane_ok;
-        dec_class  = lane_ok && MULTICLASS_EN;
-      end
-    end else if (32'(base_rel) < N_CLASS) begin
-      dec_mapped = 1'b1;
-      dec_base   = (32'(base_rel) < BASE_N);
-      dec_addr   = base_rel[NODE_ADDR_W-1:0];
-    end else if (32'(cut_rel) < 2 * N_CUTS) begin
-      dec_mapped  = 1'b1;
-      dec_cut_thr = !cut_rel[0];
-      dec_cut_cfg = cut_rel[0];
-      dec_addr    = NODE_ADDR_W'(cut_rel[INDEX_W:1]);
-    end else if (32'(trig_rel) < 4 * N_TRIG) begin
-      dec_mapped    = (trig_rel[1:0] == TRIG_LO) || (trig_rel[1:0] == TRIG_HI) ||
-                      (trig_rel[1:0] == TRIG_MODE);
-      dec_trig_lo = (trig_rel[1:0] == TRIG_LO);
-      dec_trig_hi = (trig_rel[1:0] == TRIG_HI);
-      dec_trig_mode = (trig_rel[1:0] == TRIG_MODE);
-      dec_addr = NODE_ADDR_W'(trig_rel[INDEX_W+1:2]);
-    end else if (32'(prescale_rel) < N_TRIG) begin
-      dec_mapped   = 1'b1;
-      dec_prescale = 1'b1;
-      dec_addr     = NODE_ADDR_W'(prescale_rel[INDEX_W-1:0]);
-    end
-  end
-
-  // ===========================================================================
-  // Request register
-  // ===========================================================================
-
-  logic                   req_valid_r;
-  logic                   req_write_r;
-  logic                   req_bank_r;
-  logic                   req_err_r;
-  logic [ TREE_LANES-1:0] req_lane_r;
-  logic [     LEVELS-1:0] req_node_r;
-  logic                   req_leaf_r;
-  logic                   req_class_r;
-  logic                   req_base_r;
-  logic                   req_cut_thr_r;
-  logic                   req_cut_cfg_r;
-  logic                   req_trig_lo_r;
-  logic                   req_trig_hi_r;
-  logic                   req_trig_mode_r;
-  logic                   req_prescale_r;
-  logic [NODE_ADDR_W-1:0] req_addr_r;
-  logic [     WORD_W-1:0] req_wdata_r;
-  logic [    INDEX_W-1:0] req_index;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_valid_r <= 1'b0;
-    end else begin
-      req_valid_r <= i_tbl_req.valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_tbl_req.valid) begin
-      req_write_r     <= i_tbl_req.write;
-      req_bank_r      <= !i_bank_sel;
-      req_err_r       <= !dec_mapped;
-      req_lane_r      <= dec_lane;
-      req_node_r      <= dec_node;
-      req_leaf_r      <= dec_leaf;
-      req_class_r     <= dec_class;
-      req_base_r      <= dec_base;
-      req_cut_thr_r   <= dec_cut_thr;
-      req_cut_cfg_r   <= dec_cut_cfg;
-      req_trig_lo_r   <= dec_trig_lo;
-      req_trig_hi_r   <= dec_trig_hi;
-      req_trig_mode_r <= dec_trig_mode;
-      req_prescale_r  <= dec_prescale;
-      req_addr_r      <= dec_addr;
-      req_wdata_r     <= i_tbl_req.wdata;
-    end
-  end
-
-  assign req_index = req_addr_r[INDEX_W-1:0];
+  gv_model_bank_window #(
+    .TREE_LANES   (TREE_LANES),
+    .MULTICLASS_EN(MULTICLASS_EN)
+  ) u_window (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_bank_sel     (i_bank_sel),
+    .i_tbl_req      (i_tbl_req),
+    .o_tbl_rsp      (o_tbl_rsp),
+    .o_dec_base     (dec_base),
+    .o_dec_cut_thr  (dec_cut_thr),
+    .o_dec_cut_cfg  (dec_cut_cfg),
+    .o_dec_trig_lo  (dec_trig_lo),
+    .o_dec_trig_hi  (dec_trig_hi),
+    .o_dec_trig_mode(dec_trig_mode),
+    .o_dec_prescale (dec_prescale),
+    .o_dec_addr     (dec_addr),
+    .o_table_write  (table_write),
+    .o_table_read   (table_read),
+    .i_table_rdata  (table_rdata),
+    .o_host_node_en (lane_node_en),
+    .o_host_leaf_en (lane_leaf_en),
+    .o_host_class_en(lane_class_en),
+    .o_host_write   (lane_write),
+    .o_host_bank    (lane_bank),
+    .o_host_addr    (lane_addr),
+    .o_host_wdata   (lane_wdata),
+    .i_host_rdata   (lane_rdata)
+  );
 
   // ===========================================================================
   // Lane tables
   // ===========================================================================
 
-  logic [TREE_LANES-1:0][LEVELS-1:0] lane_node_en;
-  logic [TREE_LANES-1:0]             lane_leaf_en;
-  logic [TREE_LANES-1:0]             lane_class_en;
-  logic [TREE_LANES-1:0][WORD_W-1:0] lane_rdata;
-
   for (genvar l = 0; l < TREE_LANES; l++) begin : g_lane
-    // Each lane takes its own copy of the request, loaded only when the request
-    // addresses it. One shared register cannot drive the write ports of every
-    // lane in one clock. A stale copy is never used, because its lane's enables
-    // are low.
-    logic                   host_write_r;
-    logic                   host_bank_r;
-    logic [NODE_ADDR_W-1:0] host_addr_r;
-    logic [     WORD_W-1:0] host_wdata_r;
-
-    always_ff @(posedge i_clk) begin
-      if (i_tbl_req.valid && dec_lane[l]) begin
-        host_write_r <= i_tbl_req.write;
-        host_bank_r  <= !i_bank_sel;
-        host_addr_r  <= dec_addr;
-        host_wdata_r <= i_tbl_req.wdata;
-      end
-    end
-
-    assign lane_node_en[l]  = (req_valid_r && req_lane_r[l]) ? req_node_r : '0;
-    assign lane_leaf_en[l]  = req_valid_r && req_lane_r[l] && req_leaf_r;
-    assign lane_class_en[l] = req_valid_r && req_lane_r[l] && req_class_r;
-
     gv_lane_tables #(
       .MULTICLASS_EN(MULTICLASS_EN)
     ) u_tables (
@@ -278,10 +136,10 @@ module gv_model_bank
       .i_host_node_en (lane_node_en[l]),
       .i_host_leaf_en (lane_leaf_en[l]),
       .i_host_class_en(lane_class_en[l]),
-      .i_host_write   (host_write_r),
-      .i_host_bank    (host_bank_r),
-      .i_host_addr    (host_addr_r),
-      .i_host_wdata   (host_wdata_r),
+      .i_host_write   (lane_write[l]),
+      .i_host_bank    (lane_bank[l]),
+      .i_host_addr    (lane_addr[l]),
+      .i_host_wdata   (lane_wdata[l]),
       .o_host_rdata   (lane_rdata[l])
     );
   end
@@ -290,122 +148,40 @@ module gv_model_bank
   // Model-wide tables
   // ===========================================================================
 
-  logic  [1:0][BASE_N-1:0][   SCORE_W-1:0] base_r;
-  cut_t  [1:0][N_CUTS-1:0]                 cut_r;
-  trig_t [1:0][N_TRIG-1:0]                 trig_r;
-  logic  [1:0][N_TRIG-1:0][PRESCALE_W-1:0] prescale_r;
-  logic                                    table_we;
+  // One instance per bank
+  logic [1:0]             bank_hit;
+  logic [1:0][WORD_W-1:0] bank_rdata;
 
-  assign table_we = req_valid_r && req_write_r;
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    assign bank_hit[b] = (!i_bank_sel == 1'(b));
 
-  always_ff @(posedge i_clk) begin
-    if (table_we) begin
-      for (int c = 0; c < BASE_N; c++) begin
-        if (req_base_r && (req_addr_r == NODE_ADDR_W'(c))) begin
-          base_r[req_bank_r][c] <= req_wdata_r[SCORE_W-1:0];
-        end
-      end
-      if (req_cut_thr_r) begin
-        cut_r[req_bank_r][req_index].thr <= req_wdata_r[SCORE_W-1:0];
-      end
-      if (req_cut_cfg_r) begin
-        cut_r[req_bank_r][req_index].idx      <= req_wdata_r[FEAT_IDX_W-1:0];
-        cut_r[req_bank_r][req_index].src_feat <= req_wdata_r[CUT_SRC_BIT];
-        cut_r[req_bank_r][req_index].op_lt    <= req_wdata_r[CUT_OP_BIT];
-      end
-      if (req_trig_lo_r) begin
-        trig_r[req_bank_r][req_index].mask[WORD_W-1:0] <= req_wdata_r;
-      end
-      if (req_trig_hi_r) begin
-        trig_r[req_bank_r][req_index].mask[N_CUTS-1:WORD_W] <= req_wdata_r;
-      end
-      if (req_trig_mode_r) begin
-        trig_r[req_bank_r][req_index].mode_or <= req_wdata_r[0];
-      end
-      if (req_prescale_r) begin
-        prescale_r[req_bank_r][req_index] <= req_wdata_r[PRESCALE_W-1:0];
-      end
-    end
+    gv_model_bank_tables #(
+      .MULTICLASS_EN(MULTICLASS_EN)
+    ) u_tables (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_req_valid    (i_tbl_req.valid),
+      .i_req_bank_hit (bank_hit[b]),
+      .i_req_wdata    (i_tbl_req.wdata),
+      .i_dec_base     (dec_base),
+      .i_dec_cut_thr  (dec_cut_thr),
+      .i_dec_cut_cfg  (dec_cut_cfg),
+      .i_dec_trig_lo  (dec_trig_lo),
+      .i_dec_trig_hi  (dec_trig_hi),
+      .i_dec_trig_mode(dec_trig_mode),
+      .i_dec_prescale (dec_prescale),
+      .i_dec_addr     (dec_addr),
+      .i_write        (table_write),
+      .i_read         (table_read),
+      .o_rdata        (bank_rdata[b]),
+      .o_base         (o_base[b]),
+      .o_cut          (o_cut[b]),
+      .o_trig         (o_trig[b]),
+      .o_prescale     (o_prescale[b])
+    );
   end
 
-  for (genvar b = 0; b < 2; b++) begin : g_base_bank
-    for (genvar c = 0; c < N_CLASS; c++) begin : g_class
-      if (c < BASE_N) begin : g_stored
-        assign o_base[b][c] = base_r[b][c];
-      end else begin : g_zero
-        assign o_base[b][c] = '0;
-      end
-    end
-  end
-
-  assign o_cut      = cut_r;
-  assign o_trig     = trig_r;
-  assign o_prescale = prescale_r;
-
-  // ===========================================================================
-  // Response
-  // ===========================================================================
-
-  logic  [WORD_W-1:0] table_rdata;
-  logic  [WORD_W-1:0] table_rdata_r;
-  logic               rsp_valid_r;
-  logic               rsp_err_r;
-  cut_t               rd_cut;
-  trig_t              rd_trig;
-
-  assign rd_cut  = cut_r[req_bank_r][req_index];
-  assign rd_trig = trig_r[req_bank_r][req_index];
-
-  always_comb begin
-    table_rdata = '0;
-    for (int c = 0; c < BASE_N; c++) begin
-      if (req_base_r && (req_addr_r == NODE_ADDR_W'(c))) begin
-        table_rdata = table_rdata | WORD_W'(base_r[req_bank_r][c]);
-      end
-    end
-    if (req_cut_thr_r) begin
-      table_rdata = table_rdata | WORD_W'(rd_cut.thr);
-    end
-    if (req_cut_cfg_r) begin
-      table_rdata = table_rdata | WORD_W'({rd_cut.op_lt, rd_cut.src_feat, rd_cut.idx});
-    end
-    if (req_trig_lo_r) begin
-      table_rdata = table_rdata | rd_trig.mask[WORD_W-1:0];
-    end
-    if (req_trig_hi_r) begin
-      table_rdata = table_rdata | rd_trig.mask[N_CUTS-1:WORD_W];
-    end
-    if (req_trig_mode_r) begin
-      table_rdata = table_rdata | WORD_W'(rd_trig.mode_or);
-    end
-    if (req_prescale_r) begin
-      table_rdata = table_rdata | WORD_W'(prescale_r[req_bank_r][req_index]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_valid_r <= 1'b0;
-      rsp_err_r   <= 1'b0;
-    end else begin
-      rsp_valid_r <= req_valid_r;
-      rsp_err_r   <= req_valid_r && req_err_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    table_rdata_r <= (req_valid_r && !req_write_r) ? table_rdata : '0;
-  end
-
-  // Lane read data is already zero outside its own read, so the lanes merge by OR
-  always_comb begin
-    o_tbl_rsp.valid = rsp_valid_r;
-    o_tbl_rsp.err   = rsp_err_r;
-    o_tbl_rsp.rdata = table_rdata_r;
-    for (int l = 0; l < TREE_LANES; l++) begin
-      o_tbl_rsp.rdata = o_tbl_rsp.rdata | lane_rdata[l];
-    end
-  end
+  assign table_rdata = bank_rdata[0] | bank_rdata[1];
 
   // ===========================================================================
   // Assertions
@@ -431,6 +207,22 @@ module gv_model_bank
   assign start_due  = hist_open_r[START_AT];
   assign start_bank = hist_bank_r[START_AT];
 
+  // Host request in the window's request register, and its bank
+  logic host_req_r;
+  logic host_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_req_r <= 1'b0;
+    end else begin
+      host_req_r <= i_tbl_req.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_tbl_req.valid) host_bank_r <= !i_bank_sel;
+  end
+
   // Every lane starts the event on the bank given at its marker. Each lane
   // keeps that bank for all levels of the event (checked in gv_tree_lane).
   for (genvar l = 0; l < TREE_LANES; l++) begin : g_check_lane
@@ -441,37 +233,13 @@ module gv_model_bank
     for (genvar k = 0; k < LEVELS; k++) begin : g_level
       a_host_apart :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        req_valid_r && i_rd_en[l][k] |-> (i_rd_bank[l][k] != req_bank_r));
+        host_req_r && i_rd_en[l][k] |-> (i_rd_bank[l][k] != host_bank_r));
     end
   end
 
   a_host_not_in_swap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_tbl_req.valid |-> !o_swap_state.armed && !o_swap_state.drain);
-
-  a_rsp_follows_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tbl_req.valid |-> ##2 o_tbl_rsp.valid);
-
-  a_rsp_has_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_rsp.valid |-> $past(
-    i_tbl_req.valid, 2
-  ));
-
-  a_one_table :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r |-> $onehot0(
-    {
-      req_node_r,
-      req_leaf_r,
-      req_class_r,
-      req_base_r,
-      req_cut_thr_r,
-      req_cut_cfg_r,
-      req_trig_lo_r,
-      req_trig_hi_r,
-      req_trig_mode_r,
-      req_prescale_r
-    }
-  ));
 `endif
 
 endmodule
