@@ -248,15 +248,18 @@ synth-sta-%:
 # UNIT=<module> lays out one unit, with the parameters the 8-lane gv_top gives it.
 PNR_DIR   := $(BUILD_DIR)/pnr
 PNR_LANES := 8
-PNR_UNITS := gv_lane_slice gv_pair_mass gv_score gv_final gv_feat gv_sort gv_unpack \
-             gv_lane_rx gv_readout gv_csr
+PNR_UNITS := gv_lane_slice gv_pair_mass gv_score gv_menu_feat_cut gv_menu_score_cut \
+             gv_menu_trig gv_final gv_feat gv_sort gv_unpack gv_lane_rx gv_readout gv_csr \
+             gv_model_bank_tables gv_model_bank_window gv_swap
 
 # Unit parameters, name and value pairs
-PNR_PARAMS_gv_lane_slice := MULTICLASS_EN 1
-PNR_PARAMS_gv_score      := TREE_LANES $(PNR_LANES) MULTICLASS_EN 1
-PNR_PARAMS_gv_feat       := PAIRWISE_EN 0
-PNR_PARAMS_gv_lane_rx    := LANE 0
-PNR_PARAMS_gv_csr        := TREE_LANES $(PNR_LANES) PAIRWISE_EN 1 SPY_EN 1 MULTICLASS_EN 1
+PNR_PARAMS_gv_lane_slice        := MULTICLASS_EN 1
+PNR_PARAMS_gv_score             := TREE_LANES $(PNR_LANES) MULTICLASS_EN 1
+PNR_PARAMS_gv_feat              := PAIRWISE_EN 0
+PNR_PARAMS_gv_lane_rx           := LANE 0
+PNR_PARAMS_gv_csr               := TREE_LANES $(PNR_LANES) PAIRWISE_EN 1 SPY_EN 1 MULTICLASS_EN 1
+PNR_PARAMS_gv_model_bank_tables := MULTICLASS_EN 1
+PNR_PARAMS_gv_model_bank_window := TREE_LANES $(PNR_LANES) MULTICLASS_EN 1
 
 PNR_MAKE  = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(abspath syn/config.mk) SYN_LANES=$(PNR_LANES) \

@@ -15,38 +15,49 @@ constants are in ``gv_pkg``, and the register map of ``gv_csr`` and its
 sub-units is in ``gv_csr_pkg``. RAMs sit behind ``gv_ram_1rw`` and
 ``gv_ram_1r1w``.
 
-==================  ==========================================================
-Unit                Job
-==================  ==========================================================
-gv_link_align       Marker rules, frame assembly, CRC and tag checks, lane
-                    flags, aligned read at T+25
-gv_unpack           Slot map decode into typed objects with valid bits
-gv_sort             Leading 4 jets, 2 e/gamma, 2 muons, 2 taus, all-pairs
-                    compare then rank select, three stages
-gv_feat             Feature vector, held copy per tree level
-gv_model_bank       Both banks of every table, host window, per-lane read
-                    ports, bank choice at the marker
-gv_lane_tables      One lane's node, leaf and class storage, both banks
-gv_swap             Swap state, bank choice at the marker, commit, drain
-                    (under gv_model_bank)
-gv_tree_lane        Eight trees per event, six levels of two stages
-gv_score            Carry-save sum of lane results and base score, saturation
-gv_menu             64 cuts, 64 trigger bits
-gv_pair             Pairwise delta-eta, delta-phi and mass-squared code of the
-                    24 pairs, five stages inside gv_feat
-gv_final            Prescales, vetoes, trigger rules, accept mask, latency
-                    line, record and event number
-gv_readout          Record FIFO, DAQ stream, busy, drop count
-gv_csr              APB4 slave, registers, table window requests, swap
-                    commands
-gv_csr_decode       Setup phase address and register decode, refusals
-                    (under gv_csr)
-gv_csr_counters     Event, accept, marker and lane error counters and their
-                    read selection (under gv_csr)
-gv_rate             64 rate counters, boundary snapshots (under gv_csr)
-gv_spy              512-entry spy buffer (under gv_csr)
-gv_top              Wiring only
-==================  ==========================================================
+======================  ========================================================
+Unit                    Job
+======================  ========================================================
+gv_link_align           Marker rules, frame assembly, CRC and tag checks, lane
+                        flags, aligned read at T+25
+gv_unpack               Slot map decode into typed objects with valid bits
+gv_sort                 Leading 4 jets, 2 e/gamma, 2 muons, 2 taus, all-pairs
+                        compare then rank select, three stages
+gv_feat                 Feature vector, held copy per tree level
+gv_model_bank           Both banks of every table, host window, per-lane read
+                        ports, bank choice at the marker
+gv_model_bank_window    Window decode, request register, lane requests, response
+                        (under gv_model_bank)
+gv_model_bank_tables    Base scores, cuts, triggers and prescales of one bank
+                        with their host writes and reads (two under
+                        gv_model_bank)
+gv_lane_tables          One lane's node, leaf and class storage, both banks
+gv_swap                 Swap state, bank choice at the marker, commit, drain
+                        (under gv_model_bank)
+gv_tree_lane            Eight trees per event, six levels of two stages
+gv_score                Carry-save sum of lane results and base score,
+                        saturation
+gv_menu                 64 cuts, 64 trigger bits
+gv_menu_feat_cut        Feature cuts, eight per clock over the hold, and their
+                        pending results (under gv_menu)
+gv_menu_score_cut       Score cuts, cut results, event and score register (under
+                        gv_menu)
+gv_menu_trig            Trigger bits and their register (under gv_menu)
+gv_pair                 Pairwise delta-eta, delta-phi and mass-squared code of
+                        the 24 pairs, five stages inside gv_feat
+gv_final                Prescales, vetoes, trigger rules, accept mask, latency
+                        line, record and event number
+gv_readout              Record FIFO, DAQ stream, busy, drop count
+gv_csr                  APB4 slave, registers, table window requests, swap
+                        commands
+gv_csr_decode           Setup phase address and register decode, refusals (under
+                        gv_csr)
+gv_csr_counters         Event, accept, marker and lane error counters and their
+                        read selection (under gv_csr)
+gv_rate                 64 rate counters, boundary snapshots (under gv_csr)
+gv_spy                  512-entry spy buffer (under gv_csr)
+gv_top                  Wiring only
+======================  ========================================================
 
 2. Cycle plan
 =============
@@ -207,6 +218,27 @@ window serves only the inactive bank, so a host access and a tree read never mee
 on one RAM. The per-bank outputs are indexed by bank and selected by each
 consumer with the event's bank bit. The swap logic lives in gv_model_bank.
 
+Besides ``gv_swap`` and the lane tables, ``gv_model_bank`` holds the parts
+below, so that each fits one layout run.
+
+====================  =========================================================
+Part                  Contents
+====================  =========================================================
+gv_model_bank_window  Window decode, request register of the lane and response
+                      fields, each lane's copy of the request, response with
+                      the lane and table read data merged
+gv_model_bank_tables  One instance per bank: a copy of the request's
+                      model-wide fields (bank hit, table, index, write data),
+                      the base scores, cuts, triggers and prescales of the
+                      bank, read data register
+====================  =========================================================
+
+Each bank's tables take their own copy of the request, as each lane does, and
+write or read only when the request is for their bank. The read data of the
+bank that is not addressed is zero, so the two merge by OR. No path gains or
+loses a register stage. The decoded request goes from the window to the tables
+through logic only.
+
 Each lane keeps its tables as listed below. The RAM wrapper takes a platform
 macro whenever one of its shapes divides the array (2048 words, then 256, then
 64), whatever the array's size, so levels 3 and 4 are macros although each
@@ -309,6 +341,26 @@ the macro models; the other unit tests run the flop arrays.
 
 ``o_busy`` covers the whole in-flight interval of section 3.1 of the interface
 specification, including the edge after a marker that opened an event.
+
+``gv_menu`` is built from the three parts below, so that each fits one layout
+run. The split follows the cut results, and every register stays where it was
+before the split.
+
+=================  ============================================================
+Part               Contents
+=================  ============================================================
+gv_menu_feat_cut   Hold position, cut and feature select of one group of eight
+                   cuts per clock, compare, pending results of up to four
+                   events
+gv_menu_score_cut  Score cuts, the choice of feature or score result per cut,
+                   event and score register
+gv_menu_trig       Trigger bits from the cut results, raw bit register
+=================  ============================================================
+
+The head of the pending results and the 64 cut results pass between the parts
+through logic only, so the path from the score input to the raw bit register
+crosses two part boundaries in one clock. Such paths are timed in ``make
+synth``, and the layout of a part times them only up to its ports.
 
 3.7 gv_csr
 ----------

@@ -388,7 +388,7 @@ latency     ``gv_final`` a_line_overflow, a_line_underflow, a_line_due,
             top-level harness, which checks every decision at its clock
 rules       ``gv_final`` a_rule_settled, a_rule_count, a_rule_window,
             a_rule_flag, and the rule checker of every top-level test
-menu        ``gv_menu`` a_pend_overflow, a_pend_underflow, a_pend_age,
+menu        ``gv_menu_feat_cut`` a_pend_overflow, a_pend_underflow, a_pend_age,
             a_hold_length, and the menu testbench's cut model
 align       ``gv_lane_rx`` a_fill_count, a_fill_slots, a_fill_owned,
             a_done_once, a_alloc_free, a_reuse_fill, a_held_owned,

@@ -120,6 +120,9 @@ violation, and on a missing or unreadable report. The work directory is
 | `gv_lane_slice` | `MULTICLASS_EN=1` | One `gv_tree_lane` with its `gv_lane_tables` and their 10 macros, joined by `syn/gv_lane_slice.sv` for layout only |
 | `gv_pair_mass` | | The mass-squared engine of one of the 24 pairs |
 | `gv_score` | `TREE_LANES=8`, `MULTICLASS_EN=1` | |
+| `gv_menu_feat_cut` | | The feature cuts of `gv_menu` and their pending results |
+| `gv_menu_score_cut` | | The score cuts of `gv_menu` with its event and score register |
+| `gv_menu_trig` | | The trigger bits of `gv_menu` |
 | `gv_final` | | |
 | `gv_feat` | `PAIRWISE_EN=0` | Own logic only. The pairwise unit has no abstract to place as a black box, so it is left out with the level copies of its entries |
 | `gv_sort` | | |
@@ -127,15 +130,22 @@ violation, and on a missing or unreadable report. The work directory is
 | `gv_lane_rx` | `LANE=0` | One of the eight lane receivers of `gv_link_align` |
 | `gv_readout` | | With its two macros |
 | `gv_csr` | `TREE_LANES=8`, all options on | With `gv_rate` and `gv_spy` (28 macros) |
+| `gv_model_bank_tables` | `MULTICLASS_EN=1` | The model-wide tables of one bank of `gv_model_bank`. Both banks are instances of this unit |
+| `gv_model_bank_window` | `TREE_LANES=8`, `MULTICLASS_EN=1` | The table window of `gv_model_bank` |
+| `gv_swap` | | The swap of `gv_model_bank` |
 
-The units below are not laid out, because each is more than one layout run can
-route on the build machine. Their cell counts are from `make synth` of the
-8-lane build.
+The units below are not laid out whole, because each is more than one layout
+run can route on the build machine. Their cell counts are from `make synth` of
+the 8-lane build, which was run before `gv_menu` and `gv_model_bank` were split
+into parts. The cell counts of the parts are from the flow's synthesis of each
+part alone, with the parameters above given as name and value pairs:
+`make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk SYN_LANES=8
+GV_UNIT=<part> GV_PARAMS="<parameters>" WORK_HOME=$PWD/build/synth/<part> synth`.
 
-| Unit | Cells | What is needed |
+| Unit | Cells | Layout |
 |---|---|---|
-| `gv_menu` | 80,807 | A split of the 64 cuts and trigger bits into parts |
-| `gv_model_bank` own logic with `gv_swap` | 81,931 (247,059 with the lane tables) | A split of the model-wide tables from the host window and swap. The eight lane tables are laid out in `gv_lane_slice` |
+| `gv_menu` | 80,807 | Laid out as three parts: `gv_menu_feat_cut` (38,955 cells), `gv_menu_score_cut` (19,303) and `gv_menu_trig` (17,704) |
+| `gv_model_bank` own logic with `gv_swap` | 81,931 (247,059 with the lane tables) | Laid out as parts: two `gv_model_bank_tables` (34,043 cells each), `gv_model_bank_window` (1,524) and `gv_swap` (685). The eight lane tables are laid out in `gv_lane_slice` |
 | `gv_link_align` with eight `gv_lane_rx` | over 66,795 | Each receiver is laid out alone. The marker rules and the aligned read are not laid out |
 | `gv_pair` (24 `gv_pair_mass`) | 234,295 | Each engine is laid out alone |
 
@@ -170,8 +180,10 @@ The figures below were measured by the make target named with each.
 Both builds were synthesized with levels 3 and 4 of the lane tables in macros.
 The 32-lane netlist was made before a SWAP_CTRL write took its wait state, so
 it still has the combinational swap arm refusal, and the port to port check of
-`make synth` fails on it. The 8-lane netlist has the registered refusal. The two
-runs shared the machine with each other and with test runs, so their run times
+`make synth` fails on it. The 8-lane netlist has the registered refusal. Both
+netlists were made before `gv_menu` and `gv_model_bank` were split into parts
+for layout, a split that adds no register stage to any path. The two runs
+shared the machine with each other and with test runs, so their run times
 are longer than on an idle machine.
 
 The builds have these cells per unit, each with the units below it, as
@@ -210,9 +222,10 @@ The builds have these cells per unit, each with the units below it, as
   `o_apb_pslverr`.
 - Layout has been run for `gv_score` alone (`make pnr UNIT=gv_score`). No
   other unit and no full `make pnr` has been run, so the release check of routed
-  timing and DRC is not met for the block. `gv_menu`, `gv_model_bank` with
-  `gv_swap`, the own logic of `gv_link_align` and `gv_pair` as a whole are not
-  laid out (see Layout), and no path between units is timed after routing.
+  timing and DRC is not met for the block. `gv_menu` and `gv_model_bank` are
+  laid out only as their parts, the own logic of `gv_link_align` and `gv_pair`
+  as a whole are not laid out (see Layout), and no path between units is timed
+  after routing.
 - No top-level test has been run on the synthesized 8-lane netlist. Verilator
   needed 20 to 32 kB per cell on unit netlists (29 to 45 GB predicted for the
   block), so `make gls` runs unit netlists under their own testbenches. The whole
