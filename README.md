@@ -144,8 +144,8 @@ GV_UNIT=<part> GV_PARAMS="<parameters>" WORK_HOME=$PWD/build/synth/<part> synth`
 
 | Unit | Cells | Layout |
 |---|---|---|
-| `gv_menu` | 80,807 | Laid out as three parts: `gv_menu_feat_cut` (38,955 cells), `gv_menu_score_cut` (19,303) and `gv_menu_trig` (17,704) |
-| `gv_model_bank` own logic with `gv_swap` | 81,931 (247,059 with the lane tables) | Laid out as parts: two `gv_model_bank_tables` (34,043 cells each), `gv_model_bank_window` (1,524) and `gv_swap` (685). The eight lane tables are laid out in `gv_lane_slice` |
+| `gv_menu` | 80,807 | Split for layout into three parts: `gv_menu_feat_cut` (38,955 cells), `gv_menu_score_cut` (19,303) and `gv_menu_trig` (17,704) |
+| `gv_model_bank` own logic with `gv_swap` | 81,931 (247,059 with the lane tables) | Split for layout into two `gv_model_bank_tables` (34,043 cells each), `gv_model_bank_window` (1,524) and `gv_swap` (685). The eight lane tables are laid out in `gv_lane_slice` |
 | `gv_link_align` with eight `gv_lane_rx` | over 66,795 | Each receiver is laid out alone. The marker rules and the aligned read are not laid out |
 | `gv_pair` (24 `gv_pair_mass`) | 234,295 | Each engine is laid out alone |
 
