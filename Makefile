@@ -147,8 +147,8 @@ mutants:
 # a few minutes, and make formal-all adds the long ones. Any status other than
 # PASS fails the target, and make formal-all goes on to the next task first.
 FORMAL_DIR  := $(BUILD_DIR)/formal
-FORMAL_CI   := swap.prove swap.cover apb.prove apb.cover rules.prove readout.prove readout.cover menu.prove align.bmc
-FORMAL_LONG := latency.prove latency.reduced align.prove
+FORMAL_CI   := swap.prove swap.cover apb.prove apb.cover rules.prove readout.prove readout.cover menu.prove align.prove align.cover
+FORMAL_LONG := latency.prove latency.reduced
 SBY         := sby
 
 # Package constants reduced for a job, as NAME=VALUE
@@ -261,9 +261,14 @@ PNR_PARAMS_gv_csr               := TREE_LANES $(PNR_LANES) PAIRWISE_EN 1 SPY_EN 
 PNR_PARAMS_gv_model_bank_tables := MULTICLASS_EN 1
 PNR_PARAMS_gv_model_bank_window := TREE_LANES $(PNR_LANES) MULTICLASS_EN 1
 
+# Core utilization in percent where the pins, not the cells, set the die. The
+# lane slice has 13,237 pins, which need a die perimeter of about 1,270 um.
+PNR_UTIL_gv_lane_slice := 6
+
 PNR_MAKE  = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(abspath syn/config.mk) SYN_LANES=$(PNR_LANES) \
-            GV_UNIT=$* GV_PARAMS="$(PNR_PARAMS_$*)" WORK_HOME=$(abspath $(PNR_DIR)/$*/flow)
+            GV_UNIT=$* GV_PARAMS="$(PNR_PARAMS_$*)" $(if $(PNR_UTIL_$*),GV_UTILIZATION=$(PNR_UTIL_$*)) \
+            WORK_HOME=$(abspath $(PNR_DIR)/$*/flow)
 PNR_BASE  = $(PNR_DIR)/$*/flow/%s/asap7/$*_$(PNR_LANES)/base
 
 pnr:

@@ -18,7 +18,8 @@ clock it is due and every decision record, and stops at the first mismatch. All
 tests start from random initial state (``+verilator+rand+reset+2``), run on fixed
 seeds with assertions on, and end with a cycle watchdog.
 
-``make test`` runs every test below that exists. ``make test T=<name>`` runs one.
+``make test`` runs every unit test, every top-level test except the
+200,000-event run, and the agreement test. ``make test T=<name>`` runs one.
 
 2. Unit tests
 =============
@@ -32,6 +33,11 @@ random source, ``tb_rng_pkg.sv``. Each bench keeps its own model and checks.
 Test         Content
 ===========  ===================================================================
 ram          RAM wrappers against an array model: latency, hold, collisions
+ram_asap7    The same check on the ASAP7 mapping, twice: two rows of
+             ``fakeram7_64x25`` (128 x 24) and two rows of two
+             ``fakeram7_256x32`` columns (512 x 48) behind the single-port
+             wrapper, two columns of ``fakeregfile_128x64`` (128 x 96) and of
+             ``fakeregfile_64x64`` (64 x 128) behind the two-port wrapper
 delay        Delay line at depths 0, 1 and 5
 link_align   Marker rules, frame assembly, CRC, attribution rules 1 to 3c,
              read at T+25, lane flags and counter pulses. Skews 0 to 24, early
@@ -70,6 +76,17 @@ csr          APB behaviour, every register's reset value and access, every
              refusal, run constants, counters, table window wait states, the
              one wait state of every SWAP_CTRL write (refused or not) and none
              for SWAP_CTRL reads and misaligned writes
+rate         Rate counters and SNAP_SEQ against the testbench's own model:
+             fires just before, at and just after a boundary edge, BOUNDARY 0,
+             a BOUNDARY write completing at a boundary edge, period 1, SNAP_SEQ
+             read around the 64 RATE registers under fires, CNT_CLR, counters
+             near the wrap, reset in mid-period, random periods and fires
+spy          Spy buffer against the testbench's own model: refusals while
+             capturing, a freeze before the buffer is full, a release on a
+             marker edge and a fill past the wrap at full occupancy, a freeze
+             on a marker edge and on the edge before it, a freeze with nothing
+             in flight, reset while freezing and while frozen, and random
+             status reads and commands under traffic
 readout      Record FIFO and DAQ stream against the testbench's own record
              model: tready always high, random at 8, 20, 50 and 80%, long
              stalls, tready low for 4000 events (overflow and drop count),
@@ -101,6 +118,73 @@ names end in ``_pair`` use ensembles in which about half of the nodes and featur
 cuts read the pairwise entries 56 to 127, with thresholds drawn near the
 delta-eta, delta-phi and mass codes of the generated pairs.
 
+In every traffic test the lane skews are drawn from 0 to 16 clocks, with lane 0
+at 0 and lane 7 at 16, and the markers are 8 clocks apart unless stated. The
+tests other than the swap and trigger rule tests (section 3.1) are listed below.
+The build is the minimum build when the name contains ``_min``, otherwise the
+default build.
+
+=====================  =========================================================
+Test                   Content
+=====================  =========================================================
+model_selftest         The model's own checks against values worked from the
+                       interface specification (CRC, keys, mass codes, scores,
+                       counters and register rules), with no RTL
+powerup                100 events from random initial state, with every register
+                       and lane counter read at its reset value first, and
+                       CNT_CLR under a running run
+physics                10,000 events at full occupancy
+physics_skewed         1,500 events, an ensemble with most trees in class 0
+physics_saturate       1,000 events, an ensemble whose scores saturate at both
+                       ends
+latency_57             500 events at LATENCY 57, every decision at exactly 57
+latency_255            500 events at LATENCY 255
+degraded               5,000 events with faults on up to two lanes in 45% of
+                       the events: CRC errors, wrong tags and lane fields, late,
+                       early and missing frames, truncated frames, frames with
+                       no start, orphan words, gaps in valid, duplicate frames,
+                       tag jumps and close markers, with half of the markers
+                       8 clocks apart and the rest 9 to 30
+degraded_heavy         3,000 events with faults on up to eight lanes in 95% of
+                       the events
+empty                  300 events with every object absent
+reset                  Reset of 2 to 9 clocks in mid-traffic with a table read
+                       waiting, ending on a marker edge, then an APB access and
+                       a lane start word at the first edge after reset, and a
+                       new run on the surviving tables
+reset_on_decision      The same with the reset meeting a due decision, at
+                       LATENCY 60
+runconst               Register map corners, run-constant writes refused during
+                       traffic and while busy and taken when idle, and a new run
+                       on the other bank
+physics_min            5,000 events
+degraded_min           3,000 degraded events
+physics_daq_random     Physics traffic with the ``random`` DAQ mode
+physics_daq_stall      Physics traffic with the ``stall`` DAQ mode
+physics_daq_block      Physics traffic with the ``block`` DAQ mode
+latency_255_daq_block  LATENCY 255 with the ``block`` DAQ mode
+degraded_daq_random    Degraded traffic with the ``random`` DAQ mode
+degraded_daq_block     Degraded traffic with the ``block`` DAQ mode
+reset_daq_stall        The reset test with the ``stall`` DAQ mode
+physics_min_daq_block  Physics traffic in the minimum build, ``block`` DAQ mode
+rate_boundary          The rate counter scenarios below
+rate_boundary_random   The same with the ``random`` DAQ mode at LATENCY 200
+spy_full_57            The spy buffer frozen full and read whole, LATENCY 57
+spy_full_255           The same at LATENCY 255 with the ``stall`` DAQ mode
+spy_edges              Freeze and release at marker edges, a freeze before 512
+                       events, and a freeze with nothing in flight
+spy_reset              Reset while freezing and while frozen
+spy_min                Spy refusals in the build without the spy buffer
+rate_min               The rate counter scenarios in the minimum build
+physics_pair           3,000 events, about half of the nodes and cuts on
+                       pairwise entries
+degraded_pair          3,000 degraded events, pairwise ensemble of depth 6
+empty_pair             300 events with every object absent, pairwise ensemble
+physics_pair_min       2,000 events of a pairwise ensemble in the minimum
+                       build, where every pairwise entry is invalid
+physics_full           200,000 events at full occupancy (``make test-full``)
+=====================  =========================================================
+
 3.1 Float64 agreement
 ---------------------
 
@@ -128,7 +212,8 @@ splits, two recipes that use the pairwise entries, and one ensemble fitted by a
 NumPy gradient-boosting script (64 trees of depth 5, logistic loss) on synthetic
 events with a heavy resonance decaying to two jets or two leptons over QCD-like
 jets. The fitted ensemble is run on events that the fit did not use, passed to
-the testbench with ``+objects=FILE``. ``make test`` runs 5,100 events and
+the testbench with ``+objects=FILE``. ``make test`` runs 5,100 events (test
+``agreement``) and
 ``make agreement`` 110,500. Both fail below 99.8% or on any missing input.
 
 Every top-level test runs a trigger rule checker on the decision port. It follows
@@ -226,7 +311,7 @@ runs the rate counters (``rate_min``) and the refusals of the spy window and
 SPY_CTRL without the spy buffer (``spy_min``).
 
 4. Formal proofs
-=========
+================
 
 ``make formal`` runs SymbiYosys proofs of the units whose correctness is an
 invariant. Each job has a small harness in ``dv/formal/<job>`` that instantiates
@@ -276,7 +361,8 @@ align    gv_link_align,  The filling slots of a lane are exactly the frame in   
                          belongs to exactly one event and every held frame is in a
                          held slot. A done slot was released at the last edge. A
                          new frame takes a free slot. A held frame never outlives
-                         its event. The full-store rule never applies.
+                         its event. A start word with no frame in progress finds at
+                         most three of the four slots taken (section 4.3).
 apb      gv_csr,         A refused access returns zero in PRDATA, writes no           full size
          gv_csr_decode   register, clears no counter and sends no table request, spy
                          command or swap command (a swap refusal sets only CODE).
@@ -299,19 +385,20 @@ latency.prove    k-induction, depth 3 (yices)            UNKNOWN   113 s     no
 latency.reduced  PDR                                     TIMEOUT   1800 s    no
 rules.prove      k-induction, depth 3 (boolector)        PASS      76 s      yes
 menu.prove       k-induction, depth 24 (yices)           PASS      267 s     yes
-align.prove      PDR                                     TIMEOUT   3000 s    no
-align.bmc        bounded, depth 40 (yices)               PASS      181 s     yes
+align.prove      k-induction, depth 4 (yices)            PASS      10 s      yes
+align.cover      cover, depth 40 (yices)                 PASS      13 s      yes
 apb.prove        k-induction, depth 8 (yices)            PASS      18 s      yes
 apb.cover        cover, depth 12 (yices)                 PASS      16 s      yes
 ===============  ======================================  ========  ========  ===
 
 The cover tasks reach the cases that the proofs are about (a commit meeting a
 cancel or a run disable, DRAIN after a cancel, each refusal code, a drop meeting
-a beat-2 handshake, a stall in mid-record, refusals of every kind and served
-table reads), so no proof holds only because its assumptions exclude the case.
-``make formal`` takes about 13 minutes at the load above. ``make formal-all``
-adds latency.prove, latency.reduced and align.prove, which are left out of CI
-because they do not finish within its budget or do not pass (section 5).
+a beat-2 handshake, a stall in mid-record, refusals of every kind, served
+table reads and a start word that finds three frame slots taken), so no proof
+holds only because its assumptions exclude the case. ``make formal`` takes 3 to
+13 minutes, depending on the load. ``make formal-all`` adds latency.prove and
+latency.reduced, which are left out of CI because they do not finish within its
+budget or do not pass (section 7).
 
 4.2 Harness abstractions
 ------------------------
@@ -337,34 +424,46 @@ that each proof is over every value those parts could produce.
   gv_final and gv_menu at least eight apart. The swap harness holds at most four
   events in flight and decides them in marker order.
 * The align proof drives lane 0 with any words, valid bits and start bits, and
-  markers with any tags at any edge, since the unit itself drops markers closer
-  than 8 clocks. The other seven lanes are idle.
+  markers, RUN_EN and reset at any edge, since the unit itself drops markers
+  closer than 8 clocks. The other seven lanes are idle. A lane reads only the
+  event entries, which no lane drives, and the lanes differ only in their lane
+  number, so lane 0 stands for every lane.
 
 The proofs by induction carry auxiliary assertions that tie the unit's pointers,
 counts and stored words to the harness's own bookkeeping. They are checked as
 properties too.
 
-4.3 The full-store rule
------------------------
+4.3 The frame store bound
+-------------------------
 
-The full-store rule of interface section 5.1 (a start word that finds four
-frames stored) is believed unreachable. A lane's slots are taken by frames held
-for open events, by the frame in progress, by a frame awaiting a verdict that
-will hold it, and for one edge by a slot released at a read. A held frame needs
-its start in its event's window and eight words, so it is held from T+9 at the
-earliest, and it is released at the read at T+25. With markers at least 8
-clocks apart, at most three events hold frames when a start word finds no frame
-in progress, one of them being released, and a frame awaiting a discard verdict
-counts as free. A start word in mid-frame reuses the slot of the frame that it
-truncates.
+Each lane stores frames in four slots. A slot is taken by the frame in
+progress, by a frame awaiting its verdict, by a frame held for an event, and for
+one edge after a read releases it. A start word in mid-frame reuses the slot of
+the frame that it truncates, and a frame awaiting a discard verdict leaves its
+slot free for a start word at the verdict edge. The align.prove task shows that
+a start word with no frame in progress finds at most three slots taken, so a
+free slot is always found. It assumes nothing of the lane traffic, and the
+markers are limited only by the unit's own 8-clock spacing rule. Interface
+section 5.1 therefore has no rule for a full store, and the RTL has no logic
+for one.
 
-The align.bmc task shows that the rule does not apply, and that every slot
-property of the align job holds, in the first 39 edges after reset for any
-traffic on lane 0 and any markers. These edges include four events open at once
-and the release of the first event's frame. A cover search for a start word
-that meets four stored frames found none within 56 edges. The unbounded
-align.prove task (PDR) did not finish within its time-out of 50 minutes, so the
-rule is not proved unreachable and stays in the specification and the RTL.
+The induction closes at depth 3 with the auxiliary assertions below, which
+follow the argument of the design notes (section 3.1).
+
+* Valid events sit in the ring from the oldest to the newest, each at least 8
+  edges older than the next, and the marker spacing count matches the age of
+  the newest event.
+* The open, last and read flags of an event and the age order match its age.
+* An event opened no later than the start of the frame in progress is older
+  than the frame's word count.
+* A verdict that holds a frame names one event, of age 9 or more, that holds no
+  frame yet. An event that holds a frame is of age 10 or more.
+* At most one slot is done, and while one is, no event is older than 18.
+
+With four slots the bound of three is tight, since align.cover reaches a start
+word that finds three slots taken (at step 26). With FRAME_SLOTS set to 3 in a
+copy of the package, the bounded check fails at the same step on the store
+bound, so the harness can see a full store.
 
 4.4 Simulation of the same properties
 -------------------------------------
@@ -391,13 +490,13 @@ rules       ``gv_final`` a_rule_settled, a_rule_count, a_rule_window,
 menu        ``gv_menu_feat_cut`` a_pend_overflow, a_pend_underflow, a_pend_age,
             a_hold_length, and the menu testbench's cut model
 align       ``gv_lane_rx`` a_fill_count, a_fill_slots, a_fill_owned,
-            a_done_once, a_alloc_free, a_reuse_fill, a_held_owned,
-            a_held_once, a_held_alive
+            a_done_once, a_store_room, a_alloc_free, a_reuse_fill,
+            a_held_owned, a_held_once, a_held_alive
 apb         ``gv_csr`` a_rdata_zero, a_read_err_is_slverr,
             a_refused_writes_nothing, a_refused_keeps_state,
             a_swap_refuse_with_cmd, and the csr testbench's refusal checks
 ==========  ===================================================================
-=======
+
 5. Netlist simulation
 =====================
 
@@ -429,7 +528,7 @@ Build time and peak memory of every step go to ``build/gls/summary.txt``.
 5.1 Scope
 ---------
 
-The whole 8-lane netlist (1,412,436 cells) is not run under the top-level
+The whole 8-lane netlist (1,041,482 cells) is not run under the top-level
 harness, because it does not fit the machine. The table below gives what the
 Verilator builds of the unit netlists took in Verilator itself, before the C++
 compiler runs.
@@ -444,7 +543,7 @@ score (4 netlists)  41,794    1,047           59.2           202
 menu                81,363    1,718           63.8           578
 ==================  ========  ==============  =============  ===============
 
-At 20 to 32 kB per cell the 8-lane block would need 29 to 45 GB in Verilator
+At 20 to 32 kB per cell the 8-lane block would need 21 to 33 GB in Verilator
 before 1 to 2 GB of C++ is compiled, against the 12 GB that one build may take
 here, and the conversion time grows faster than the cell count.
 
@@ -453,10 +552,10 @@ The tests below run in part or not at all on netlists, for the reasons given.
 ============  =================================================================
 Test          Reason
 ============  =================================================================
-pair          ``gv_pair`` has 235,611 cells, about 5 GB in Verilator
+pair          ``gv_pair`` has 234,295 cells, about 5 GB in Verilator
 feat          The testbench needs ``gv_feat`` with ``gv_pair`` (about 280,000
               cells) beside the build without it
-tree          ``gv_model_bank`` at 8 lanes has about 616,000 cells with its lane
+tree          ``gv_model_bank`` at 8 lanes has about 247,000 cells with its lane
               tables. With the bank from its RTL, the twelve lanes of the
               testbench (about 365,000 cells) took 6 GB in Verilator and were
               stopped after 11 minutes
@@ -465,12 +564,13 @@ swap          ``gv_model_bank`` runs from its RTL, beside the netlists of
 csr, rate     The testbenches force internal counters that a netlist does not
               keep
 delay, ram    These test the RTL wrappers only
+ram_asap7     This tests the RAM wrappers on the macro simulation models
 ============  =================================================================
 
 The Icarus check leaves out ``gv_pair`` and ``gv_model_bank`` alone, whose
-netlists are predicted at 2.5 GB and 6 GB in Icarus (about 10 kB per cell),
+netlists are predicted at about 2.5 GB each in Icarus (about 10 kB per cell),
 and checks ``gv_feat`` in the build without the pairwise unit. Both are inside
-the ``gv_top`` check, which is predicted at about 14 GB.
+the ``gv_top`` check, whose compilation took 10.3 GB (section 5.2).
 
 5.2 Results
 -----------
@@ -558,7 +658,12 @@ harness build otherwise takes several times longer.
 The figures below were measured by one complete ``make coverage`` run of a
 clean checkout, in which all 93 unit and top-level runs passed (the 32-lane
 harness build took 8 minutes and 0.94 GB, the minimum build 8 minutes and
-0.72 GB). Line % counts excluded points as missed.
+0.72 GB). Line % counts excluded points as missed. The macro model
+``fakeregfile_64x64``, which the two-port RAM wrapper takes for arrays over 4,096
+bits with at most 64 words, was instantiated by neither build nor any test in
+that run, so it had no points and is not listed. The ``ram_asap7`` test has
+since added it, and the four SRAM macro models have since become shells around
+``gv_fakeram_1rw_model``. Coverage has not been measured again since.
 
 ===========================  ===========  ======  ========  ===============  ========
 File                         Line points  Line %  Excluded    Toggle points  Toggle %
@@ -716,19 +821,14 @@ gv_cover_menu                     ``c_score_ge_pass``, ``_fail``, ``c_score_lt_p
 Every part of the block is built and has unit and top-level tests. The checks
 below are not run by any target.
 
-* The full-store rule of the alignment (interface section 5.1). No test
-  reaches it, and section 4.3 gives the reasons it is believed unreachable,
-  which are shown for the first 39 edges after reset only.
-* An unbounded proof of the latency line at LATENCY_MAX 255 and of the lane
-  frame stores. The induction of latency.prove fails on
+* An unbounded proof of the latency line at LATENCY_MAX 255. The induction of
+  latency.prove fails on
   states that its auxiliary assertions should exclude, and the cause has not
-  been found. latency.reduced and align.prove (PDR) did not finish within their
-  time-outs, so ``make formal-all`` fails on all three. The latency line is
+  been found. latency.reduced (PDR) did not finish within its
+  time-out, so ``make formal-all`` fails on both. The latency line is
   checked in simulation by the top-level tests, at LATENCY 57 and 255 among
   others.
 * A top-level test on the synthesized netlist (section 5.1).
-* The mutant rows M77, M78 and M79 of the RAM wrappers, which survive the RAM
-  unit test on the macro models. Each is believed to be equivalent (a sink
-  wire, a column width that still fits every word, and a condition that no
-  instance reaches), but no proof has passed, so the RAM rows are not run in
-  ``make mutants``.
+* An unbounded proof for the RAM wrapper mutant rows M77 and M79. Their
+  miters in ``make mutants`` compare the original and the mutated wrapper for
+  10 clocks from any RAM contents, and for 6 clocks at the two spy shapes.

@@ -9,10 +9,11 @@ applies prescales, vetoes and the accept mask, and places every decision exactly
 LATENCY clocks after its marker. The block is written in SystemVerilog for one
 533 MHz clock on ASAP7.
 
-The ports, registers and behaviour are specified in `doc/interface.rst`. The
-unit partition and cycle plan are in `doc/design.rst`, the review findings in
-`doc/design_review.rst` and the tests in `doc/test_plan.rst`. Software sees the
-block through `sw/include/gv_regs.h`.
+The ports, registers and behaviour are specified in the interface
+specification. The unit partition and cycle plan are in the design notes, the
+review findings in the design review record and the tests in the test plan. The
+four documents are in `doc/`. Software sees the block through the C register
+header `sw/include/gv_regs.h`.
 
 ## Block diagram
 
@@ -83,8 +84,8 @@ The per-commit check is `make ci`, which runs `make lint`, `make coverage`,
 | `make coverage` | The tests of `make test` with Verilator line, toggle and cover-point coverage, merged, with each RTL file's figures. It fails on a test failure, on a cover point with no hit and on a file under 90% of its lines whose unreached lines are not listed with a reason (`dv/coverage/exclusions.txt`) |
 | `make elab` | Yosys `read_slang` of both builds, failing on any latch, combinational loop, undriven or multiply driven net, and on any path through logic from an event or lane input to an output port |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt`, each found by its text and applied to a copy |
-| `make formal` | SymbiYosys proofs of the swap, the APB refusals, the readout FIFO, the menu pending queue, the trigger rule counts and, for 39 edges, the lane frame stores (`dv/formal`, test plan section 4) |
-| `make formal-all` | The proofs of `make formal`, the latency line proofs and the unbounded lane frame store proof (outside CI) |
+| `make formal` | SymbiYosys proofs of the swap, the APB refusals, the readout FIFO, the menu pending queue, the trigger rule counts and the lane frame stores (`dv/formal`, test plan section 4) |
+| `make formal-all` | The proofs of `make formal` and the latency line proofs (outside CI) |
 | `make test-full` | The 200,000-event physics run (outside CI) |
 | `make mass` | The mass-squared codes of the pairwise unit against NumPy float64 over more than a million pairs (outside CI) |
 | `make agreement` | Accept bits of top-level runs against an onnxruntime float64 evaluation over 110,500 events (outside CI; `make test` runs 5,100) |
@@ -166,8 +167,8 @@ The figures below were measured by the make target named with each.
 | Fixed-point accept against a float64 evaluation | at least 99.8% of events | 110,500 of 110,500 events agree (100.000%) over eight ensembles, no disagreement | `make agreement` |
 | Line and branch coverage | at least 90% of the RTL's lines and branches, every exclusion with a reason | 924 of 958 points (96.5%), every RTL file at 100% of its reachable points, 34 points excluded (constant functions evaluated only at elaboration, and the mass segment guard that the index cannot reach); toggle 166,534 of 168,376 bits (98.9%) | `make coverage` |
 | Cover points | every point of the test plan hit | 117 of 117 hit | `make coverage` |
-| Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 9 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue and rule counts (2 rules, W up to 16) proved unbounded, lane frame stores for 39 edges. The latency line is not proved | `make formal` |
-| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 88 rows: 75 killed, 8 proved equivalent with eqy, 2 waived, 3 surviving (the RAM wrapper rows, outside CI) | `make mutants` |
+| Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 10 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue, rule counts (2 rules, W up to 16) and lane frame stores (full size, a start word never finds more than three of the four slots taken) proved unbounded. The latency line is not proved | `make formal` |
+| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 88 rows: 76 killed, 10 proved equivalent (8 with eqy, 2 with bounded SymbiYosys miters), 2 waived. The RAM rows were run again alone after their changes, the other rows are from the last full run | `make mutants` |
 | Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | +111.4 ps, from `i_evt_marker` through the swap arm refusal to `o_apb_pslverr`, a path that the registered refusal has since removed; next +434.4 ps from `i_rst_n` to `o_apb_prdata`; register to register +488.7 ps (`gv_sort` to the pT product of `gv_pair_mass`) | `make synth` |
 | Fast-corner hold slack, 32-lane build, before placement | not negative | -2.3 ps, TNS -2,112.8 ps on 928 endpoints, the data pins of the spy input RAM macros; +2.6 ps at the slow corner | `make synth` |
 | Cells, area and macros, 32-lane build | | 2,291,020 cells, 402,972 um2, 350 macros; 3 h 04 min and 6.2 GB peak for synthesis on a shared machine | `make synth` |
@@ -176,6 +177,7 @@ The figures below were measured by the make target named with each.
 | Cells, area and macros, 8-lane build | | 1,041,482 cells, 232,704 um2, 110 macros; 1 h 45 min and 3.0 GB peak for synthesis on a shared machine | `make synth` |
 | Netlist simulation, synthesized units | the netlist passes one top-level test and leaves reset from x with every control output known | The netlists of final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1. Ten unit netlists and the whole 8-lane netlist of `make synth` (1,041,372 cells; Icarus build 11 min and 10.3 GB, run 2.4 min and 3.6 GB) leave reset from x in Icarus with their control outputs known. No top-level test has been run on a netlist | `make gls` |
 | `gv_score` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +530.4 ps at WC and +965.4 ps at BC, hold +32.1 ps at BC and +65.5 ps at WC, TNS 0, 0 DRC violations; 8,504 cells with taps and clock tree, 1,044.4 um2, 47.2 % utilization, 26,398 um of wire; 1 h 42 min and 3.35 GB peak on 4 threads of a heavily loaded machine | `make pnr UNIT=gv_score` |
+| `gv_pair_mass` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +163.5 ps at WC and +791.6 ps at BC, hold +31.2 ps at BC and +65.5 ps at WC, TNS 0, 0 DRC violations; 9,609 cells with taps and clock tree, 1,100.8 um2, 40.4 % utilization, 26,923 um of wire; 1 h 04 min and 4.44 GB peak on 6 threads of a heavily loaded machine | `make pnr UNIT=gv_pair_mass` |
 
 Both builds were synthesized with levels 3 and 4 of the lane tables in macros.
 The 32-lane netlist was made before a SWAP_CTRL write took its wait state, so
@@ -214,38 +216,34 @@ The builds have these cells per unit, each with the units below it, as
   misses by 2.3 ps on 928 endpoints (TNS -2,112.8 ps) on both. Each failing path
   runs from a `stage_r` flop of `gv_spy` straight into a data pin of a
   `fakeram7_2048x39` macro of the spy input RAM: the macro needs 50.0 ps of hold
-  and the flop gives its output after 47.7 ps with an ideal clock. Gating the
-  RAM wrapper's write data with its write enable would put one gate in these
-  paths, and layout would add hold buffers, but neither has been done or timed.
+  and the flop gives its output after 47.7 ps with an ideal clock. The RAM
+  wrappers now gate the write data of a macro with its write enable, which puts
+  one gate in each of these paths, but `make synth` has not been run since, so
+  the fix is not timed.
   The 32-lane timing is of the netlist before the registered swap arm refusal,
   whose worst setup path (+111.4 ps) ran from `i_evt_marker` to
   `o_apb_pslverr`.
-- Layout has been run for `gv_score` alone (`make pnr UNIT=gv_score`). No
+- Layout has been run for `gv_score` and `gv_pair_mass` alone (`make pnr UNIT=<unit>`). No
   other unit and no full `make pnr` has been run, so the release check of routed
   timing and DRC is not met for the block. `gv_menu` and `gv_model_bank` are
   laid out only as their parts, the own logic of `gv_link_align` and `gv_pair`
   as a whole are not laid out (see Layout), and no path between units is timed
   after routing.
 - No top-level test has been run on the synthesized 8-lane netlist. Verilator
-  needed 20 to 32 kB per cell on unit netlists (29 to 45 GB predicted for the
+  needed 20 to 32 kB per cell on unit netlists (21 to 33 GB predicted for the
   block), so `make gls` runs unit netlists under their own testbenches. The whole
   8-lane netlist is checked only by the reset from x in Icarus. The pair, feat, tree,
   csr, rate and swap netlists are not run (too large, or their testbenches
   force internal counters that a netlist does not keep).
-- Mutant rows M77, M78 and M79 of the RAM wrappers survive the RAM unit test on
-  the macro models, so the RAM rows are not run in `make mutants`. Each is
-  believed equivalent (a sink wire, a column width that still fits every word,
-  and a condition that no instance reaches), but no proof has passed.
-- The full-store rule of the alignment is never exercised by a test. It is
-  believed unreachable with markers at least 8 clocks apart, and `make formal`
-  shows that it does not apply in the first 39 edges after reset, but no
-  unbounded proof has finished, so the rule stays.
+- Mutant rows M77 and M79 of the RAM wrappers are closed by bounded SymbiYosys
+  miters against the original wrapper, 10 clocks from any RAM contents (6 at the
+  two spy shapes of M77), and not by an unbounded proof. At every shape where
+  their change would take effect, the mutant does not elaborate.
 - The latency line has no formal proof. At full size the induction of
   `latency.prove` fails on states that its auxiliary assertions should exclude,
-  and the cause is not found. The PDR proof with LATENCY_MAX 95 and the
-  unbounded proof of the lane frame stores did not finish within their
-  time-outs, so `make formal-all` fails. The trigger rules are proved with 2
-  rules and windows up to 16 only.
+  and the cause is not found. The PDR proof with LATENCY_MAX 95 did not finish
+  within its time-out, so `make formal-all` fails. The trigger rules are proved
+  with 2 rules and windows up to 16 only.
 - Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, because
   the interface specification (section 16) makes them low while reset is low.
   These paths are timed before placement, and the reset buffer tree will take
