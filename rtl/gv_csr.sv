@@ -340,17 +340,21 @@ module gv_csr
   // ===========================================================================
 
   logic             run_event_r;
+  logic             run_event;
   logic             last_valid_r;
   logic [TAG_W-1:0] last_tag_r;
 
-  // An open seen after the run was disabled belongs to the previous run
+  // The open of this clock counts at once, so the bit rises with STATUS.BUSY.
+  // An open seen after the run was disabled belongs to the previous run.
+  assign run_event = run_event_r || (i_open && run_en_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       run_event_r  <= 1'b0;
       last_valid_r <= 1'b0;
       last_tag_r   <= '0;
     end else begin
-      run_event_r <= run_en_nxt && (run_event_r || (i_open && run_en_r));
+      run_event_r <= run_en_nxt && run_event;
       if (i_open) begin
         last_valid_r <= 1'b1;
         last_tag_r   <= i_open_tag;
@@ -528,7 +532,7 @@ module gv_csr
     status_word[STATUS_BANK] = bank_sel_r;
     status_word[STATUS_ARMED] = i_swap_state.armed;
     status_word[STATUS_DRAIN] = i_swap_state.drain;
-    status_word[STATUS_RUN_EVENT] = run_event_r;
+    status_word[STATUS_RUN_EVENT] = run_event;
   end
 
   always_comb begin

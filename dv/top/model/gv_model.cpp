@@ -507,10 +507,9 @@ HostResult Model::registerRead(uint64_t edge, uint32_t addr) {
     case kRegStatus: {
       const bool busy_now = busy(edge);
       result.value = (run_en_ ? 1u : 0u) | (busy_now ? 2u : 0u) | (uint32_t(bank_sel_) << 2) |
-                     (run_has_event_ ? 0x20u : 0u) | swapStatusBits(edge);
-      result.check_mask = 0x1D;
+                     (run_en_ && run_has_event_ ? 0x20u : 0u) | swapStatusBits(edge);
+      result.check_mask = 0x3D;
       if (!busyBoundary(edge)) result.check_mask |= 0x02;
-      if (run_en_ && (!run_has_event_ || edge > last_open_edge_ + 2)) result.check_mask |= 0x20;
       break;
     }
     case kRegLatency: result.value = uint32_t(latency_); break;

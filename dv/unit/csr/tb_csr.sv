@@ -189,7 +189,7 @@ module tb_csr;
       20'h000: data = 32'h4756_4254;
       20'h004: data = build_word();
       20'h008: data = 32'(m_run_en);
-      20'h00C: data = {26'd0, m_run_event, 2'b00, m_bank, busy_now, m_run_en};
+      20'h00C: data = {26'd0, m_run_event || (open && m_run_en), 2'b00, m_bank, busy_now, m_run_en};
       20'h010: data = 32'(m_latency);
       20'h014: data = 32'(m_bank);
       20'h018, 20'h01C, 20'h048: data = '0;
