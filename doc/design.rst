@@ -131,9 +131,12 @@ with every event. Widths come from ``gv_pkg``.
 
 The MARKER_DROP, MARKER_IDLE and TAG_SEQ pulses of a marker are present at T+1,
 the ABSENT, CRC, TAG and SKEW pulses of event E at T+26, and the STRAY and TRUNC
-pulses two edges after the word that caused them. ``i_evt_bank`` is
-combinational from gv_model_bank for the tag on ``i_evt_tag`` and is stored with
-the event. The increment pulses for STRAY and TRUNC are gated by ``i_run_en``.
+pulses at the edge after the word that caused them. The STRAY and TRUNC pulses
+come from the trailer check of the input register without a flop of their own,
+because a registered pulse would step the counter two edges after the word.
+``i_evt_bank`` is combinational from gv_model_bank for the tag on
+``i_evt_tag`` and is stored with the event. The increment pulses for STRAY and
+TRUNC are gated by ``i_run_en``.
 
 Each lane stores frames in four slots. A start word inside a frame takes the
 slot of the frame that it truncates. Any other start word finds at most three
@@ -407,7 +410,11 @@ The setup phase decode is placed in ``gv_csr_decode``, which is combinational
 and returns the address space, page, word index, write select and refusal of
 the transfer. The event, accept, marker and lane error counters are placed in
 ``gv_csr_counters``, which also selects the counter word for the registered
-read index. Neither sub-unit adds a register on the access path.
+read index. Neither sub-unit adds a register on the access path. Each counter
+steps at the edge at which its pulse is present, with CNT_CLR taking priority,
+and the late STRAY and TRUNC pulses only select the incremented value.
+STATUS bit 5 is the registered run-event flag ORed with the open pulse of
+gv_link_align, so that it rises with STATUS.BUSY.
 
 3.8 New and extended units
 --------------------------

@@ -120,7 +120,9 @@ run is disabled complete normally. An event is in flight from its marker edge to
 its decision edge, inclusive. STATUS.BUSY is 1 from the edge after an event's
 marker to its decision edge, so a register read completing at the marker edge
 itself still returns the old value. A run-constant write at that edge is refused
-anyway, because the run is enabled.
+anyway, because the run is enabled. STATUS bit 5 rises at the same edge as BUSY
+for the first event of a run, and reads 0 again after the write that disables
+the run.
 
 3.2 Decision port
 -----------------
@@ -866,6 +868,13 @@ All counters are 32 bits. The error counters (0x100 to 0x2F4) saturate at
 ACCEPTS and DAQ_DROPS. When a clear and an increment meet at one edge, the clear
 wins. STRAY and TRUNC count only when RUN_EN is 1 at the edge that samples the
 word that caused them.
+
+EVENTS, MARKER_DROP, MARKER_IDLE and TAG_SEQ step at the edge after the marker
+that causes them, and STRAY and TRUNC at the edge after the word that causes
+them (the trailer, for a frame under rule 2 of section 5.2). A register read
+completing at that edge still returns the old count, and a CNT_CLR completing
+there clears the new one. A CNT_CLR completing at the edge of the marker or word
+itself leaves the count of that marker or word.
 
 SWAP_STATUS codes are 0 none, 1 NOT_AHEAD, 2 NO_MARKER, 3 BUSY, 4 NOT_ARMED, 5
 BAD_CMD. CODE holds the code of the last SWAP_CTRL write refused with one of

@@ -356,9 +356,11 @@ edge_cnt_clr            CNT_CLR with RUN_EN 1 under degraded full-rate traffic
                         LAST_TAG go on, and the counters after the traffic match
 edge_counter_edges      STRAY after an orphan and a frame with an unknown tag,
                         TRUNC after a truncating start, EVENTS, MARKER_DROP and
-                        MARKER_IDLE after their marker, each read at its edge and
-                        the edge after, ABSENT read at T+27, and CNT_CLR at the
-                        edge of a marker that opens an event
+                        MARKER_IDLE after their marker, each read at the edge
+                        after its word or marker (old value) and the edge after
+                        that (new value), ABSENT read at T+27, and CNT_CLR at the
+                        edge after a marker that opens an event and after an
+                        orphan word (cleared) and at the edge of each (kept)
 edge_align              Three rounds of six scripted events: frames starting at
                         T-1, T, T+16 and T+17, trailers at T+23 and T+24 with idle
                         clocks, a truncated frame, a CRC error beside a good frame,

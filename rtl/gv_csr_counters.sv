@@ -42,8 +42,9 @@ module gv_csr_counters
   assign marker_inc[MCNT_IDLE]    = i_marker_idle;
   assign marker_inc[MCNT_TAG_SEQ] = i_tag_seq;
 
+  // The increment only selects, because STRAY and TRUNC arrive late in the clock
   function automatic logic [WORD_W-1:0] sat_inc(input logic [WORD_W-1:0] value, input logic inc);
-    return value + WORD_W'(inc && !(&value));
+    return (inc && !(&value)) ? value + WORD_W'(1) : value;
   endfunction
 
   // Clear wins over an increment at the same edge

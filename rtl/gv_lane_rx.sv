@@ -386,11 +386,15 @@ module gv_lane_rx
     inc_nxt[LCNT_CRC] = o_flags.crc;
     inc_nxt[LCNT_TAG] = o_flags.tag;
     inc_nxt[LCNT_SKEW] = o_flags.skew;
-    inc_nxt[LCNT_STRAY] = in_run_r & (orphan | (crc_ok & stray_frame));
-    inc_nxt[LCNT_TRUNC] = in_run_r & truncate;
   end
 
-  assign o_inc = inc_r;
+  // STRAY and TRUNC skip the pulse register, so that their counters step at
+  // the edge after the word, as the marker counters do after the marker
+  always_comb begin
+    o_inc = inc_r;
+    o_inc[LCNT_STRAY] = in_run_r & (orphan | (crc_ok & stray_frame));
+    o_inc[LCNT_TRUNC] = in_run_r & truncate;
+  end
 
   // ===========================================================================
   // Registers

@@ -582,8 +582,9 @@ int testEdgeCntClr(Bench& bench) {
 // =============================================================================
 
 // An orphan word, a truncating start and a rule 2 frame, each followed by a
-// STRAY or TRUNC read at the edge of the word (old value) or the edge after
-// it (new value), and ABSENT read at T+27 of an event with a missing frame
+// STRAY or TRUNC read at the edge after the word, where the counter steps (old
+// value), or the edge after that (new value), and ABSENT read at T+27 of an
+// event with a missing frame
 int testEdgeCounterEdges(Bench& bench) {
   bench.setMaxCycles(2000000);
   literal_checks.collect = true;
@@ -598,7 +599,7 @@ int testEdgeCounterEdges(Bench& bench) {
     // Orphan on lane 1
     uint64_t e = bench.edge() + 10;
     script.orphan(1, e);
-    expectField(bench, readAtEdge(bench, gv::kRegLaneCnt0 + stride + 4 * gv::kCntStray, e + late), 0xFFFFFFFF,
+    expectField(bench, readAtEdge(bench, gv::kRegLaneCnt0 + stride + 4 * gv::kCntStray, e + 1 + late), 0xFFFFFFFF,
                 before + late, "lane 1 STRAY after an orphan word");
 
     // Truncating start on lane 2
@@ -611,15 +612,15 @@ int testEdgeCounterEdges(Bench& bench) {
     rest.words = 1;
     rest.start_bit = false;
     for (int w = 0; w < gv::kFrameWords - 2; ++w) script.frame(e + 2 + uint64_t(w), 2, rest);
-    expectField(bench, readAtEdge(bench, gv::kRegLaneCnt0 + 2 * stride + 4 * gv::kCntTrunc, e + late), 0xFFFFFFFF,
-                before + late, "lane 2 TRUNC after a truncating start");
+    expectField(bench, readAtEdge(bench, gv::kRegLaneCnt0 + 2 * stride + 4 * gv::kCntTrunc, e + 1 + late),
+                0xFFFFFFFF, before + late, "lane 2 TRUNC after a truncating start");
 
     // Rule 2 frame on lane 3, tag of no open event, trailer at e + 7
     e = bench.edge() + 10;
     FramePlan stray;
     stray.tag = 0x5A5A;
     script.frame(e, 3, stray);
-    expectField(bench, readAtEdge(bench, gv::kRegLaneCnt0 + 3 * stride + 4 * gv::kCntStray, e + 7 + late),
+    expectField(bench, readAtEdge(bench, gv::kRegLaneCnt0 + 3 * stride + 4 * gv::kCntStray, e + 8 + late),
                 0xFFFFFFFF, before + late, "lane 3 STRAY after a frame with an unknown tag");
 
     // Event with no frame on lane 4: ABSENT is read at T+27
@@ -637,38 +638,57 @@ int testEdgeCounterEdges(Bench& bench) {
     quiet(bench);
   }
 
-  // EVENTS, MARKER_DROP and MARKER_IDLE read at the marker edge (old value)
-  // and the edge after it (new value)
+  // EVENTS, MARKER_DROP and MARKER_IDLE read at the edge after the marker
+  // (old value) and the edge after that (new value)
   for (int round = 0; round < 2; ++round) {
     const uint32_t late = uint32_t(round);
     const uint32_t events = bench.model().eventsCounter();
     uint64_t e = bench.edge() + 10;
     script.event(e, uint16_t(0x6100 + round), kSpreadSkew);
-    expectField(bench, readAtEdge(bench, gv::kRegEvents, e + late), 0xFFFFFFFF, events + late,
+    expectField(bench, readAtEdge(bench, gv::kRegEvents, e + 1 + late), 0xFFFFFFFF, events + late,
                 "EVENTS after a marker that opens an event");
     const uint32_t drops = bench.model().markerDrops();
     bench.addMarker(e + 4, 0x7777);
-    expectField(bench, readAtEdge(bench, gv::kRegMarkerDrop, e + 4 + late), 0xFFFFFFFF, drops + late,
+    expectField(bench, readAtEdge(bench, gv::kRegMarkerDrop, e + 5 + late), 0xFFFFFFFF, drops + late,
                 "MARKER_DROP after a close marker");
     quiet(bench);
     enableRun(bench, false);
     const uint32_t idles = bench.model().markerIdles();
     e = bench.edge() + 10;
     bench.addMarker(e, 0x7778);
-    expectField(bench, readAtEdge(bench, gv::kRegMarkerIdle, e + late), 0xFFFFFFFF, idles + late,
+    expectField(bench, readAtEdge(bench, gv::kRegMarkerIdle, e + 1 + late), 0xFFFFFFFF, idles + late,
                 "MARKER_IDLE after a marker with the run off");
     enableRun(bench, true);
   }
 
-  // A clear at the edge of an isolated marker: the clear wins
-  const uint64_t m = bench.edge() + 10;
+  // A clear at the edge after an isolated marker wins over its step, and a
+  // clear at the marker edge itself comes before the step
+  uint64_t m = bench.edge() + 10;
   script.event(m, 0x6200, kSpreadSkew);
   bench.addMarker(m + 3, 0x7777);
-  writeAtEdge(bench, gv::kRegCtrl, 3, m);
+  writeAtEdge(bench, gv::kRegCtrl, 3, m + 1);
   quiet(bench);
-  expectCount(bench, gv::kRegEvents, 0, "EVENTS cleared at the marker edge");
+  expectCount(bench, gv::kRegEvents, 0, "EVENTS cleared at the edge after the marker");
   expectCount(bench, gv::kRegMarkerDrop, 1, "MARKER_DROP after the clear");
   expectCount(bench, gv::kRegLastTag, 0x16200, "LAST_TAG after the clear");
+  m = bench.edge() + 10;
+  script.event(m, 0x6201, kSpreadSkew);
+  writeAtEdge(bench, gv::kRegCtrl, 3, m);
+  quiet(bench);
+  expectCount(bench, gv::kRegEvents, 1, "EVENTS cleared at the marker edge");
+
+  // The same for STRAY on lane 1, with the orphan word one edge before the
+  // clear, then at the edge of the clear
+  uint64_t w = bench.edge() + 10;
+  script.orphan(1, w);
+  writeAtEdge(bench, gv::kRegCtrl, 3, w + 1);
+  quiet(bench);
+  expectCount(bench, gv::kRegLaneCnt0 + stride + 4 * gv::kCntStray, 0, "lane 1 STRAY cleared at the edge after the word");
+  w = bench.edge() + 10;
+  script.orphan(1, w);
+  writeAtEdge(bench, gv::kRegCtrl, 3, w);
+  quiet(bench);
+  expectCount(bench, gv::kRegLaneCnt0 + stride + 4 * gv::kCntStray, 1, "lane 1 STRAY cleared at the edge of the word");
   endCollecting(bench);
   compareCounters(bench);
   printStats(bench);

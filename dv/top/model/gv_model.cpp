@@ -135,6 +135,7 @@ void Model::reset(uint64_t edge) {
   tag_seq_     = 0;
   for (auto& lane : lane_cnt_)
     for (auto& counter : lane) counter = CounterRange();
+  step_ = CounterStep();
   last_activity_edge_ = edge;
   swapReset();
 }
@@ -219,11 +220,17 @@ void Model::marker(uint64_t edge, uint16_t tag) {
   last_activity_edge_ = edge;
   swapCompletingEdge(edge);
   if (!run_en_) {
-    if (marker_idle_ != 0xFFFFFFFF) ++marker_idle_;
+    if (marker_idle_ != 0xFFFFFFFF) {
+      ++marker_idle_;
+      ++stepAt(edge).marker_idle;
+    }
     return;
   }
   if (have_open_ && edge - last_open_edge_ < uint64_t(kMarkerSpacing)) {
-    if (marker_drop_ != 0xFFFFFFFF) ++marker_drop_;
+    if (marker_drop_ != 0xFFFFFFFF) {
+      ++marker_drop_;
+      ++stepAt(edge).marker_drop;
+    }
     return;
   }
 
@@ -235,7 +242,10 @@ void Model::marker(uint64_t edge, uint16_t tag) {
   event.number      = readout_.open(edge);
   event.run_first   = run_start_pending_;
   event.seq_err     = !event.run_first && have_run_tag_ && tag != uint16_t(last_run_tag_ + 1);
-  if (event.seq_err && tag_seq_ != 0xFFFFFFFF) ++tag_seq_;
+  if (event.seq_err && tag_seq_ != 0xFFFFFFFF) {
+    ++tag_seq_;
+    ++stepAt(edge).tag_seq;
+  }
   event.bank = swapBank(edge, tag, !event.run_first && !event.seq_err);
 
   run_start_pending_ = false;
@@ -247,6 +257,7 @@ void Model::marker(uint64_t edge, uint16_t tag) {
   have_open_         = true;
   last_open_edge_    = edge;
   ++events_;
+  ++stepAt(edge).events;
   events_in_flight_.push_back(event);
 }
 
@@ -254,29 +265,48 @@ void Model::marker(uint64_t edge, uint16_t tag) {
 // Frame assembly and attribution
 // =============================================================================
 
-void Model::incrementLane(int lane, int counter) {
+void Model::incrementLane(int lane, int counter, CounterRange* step) {
   CounterRange& range = lane_cnt_[lane][counter];
-  if (range.lo != 0xFFFFFFFF) ++range.lo;
-  if (range.hi != 0xFFFFFFFF) ++range.hi;
+  if (range.lo != 0xFFFFFFFF) {
+    ++range.lo;
+    if (step != nullptr) ++step->lo;
+  }
+  if (range.hi != 0xFFFFFFFF) {
+    ++range.hi;
+    if (step != nullptr) ++step->hi;
+  }
+}
+
+Model::CounterStep& Model::stepAt(uint64_t edge) {
+  if (!step_.valid || step_.edge != edge) {
+    step_ = CounterStep();
+    step_.valid = true;
+    step_.edge = edge;
+  }
+  return step_;
 }
 
 // STRAY and TRUNC count only while the run is enabled, as RUN_EN stands
 // before any write at the edge of the word. An orphan or truncating word
 // is that word itself, so its count is exact. A frame under rule 2 runs
 // from its start to its trailer, and near a RUN_EN change either outcome
-// is allowed for it.
+// is allowed for it. Every count steps the register at the next edge.
 void Model::countStray(uint64_t edge, int lane, int counter, bool exact) {
+  CounterRange& step = stepAt(edge).lane[lane][counter];
   if (exact) {
-    if (run_en_) incrementLane(lane, counter);
+    if (run_en_) incrementLane(lane, counter, &step);
     return;
   }
   while (!stray_log_.empty() && stray_log_.front().edge + kStrayGuard < edge) stray_log_.pop_front();
   CounterRange& range = lane_cnt_[lane][counter];
   if (run_en_changed_ && edge <= run_en_change_edge_ + kStrayGuard) {
-    if (range.hi != 0xFFFFFFFF) ++range.hi;
+    if (range.hi != 0xFFFFFFFF) {
+      ++range.hi;
+      ++step.hi;
+    }
     return;
   }
-  if (run_en_) incrementLane(lane, counter);
+  if (run_en_) incrementLane(lane, counter, &step);
   stray_log_.push_back({edge, lane, counter, run_en_});
 }
 
@@ -481,6 +511,10 @@ HostResult Model::registerRead(uint64_t edge, uint32_t addr) {
   HostResult result;
   const bool quiet = edge > last_activity_edge_ + kQuietEdges;
   const uint32_t counter_mask = quiet ? 0xFFFFFFFF : 0;
+
+  // Counts of the previous edge have not stepped the registers yet
+  const CounterStep none{};
+  const CounterStep& pending = (step_.valid && step_.edge + 1 == edge) ? step_ : none;
   if (addr == kRegSwapCtrl || addr == kRegSwapStatus) return swapRead(edge, addr);
   if (readout_.registerRead(edge, addr, &result)) return result;
 
@@ -491,7 +525,9 @@ HostResult Model::registerRead(uint64_t edge, uint32_t addr) {
       result.err = true;
       return result;
     }
-    const CounterRange range = lane_cnt_[lane][index];
+    CounterRange range = lane_cnt_[lane][index];
+    range.lo -= pending.lane[lane][index].lo;
+    range.hi -= pending.lane[lane][index].hi;
     result.value = range.lo;
     result.check_mask = (quiet && range.lo == range.hi) ? 0xFFFFFFFF : 0;
     return result;
@@ -528,11 +564,11 @@ HostResult Model::registerRead(uint64_t edge, uint32_t addr) {
       result.value = have_last_tag_ ? (0x10000u | last_tag_) : 0;
       result.check_mask = counter_mask;
       break;
-    case kRegEvents: result.value = events_; result.check_mask = counter_mask; break;
+    case kRegEvents: result.value = events_ - pending.events; result.check_mask = counter_mask; break;
     case kRegAccepts: result.value = accepts_; result.check_mask = counter_mask; break;
-    case kRegMarkerDrop: result.value = marker_drop_; result.check_mask = counter_mask; break;
-    case kRegMarkerIdle: result.value = marker_idle_; result.check_mask = counter_mask; break;
-    case kRegTagSeq: result.value = tag_seq_; result.check_mask = counter_mask; break;
+    case kRegMarkerDrop: result.value = marker_drop_ - pending.marker_drop; result.check_mask = counter_mask; break;
+    case kRegMarkerIdle: result.value = marker_idle_ - pending.marker_idle; result.check_mask = counter_mask; break;
+    case kRegTagSeq: result.value = tag_seq_ - pending.tag_seq; result.check_mask = counter_mask; break;
     default: result.err = true; break;
   }
   return result;
@@ -613,8 +649,16 @@ HostResult Model::registerWrite(uint64_t edge, uint32_t addr, uint32_t data) {
         for (const auto& entry : stray_log_) {
           if (entry.edge + kStrayGuard < edge) continue;
           CounterRange& range = lane_cnt_[entry.lane][entry.counter];
-          if (entry.counted && range.lo > 0) --range.lo;
-          if (!entry.counted && range.hi != 0xFFFFFFFF) ++range.hi;
+          const bool pending = step_.valid && step_.edge == entry.edge;
+          CounterRange& step = step_.lane[entry.lane][entry.counter];
+          if (entry.counted && range.lo > 0) {
+            --range.lo;
+            if (pending && step.lo > 0) --step.lo;
+          }
+          if (!entry.counted && range.hi != 0xFFFFFFFF) {
+            ++range.hi;
+            if (pending) ++step.hi;
+          }
         }
         stray_log_.clear();
         run_en_changed_ = true;
@@ -626,14 +670,17 @@ HostResult Model::registerWrite(uint64_t edge, uint32_t addr, uint32_t data) {
         have_run_tag_ = false;
       }
       run_en_ = enable;
+      // The clear wins over the counts of the previous edge, and the counts
+      // of this edge step the cleared registers at the next
       if (data & 2) {
-        events_ = 0;
+        const CounterStep& now = (step_.valid && step_.edge == edge) ? step_ : CounterStep();
+        events_ = now.events;
         accepts_ = 0;
-        marker_drop_ = 0;
-        marker_idle_ = 0;
-        tag_seq_ = 0;
-        for (auto& lane : lane_cnt_)
-          for (auto& counter : lane) counter = CounterRange();
+        marker_drop_ = now.marker_drop;
+        marker_idle_ = now.marker_idle;
+        tag_seq_ = now.tag_seq;
+        for (int l = 0; l < kLanes; ++l)
+          for (int c = 0; c < kLaneCounters; ++c) lane_cnt_[l][c] = now.lane[l][c];
         readout_.countClear();
       }
       break;

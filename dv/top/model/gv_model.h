@@ -313,6 +313,18 @@ class Model {
     bool     accept      = false;
   };
 
+  // Counts caused by the words and markers of one edge. The registers take
+  // them at the next edge, after a read and before a clear completing there.
+  struct CounterStep {
+    bool         valid       = false;
+    uint64_t     edge        = 0;
+    uint32_t     events      = 0;
+    uint32_t     marker_drop = 0;
+    uint32_t     marker_idle = 0;
+    uint32_t     tag_seq     = 0;
+    CounterRange lane[kLanes][kLaneCounters];
+  };
+
   struct StrayEntry {
     uint64_t edge    = 0;
     int      lane    = 0;
@@ -324,7 +336,8 @@ class Model {
   void     attribute(uint64_t edge, int lane, const Frame& frame);
   void     readEvent(OpenEvent& event, uint64_t edge);
   void     countStray(uint64_t edge, int lane, int counter, bool exact);
-  void     incrementLane(int lane, int counter);
+  void     incrementLane(int lane, int counter, CounterRange* step = nullptr);
+  CounterStep& stepAt(uint64_t edge);
   HostResult registerRead(uint64_t edge, uint32_t addr);
   HostResult registerWrite(uint64_t edge, uint32_t addr, uint32_t data);
   bool     isRunConstant(uint32_t addr) const;
@@ -385,6 +398,7 @@ class Model {
   uint32_t marker_idle_ = 0;
   uint32_t tag_seq_     = 0;
   CounterRange lane_cnt_[kLanes][kLaneCounters];
+  CounterStep  step_;
 
   Readout readout_;
 

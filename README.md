@@ -229,21 +229,10 @@ The builds have these cells per unit, each with the units below it, as
   the interface specification (section 16) makes them low while reset is low.
   These paths are timed before placement, and the reset buffer tree will take
   part of their slack in layout.
-- The top-level test `edge_status` fails. STATUS bit 5 (the run is enabled and
-  an event has opened in it) reads 0 at the edge after the first marker of a
-  run and 1 from the edge after that. By the interface specification (sections
-  3.1 and 14.1) a read completing one edge after the marker includes the event,
-  as STATUS.BUSY does. The reference model leaves this bit unchecked for two
-  edges after a marker, so only the literal check of the test finds it.
-- The top-level tests `edge_counter_edges` and `edge_cnt_clr` fail. STRAY,
-  TRUNC, EVENTS, MARKER_DROP and MARKER_IDLE step one edge after the word or
-  marker that causes them, so a read completing at the next edge still returns
-  the old count and a CNT_CLR at the next edge loses to the increment. The
-  model and the tests take the edge of the word or marker itself. The interface
-  specification names that edge for the rules that cause these counts
-  (sections 3.1 and 5) and for DAQ_DROPS, but states no step edge for these
-  counters, so either the specification gives the later edge and the model
-  follows, or the RTL moves the increment.
+- The STRAY and TRUNC pulses run from the CRC and tag check of each lane to the
+  counters of `gv_csr` without a register, and STATUS bit 5 takes the open
+  pulse of `gv_link_align` in the same clock. Neither path is timed, because
+  `make synth` has not been run since they were changed.
 - The counters are not tested at their wrap or saturation at the top level,
   because 2^32 increments do not fit in a simulation run. The register unit
   test forces the counters near their limits.
