@@ -233,6 +233,11 @@ The builds have these cells per unit, each with the units below it, as
   counters of `gv_csr` without a register, and STATUS bit 5 takes the open
   pulse of `gv_link_align` in the same clock. Neither path is timed, because
   `make synth` has not been run since they were changed.
+- The equivalence proofs of the register-block mutant rows M12, M14 and M15
+  time out at 600 s with two rows at a time. Yosys reports that the black-box
+  selection of `gv_rate` and `gv_spy` in their proof files matches no module,
+  so the spy unit stays in the proof and gives 5,344 partitions. These rows are
+  not shown equivalent until the proofs read those units as black boxes.
 - The counters are not tested at their wrap or saturation at the top level,
   because 2^32 increments do not fit in a simulation run. The register unit
   test forces the counters near their limits.
