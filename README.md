@@ -251,6 +251,11 @@ The builds have these cells per unit, each with the units below it, as
   selection of `gv_rate` and `gv_spy` in their proof files matches no module,
   so the spy unit stays in the proof and gives 5,344 partitions. These rows are
   not shown equivalent until the proofs read those units as black boxes.
+- `gv_menu` and `gv_model_bank` are split into parts for layout. The split is
+  shown equal to the units before it by the unit and top-level tests and, for
+  `gv_menu`, by its equal flop count (751), not by an equivalence proof: an eqy
+  run of the old against the new `gv_menu` proved 880 points and did not finish
+  within 40 minutes.
 - The counters are not tested at their wrap or saturation at the top level,
   because 2^32 increments do not fit in a simulation run. The register unit
   test forces the counters near their limits.
