@@ -44,6 +44,12 @@ Rows M83 to M90 cover the swap unit and the register block after the arm check
 moved to registered state. They were drawn separately and numbered after the
 others. Row M35 has left the table because that change removed its line.
 
+Rows M91 to M101 were drawn with seed 7, one draw per file, after the menu and
+the model bank were split into parts, for the files that then held fewer than
+two rows. `gv_menu` holds only instances and wiring, so no operator applies to
+any of its lines and it has no row. `gv_menu_score_cut` and `gv_menu_trig` have
+two such lines each and `gv_pair` one, and every one of them now carries a row.
+
 The RAM wrapper rows M77 and M79 change a generate condition. At every shape
 where the mutated condition differs from the original, the mutant does not
 elaborate (a reversed part-select, or two drivers of the read data), or the
