@@ -242,7 +242,15 @@ module tb_swap;
   endfunction
 
   function automatic bit [31:0] model_status();
-    return {26'd0, m_run_event, model_drain(), m_armed, m_bank_sel, m_flight.size() != 0, m_run_en};
+    return {
+      26'd0,
+      m_run_event || (m_pend && m_run_en),
+      model_drain(),
+      m_armed,
+      m_bank_sel,
+      m_flight.size() != 0,
+      m_run_en
+    };
   endfunction
 
   function automatic bit [31:0] model_swap_status();
