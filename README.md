@@ -222,12 +222,23 @@ The builds have these cells per unit, each with the units below it, as
   The 32-lane timing is of the netlist before the registered swap arm refusal,
   whose worst setup path (+111.4 ps) ran from `i_evt_marker` to
   `o_apb_pslverr`.
-- Layout has been run for `gv_score` and `gv_pair_mass` alone (`make pnr UNIT=<unit>`). No
-  other unit and no full `make pnr` has been run, so the release check of routed
-  timing and DRC is not met for the block. `gv_menu` and `gv_model_bank` are
-  laid out only as their parts, the own logic of `gv_link_align` and `gv_pair`
-  as a whole are not laid out (see Layout), and no path between units is timed
-  after routing.
+- Layout has been run to the end for `gv_score` and `gv_pair_mass` alone
+  (`make pnr UNIT=<unit>`), and both meet setup and hold at both corners with no
+  router DRC violation. No other unit and no full `make pnr` has been run to the
+  end, so the release check of routed timing and DRC is not met for the block.
+  `gv_menu` and `gv_model_bank` are split into parts for layout but no part has
+  been laid out, the own logic of `gv_link_align` and `gv_pair` as a whole are
+  not laid out (see Layout), and no path between units is timed after routing.
+- The lane slice (`gv_lane_slice`) is not laid out after two attempts. At 40 %
+  utilization its 13,237 pins need a die perimeter of about 1,271 um against
+  539 um, so pin placement stopped (PPL-0024). At 6 % utilization
+  (`PNR_UTIL_gv_lane_slice` in the Makefile) the power grid could not cover a
+  channel of about 1.8 um between macros that the macro placer left with its
+  2 um halo (PDN-0179). A wider macro halo for this unit has not been tried, so
+  the tree lane and its lane tables have no routed figure.
+- The layout of `gv_final` (26,211 cells after synthesis) was stopped in
+  detailed route, 1 h 43 min after its start, with 8,742 router violations
+  left after the second iteration, so it has no routed figure.
 - No top-level test has been run on the synthesized 8-lane netlist. Verilator
   needed 20 to 32 kB per cell on unit netlists (21 to 33 GB predicted for the
   block), so `make gls` runs unit netlists under their own testbenches. The whole
