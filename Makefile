@@ -136,7 +136,7 @@ mass:
 
 # Deliberate one-line faults of the units listed in dv/mutants/ci_units.txt
 mutants:
-	$(PYTHON) dv/mutants/run.py --timeout 1500
+	$(PYTHON) dv/mutants/run.py --timeout 3000
 
 # =============================================================================
 # Formal proofs

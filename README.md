@@ -258,10 +258,12 @@ The builds have these cells per unit, each with the units below it, as
   pulse of `gv_link_align` in the same clock. Neither path is timed, because
   `make synth` has not been run since they were changed.
 - The equivalence proofs of the register-block mutant rows M12, M14 and M15
-  time out at 600 s with two rows at a time. Yosys reports that the black-box
-  selection of `gv_rate` and `gv_spy` in their proof files matches no module,
-  so the spy unit stays in the proof and gives 5,344 partitions. These rows are
-  not shown equivalent until the proofs read those units as black boxes.
+  are slow. Their proof files name `gv_rate` and `gv_spy` as black boxes, but
+  the selection matches no module once `read_slang` has flattened the
+  hierarchy, so the spy and its RAM arrays stay in the proof and give 5,344
+  partitions each. With three other rows running on a loaded machine they took
+  about 20 minutes, so `make mutants` allows 3,000 s per row. Reading the units
+  as black boxes would shorten them, but that has not been made to work.
 - `gv_menu` and `gv_model_bank` are split into parts for layout. The split is
   shown equal to the units before it by the unit and top-level tests and, for
   `gv_menu`, by its equal flop count (751), not by an equivalence proof: an eqy
