@@ -261,9 +261,10 @@ The builds have these cells per unit, each with the units below it, as
   are slow. Their proof files name `gv_rate` and `gv_spy` as black boxes, but
   the selection matches no module once `read_slang` has flattened the
   hierarchy, so the spy and its RAM arrays stay in the proof and give 5,344
-  partitions each. With three other rows running on a loaded machine they took
-  about 20 minutes, so `make mutants` allows 3,000 s per row. Reading the units
-  as black boxes would shorten them, but that has not been made to work.
+  partitions each. Each passes, in 703 to 720 s with four rows at a time on a
+  loaded machine (`make mutants`), and `make mutants` allows 3,000 s per row.
+  Reading the units as black boxes would shorten them, but that has not been
+  made to work.
 - `gv_menu` and `gv_model_bank` are split into parts for layout. The split is
   shown equal to the units before it by the unit and top-level tests and, for
   `gv_menu`, by its equal flop count (751), not by an equivalence proof: an eqy
