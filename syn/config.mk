@@ -49,11 +49,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 GV_UTILIZATION ?= 40
 GV_DENSITY     ?= 0.55
 GV_CORES       ?= 4
+GV_PIN_TRACKS  ?=
 
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 export CORE_UTILIZATION  = $(GV_UTILIZATION)
 export PLACE_DENSITY     = $(GV_DENSITY)
 export NUM_CORES         = $(GV_CORES)
+# Units with more pins than the die edge holds at the default pitch
+export PLACE_PINS_ARGS   = $(if $(GV_PIN_TRACKS),-min_distance $(GV_PIN_TRACKS) -min_distance_in_tracks)
 # Hold repair aims 20 ps above zero, so routing detours do not undo it
 export HOLD_SLACK_MARGIN = 20
