@@ -254,20 +254,22 @@ PNR_PARAMS_gv_csr               := TREE_LANES $(PNR_LANES) PAIRWISE_EN 1 SPY_EN 
 PNR_PARAMS_gv_model_bank_tables := MULTICLASS_EN 1
 PNR_PARAMS_gv_model_bank_window := TREE_LANES $(PNR_LANES) MULTICLASS_EN 1
 
-# Core utilization in percent where the pins, not the cells, set the die. The
-# lane slice has 13,237 pins, which need a die perimeter of about 1,270 um.
-PNR_UTIL_gv_lane_slice := 6
-
 # Pin pitch in routing tracks where the pins, at the default two tracks, need a
-# larger die than the cells (the score cuts have 4,650 pins)
+# larger die than the cells. The lane slice has 13,237 pins, which need a die
+# perimeter of about 1,270 um at two tracks and 635 um at one.
+PNR_PINS_gv_lane_slice     := 1
 PNR_PINS_gv_menu_score_cut := 1
 PNR_PINS_gv_menu_feat_cut  := 1
 PNR_PINS_gv_menu_trig      := 1
 
+# Macro halo in um, x and y. At 2 um the macro placer left a 1.8 um channel
+# between two lane table macros, narrower than the 5.4 um pitch of the M5 grid.
+PNR_HALO_gv_lane_slice := 6 6
+
 PNR_MAKE  = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(abspath syn/config.mk) SYN_LANES=$(PNR_LANES) \
-            GV_UNIT=$* GV_PARAMS="$(PNR_PARAMS_$*)" $(if $(PNR_UTIL_$*),GV_UTILIZATION=$(PNR_UTIL_$*)) \
-            $(if $(PNR_PINS_$*),GV_PIN_TRACKS=$(PNR_PINS_$*)) \
+            GV_UNIT=$* GV_PARAMS="$(PNR_PARAMS_$*)" \
+            $(if $(PNR_PINS_$*),GV_PIN_TRACKS=$(PNR_PINS_$*)) $(if $(PNR_HALO_$*),GV_HALO="$(PNR_HALO_$*)") \
             WORK_HOME=$(abspath $(PNR_DIR)/$*/flow)
 PNR_BASE  = $(PNR_DIR)/$*/flow/%s/asap7/$*_$(PNR_LANES)/base
 

@@ -50,8 +50,9 @@ GV_UTILIZATION ?= 40
 GV_DENSITY     ?= 0.55
 GV_CORES       ?= 4
 GV_PIN_TRACKS  ?=
+GV_HALO        ?= 2 2
 
-export MACRO_PLACE_HALO  = 2 2
+export MACRO_PLACE_HALO  = $(GV_HALO)
 export GDS_ALLOW_EMPTY   = fake.*
 export CORE_UTILIZATION  = $(GV_UTILIZATION)
 export PLACE_DENSITY     = $(GV_DENSITY)
