@@ -262,13 +262,16 @@ PNR_PINS_gv_menu_score_cut := 1
 PNR_PINS_gv_menu_feat_cut  := 1
 PNR_PINS_gv_menu_trig      := 1
 
+# Core utilization in percent where the pins, not the cells, set the die
+PNR_UTIL_gv_lane_slice := 27
+
 # Macro halo in um, x and y. At 2 um the macro placer left a 1.8 um channel
 # between two lane table macros, narrower than the 5.4 um pitch of the M5 grid.
 PNR_HALO_gv_lane_slice := 6 6
 
 PNR_MAKE  = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(abspath syn/config.mk) SYN_LANES=$(PNR_LANES) \
-            GV_UNIT=$* GV_PARAMS="$(PNR_PARAMS_$*)" \
+            GV_UNIT=$* GV_PARAMS="$(PNR_PARAMS_$*)" $(if $(PNR_UTIL_$*),GV_UTILIZATION=$(PNR_UTIL_$*)) \
             $(if $(PNR_PINS_$*),GV_PIN_TRACKS=$(PNR_PINS_$*)) $(if $(PNR_HALO_$*),GV_HALO="$(PNR_HALO_$*)") \
             WORK_HOME=$(abspath $(PNR_DIR)/$*/flow)
 PNR_BASE  = $(PNR_DIR)/$*/flow/%s/asap7/$*_$(PNR_LANES)/base
