@@ -870,11 +870,13 @@ wins. STRAY and TRUNC count only when RUN_EN is 1 at the edge that samples the
 word that caused them.
 
 EVENTS, MARKER_DROP, MARKER_IDLE and TAG_SEQ step at the edge after the marker
-that causes them, and STRAY and TRUNC at the edge after the word that causes
-them (the trailer, for a frame under rule 2 of section 5.2). A register read
-completing at that edge still returns the old count, and a CNT_CLR completing
-there clears the new one. A CNT_CLR completing at the edge of the marker or word
-itself leaves the count of that marker or word.
+that causes them (edge m + 1 for a marker sampled at edge m). STRAY and TRUNC
+step at the second edge after the word that causes them (edge w + 2 for a word
+sampled at edge w, the trailer for a frame under rule 2 of section 5.2). A
+register read completing at the stepping edge still returns the old count, and a
+CNT_CLR completing there clears the new one. A CNT_CLR completing before the
+stepping edge leaves the count: at edge m for a marker, and at edge w or w + 1
+for a word.
 
 SWAP_STATUS codes are 0 none, 1 NOT_AHEAD, 2 NO_MARKER, 3 BUSY, 4 NOT_ARMED, 5
 BAD_CMD. CODE holds the code of the last SWAP_CTRL write refused with one of
