@@ -10,6 +10,7 @@ rtl/gv_sort.sv
 rtl/gv_mass_term.sv
 rtl/gv_pair_mass.sv
 rtl/gv_pair.sv
+rtl/gv_pair_entry.sv
 rtl/gv_feat.sv
 rtl/gv_lane_tables.sv
 rtl/gv_swap.sv

@@ -143,28 +143,16 @@ module gv_feat
 
   feat_t [LEVELS-1:0][PAIR_ENTRIES-1:0] pair_copy;
 
+  // Each pair keeps its own level copies next to its mass engine
   if (PAIRWISE_EN) begin : g_pair
-    logic                                       pair_valid;
-    feat_t [PAIR_ENTRIES-1:0]                   pair_nxt;
-    feat_t [      LEVELS-1:0][PAIR_ENTRIES-1:0] pair_r;
-
     gv_pair u_pair (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_info.valid),
       .i_lead (i_sorted.lead),
-      .o_valid(pair_valid),
-      .o_pair (pair_nxt)
+      .i_load (copy_load),
+      .o_copy (pair_copy)
     );
-
-    always_ff @(posedge i_clk) begin
-      if (copy_load[0]) pair_r[0] <= pair_nxt;
-      for (int k = 1; k < LEVELS; k++) begin
-        if (copy_load[k]) pair_r[k] <= pair_r[k-1];
-      end
-    end
-
-    assign pair_copy = pair_r;
   end else begin : g_pair_off
     // No storage, so the entries stay invalid from reset on
     assign pair_copy = '0;
@@ -246,11 +234,6 @@ module gv_feat
 
     a_copy_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) holding[k] |-> $stable(o_feat[k]));
-  end
-
-  if (PAIRWISE_EN) begin : g_pair_check
-    a_pair_aligned :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) g_pair.pair_valid == copy_load[0]);
   end
 
   if (!PAIRWISE_EN) begin : g_pair_off_check

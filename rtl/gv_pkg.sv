@@ -182,6 +182,7 @@ package gv_pkg;
   localparam int unsigned PAIR_DETA = 0;
   localparam int unsigned PAIR_DPHI = 1;
   localparam int unsigned PAIR_MASS = 2;
+  localparam int unsigned PAIR_FIELDS = 3;
   localparam int unsigned N_PAIRS = 24;
 
   typedef struct packed {

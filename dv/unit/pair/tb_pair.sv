@@ -35,19 +35,35 @@ module tb_pair;
   // Device under test
   // ===========================================================================
 
-  logic                     valid_in;
-  obj_t  [   LEAD_OBJS-1:0] lead_in;
-  logic                     valid_out;
-  feat_t [PAIR_ENTRIES-1:0] pair_out;
+  logic                                         valid_in;
+  obj_t  [LEAD_OBJS-1:0]                        lead_in;
+  logic  [   LEVELS-1:0]                        load_in;
+  feat_t [   LEVELS-1:0][PAIR_ENTRIES-1:0]      copy_out;
+  feat_t [PAIR_ENTRIES-1:0]                     pair_out;
 
   gv_pair u_pair (
     .i_clk  (clk),
     .i_rst_n(rst_n),
     .i_valid(valid_in),
     .i_lead (lead_in),
-    .o_valid(valid_out),
-    .o_pair (pair_out)
+    .i_load (load_in),
+    .o_copy (copy_out)
   );
+
+  // Copy loads as gv_feat gives them: copy 0 when the mass code is ready, copy
+  // k two edges after copy k - 1
+  logic [STAGES+2*LEVELS-2:0] load_sr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) load_sr <= '0;
+    else load_sr <= {load_sr[STAGES+2*LEVELS-3:0], valid_in};
+  end
+
+  for (genvar k = 0; k < LEVELS; k++) begin : g_load
+    assign load_in[k] = load_sr[STAGES-1+2*k];
+  end
+
+  assign pair_out = copy_out[0];
 
   // ===========================================================================
   // Stimulus file
@@ -102,6 +118,7 @@ module tb_pair;
   } pending_t;
 
   pending_t pending        [$];
+  pending_t held           [$];
   int       driven;
   int       events_checked;
   int       pairs_valid;
@@ -118,11 +135,22 @@ module tb_pair;
     logic   expect_valid;
     int     a;
     int     b;
-    expect_valid = (pending.size() > 0) && (pending[0].due == m);
-    if (valid_out !== expect_valid)
-      $fatal(1, "step %0d o_valid: expected %0d, seen %0d", m, expect_valid, valid_out);
+    // Copy k of an event is loaded 2k edges after copy 0, and copy 0 one edge
+    // after its code is ready
+    foreach (held[i]) begin
+      for (int k = 1; k < LEVELS; k++) begin
+        if (held[i].due + 1 + 2 * k == m && copy_out[k] !== held[i].evt.expected) begin
+          $fatal(1, "step %0d copy %0d of event %0d differs from its copy 0", m, k,
+                 held[i].evt.number);
+        end
+      end
+    end
+    while (held.size() > 0 && held[0].due + 1 + 2 * (LEVELS - 1) <= m) void'(held.pop_front());
+
+    expect_valid = (pending.size() > 0) && (pending[0].due + 1 == m);
     if (!expect_valid) return;
 
+    held.push_back(pending[0]);
     evt = pending.pop_front().evt;
     for (int f = 0; f < PAIR_ENTRIES; f++) begin
       if (pair_out[f] !== evt.expected[f]) begin
@@ -156,7 +184,10 @@ module tb_pair;
     check_outputs(driven);
 
     // Events in flight at a reset edge are gone
-    if (!reset_n) pending.delete();
+    if (!reset_n) begin
+      pending.delete();
+      held.delete();
+    end
 
     valid_in = valid && reset_n;
     rst_n    = reset_n;
@@ -253,7 +284,7 @@ module tb_pair;
       gap = ($urandom_range(9) == 0) ? $urandom_range(12, 8) : 8;
       for (int c = 1; c < gap; c++) step(1'b0, none, 1'b1);
     end
-    for (int c = 0; c < 2 * STAGES; c++) step(1'b0, none, 1'b1);
+    for (int c = 0; c < 2 * STAGES + 2 * LEVELS; c++) step(1'b0, none, 1'b1);
     $fclose(file);
     $fclose(dump);
 
