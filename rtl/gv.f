@@ -4,13 +4,14 @@ rtl/common/gv_delay.sv
 rtl/common/gv_ram_1r1w.sv
 rtl/common/gv_ram_1rw.sv
 rtl/gv_lane_rx.sv
+rtl/gv_link_events.sv
 rtl/gv_link_align.sv
 rtl/gv_unpack.sv
 rtl/gv_sort.sv
 rtl/gv_mass_term.sv
 rtl/gv_pair_mass.sv
-rtl/gv_pair.sv
 rtl/gv_pair_entry.sv
+rtl/gv_pair.sv
 rtl/gv_feat.sv
 rtl/gv_lane_tables.sv
 rtl/gv_swap.sv

@@ -138,6 +138,7 @@ module gv_csr
   logic                  refuse_r;
   logic                  run_const_r;
   logic                  clear_r;
+  logic                  ctrl_run_r;
   logic [      N_WR-1:0] wsel_r;
   logic                  read_main_r;
   logic                  read_marker_r;
@@ -162,6 +163,7 @@ module gv_csr
       refuse_r      <= 1'b0;
       run_const_r   <= 1'b0;
       clear_r       <= 1'b0;
+      ctrl_run_r    <= 1'b0;
       wsel_r        <= '0;
       read_main_r   <= 1'b0;
       read_marker_r <= 1'b0;
@@ -181,6 +183,7 @@ module gv_csr
         refuse_r      <= refuse;
         run_const_r   <= in_regs && i_pwrite && reg_run_const;
         clear_r       <= in_regs && i_pwrite && reg_wsel[WR_CTRL] && i_pwdata[CTRL_CNT_CLR];
+        ctrl_run_r    <= i_pwdata[CTRL_RUN_EN];
         wsel_r        <= (in_regs && i_pwrite) ? reg_wsel : '0;
         read_main_r   <= page_main;
         read_marker_r <= page_marker;
@@ -222,9 +225,10 @@ module gv_csr
     end
   end
 
-  // A request is never presented during reset, so an abandoned write cannot land
+  // The window and the tables ignore a request while they are in reset, so an
+  // abandoned write cannot land
   always_comb begin
-    o_tbl_req.valid = tbl_valid_r && i_rst_n;
+    o_tbl_req.valid = tbl_valid_r;
     o_tbl_req.write = tbl_write_r;
     o_tbl_req.addr  = tbl_addr_r;
     o_tbl_req.wdata = tbl_wdata_r;
@@ -235,6 +239,7 @@ module gv_csr
   // ===========================================================================
 
   logic              run_en_r;
+  logic              busy;
   logic              tbl_done;
   logic              ready;
   logic              run_const_held;
@@ -246,10 +251,13 @@ module gv_csr
   logic [WORD_W-1:0] reg_rdata;
   logic              spy_cmd_held;
 
+  // Busy from the edge after an event's marker, to its decision edge
+  assign busy = i_open || i_busy;
+
   // Run constants are checked against RUN_EN and busy at the completing edge
   assign tbl_done = tbl_wait_r && rsp_valid_r;
   assign ready = reg_ready_r || tbl_done;
-  assign run_const_held = run_const_r && (run_en_r || i_busy || i_swap_state.drain);
+  assign run_const_held = run_const_r && (run_en_r || busy || i_swap_state.drain);
   assign slverr         = tbl_done ? rsp_err_r :
       (refuse_r || run_const_held || spy_cmd_held || i_swap_refuse);
 
@@ -321,7 +329,9 @@ module gv_csr
     end
   end
 
-  assign run_en_nxt    = wr_en[WR_CTRL] ? i_pwdata[CTRL_RUN_EN] : run_en_r;
+  // RUN_EN is taken from the setup phase, so that the run stop sent to the
+  // swap unit comes from registers only
+  assign run_en_nxt    = (write_ok && wsel_r[WR_CTRL]) ? ctrl_run_r : run_en_r;
   assign o_run_stop    = run_en_r && !run_en_nxt;
 
   assign o_run_en      = run_en_r;
@@ -528,7 +538,7 @@ module gv_csr
   always_comb begin
     status_word = '0;
     status_word[STATUS_RUN_EN] = run_en_r;
-    status_word[STATUS_BUSY] = i_busy;
+    status_word[STATUS_BUSY] = busy;
     status_word[STATUS_BANK] = bank_sel_r;
     status_word[STATUS_ARMED] = i_swap_state.armed;
     status_word[STATUS_DRAIN] = i_swap_state.drain;
@@ -664,7 +674,7 @@ module gv_csr
   assert property (@(posedge i_clk) o_pslverr |-> o_pready);
 
   a_quiet_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready && !o_pslverr && !o_tbl_req.valid);
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready && !o_pslverr);
 
   a_rdata_zero :
   assert property (@(posedge i_clk) (!o_pready || write_r) |-> (o_prdata == '0));
@@ -705,7 +715,7 @@ module gv_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req.valid |-> tbl_wait_r);
 
   a_rsp_for_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req.valid |-> ##2 i_tbl_rsp.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req.valid |-> ##3 i_tbl_rsp.valid);
 
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tbl_rsp.valid |-> tbl_wait_r);

@@ -19,6 +19,8 @@ module gv_final
   output logic                                                  o_dec_valid,
   output logic                                                  o_dec_accept,
   output logic      [    TAG_W-1:0]                             o_dec_tag,
+  output logic                                                  o_done,
+  output logic                                                  o_accepted,
   output logic                                                  o_rec_valid,
   output dec_rec_t                                              o_rec,
   output logic      [EVT_NUM_W-1:0]                             o_rec_number,
@@ -272,18 +274,23 @@ module gv_final
     end
   end
 
-  // A decision due at the first reset edge belongs to a discarded event
+  // A decision due at the first reset edge belongs to a discarded event. The
+  // other units take the registers without the reset gate, so that no reset
+  // path leaves this unit towards them.
   assign o_dec_valid  = dec_valid_r && i_rst_n;
   assign o_dec_accept = dec_accept_r && i_rst_n;
   assign o_dec_tag    = i_rst_n ? dec_tag_r : '0;
+  assign o_done       = dec_valid_r;
+  assign o_accepted   = dec_accept_r;
 
   // ===========================================================================
   // Busy
   // ===========================================================================
 
-  // Busy covers the open edge straight from i_open, then runs to the decision
-  // edge of the newest open event. It does not count records, so an event
-  // lost upstream can never hold it high.
+  // Busy runs from the edge after the open strobe to the decision edge of the
+  // newest open event. The register block adds the open edge itself from the
+  // open strobe. Busy does not count records, so an event lost upstream can
+  // never hold it high.
   logic                 busy_r;
   logic [LATENCY_W-1:0] busy_end_r;
 
@@ -299,7 +306,7 @@ module gv_final
     end
   end
 
-  assign o_busy = i_open || busy_r;
+  assign o_busy = busy_r;
 
   // ===========================================================================
   // Assertions
@@ -331,8 +338,12 @@ module gv_final
   a_latency_range :
   assert property (i_info.valid |-> (i_latency >= LATENCY_W'(NATURAL_LATENCY)));
 
+  logic in_flight;
+
+  assign in_flight = i_open || busy_r;
+
   a_latency_const :
-  assert property (o_busy && $past(o_busy) |-> $stable(i_latency));
+  assert property (in_flight && $past(in_flight) |-> $stable(i_latency));
 
   a_line_overflow :
   assert property (line_push && !line_pop |-> (line_count_r < (LINE_PTR_W + 1)'(LINE_DEPTH)));
@@ -352,7 +363,7 @@ module gv_final
   assert property (o_dec_valid |-> (records_open_r != '0));
 
   a_none_left :
-  assert property (!o_busy |-> (records_open_r == '0) && !o_rec_valid);
+  assert property (!in_flight |-> (records_open_r == '0) && !o_rec_valid);
 
   a_dec_spacing :
   assert property (o_dec_valid |=> !o_dec_valid [* (MARKER_SPACING - 1)]);

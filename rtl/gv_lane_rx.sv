@@ -13,8 +13,10 @@ module gv_lane_rx
   input  logic                                           i_valid,
   input  logic                                           i_start,
   input  logic        [     LANE_W-1:0]                  i_data,
-  // Entries opened now, open to the checked trailer, read at the next edge, read now
-  input  logic        [OPEN_EVENTS-1:0]                  i_ev_alloc,
+  // Marker qualifiers, entries open to the checked trailer, read at the next edge, read now
+  input  logic                                           i_marker,
+  input  logic                                           i_open_ready,
+  input  logic        [OPEN_EVENTS-1:0]                  i_alloc_sel,
   input  logic        [OPEN_EVENTS-1:0]                  i_ev_open,
   input  logic        [OPEN_EVENTS-1:0][      TAG_W-1:0] i_ev_tag,
   input  logic        [OPEN_EVENTS-1:0][OPEN_EVENTS-1:0] i_ev_older,
@@ -42,6 +44,16 @@ module gv_lane_rx
   } slot_state_e;
 
   typedef logic [OPEN_EVENTS-1:0] ev_mask_t;
+
+  // ===========================================================================
+  // Entry opened by the marker
+  // ===========================================================================
+
+  // The marker rule is applied here from its registered qualifiers, so that no
+  // marker logic of another unit sits in front of the frame stores.
+  ev_mask_t ev_alloc;
+
+  assign ev_alloc = {OPEN_EVENTS{i_marker & i_run_en & i_open_ready}} & i_alloc_sel;
 
   // ===========================================================================
   // Input register
@@ -99,11 +111,8 @@ module gv_lane_rx
   ev_mask_t                                  vd_skew_set_nxt;
   ev_mask_t                                  vd_hold_set_r;
   ev_mask_t                                  vd_hold_set_nxt;
-  logic                                      vd_rd_crc_r;
   logic                                      vd_rd_crc_nxt;
-  logic                                      vd_rd_tag_r;
   logic                                      vd_rd_tag_nxt;
-  logic                                      vd_rd_skew_r;
   logic                                      vd_rd_skew_nxt;
   logic                                      vd_rd_hold_r;
   logic                                      vd_rd_hold_nxt;
@@ -274,7 +283,7 @@ module gv_lane_rx
 
   always_comb begin
     for (int k = 0; k < OPEN_EVENTS; k++) begin
-      early_nxt[k] = i_ev_alloc[k] ? busy_nxt : (early_r[k] & ~start_word);
+      early_nxt[k] = ev_alloc[k] ? busy_nxt : (early_r[k] & ~start_word);
     end
 
     crc_flag_nxt  = (crc_flag_r | vd_crc_set_r) & ~i_ev_read;
@@ -317,59 +326,56 @@ module gv_lane_rx
   // Read
   // ===========================================================================
 
-  // Snapshot of the event read at the next edge
-  logic              rd_active_r;
-  logic              rd_active_nxt;
-  logic              rd_crc_r;
-  logic              rd_crc_nxt;
-  logic              rd_tag_r;
-  logic              rd_tag_nxt;
-  logic              rd_skew_r;
-  logic              rd_skew_nxt;
-  logic              rd_held_r;
-  logic              rd_held_nxt;
-  logic [SLOT_W-1:0] rd_slot_r;
-  logic [SLOT_W-1:0] rd_slot_nxt;
+  // The read is formed one edge ahead, with the verdict of the trailer checked
+  // in this clock merged in, so that every read output leaves on a register.
+  logic                          rd_active;
+  logic                          rd_crc;
+  logic                          rd_tag;
+  logic                          rd_skew;
+  logic                          rd_held;
+  logic                          rd_bad;
+  logic        [     SLOT_W-1:0] rd_slot;
+  logic                          rd_good_nxt;
+  lane_flags_t                   rd_flags_nxt;
+  logic        [FRAME_SLOTS-1:0] rd_mask_nxt;
 
   always_comb begin
-    rd_active_nxt = |i_ev_last;
-    rd_crc_nxt    = |(crc_flag_nxt & i_ev_last);
-    rd_tag_nxt    = |(tag_flag_nxt & i_ev_last);
-    rd_skew_nxt   = |(skew_flag_nxt & i_ev_last);
-    rd_held_nxt   = |(held_nxt & i_ev_last);
-    rd_slot_nxt   = '0;
+    rd_active = |i_ev_last;
+    rd_crc    = |(crc_flag_nxt & i_ev_last) | vd_rd_crc_nxt;
+    rd_tag    = |(tag_flag_nxt & i_ev_last) | vd_rd_tag_nxt;
+    rd_skew   = |(skew_flag_nxt & i_ev_last) | vd_rd_skew_nxt | busy_nxt;
+    rd_held   = |(held_nxt & i_ev_last);
+    rd_slot   = '0;
     for (int k = 0; k < OPEN_EVENTS; k++) begin
-      rd_slot_nxt |= i_ev_last[k] ? held_slot_nxt[k] : '0;
+      rd_slot |= i_ev_last[k] ? held_slot_nxt[k] : '0;
+    end
+    if (!rd_held) rd_slot = vd_slot_nxt;
+
+    rd_good_nxt = rd_active & (rd_held | vd_rd_hold_nxt) & ~rd_tag;
+    rd_bad = rd_active & ~rd_good_nxt;
+
+    rd_flags_nxt.crc    = rd_bad & rd_crc;
+    rd_flags_nxt.tag    = rd_bad & rd_tag;
+    rd_flags_nxt.skew   = rd_bad & rd_skew;
+    rd_flags_nxt.absent = rd_bad & ~(rd_crc | rd_tag | rd_skew);
+
+    for (int f = 0; f < FRAME_SLOTS; f++) begin
+      rd_mask_nxt[f] = rd_good_nxt & (rd_slot == SLOT_W'(f));
     end
   end
 
-  // The verdict of a trailer sampled at T+23 is merged here, at the read
-  logic                   rd_crc;
-  logic                   rd_tag;
-  logic                   rd_skew;
-  logic                   rd_bad;
-  logic [     SLOT_W-1:0] rd_slot;
-  logic [FRAME_SLOTS-1:0] rd_mask;
+  logic                          rd_good_r;
+  lane_flags_t                   rd_flags_r;
+  logic        [FRAME_SLOTS-1:0] rd_mask_r;
 
+  assign o_good  = rd_good_r;
+  assign o_flags = rd_flags_r;
+
+  // Slot words behind a one-hot select of registers
   always_comb begin
-    rd_crc  = rd_crc_r | vd_rd_crc_r;
-    rd_tag  = rd_tag_r | vd_rd_tag_r;
-    rd_skew = rd_skew_r | vd_rd_skew_r | busy_r;
-    o_good  = rd_active_r & (rd_held_r | vd_rd_hold_r) & ~rd_tag;
-    rd_bad  = rd_active_r & ~o_good;
-
-    o_flags.crc    = rd_bad & rd_crc;
-    o_flags.tag    = rd_bad & rd_tag;
-    o_flags.skew   = rd_bad & rd_skew;
-    o_flags.absent = rd_bad & ~(rd_crc | rd_tag | rd_skew);
-
-    rd_slot = rd_held_r ? rd_slot_r : vd_slot_r;
-    for (int f = 0; f < FRAME_SLOTS; f++) begin
-      rd_mask[f] = o_good & (rd_slot == SLOT_W'(f));
-    end
     o_words = '0;
     for (int f = 0; f < FRAME_SLOTS; f++) begin
-      o_words |= rd_mask[f] ? slot_word_r[f] : '0;
+      o_words |= rd_mask_r[f] ? slot_word_r[f] : '0;
     end
   end
 
@@ -382,19 +388,15 @@ module gv_lane_rx
 
   always_comb begin
     inc_nxt = '0;
-    inc_nxt[LCNT_ABSENT] = o_flags.absent;
-    inc_nxt[LCNT_CRC] = o_flags.crc;
-    inc_nxt[LCNT_TAG] = o_flags.tag;
-    inc_nxt[LCNT_SKEW] = o_flags.skew;
+    inc_nxt[LCNT_ABSENT] = rd_flags_r.absent;
+    inc_nxt[LCNT_CRC] = rd_flags_r.crc;
+    inc_nxt[LCNT_TAG] = rd_flags_r.tag;
+    inc_nxt[LCNT_SKEW] = rd_flags_r.skew;
+    inc_nxt[LCNT_STRAY] = in_run_r & (orphan | (crc_ok & stray_frame));
+    inc_nxt[LCNT_TRUNC] = in_run_r & truncate;
   end
 
-  // STRAY and TRUNC skip the pulse register, so that their counters step at
-  // the edge after the word, as the marker counters do after the marker
-  always_comb begin
-    o_inc = inc_r;
-    o_inc[LCNT_STRAY] = in_run_r & (orphan | (crc_ok & stray_frame));
-    o_inc[LCNT_TRUNC] = in_run_r & truncate;
-  end
+  assign o_inc = inc_r;
 
   // ===========================================================================
   // Registers
@@ -419,16 +421,10 @@ module gv_lane_rx
       vd_tag_set_r  <= '0;
       vd_skew_set_r <= '0;
       vd_hold_set_r <= '0;
-      vd_rd_crc_r   <= 1'b0;
-      vd_rd_tag_r   <= 1'b0;
-      vd_rd_skew_r  <= 1'b0;
       vd_rd_hold_r  <= 1'b0;
-      rd_active_r   <= 1'b0;
-      rd_crc_r      <= 1'b0;
-      rd_tag_r      <= 1'b0;
-      rd_skew_r     <= 1'b0;
-      rd_held_r     <= 1'b0;
-      rd_slot_r     <= '0;
+      rd_good_r     <= 1'b0;
+      rd_flags_r    <= '0;
+      rd_mask_r     <= '0;
       inc_r         <= '0;
     end else begin
       busy_r        <= busy_nxt;
@@ -448,16 +444,10 @@ module gv_lane_rx
       vd_tag_set_r  <= vd_tag_set_nxt;
       vd_skew_set_r <= vd_skew_set_nxt;
       vd_hold_set_r <= vd_hold_set_nxt;
-      vd_rd_crc_r   <= vd_rd_crc_nxt;
-      vd_rd_tag_r   <= vd_rd_tag_nxt;
-      vd_rd_skew_r  <= vd_rd_skew_nxt;
       vd_rd_hold_r  <= vd_rd_hold_nxt;
-      rd_active_r   <= rd_active_nxt;
-      rd_crc_r      <= rd_crc_nxt;
-      rd_tag_r      <= rd_tag_nxt;
-      rd_skew_r     <= rd_skew_nxt;
-      rd_held_r     <= rd_held_nxt;
-      rd_slot_r     <= rd_slot_nxt;
+      rd_good_r     <= rd_good_nxt;
+      rd_flags_r    <= rd_flags_nxt;
+      rd_mask_r     <= rd_mask_nxt;
       inc_r         <= inc_nxt;
     end
   end

@@ -14,7 +14,9 @@ module gv_link_align
   input  logic         [LANES-1:0][LANE_W-1:0] i_lane_data,
   input  logic         [LANES-1:0]             i_lane_valid,
   input  logic         [LANES-1:0]             i_lane_start,
-  output logic                                 o_marker_open,
+  output logic                                 o_open_ready,
+  output logic         [TAG_W-1:0]             o_tag_next,
+  output logic                                 o_run_first,
   output logic                                 o_open,
   output logic         [TAG_W-1:0]             o_open_tag,
   output logic                                 o_open_seq_ok,
@@ -27,168 +29,53 @@ module gv_link_align
 );
 
   // ===========================================================================
-  // Local constants
+  // Marker rules and open events
   // ===========================================================================
 
-  localparam int unsigned EV_W = $clog2(OPEN_EVENTS);
-  localparam int unsigned GAP_W = $clog2(MARKER_SPACING);
-  localparam int unsigned AGE_W = $clog2(READ_AT + 1);
+  logic [OPEN_EVENTS-1:0]                  alloc_sel;
+  logic [OPEN_EVENTS-1:0]                  ev_open;
+  logic [OPEN_EVENTS-1:0][      TAG_W-1:0] ev_tag;
+  logic [OPEN_EVENTS-1:0][OPEN_EVENTS-1:0] ev_older;
+  logic [OPEN_EVENTS-1:0]                  ev_last;
+  logic [OPEN_EVENTS-1:0]                  ev_read;
+  logic                                    open_ready;
+  logic                                    rd_valid;
+  logic [      TAG_W-1:0]                  rd_tag;
+  logic                                    rd_bank;
+  logic                                    rd_seq_err;
+  logic                                    rd_first;
 
-  // A trailer is checked one edge after it is sampled, so an event stays open
-  // to it up to age 24 and is read at age 25
-  localparam int unsigned AGE_OPEN = TRAILER_LAST + 1;
-  localparam int unsigned AGE_LAST = READ_AT - 1;
+  gv_link_events u_events (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_run_en     (i_run_en),
+    .i_evt_marker (i_evt_marker),
+    .i_evt_tag    (i_evt_tag),
+    .i_evt_bank   (i_evt_bank),
+    .o_open_ready (open_ready),
+    .o_tag_next   (o_tag_next),
+    .o_run_first  (o_run_first),
+    .o_alloc_sel  (alloc_sel),
+    .o_ev_open    (ev_open),
+    .o_ev_tag     (ev_tag),
+    .o_ev_older   (ev_older),
+    .o_ev_last    (ev_last),
+    .o_ev_read    (ev_read),
+    .o_open       (o_open),
+    .o_open_tag   (o_open_tag),
+    .o_open_seq_ok(o_open_seq_ok),
+    .o_open_first (o_open_first),
+    .o_rd_valid   (rd_valid),
+    .o_rd_tag     (rd_tag),
+    .o_rd_bank    (rd_bank),
+    .o_rd_seq_err (rd_seq_err),
+    .o_rd_first   (rd_first),
+    .o_marker_drop(o_marker_drop),
+    .o_marker_idle(o_marker_idle),
+    .o_tag_seq    (o_tag_seq)
+  );
 
-  typedef logic [OPEN_EVENTS-1:0] ev_mask_t;
-
-  // ===========================================================================
-  // Marker rules
-  // ===========================================================================
-
-  logic [GAP_W-1:0] gap_r;
-  logic [GAP_W-1:0] gap_nxt;
-  logic             run_first_r;
-  logic             run_first_nxt;
-  logic [TAG_W-1:0] tag_next_r;
-  logic [TAG_W-1:0] tag_next_nxt;
-  logic             marker_open;
-  logic             marker_drop;
-  logic             marker_idle;
-  logic             seq_err;
-
-  always_comb begin
-    marker_idle = i_evt_marker & ~i_run_en;
-    marker_drop = i_evt_marker & i_run_en & (gap_r != '0);
-    marker_open = i_evt_marker & i_run_en & (gap_r == '0);
-    seq_err     = marker_open & ~run_first_r & (i_evt_tag != tag_next_r);
-
-    // Spacing counts from the last opening marker, whatever RUN_EN does
-    if (marker_open) begin
-      gap_nxt = GAP_W'(MARKER_SPACING - 1);
-    end else if (gap_r != '0) begin
-      gap_nxt = gap_r - GAP_W'(1);
-    end else begin
-      gap_nxt = gap_r;
-    end
-
-    // First event of a run
-    if (!i_run_en) begin
-      run_first_nxt = 1'b1;
-    end else if (marker_open) begin
-      run_first_nxt = 1'b0;
-    end else begin
-      run_first_nxt = run_first_r;
-    end
-
-    tag_next_nxt = marker_open ? i_evt_tag + TAG_W'(1) : tag_next_r;
-  end
-
-  assign o_marker_open = marker_open;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gap_r         <= '0;
-      run_first_r   <= 1'b1;
-      tag_next_r    <= '0;
-      o_open        <= 1'b0;
-      o_open_tag    <= '0;
-      o_open_seq_ok <= 1'b0;
-      o_open_first  <= 1'b0;
-      o_marker_drop <= 1'b0;
-      o_marker_idle <= 1'b0;
-      o_tag_seq     <= 1'b0;
-    end else begin
-      gap_r         <= gap_nxt;
-      run_first_r   <= run_first_nxt;
-      tag_next_r    <= tag_next_nxt;
-      o_open        <= marker_open;
-      o_open_tag    <= marker_open ? i_evt_tag : '0;
-      o_open_seq_ok <= marker_open & ~seq_err;
-      o_open_first  <= marker_open & run_first_r;
-      o_marker_drop <= marker_drop;
-      o_marker_idle <= marker_idle;
-      o_tag_seq     <= seq_err;
-    end
-  end
-
-  // ===========================================================================
-  // Open events
-  // ===========================================================================
-
-  logic     [       EV_W-1:0]                  wr_ptr_r;
-  ev_mask_t                                    ev_alloc;
-  ev_mask_t                                    ev_valid_r;
-  ev_mask_t                                    ev_valid_nxt;
-  ev_mask_t                                    ev_open_r;
-  ev_mask_t                                    ev_open_nxt;
-  ev_mask_t                                    ev_last_r;
-  ev_mask_t                                    ev_last_nxt;
-  ev_mask_t                                    ev_read_r;
-  logic     [OPEN_EVENTS-1:0][      AGE_W-1:0] ev_age_r;
-  logic     [OPEN_EVENTS-1:0][      AGE_W-1:0] ev_age_nxt;
-  logic     [OPEN_EVENTS-1:0][OPEN_EVENTS-1:0] ev_older_r;
-  logic     [OPEN_EVENTS-1:0][OPEN_EVENTS-1:0] ev_older_nxt;
-  logic     [OPEN_EVENTS-1:0][      TAG_W-1:0] ev_tag_r;
-  ev_mask_t                                    ev_bank_r;
-  ev_mask_t                                    ev_seq_err_r;
-  ev_mask_t                                    ev_first_r;
-
-  // Entries are taken in ring order. An entry lives 25 clocks and markers are at
-  // least 8 apart, so the next entry is always free when a marker opens an event.
-  always_comb begin
-    for (int k = 0; k < OPEN_EVENTS; k++) begin
-      ev_alloc[k] = marker_open & (wr_ptr_r == EV_W'(k));
-    end
-
-    for (int k = 0; k < OPEN_EVENTS; k++) begin
-      ev_valid_nxt[k] = ev_alloc[k] | (ev_valid_r[k] & (ev_age_r[k] != AGE_W'(READ_AT)));
-      ev_open_nxt[k]  = ev_alloc[k] | (ev_open_r[k] & (ev_age_r[k] != AGE_W'(AGE_OPEN)));
-      ev_last_nxt[k]  = ev_valid_r[k] & (ev_age_r[k] == AGE_W'(AGE_LAST - 1));
-      ev_age_nxt[k]   = ev_alloc[k] ? AGE_W'(1) : ev_age_r[k] + AGE_W'(ev_valid_r[k]);
-    end
-
-    // Age order, entry j older than entry k
-    ev_older_nxt = ev_older_r;
-    for (int k = 0; k < OPEN_EVENTS; k++) begin
-      if (ev_alloc[k]) begin
-        for (int j = 0; j < OPEN_EVENTS; j++) begin
-          ev_older_nxt[j][k] = (j != k);
-          ev_older_nxt[k][j] = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_ptr_r   <= '0;
-      ev_valid_r <= '0;
-      ev_open_r  <= '0;
-      ev_last_r  <= '0;
-      ev_read_r  <= '0;
-      ev_age_r   <= '0;
-      ev_older_r <= '0;
-    end else begin
-      wr_ptr_r   <= wr_ptr_r + EV_W'(marker_open);
-      ev_valid_r <= ev_valid_nxt;
-      ev_open_r  <= ev_open_nxt;
-      ev_last_r  <= ev_last_nxt;
-      ev_read_r  <= ev_last_r;
-      ev_age_r   <= ev_age_nxt;
-      ev_older_r <= ev_older_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < OPEN_EVENTS; k++) begin
-      if (ev_alloc[k]) begin
-        ev_tag_r[k]     <= i_evt_tag;
-        ev_bank_r[k]    <= i_evt_bank;
-        ev_seq_err_r[k] <= seq_err;
-        ev_first_r[k]   <= run_first_r;
-      end
-    end
-  end
+  assign o_open_ready = open_ready;
 
   // ===========================================================================
   // Lanes
@@ -202,22 +89,24 @@ module gv_link_align
     gv_lane_rx #(
       .LANE(l)
     ) u_lane (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_run_en  (i_run_en),
-      .i_valid   (i_lane_valid[l]),
-      .i_start   (i_lane_start[l]),
-      .i_data    (i_lane_data[l]),
-      .i_ev_alloc(ev_alloc),
-      .i_ev_open (ev_open_r),
-      .i_ev_tag  (ev_tag_r),
-      .i_ev_older(ev_older_r),
-      .i_ev_last (ev_last_r),
-      .i_ev_read (ev_read_r),
-      .o_good    (lane_good[l]),
-      .o_flags   (lane_flags[l]),
-      .o_words   (lane_words[l]),
-      .o_inc     (o_lane_inc[l])
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_run_en    (i_run_en),
+      .i_valid     (i_lane_valid[l]),
+      .i_start     (i_lane_start[l]),
+      .i_data      (i_lane_data[l]),
+      .i_marker    (i_evt_marker),
+      .i_open_ready(open_ready),
+      .i_alloc_sel (alloc_sel),
+      .i_ev_open   (ev_open),
+      .i_ev_tag    (ev_tag),
+      .i_ev_older  (ev_older),
+      .i_ev_last   (ev_last),
+      .i_ev_read   (ev_read),
+      .o_good      (lane_good[l]),
+      .o_flags     (lane_flags[l]),
+      .o_words     (lane_words[l]),
+      .o_inc       (o_lane_inc[l])
     );
   end
 
@@ -225,51 +114,12 @@ module gv_link_align
   // Aligned read
   // ===========================================================================
 
-  logic             rd_valid_r;
-  logic [TAG_W-1:0] rd_tag_r;
-  logic             rd_bank_r;
-  logic             rd_seq_err_r;
-  logic             rd_first_r;
-  logic [TAG_W-1:0] rd_tag_nxt;
-  logic             rd_bank_nxt;
-  logic             rd_seq_err_nxt;
-  logic             rd_first_nxt;
-
   always_comb begin
-    rd_tag_nxt     = '0;
-    rd_bank_nxt    = 1'b0;
-    rd_seq_err_nxt = 1'b0;
-    rd_first_nxt   = 1'b0;
-    for (int k = 0; k < OPEN_EVENTS; k++) begin
-      rd_tag_nxt |= ev_last_r[k] ? ev_tag_r[k] : '0;
-      rd_bank_nxt |= ev_last_r[k] & ev_bank_r[k];
-      rd_seq_err_nxt |= ev_last_r[k] & ev_seq_err_r[k];
-      rd_first_nxt |= ev_last_r[k] & ev_first_r[k];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_valid_r   <= 1'b0;
-      rd_tag_r     <= '0;
-      rd_bank_r    <= 1'b0;
-      rd_seq_err_r <= 1'b0;
-      rd_first_r   <= 1'b0;
-    end else begin
-      rd_valid_r   <= |ev_last_r;
-      rd_tag_r     <= rd_tag_nxt;
-      rd_bank_r    <= rd_bank_nxt;
-      rd_seq_err_r <= rd_seq_err_nxt;
-      rd_first_r   <= rd_first_nxt;
-    end
-  end
-
-  always_comb begin
-    o_evt.info.valid      = rd_valid_r;
-    o_evt.info.tag        = rd_tag_r;
-    o_evt.info.bank       = rd_bank_r;
-    o_evt.info.seq_err    = rd_seq_err_r;
-    o_evt.info.run_first  = rd_first_r;
+    o_evt.info.valid      = rd_valid;
+    o_evt.info.tag        = rd_tag;
+    o_evt.info.bank       = rd_bank;
+    o_evt.info.seq_err    = rd_seq_err;
+    o_evt.info.run_first  = rd_first;
     o_evt.info.lane_flags = lane_flags;
     o_evt.lane_good       = lane_good;
     for (int l = 0; l < LANES; l++) begin
@@ -278,51 +128,5 @@ module gv_link_align
       end
     end
   end
-
-  // ===========================================================================
-  // Assertions
-  // ===========================================================================
-
-`ifndef SYNTHESIS
-  default clocking @(posedge i_clk);
-  endclocking
-
-  default disable iff (!i_rst_n);
-
-  // Opens seen at T+1, shifted to the read at T+25
-  logic [READ_AT-2:0] open_hist_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      open_hist_r <= '0;
-    end else begin
-      open_hist_r <= {open_hist_r[READ_AT-3:0], o_open};
-    end
-  end
-
-  a_read_per_open :
-  assert property (o_evt.info.valid == open_hist_r[READ_AT-2]);
-
-  a_events_in_flight :
-  assert property ($countones({o_open, open_hist_r}) <= OPEN_EVENTS);
-
-  a_alloc_free :
-  assert property (marker_open |-> !ev_valid_r[wr_ptr_r]);
-
-  a_open_max :
-  assert property ($countones(ev_open_r) <= OPEN_EVENTS);
-
-  a_read_single :
-  assert property (o_evt.info.valid |=> !o_evt.info.valid);
-
-  a_last_onehot :
-  assert property ($onehot0(ev_last_r));
-
-  a_read_onehot :
-  assert property ($onehot0(ev_read_r));
-
-  a_read_valid :
-  assert property (ev_read_r == (ev_valid_r & ~ev_open_r));
-`endif
 
 endmodule

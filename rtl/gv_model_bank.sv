@@ -15,12 +15,14 @@ module gv_model_bank
   output tbl_rsp_t                                                                   o_tbl_rsp,
   input  logic                                                                       i_run_en,
   input  logic                                                                       i_run_stop,
-  input  logic                                                                       i_marker_open,
+  input  logic                                                                       i_evt_marker,
   input  logic        [     TAG_W-1:0]                                               i_evt_tag,
+  input  logic                                                                       i_open_ready,
+  input  logic        [     TAG_W-1:0]                                               i_tag_next,
+  input  logic                                                                       i_run_first,
   output logic                                                                       o_evt_bank,
   input  logic                                                                       i_open,
   input  logic        [     TAG_W-1:0]                                               i_open_tag,
-  input  logic                                                                       i_open_seq_ok,
   input  logic                                                                       i_dec_valid,
   input  swap_cmd_t                                                                  i_swap_cmd,
   output logic                                                                       o_swap_refuse,
@@ -45,47 +47,41 @@ module gv_model_bank
   // ===========================================================================
 
   gv_swap u_swap (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_bank_sel   (i_bank_sel),
-    .i_run_en     (i_run_en),
-    .i_run_stop   (i_run_stop),
-    .i_marker_open(i_marker_open),
-    .i_evt_tag    (i_evt_tag),
-    .o_evt_bank   (o_evt_bank),
-    .i_open       (i_open),
-    .i_open_tag   (i_open_tag),
-    .i_open_seq_ok(i_open_seq_ok),
-    .i_dec_valid  (i_dec_valid),
-    .i_cmd        (i_swap_cmd),
-    .o_refuse     (o_swap_refuse),
-    .o_commit     (o_swap_commit),
-    .o_state      (o_swap_state)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_bank_sel  (i_bank_sel),
+    .i_run_en    (i_run_en),
+    .i_run_stop  (i_run_stop),
+    .i_evt_marker(i_evt_marker),
+    .i_evt_tag   (i_evt_tag),
+    .i_open_ready(i_open_ready),
+    .i_tag_next  (i_tag_next),
+    .i_run_first (i_run_first),
+    .o_evt_bank  (o_evt_bank),
+    .i_open      (i_open),
+    .i_open_tag  (i_open_tag),
+    .i_dec_valid (i_dec_valid),
+    .i_cmd       (i_swap_cmd),
+    .o_refuse    (o_swap_refuse),
+    .o_commit    (o_swap_commit),
+    .o_state     (o_swap_state)
   );
 
   // ===========================================================================
   // Host window
   // ===========================================================================
 
-  logic                                    dec_base;
-  logic                                    dec_cut_thr;
-  logic                                    dec_cut_cfg;
-  logic                                    dec_trig_lo;
-  logic                                    dec_trig_hi;
-  logic                                    dec_trig_mode;
-  logic                                    dec_prescale;
-  logic [NODE_ADDR_W-1:0]                  dec_addr;
-  logic                                    table_write;
-  logic                                    table_read;
-  logic [     WORD_W-1:0]                  table_rdata;
-  logic [ TREE_LANES-1:0][     LEVELS-1:0] lane_node_en;
-  logic [ TREE_LANES-1:0]                  lane_leaf_en;
-  logic [ TREE_LANES-1:0]                  lane_class_en;
-  logic [ TREE_LANES-1:0]                  lane_write;
-  logic [ TREE_LANES-1:0]                  lane_bank;
-  logic [ TREE_LANES-1:0][NODE_ADDR_W-1:0] lane_addr;
-  logic [ TREE_LANES-1:0][     WORD_W-1:0] lane_wdata;
-  logic [ TREE_LANES-1:0][     WORD_W-1:0] lane_rdata;
+  logic                                   table_write;
+  logic                                   table_read;
+  logic [           1:0][     WORD_W-1:0] table_rdata;
+  logic [TREE_LANES-1:0][     LEVELS-1:0] lane_node_en;
+  logic [TREE_LANES-1:0]                  lane_leaf_en;
+  logic [TREE_LANES-1:0]                  lane_class_en;
+  logic [TREE_LANES-1:0]                  lane_write;
+  logic [TREE_LANES-1:0]                  lane_bank;
+  logic [TREE_LANES-1:0][NODE_ADDR_W-1:0] lane_addr;
+  logic [TREE_LANES-1:0][     WORD_W-1:0] lane_wdata;
+  logic [TREE_LANES-1:0][     WORD_W-1:0] lane_rdata;
 
   gv_model_bank_window #(
     .TREE_LANES   (TREE_LANES),
@@ -96,14 +92,6 @@ module gv_model_bank
     .i_bank_sel     (i_bank_sel),
     .i_tbl_req      (i_tbl_req),
     .o_tbl_rsp      (o_tbl_rsp),
-    .o_dec_base     (dec_base),
-    .o_dec_cut_thr  (dec_cut_thr),
-    .o_dec_cut_cfg  (dec_cut_cfg),
-    .o_dec_trig_lo  (dec_trig_lo),
-    .o_dec_trig_hi  (dec_trig_hi),
-    .o_dec_trig_mode(dec_trig_mode),
-    .o_dec_prescale (dec_prescale),
-    .o_dec_addr     (dec_addr),
     .o_table_write  (table_write),
     .o_table_read   (table_read),
     .i_table_rdata  (table_rdata),
@@ -149,48 +137,34 @@ module gv_model_bank
   // ===========================================================================
 
   // One instance per bank
-  logic [1:0]             bank_hit;
-  logic [1:0][WORD_W-1:0] bank_rdata;
-
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    assign bank_hit[b] = (!i_bank_sel == 1'(b));
-
     gv_model_bank_tables #(
-      .MULTICLASS_EN(MULTICLASS_EN)
+      .MULTICLASS_EN(MULTICLASS_EN),
+      .BANK         (1'(b))
     ) u_tables (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_req_valid    (i_tbl_req.valid),
-      .i_req_bank_hit (bank_hit[b]),
-      .i_req_wdata    (i_tbl_req.wdata),
-      .i_dec_base     (dec_base),
-      .i_dec_cut_thr  (dec_cut_thr),
-      .i_dec_cut_cfg  (dec_cut_cfg),
-      .i_dec_trig_lo  (dec_trig_lo),
-      .i_dec_trig_hi  (dec_trig_hi),
-      .i_dec_trig_mode(dec_trig_mode),
-      .i_dec_prescale (dec_prescale),
-      .i_dec_addr     (dec_addr),
-      .i_write        (table_write),
-      .i_read         (table_read),
-      .o_rdata        (bank_rdata[b]),
-      .o_base         (o_base[b]),
-      .o_cut          (o_cut[b]),
-      .o_trig         (o_trig[b]),
-      .o_prescale     (o_prescale[b])
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_bank_sel(i_bank_sel),
+      .i_req     (i_tbl_req),
+      .i_write   (table_write),
+      .i_read    (table_read),
+      .o_rdata   (table_rdata[b]),
+      .o_base    (o_base[b]),
+      .o_cut     (o_cut[b]),
+      .o_trig    (o_trig[b]),
+      .o_prescale(o_prescale[b])
     );
   end
-
-  assign table_rdata = bank_rdata[0] | bank_rdata[1];
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // Bank of each opened event, carried to its tree start
-  logic [START_AT:1] hist_open_r;
-  logic [START_AT:1] hist_bank_r;
+  // Bank of each opened event, carried to its tree start. The open strobe and
+  // the bank are both registered once at the marker edge.
+  logic [START_AT:2] hist_open_r;
+  logic [START_AT:2] hist_bank_r;
   logic              start_due;
   logic              start_bank;
 
@@ -199,8 +173,8 @@ module gv_model_bank
       hist_open_r <= '0;
       hist_bank_r <= '0;
     end else begin
-      hist_open_r <= {hist_open_r[START_AT-1:1], i_marker_open};
-      hist_bank_r <= {hist_bank_r[START_AT-1:1], o_evt_bank};
+      hist_open_r <= {hist_open_r[START_AT-1:2], i_open};
+      hist_bank_r <= {hist_bank_r[START_AT-1:2], o_evt_bank};
     end
   end
 

@@ -5,28 +5,20 @@
 module gv_model_bank_tables
   import gv_pkg::*;
 #(
-  parameter bit MULTICLASS_EN = 1'b1
+  parameter bit MULTICLASS_EN = 1'b1,
+  parameter bit BANK          = 1'b0
 ) (
-  input  logic                                    i_clk,
-  input  logic                                    i_rst_n,
-  input  logic                                    i_req_valid,
-  input  logic                                    i_req_bank_hit,
-  input  logic  [           31:0]                 i_req_wdata,
-  input  logic                                    i_dec_base,
-  input  logic                                    i_dec_cut_thr,
-  input  logic                                    i_dec_cut_cfg,
-  input  logic                                    i_dec_trig_lo,
-  input  logic                                    i_dec_trig_hi,
-  input  logic                                    i_dec_trig_mode,
-  input  logic                                    i_dec_prescale,
-  input  logic  [NODE_ADDR_W-1:0]                 i_dec_addr,
-  input  logic                                    i_write,
-  input  logic                                    i_read,
-  output logic  [           31:0]                 o_rdata,
-  output logic  [    N_CLASS-1:0][   SCORE_W-1:0] o_base,
-  output cut_t  [     N_CUTS-1:0]                 o_cut,
-  output trig_t [     N_TRIG-1:0]                 o_trig,
-  output logic  [     N_TRIG-1:0][PRESCALE_W-1:0] o_prescale
+  input  logic                                   i_clk,
+  input  logic                                   i_rst_n,
+  input  logic                                   i_bank_sel,
+  input  tbl_req_t                               i_req,
+  input  logic                                   i_write,
+  input  logic                                   i_read,
+  output logic     [       31:0]                 o_rdata,
+  output logic     [N_CLASS-1:0][   SCORE_W-1:0] o_base,
+  output cut_t     [ N_CUTS-1:0]                 o_cut,
+  output trig_t    [ N_TRIG-1:0]                 o_trig,
+  output logic     [ N_TRIG-1:0][PRESCALE_W-1:0] o_prescale
 );
 
   localparam int unsigned WORD_W = 32;
@@ -41,36 +33,46 @@ module gv_model_bank_tables
   // Request register
   // ===========================================================================
 
-  // Each bank takes its own copy of the request, as each lane does, and acts
-  // on it only when the request is for this bank.
-  logic                   req_bank_hit_r;
-  logic                   req_base_r;
-  logic                   req_cut_thr_r;
-  logic                   req_cut_cfg_r;
-  logic                   req_trig_lo_r;
-  logic                   req_trig_hi_r;
-  logic                   req_trig_mode_r;
-  logic                   req_prescale_r;
-  logic [NODE_ADDR_W-1:0] req_addr_r;
-  logic [     WORD_W-1:0] req_wdata_r;
-  logic [    INDEX_W-1:0] req_index;
+  // Each bank decodes and takes its own copy of the request, as each lane
+  // does, and acts on it only when the request is for this bank. The window
+  // addresses the bank that is not active.
+  tbl_global_t                   dec;
+  logic                          req_bank_hit_r;
+  logic                          req_base_r;
+  logic                          req_cut_thr_r;
+  logic                          req_cut_cfg_r;
+  logic                          req_trig_lo_r;
+  logic                          req_trig_hi_r;
+  logic                          req_trig_mode_r;
+  logic                          req_prescale_r;
+  logic        [NODE_ADDR_W-1:0] req_addr_r;
+  logic        [     WORD_W-1:0] req_wdata_r;
+  logic        [    INDEX_W-1:0] req_index;
+
+  assign dec = tbl_global(i_req.addr, BASE_N);
 
   always_ff @(posedge i_clk) begin
-    if (i_req_valid) begin
-      req_bank_hit_r  <= i_req_bank_hit;
-      req_base_r      <= i_dec_base;
-      req_cut_thr_r   <= i_dec_cut_thr;
-      req_cut_cfg_r   <= i_dec_cut_cfg;
-      req_trig_lo_r   <= i_dec_trig_lo;
-      req_trig_hi_r   <= i_dec_trig_hi;
-      req_trig_mode_r <= i_dec_trig_mode;
-      req_prescale_r  <= i_dec_prescale;
-      req_addr_r      <= i_dec_addr;
-      req_wdata_r     <= i_req_wdata;
+    if (i_req.valid) begin
+      req_bank_hit_r  <= (i_bank_sel != BANK);
+      req_base_r      <= dec.base;
+      req_cut_thr_r   <= dec.cut_thr;
+      req_cut_cfg_r   <= dec.cut_cfg;
+      req_trig_lo_r   <= dec.trig_lo;
+      req_trig_hi_r   <= dec.trig_hi;
+      req_trig_mode_r <= dec.trig_mode;
+      req_prescale_r  <= dec.prescale;
+      req_addr_r      <= dec.addr;
+      req_wdata_r     <= i_req.wdata;
     end
   end
 
   assign req_index = req_addr_r[INDEX_W-1:0];
+
+  // Writes come from the window's request register, and the window answers
+  // unmapped words
+  logic unused_req;
+
+  assign unused_req = ^{i_req.write, dec.mapped};
 
   // ===========================================================================
   // Tables

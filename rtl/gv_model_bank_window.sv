@@ -8,82 +8,57 @@ module gv_model_bank_window
   parameter int unsigned TREE_LANES    = 32,
   parameter bit          MULTICLASS_EN = 1'b1
 ) (
-  input  logic                                        i_clk,
-  input  logic                                        i_rst_n,
-  input  logic                                        i_bank_sel,
-  input  tbl_req_t                                    i_tbl_req,
-  output tbl_rsp_t                                    o_tbl_rsp,
-  output logic                                        o_dec_base,
-  output logic                                        o_dec_cut_thr,
-  output logic                                        o_dec_cut_cfg,
-  output logic                                        o_dec_trig_lo,
-  output logic                                        o_dec_trig_hi,
-  output logic                                        o_dec_trig_mode,
-  output logic                                        o_dec_prescale,
-  output logic     [NODE_ADDR_W-1:0]                  o_dec_addr,
-  output logic                                        o_table_write,
-  output logic                                        o_table_read,
-  input  logic     [           31:0]                  i_table_rdata,
-  output logic     [ TREE_LANES-1:0][     LEVELS-1:0] o_host_node_en,
-  output logic     [ TREE_LANES-1:0]                  o_host_leaf_en,
-  output logic     [ TREE_LANES-1:0]                  o_host_class_en,
-  output logic     [ TREE_LANES-1:0]                  o_host_write,
-  output logic     [ TREE_LANES-1:0]                  o_host_bank,
-  output logic     [ TREE_LANES-1:0][NODE_ADDR_W-1:0] o_host_addr,
-  output logic     [ TREE_LANES-1:0][           31:0] o_host_wdata,
-  input  logic     [ TREE_LANES-1:0][           31:0] i_host_rdata
+  input  logic                                       i_clk,
+  input  logic                                       i_rst_n,
+  input  logic                                       i_bank_sel,
+  input  tbl_req_t                                   i_tbl_req,
+  output tbl_rsp_t                                   o_tbl_rsp,
+  output logic                                       o_table_write,
+  output logic                                       o_table_read,
+  input  logic     [           1:0][           31:0] i_table_rdata,
+  output logic     [TREE_LANES-1:0][     LEVELS-1:0] o_host_node_en,
+  output logic     [TREE_LANES-1:0]                  o_host_leaf_en,
+  output logic     [TREE_LANES-1:0]                  o_host_class_en,
+  output logic     [TREE_LANES-1:0]                  o_host_write,
+  output logic     [TREE_LANES-1:0]                  o_host_bank,
+  output logic     [TREE_LANES-1:0][NODE_ADDR_W-1:0] o_host_addr,
+  output logic     [TREE_LANES-1:0][           31:0] o_host_wdata,
+  input  logic     [TREE_LANES-1:0][           31:0] i_host_rdata
 );
 
   localparam int unsigned WORD_W = 32;
   localparam int unsigned LANE_OFF_W = $clog2(TBL_LANE_WORDS);
   localparam int unsigned LANE_IDX_W = $clog2(TBL_GLOBAL0 / TBL_LANE_WORDS);
-  localparam int unsigned INDEX_W = $clog2(N_TRIG);
   localparam int unsigned BASE_N = MULTICLASS_EN ? N_CLASS : 1;
-
-  // Trigger word offsets
-  localparam logic [1:0] TRIG_LO = 2'd0;
-  localparam logic [1:0] TRIG_HI = 2'd1;
-  localparam logic [1:0] TRIG_MODE = 2'd2;
 
   // ===========================================================================
   // Window decode
   // ===========================================================================
 
-  logic [ TBL_ADDR_W-1:0] word;
-  logic [ LANE_IDX_W-1:0] word_lane;
-  logic [ LANE_OFF_W-1:0] word_off;
-  logic [     TREE_W-1:0] node_tree;
-  logic [     LEVELS-1:0] heap_next;
-  logic [ TBL_ADDR_W-1:0] base_rel;
-  logic [ TBL_ADDR_W-1:0] cut_rel;
-  logic [ TBL_ADDR_W-1:0] trig_rel;
-  logic [ TBL_ADDR_W-1:0] prescale_rel;
-  logic                   lane_ok;
+  logic        [ TBL_ADDR_W-1:0] word;
+  logic        [ LANE_IDX_W-1:0] word_lane;
+  logic        [ LANE_OFF_W-1:0] word_off;
+  logic        [     TREE_W-1:0] node_tree;
+  logic        [     LEVELS-1:0] heap_next;
+  logic                          lane_ok;
+  tbl_global_t                   global_dec;
 
-  logic                   dec_mapped;
-  logic [ TREE_LANES-1:0] dec_lane;
-  logic [     LEVELS-1:0] dec_node;
-  logic                   dec_leaf;
-  logic                   dec_class;
-  logic                   dec_base;
-  logic                   dec_cut_thr;
-  logic                   dec_cut_cfg;
-  logic                   dec_trig_lo;
-  logic                   dec_trig_hi;
-  logic                   dec_trig_mode;
-  logic                   dec_prescale;
-  logic [NODE_ADDR_W-1:0] dec_addr;
+  logic                          dec_mapped;
+  logic        [ TREE_LANES-1:0] dec_lane;
+  logic        [     LEVELS-1:0] dec_node;
+  logic                          dec_leaf;
+  logic                          dec_class;
+  logic        [NODE_ADDR_W-1:0] dec_addr;
 
-  assign word         = i_tbl_req.addr;
-  assign word_lane    = word[LANE_OFF_W+:LANE_IDX_W];
-  assign word_off     = word[LANE_OFF_W-1:0];
-  assign node_tree    = word_off[LEVELS+:TREE_W];
-  assign heap_next    = word_off[LEVELS-1:0] + LEVELS'(1);
-  assign base_rel     = word - TBL_ADDR_W'(TBL_BASE_SCORE0);
-  assign cut_rel      = word - TBL_ADDR_W'(TBL_CUT0);
-  assign trig_rel     = word - TBL_ADDR_W'(TBL_TRIG0);
-  assign prescale_rel = word - TBL_ADDR_W'(TBL_PRESCALE0);
-  assign lane_ok      = (32'(word_lane) < TREE_LANES);
+  assign word       = i_tbl_req.addr;
+  assign word_lane  = word[LANE_OFF_W+:LANE_IDX_W];
+  assign word_off   = word[LANE_OFF_W-1:0];
+  assign node_tree  = word_off[LEVELS+:TREE_W];
+  assign heap_next  = word_off[LEVELS-1:0] + LEVELS'(1);
+  assign lane_ok    = (32'(word_lane) < TREE_LANES);
+
+  // The model-wide tables decode their own words from the same request
+  assign global_dec = tbl_global(word, BASE_N);
 
   always_comb begin
     for (int l = 0; l < TREE_LANES; l++) begin
@@ -92,18 +67,11 @@ module gv_model_bank_window
   end
 
   always_comb begin
-    dec_mapped    = 1'b0;
-    dec_node      = '0;
-    dec_leaf      = 1'b0;
-    dec_class     = 1'b0;
-    dec_base      = 1'b0;
-    dec_cut_thr   = 1'b0;
-    dec_cut_cfg   = 1'b0;
-    dec_trig_lo   = 1'b0;
-    dec_trig_hi   = 1'b0;
-    dec_trig_mode = 1'b0;
-    dec_prescale  = 1'b0;
-    dec_addr      = '0;
+    dec_mapped = 1'b0;
+    dec_node   = '0;
+    dec_leaf   = 1'b0;
+    dec_class  = 1'b0;
+    dec_addr   = '0;
 
     if (32'(word) < TBL_GLOBAL0) begin
       if (32'(word_off) < TBL_LEAF0) begin
@@ -124,38 +92,11 @@ module gv_model_bank_window
         dec_mapped = lane_ok;
         dec_class  = lane_ok && MULTICLASS_EN;
       end
-    end else if (32'(base_rel) < N_CLASS) begin
-      dec_mapped = 1'b1;
-      dec_base   = (32'(base_rel) < BASE_N);
-      dec_addr   = base_rel[NODE_ADDR_W-1:0];
-    end else if (32'(cut_rel) < 2 * N_CUTS) begin
-      dec_mapped  = 1'b1;
-      dec_cut_thr = !cut_rel[0];
-      dec_cut_cfg = cut_rel[0];
-      dec_addr    = NODE_ADDR_W'(cut_rel[INDEX_W:1]);
-    end else if (32'(trig_rel) < 4 * N_TRIG) begin
-      dec_mapped    = (trig_rel[1:0] == TRIG_LO) || (trig_rel[1:0] == TRIG_HI) ||
-                      (trig_rel[1:0] == TRIG_MODE);
-      dec_trig_lo = (trig_rel[1:0] == TRIG_LO);
-      dec_trig_hi = (trig_rel[1:0] == TRIG_HI);
-      dec_trig_mode = (trig_rel[1:0] == TRIG_MODE);
-      dec_addr = NODE_ADDR_W'(trig_rel[INDEX_W+1:2]);
-    end else if (32'(prescale_rel) < N_TRIG) begin
-      dec_mapped   = 1'b1;
-      dec_prescale = 1'b1;
-      dec_addr     = NODE_ADDR_W'(prescale_rel[INDEX_W-1:0]);
+    end else begin
+      dec_mapped = global_dec.mapped;
+      dec_addr   = global_dec.addr;
     end
   end
-
-  // The model-wide tables register their own fields of the request
-  assign o_dec_base      = dec_base;
-  assign o_dec_cut_thr   = dec_cut_thr;
-  assign o_dec_cut_cfg   = dec_cut_cfg;
-  assign o_dec_trig_lo   = dec_trig_lo;
-  assign o_dec_trig_hi   = dec_trig_hi;
-  assign o_dec_trig_mode = dec_trig_mode;
-  assign o_dec_prescale  = dec_prescale;
-  assign o_dec_addr      = dec_addr;
 
   // ===========================================================================
   // Request register
@@ -227,27 +168,46 @@ module gv_model_bank_window
   // Response
   // ===========================================================================
 
-  logic rsp_valid_r;
-  logic rsp_err_r;
+  // The read data of the lanes and banks is merged into a register here, so
+  // that no table read reaches the register block through logic. This costs
+  // the window one clock.
+  logic              read_valid_r;
+  logic              read_err_r;
+  logic              rsp_valid_r;
+  logic              rsp_err_r;
+  logic [WORD_W-1:0] rsp_rdata_r;
+  logic [WORD_W-1:0] rdata;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rsp_valid_r <= 1'b0;
-      rsp_err_r   <= 1'b0;
+      read_valid_r <= 1'b0;
+      read_err_r   <= 1'b0;
+      rsp_valid_r  <= 1'b0;
+      rsp_err_r    <= 1'b0;
     end else begin
-      rsp_valid_r <= req_valid_r;
-      rsp_err_r   <= req_valid_r && req_err_r;
+      read_valid_r <= req_valid_r;
+      read_err_r   <= req_valid_r && req_err_r;
+      rsp_valid_r  <= read_valid_r;
+      rsp_err_r    <= read_err_r;
     end
   end
 
-  // Lane read data is already zero outside its own read, so the lanes merge by OR
+  // Lane and bank read data is already zero outside its own read, so all merge by OR
+  always_comb begin
+    rdata = i_table_rdata[0] | i_table_rdata[1];
+    for (int l = 0; l < TREE_LANES; l++) begin
+      rdata = rdata | i_host_rdata[l];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rsp_rdata_r <= rdata;
+  end
+
   always_comb begin
     o_tbl_rsp.valid = rsp_valid_r;
     o_tbl_rsp.err   = rsp_err_r;
-    o_tbl_rsp.rdata = i_table_rdata;
-    for (int l = 0; l < TREE_LANES; l++) begin
-      o_tbl_rsp.rdata = o_tbl_rsp.rdata | i_host_rdata[l];
-    end
+    o_tbl_rsp.rdata = rsp_rdata_r;
   end
 
   // ===========================================================================
@@ -256,11 +216,11 @@ module gv_model_bank_window
 
 `ifndef SYNTHESIS
   a_rsp_follows_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tbl_req.valid |-> ##2 o_tbl_rsp.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tbl_req.valid |-> ##3 o_tbl_rsp.valid);
 
   a_rsp_has_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_rsp.valid |-> $past(
-    i_tbl_req.valid, 2
+    i_tbl_req.valid, 3
   ));
 
   a_one_table :
@@ -269,13 +229,13 @@ module gv_model_bank_window
       dec_node,
       dec_leaf,
       dec_class,
-      dec_base,
-      dec_cut_thr,
-      dec_cut_cfg,
-      dec_trig_lo,
-      dec_trig_hi,
-      dec_trig_mode,
-      dec_prescale
+      global_dec.base,
+      global_dec.cut_thr,
+      global_dec.cut_cfg,
+      global_dec.trig_lo,
+      global_dec.trig_hi,
+      global_dec.trig_mode,
+      global_dec.prescale
     }
   ));
 `endif

@@ -389,6 +389,19 @@ package gv_pkg;
   localparam int unsigned TBL_TRIG0 = 'h8100;
   localparam int unsigned TBL_PRESCALE0 = 'h8200;
 
+  // A model-wide table word, decoded from its word address
+  typedef struct packed {
+    logic                   mapped;
+    logic                   base;
+    logic                   cut_thr;
+    logic                   cut_cfg;
+    logic                   trig_lo;
+    logic                   trig_hi;
+    logic                   trig_mode;
+    logic                   prescale;
+    logic [NODE_ADDR_W-1:0] addr;
+  } tbl_global_t;
+
   // ===========================================================================
   // Register map, byte addresses
   // ===========================================================================
@@ -542,6 +555,46 @@ package gv_pkg;
     logic signed [12:0] diff;
     diff = $signed({eta_a[11], eta_a}) - $signed({eta_b[11], eta_b});
     return diff[12] ? 12'(-diff) : diff[11:0];
+  endfunction
+
+  // Model-wide table decode. Words below TBL_GLOBAL0 map to nothing here,
+  // because every offset then wraps past its table.
+  function automatic tbl_global_t tbl_global(input logic [TBL_ADDR_W-1:0] word,
+                                             input int unsigned base_n);
+    localparam int unsigned INDEX_W = $clog2(N_TRIG);
+    tbl_global_t                  dec;
+    logic        [TBL_ADDR_W-1:0] base_rel;
+    logic        [TBL_ADDR_W-1:0] cut_rel;
+    logic        [TBL_ADDR_W-1:0] trig_rel;
+    logic        [TBL_ADDR_W-1:0] prescale_rel;
+
+    base_rel     = word - TBL_ADDR_W'(TBL_BASE_SCORE0);
+    cut_rel      = word - TBL_ADDR_W'(TBL_CUT0);
+    trig_rel     = word - TBL_ADDR_W'(TBL_TRIG0);
+    prescale_rel = word - TBL_ADDR_W'(TBL_PRESCALE0);
+
+    dec          = '0;
+    if (32'(base_rel) < N_CLASS) begin
+      dec.mapped = 1'b1;
+      dec.base   = (32'(base_rel) < base_n);
+      dec.addr   = base_rel[NODE_ADDR_W-1:0];
+    end else if (32'(cut_rel) < 2 * N_CUTS) begin
+      dec.mapped  = 1'b1;
+      dec.cut_thr = !cut_rel[0];
+      dec.cut_cfg = cut_rel[0];
+      dec.addr    = NODE_ADDR_W'(cut_rel[INDEX_W:1]);
+    end else if (32'(trig_rel) < 4 * N_TRIG) begin
+      dec.trig_lo   = (trig_rel[1:0] == 2'd0);
+      dec.trig_hi   = (trig_rel[1:0] == 2'd1);
+      dec.trig_mode = (trig_rel[1:0] == 2'd2);
+      dec.mapped    = dec.trig_lo || dec.trig_hi || dec.trig_mode;
+      dec.addr      = NODE_ADDR_W'(trig_rel[INDEX_W+1:2]);
+    end else if (32'(prescale_rel) < N_TRIG) begin
+      dec.mapped   = 1'b1;
+      dec.prescale = 1'b1;
+      dec.addr     = NODE_ADDR_W'(prescale_rel[INDEX_W-1:0]);
+    end
+    return dec;
   endfunction
 
 endpackage

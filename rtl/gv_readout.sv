@@ -18,6 +18,7 @@ module gv_readout
   input  logic                       i_tready,
   output logic                       o_tlast,
   output logic                       o_busy,
+  output logic                       o_held_busy,
   output logic     [DAQ_COUNT_W-1:0] o_held,
   output logic     [      CNT_W-1:0] o_drops
 );
@@ -77,8 +78,9 @@ module gv_readout
     end
   end
 
-  assign o_held  = held_r;
-  assign o_busy  = busy_r && i_rst_n;
+  assign o_held = held_r;
+  assign o_busy = busy_r && i_rst_n;
+  assign o_held_busy = busy_r;
   assign o_drops = drops_r;
 
   // ===========================================================================

@@ -10,12 +10,14 @@ module gv_swap
   input  logic                    i_bank_sel,
   input  logic                    i_run_en,
   input  logic                    i_run_stop,
-  input  logic                    i_marker_open,
+  input  logic                    i_evt_marker,
   input  logic        [TAG_W-1:0] i_evt_tag,
+  input  logic                    i_open_ready,
+  input  logic        [TAG_W-1:0] i_tag_next,
+  input  logic                    i_run_first,
   output logic                    o_evt_bank,
   input  logic                    i_open,
   input  logic        [TAG_W-1:0] i_open_tag,
-  input  logic                    i_open_seq_ok,
   input  logic                    i_dec_valid,
   input  swap_cmd_t               i_cmd,
   output logic                    o_refuse,
@@ -54,6 +56,9 @@ module gv_swap
   logic                                    seen_r;
   logic       [   TAG_W-1:0]               newest_r;
   logic                                    prev_after_r;
+  logic                                    commit_r;
+  logic                                    drain_r;
+  logic                                    evt_bank_r;
   logic       [FLIGHT_W-1:0]               flight_r;
   logic       [         1:0][FLIGHT_W-1:0] last_pos_r;
 
@@ -65,6 +70,8 @@ module gv_swap
   logic                                    seen_nxt;
   logic       [   TAG_W-1:0]               newest_nxt;
   logic                                    prev_after_nxt;
+  logic                                    commit_nxt;
+  logic                                    drain_nxt;
   logic       [FLIGHT_W-1:0]               flight_nxt;
   logic       [         1:0][FLIGHT_W-1:0] last_pos_nxt;
 
@@ -72,27 +79,41 @@ module gv_swap
   // Bank choice and commit
   // ===========================================================================
 
+  logic                                    marker_open;
+  logic                                    seq_ok;
   logic                                    arm_ok;
   logic                                    after_armed;
   logic                                    after_cmd;
   logic                                    evt_new;
+  logic                                    evt_bank;
   logic                                    commit;
   logic                                    drain;
+
+  // The marker rule of the alignment unit, from its registered qualifier
+  assign marker_open = i_evt_marker && i_run_en && i_open_ready;
+  assign seq_ok = i_run_first || (i_evt_tag == i_tag_next);
 
   // A marker at the completing edge of an accepted arm is already armed
   assign after_armed = at_or_after(i_evt_tag, tag_r);
   assign after_cmd = at_or_after(i_evt_tag, i_cmd.tag);
   assign evt_new = armed_r ? after_armed : (arm_ok && after_cmd);
-  assign o_evt_bank = i_bank_sel ^ evt_new;
+  assign evt_bank = i_bank_sel ^ evt_new;
+  assign o_evt_bank = evt_bank_r;
 
-  // Second of two in-sequence events at or after the armed tag, one edge after its marker
-  assign commit = armed_r && i_open && i_open_seq_ok && prev_after_r && at_or_after(
-    i_open_tag, tag_r
+  // Second of two in-sequence events at or after the armed tag, one edge after
+  // its marker. It is formed from the marker at the marker edge and registered,
+  // so that the commit leaves this unit on a flop.
+  assign commit_nxt = armed_nxt && marker_open && seq_ok && prev_after_nxt && at_or_after(
+    i_evt_tag, tag_nxt
   );
+  assign commit = commit_r;
   assign o_commit = commit;
 
-  // An event in flight on the window bank
-  assign drain = (last_pos_r[!i_bank_sel] != '0);
+  // An event in flight on the window bank. The register takes the bank after a
+  // commit at this edge. A BANK_SEL write is accepted only with nothing in
+  // flight, so it never changes the result.
+  assign drain_nxt = (last_pos_nxt[!(i_bank_sel^commit)] != '0);
+  assign drain = drain_r;
 
   // ===========================================================================
   // Commands
@@ -143,8 +164,8 @@ module gv_swap
     cancelled_nxt  = cancel_ok || stop_cancel || (cancelled_r && !arm_ok);
     code_nxt       = cmd_valid ? code : code_r;
     tag_nxt        = arm_ok ? i_cmd.tag : tag_r;
-    seen_nxt       = !i_run_stop && (seen_r || i_marker_open);
-    newest_nxt     = i_marker_open ? i_evt_tag : newest_r;
+    seen_nxt       = !i_run_stop && (seen_r || marker_open);
+    newest_nxt     = marker_open ? i_evt_tag : newest_r;
 
     // The newest event at an accepted arm is before the armed tag
     prev_after_nxt = prev_after_r;
@@ -158,13 +179,13 @@ module gv_swap
   // Decisions leave in marker order, so the position of the newest event of
   // each bank counted from the oldest in flight says when that bank is free.
   always_comb begin
-    flight_nxt = flight_r + FLIGHT_W'(i_marker_open) - FLIGHT_W'(i_dec_valid);
+    flight_nxt = flight_r + FLIGHT_W'(marker_open) - FLIGHT_W'(i_dec_valid);
     for (int b = 0; b < 2; b++) begin
       last_pos_nxt[b] = last_pos_r[b];
       if (i_dec_valid && (last_pos_r[b] != '0)) begin
         last_pos_nxt[b] = last_pos_r[b] - FLIGHT_W'(1);
       end
-      if (i_marker_open && (o_evt_bank == 1'(b))) begin
+      if (marker_open && (evt_bank == 1'(b))) begin
         last_pos_nxt[b] = flight_nxt;
       end
     end
@@ -180,6 +201,9 @@ module gv_swap
       seen_r       <= 1'b0;
       newest_r     <= '0;
       prev_after_r <= 1'b0;
+      commit_r     <= 1'b0;
+      drain_r      <= 1'b0;
+      evt_bank_r   <= 1'b0;
       flight_r     <= '0;
       last_pos_r   <= '0;
     end else begin
@@ -191,6 +215,9 @@ module gv_swap
       seen_r       <= seen_nxt;
       newest_r     <= newest_nxt;
       prev_after_r <= prev_after_nxt;
+      commit_r     <= commit_nxt;
+      drain_r      <= drain_nxt;
+      evt_bank_r   <= evt_bank;
       flight_r     <= flight_nxt;
       last_pos_r   <= last_pos_nxt;
     end
@@ -217,7 +244,7 @@ module gv_swap
   assert property (flight_r <= FLIGHT_W'(FLIGHT_MAX));
 
   a_decision_in_flight :
-  assert property (i_dec_valid |-> (flight_r != '0) || i_marker_open);
+  assert property (i_dec_valid |-> (flight_r != '0) || marker_open);
 
   a_last_pos_in_flight :
   assert property ((last_pos_r[0] <= flight_r) && (last_pos_r[1] <= flight_r));
@@ -230,11 +257,11 @@ module gv_swap
   assert property (armed_r |-> i_run_en);
 
   a_unarmed_bank :
-  assert property (!armed_r && !arm_ok |-> (o_evt_bank == i_bank_sel));
+  assert property (!armed_r && !arm_ok |-> (evt_bank == i_bank_sel));
 
   // A marker at the completing edge of an accepted arm takes the armed bank
   a_arm_marker_bank :
-  assert property (arm_ok && i_marker_open |-> (o_evt_bank == (i_bank_sel ^ after_cmd)));
+  assert property (arm_ok && marker_open |-> (evt_bank == (i_bank_sel ^ after_cmd)));
 
   // No arm is accepted for a tag at or behind the newest seen tag
   a_arm_ahead_of_newest :
@@ -248,6 +275,17 @@ module gv_swap
 
   a_one_outcome :
   assert property ($onehot0({arm_ok, cancel_ok, o_refuse}));
+
+  // The registered commit and drain equal their definitions at the edge they act
+  a_commit_at_open :
+  assert property (commit_r == (armed_r && i_open && prev_after_r && at_or_after(
+    i_open_tag, tag_r
+  ) && $past(
+    seq_ok
+  )));
+
+  a_drain_now :
+  assert property (drain_r == (last_pos_r[!i_bank_sel] != '0));
 
   a_state_known :
   assert property (!$isunknown({o_refuse, o_commit, o_evt_bank, o_state}));

@@ -57,6 +57,9 @@ module gv_top
   logic          [     TAG_W-1:0]                                               open_tag;
   logic                                                                         open_seq_ok;
   logic                                                                         open_first;
+  logic                                                                         open_ready;
+  logic          [     TAG_W-1:0]                                               tag_next;
+  logic                                                                         run_first;
   aligned_evt_t                                                                 aligned;
   logic                                                                         marker_drop;
   logic                                                                         marker_idle;
@@ -99,13 +102,14 @@ module gv_top
 
   // Model swap
   logic                                                                         run_stop;
-  logic                                                                         marker_open;
   swap_cmd_t                                                                    swap_cmd;
   logic                                                                         swap_refuse;
   logic                                                                         swap_commit;
   swap_state_t                                                                  swap_state;
 
   // Decision record
+  logic                                                                         dec_done;
+  logic                                                                         dec_accepted;
   logic                                                                         rec_valid;
   dec_rec_t                                                                     rec;
   logic          [ EVT_NUM_W-1:0]                                               rec_number;
@@ -126,6 +130,7 @@ module gv_top
   logic [DAQ_COUNT_W-1:0] daq_water_low;
   logic cnt_clr;
   logic [DAQ_COUNT_W-1:0] daq_held;
+  logic daq_held_busy;
   logic [CNT_W-1:0] daq_drops;
 
   // ===========================================================================
@@ -161,7 +166,7 @@ module gv_top
     .i_busy       (busy),
     .i_open       (open),
     .i_open_tag   (open_tag),
-    .i_accept     (o_dec_valid && o_dec_accept),
+    .i_accept     (dec_accepted),
     .i_marker_drop(marker_drop),
     .i_marker_idle(marker_idle),
     .i_tag_seq    (tag_seq),
@@ -177,7 +182,7 @@ module gv_top
     .o_water_low  (daq_water_low),
     .o_cnt_clr    (cnt_clr),
     .i_daq_held   (daq_held),
-    .i_daq_busy   (o_daq_busy),
+    .i_daq_busy   (daq_held_busy),
     .i_daq_drops  (daq_drops),
     .o_run_stop   (run_stop),
     .o_swap_cmd   (swap_cmd),
@@ -200,7 +205,9 @@ module gv_top
     .i_lane_data  (i_lane_data),
     .i_lane_valid (i_lane_valid),
     .i_lane_start (i_lane_start),
-    .o_marker_open(marker_open),
+    .o_open_ready (open_ready),
+    .o_tag_next   (tag_next),
+    .o_run_first  (run_first),
     .o_open       (open),
     .o_open_tag   (open_tag),
     .o_open_seq_ok(open_seq_ok),
@@ -257,13 +264,15 @@ module gv_top
     .o_tbl_rsp    (tbl_rsp),
     .i_run_en     (run_en),
     .i_run_stop   (run_stop),
-    .i_marker_open(marker_open),
+    .i_evt_marker (i_evt_marker),
     .i_evt_tag    (i_evt_tag),
+    .i_open_ready (open_ready),
+    .i_tag_next   (tag_next),
+    .i_run_first  (run_first),
     .o_evt_bank   (evt_bank),
     .i_open       (open),
     .i_open_tag   (open_tag),
-    .i_open_seq_ok(open_seq_ok),
-    .i_dec_valid  (o_dec_valid),
+    .i_dec_valid  (dec_done),
     .i_swap_cmd   (swap_cmd),
     .o_swap_refuse(swap_refuse),
     .o_swap_commit(swap_commit),
@@ -379,6 +388,8 @@ module gv_top
     .o_dec_valid  (o_dec_valid),
     .o_dec_accept (o_dec_accept),
     .o_dec_tag    (o_dec_tag),
+    .o_done       (dec_done),
+    .o_accepted   (dec_accepted),
     .o_rec_valid  (rec_valid),
     .o_rec        (rec),
     .o_rec_number (rec_number),
@@ -403,13 +414,14 @@ module gv_top
     .i_tready    (i_daq_tready),
     .o_tlast     (o_daq_tlast),
     .o_busy      (o_daq_busy),
+    .o_held_busy (daq_held_busy),
     .o_held      (daq_held),
     .o_drops     (daq_drops)
   );
 
   // Open-event side outputs used by later units
   logic unused_open;
-  assign unused_open = ^{open_first, hold_first_data};
+  assign unused_open = ^{open_first, open_seq_ok, hold_first_data};
 
   // ===========================================================================
   // Assertions

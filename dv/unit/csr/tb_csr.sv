@@ -275,14 +275,14 @@ module tb_csr;
   endfunction
 
   // ===========================================================================
-  // Table window responder, two clocks from request to response. The design
+  // Table window responder, three clocks from request to response. The design
   // registers the response, so a table access completes one clock later.
   // ===========================================================================
 
   bit [31:0] tbl_mem  [bit [15:0]];
-  bit        rsp_valid[3];
-  bit        rsp_err  [3];
-  bit [31:0] rsp_rdata[3];
+  bit        rsp_valid[4];
+  bit        rsp_err  [4];
+  bit [31:0] rsp_rdata[4];
 
   function automatic bit tbl_refused(input bit [15:0] word);
     return (word % 64) == 63;
@@ -375,10 +375,11 @@ module tb_csr;
     taken = 1'b0;
     err   = 1'b0;
     rdata = '0;
-    if (tbl_req.valid && !(req_expected && rst_n))
-      fail("unexpected table request", "none", "valid");
+    // A request registered just before reset is still presented in the first
+    // reset clock, and the window ignores it there
+    if (tbl_req.valid && !req_expected) fail("unexpected table request", "none", "valid");
     if (!tbl_req.valid && req_expected && rst_n) fail("missing table request", "valid", "none");
-    if (!tbl_req.valid) return;
+    if (!tbl_req.valid || !rst_n) return;
     word = 16'((bus.addr - 20'h10000) >> 2);
     if (tbl_req.write !== bus.write || tbl_req.addr !== word ||
         (bus.write && tbl_req.wdata !== bus.wdata)) begin
@@ -426,25 +427,25 @@ module tb_csr;
         fail($sformatf("SWAP_CTRL write, access clock %0d", bus.access_index), $sformatf(
              "PREADY %b", bus.access_index == 1), $sformatf("PREADY %b", bus.pready));
       end
-      if (xfer_class == XFER_TABLE && bus.pready !== rsp_valid[2]) begin
-        fail("table completion not with the response", $sformatf("PREADY %b", rsp_valid[2]),
+      if (xfer_class == XFER_TABLE && bus.pready !== rsp_valid[3]) begin
+        fail("table completion not with the response", $sformatf("PREADY %b", rsp_valid[3]),
              $sformatf("PREADY %b", bus.pready));
       end
       if (bus.pready) begin
         if (xfer_class == XFER_TABLE) begin
-          ok   = !rsp_err[2];
-          data = (ok && !bus.write) ? rsp_rdata[2] : '0;
+          ok   = !rsp_err[3];
+          data = (ok && !bus.write) ? rsp_rdata[3] : '0;
         end else if (xfer_class == XFER_LOCAL) begin
           ok   = 1'b0;
           data = '0;
         end else if (bus.write) begin
-          ok = model_write_ok(bus.addr, bus.wdata, bus.strb, busy);
+          ok = model_write_ok(bus.addr, bus.wdata, bus.strb, busy || open);
           data = '0;
           write_now = ok;
           cmd_due = (bus.addr == 20'h018) && (bus.strb == 4'hF);
           stop_due = ok && (bus.addr == 20'h008) && m_run_en && !bus.wdata[0];
         end else begin
-          ok = model_read(bus.addr, busy, data);
+          ok = model_read(bus.addr, busy || open, data);
         end
         if (bus.pslverr !== !ok || bus.prdata !== data) begin
           fail("completion", $sformatf("PSLVERR %b PRDATA 0x%08h", !ok, data), $sformatf(
@@ -522,6 +523,9 @@ module tb_csr;
           if (lane_inc[l][c] && m_lane[l][c] != '1) m_lane[l][c]++;
         end
       end
+      rsp_valid[3] = rsp_valid[2];
+      rsp_err[3]   = rsp_err[2];
+      rsp_rdata[3] = rsp_rdata[2];
       rsp_valid[2] = rsp_valid[1];
       rsp_err[2]   = rsp_err[1];
       rsp_rdata[2] = rsp_rdata[1];
@@ -540,9 +544,9 @@ module tb_csr;
   // Stimulus changes one unit after the falling edge, checks run one unit before the rising edge
   always @(bus.drive_point) begin
     drive_pulses();
-    tbl_rsp.valid = rsp_valid[1];
-    tbl_rsp.err   = rsp_err[1];
-    tbl_rsp.rdata = rsp_rdata[1];
+    tbl_rsp.valid = rsp_valid[2];
+    tbl_rsp.err   = rsp_err[2];
+    tbl_rsp.rdata = rsp_rdata[2];
   end
 
   always @(bus.check_point) edge_update();
@@ -756,8 +760,8 @@ module tb_csr;
       fail("register wait states", "0", $sformatf("%0d", bus.waits));
     if (xfer_class == XFER_SWAP && bus.waits != 1)
       fail("SWAP_CTRL write wait states", "1", $sformatf("%0d", bus.waits));
-    if (xfer_class == XFER_TABLE && bus.waits != 3)
-      fail("table wait states", "3", $sformatf("%0d", bus.waits));
+    if (xfer_class == XFER_TABLE && bus.waits != 4)
+      fail("table wait states", "4", $sformatf("%0d", bus.waits));
     if (xfer_class == XFER_LOCAL && (bus.waits < 1 || bus.waits > 4)) begin
       fail("window refusal wait states", "1 to 4", $sformatf("%0d", bus.waits));
     end

@@ -57,6 +57,8 @@ module tb_final;
   logic                                                  rec_valid;
   dec_rec_t                                              rec;
   logic                                                  busy;
+  logic                                                  done;
+  logic                                                  accepted;
 
   initial clk = 1'b1;
   always #2 clk = ~clk;
@@ -76,11 +78,17 @@ module tb_final;
     .o_dec_valid  (dec_valid),
     .o_dec_accept (dec_accept),
     .o_dec_tag    (dec_tag),
+    .o_done       (done),
+    .o_accepted   (accepted),
     .o_rec_valid  (rec_valid),
     .o_rec        (rec),
     .o_rec_number (),
     .o_busy       (busy)
   );
+
+  // The decision strobes for the other units equal the port outside reset
+  a_done_is_valid :
+  assert property (@(posedge clk) rst_n |-> (done == dec_valid) && (accepted == dec_accept));
 
   // ===========================================================================
   // Reference model, one event at a time in event order
@@ -570,10 +578,11 @@ module tb_final;
         end
       end
 
-      // Busy follows the open pulse within the clock
+      // Busy from the edge after the open pulse, which the register block
+      // adds itself
       #1;
-      if (n > 0 && busy !== busy_exp) begin
-        $fatal(1, "edge %0d: busy expected %0b seen %0b", n, busy_exp, busy);
+      if (n > 0 && (busy || open) !== busy_exp) begin
+        $fatal(1, "edge %0d: busy or open expected %0b seen %0b", n, busy_exp, busy || open);
       end
     end
 

@@ -27,7 +27,9 @@ module tb_link_align;
   logic         [LANES-1:0][LANE_W-1:0] lane_data;
   logic         [LANES-1:0]             lane_valid;
   logic         [LANES-1:0]             lane_start;
-  logic                                 marker_open;
+  logic                                 open_ready;
+  logic         [TAG_W-1:0]             tag_next;
+  logic                                 run_first;
   logic                                 open;
   logic         [TAG_W-1:0]             open_tag;
   logic                                 open_seq_ok;
@@ -48,7 +50,9 @@ module tb_link_align;
     .i_lane_data  (lane_data),
     .i_lane_valid (lane_valid),
     .i_lane_start (lane_start),
-    .o_marker_open(marker_open),
+    .o_open_ready (open_ready),
+    .o_tag_next   (tag_next),
+    .o_run_first  (run_first),
     .o_open       (open),
     .o_open_tag   (open_tag),
     .o_open_seq_ok(open_seq_ok),
@@ -63,9 +67,14 @@ module tb_link_align;
   initial clk = 1'b0;
   always #(PERIOD / 2) clk = !clk;
 
-  // The marker that opens an event is flagged at its own edge
+  // The registered qualifiers give the marker rule at the marker edge
   a_marker_open :
-  assert property (@(posedge clk) rst_n && $past(rst_n) |-> (open == $past(marker_open)));
+  assert property (@(posedge clk) rst_n && $past(rst_n) |->
+    (open == $past(evt_marker && run_en && open_ready)));
+
+  a_tag_sequence :
+  assert property (@(posedge clk) rst_n && $past(rst_n) && open && !open_first |->
+    (open_seq_ok == $past(run_first || (evt_tag == tag_next))));
 
   // ===========================================================================
   // Checker state
@@ -290,12 +299,17 @@ module tb_link_align;
   // Driver
   // ===========================================================================
 
+  // The bank of a marker reaches the unit one edge after the marker, as the
+  // swap unit registers it
+  logic marker_bank = 1'b0;
+
   task automatic drive(cyc_t x);
-    rst_n      = x.rst_n;
-    run_en     = x.run_en;
-    evt_marker = x.marker;
-    evt_tag    = x.tag;
-    evt_bank   = x.bank;
+    rst_n       = x.rst_n;
+    run_en      = x.run_en;
+    evt_marker  = x.marker;
+    evt_tag     = x.tag;
+    evt_bank    = marker_bank;
+    marker_bank = x.bank;
     lane_valid = x.valid;
     lane_start = x.start;
     lane_data  = x.data;

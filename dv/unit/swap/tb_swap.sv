@@ -46,7 +46,9 @@ module tb_swap;
   logic                                                                        evt_marker;
   logic         [     TAG_W-1:0]                                               evt_tag;
   logic                                                                        evt_bank;
-  logic                                                                        marker_open;
+  logic                                                                        open_ready;
+  logic         [     TAG_W-1:0]                                               tag_next;
+  logic                                                                        run_first;
   logic                                                                        open;
   logic         [     TAG_W-1:0]                                               open_tag;
   logic                                                                        open_seq_ok;
@@ -112,7 +114,9 @@ module tb_swap;
     .i_lane_data  ('0),
     .i_lane_valid ('0),
     .i_lane_start ('0),
-    .o_marker_open(marker_open),
+    .o_open_ready (open_ready),
+    .o_tag_next   (tag_next),
+    .o_run_first  (run_first),
     .o_open       (open),
     .o_open_tag   (open_tag),
     .o_open_seq_ok(open_seq_ok),
@@ -134,12 +138,14 @@ module tb_swap;
     .o_tbl_rsp    (tbl_rsp),
     .i_run_en     (run_en),
     .i_run_stop   (run_stop),
-    .i_marker_open(marker_open),
+    .i_evt_marker (evt_marker),
     .i_evt_tag    (evt_tag),
+    .i_open_ready (open_ready),
+    .i_tag_next   (tag_next),
+    .i_run_first  (run_first),
     .o_evt_bank   (evt_bank),
     .i_open       (open),
     .i_open_tag   (open_tag),
-    .i_open_seq_ok(open_seq_ok),
     .i_dec_valid  (dec_valid),
     .i_swap_cmd   (swap_cmd),
     .o_swap_refuse(swap_refuse),
@@ -280,6 +286,11 @@ module tb_swap;
   bit                 rst_plan;
 
   longint             cycle;
+
+  // The bank of a marker leaves the swap unit one edge after the marker
+  bit                 bank_due_valid;
+  bit                 bank_due;
+  longint             bank_due_cycle;
   string              step_name;
 
   function automatic void fail(input string what, input string expected, input string seen);
@@ -399,12 +410,21 @@ module tb_swap;
     if (!rst_n) begin
       model_reset();
       model_valid = 1'b1;
+      bank_due_valid = 1'b0;
       cycle++;
       return;
     end
     if (!model_valid) begin
       cycle++;
       return;
+    end
+
+    if (bank_due_valid) begin
+      if (evt_bank !== bank_due) begin
+        fail("bank of the marker at the edge before", $sformatf("%b", bank_due), $sformatf("%b",
+                                                                                           evt_bank));
+      end
+      dut_bank[bank_due_cycle] = evt_bank;
     end
 
     // Marker rules
@@ -495,10 +515,9 @@ module tb_swap;
     // Bank at the marker, armed also by an arm accepted at this edge
     bank = m_bank_sel ^
       (m_armed ? at_or_after(evt_tag, m_tag) : (arm_ok && at_or_after(evt_tag, bus.wdata[15:0])));
-    if (mopen && evt_bank !== bank) begin
-      fail("bank at the marker", $sformatf("%b", bank), $sformatf("%b", evt_bank));
-    end
-    if (mopen) dut_bank[cycle] = evt_bank;
+    bank_due_valid = mopen;
+    bank_due       = bank;
+    bank_due_cycle = cycle;
 
     // Swap state
     if (commit) begin
@@ -776,6 +795,7 @@ module tb_swap;
 
   // Bank the design gave the event whose marker is at the edge
   task automatic expect_bank(input longint edge_at, input bit bank, input string label);
+    wait_edge(edge_at + 1);
     if (!dut_bank.exists(edge_at))
       fail({label, ": no event opened"}, $sformatf("edge %0d", edge_at), "none");
     if (dut_bank[edge_at] !== bank) begin

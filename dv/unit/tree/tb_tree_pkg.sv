@@ -10,8 +10,8 @@ package tb_tree_pkg;
   localparam int EVT_SLOTS = 8;
   localparam int VALID_AFTER = LEAF_AT - START_AT;
   localparam int HOLD = MARKER_SPACING;
-  localparam int RSP_AFTER = 2;
-  localparam int REQ_SPACING = 3;
+  localparam int RSP_AFTER = 3;
+  localparam int REQ_SPACING = 4;
   localparam int QUIET_AFTER = 4;
   localparam int POOL = 4;
   localparam int NOISE_VECS = 16;
@@ -82,6 +82,8 @@ package tb_tree_pkg;
     // Inputs of the units for the next edge
     logic                                                                           d_rst_n;
     logic                                                                           d_bank_sel;
+    logic                                                                           last_bank_sel;
+    logic                                                                           last_rst_n;
     tbl_req_t                                                                       d_tbl_req;
     logic            [     TAG_W-1:0]                                               d_evt_tag;
     logic                                                                           d_start;
@@ -818,13 +820,15 @@ package tb_tree_pkg;
       int slot;
       if (!checks_on) return;
 
-      // Event bank without an armed swap
-      if (d_rst_n && s_evt_bank !== d_bank_sel) begin
-        $fatal(1, "%s: edge %0d o_evt_bank %0d with i_bank_sel %0d", name, cyc, s_evt_bank,
-               d_bank_sel);
+      // Event bank without an armed swap, registered from the edge before
+      if (d_rst_n && last_rst_n && s_evt_bank !== last_bank_sel) begin
+        $fatal(1, "%s: edge %0d o_evt_bank %0d with i_bank_sel %0d at the edge before", name, cyc,
+               s_evt_bank, last_bank_sel);
       end
+      last_rst_n    = d_rst_n;
+      last_bank_sel = d_bank_sel;
 
-      // Host response, exactly two clocks after the request
+      // Host response, exactly three clocks after the request
       if (s_tbl_rsp.valid !== (pend_valid && pend_due == cyc)) begin
         $fatal(1, "%s: edge %0d o_tbl_rsp.valid %0d, expected %0d (request %s word %04h)", name,
                cyc, s_tbl_rsp.valid, pend_valid && pend_due == cyc, pend_write ? "write" : "read",
@@ -1060,6 +1064,8 @@ package tb_tree_pkg;
       init_coverage();
       d_rst_n      = 1'b0;
       d_bank_sel   = 1'b0;
+      last_rst_n   = 1'b0;
+      last_bank_sel = 1'b0;
       d_start      = 1'b0;
       d_start_bank = 1'b0;
       d_tbl_req    = '0;
