@@ -33,7 +33,9 @@ module gv_link_align_formal
   // the shared event entries, which no lane drives, so lane 0 stands for every
   // lane. Markers, RUN_EN and reset are free, and the unit itself drops
   // markers closer than eight clocks.
-  logic                                 marker_open;
+  logic                                 open_ready;
+  logic         [TAG_W-1:0]             tag_next;
+  logic                                 run_first;
   logic                                 open;
   logic         [TAG_W-1:0]             open_tag;
   logic                                 open_seq_ok;
@@ -54,7 +56,9 @@ module gv_link_align_formal
     .i_lane_data  ({{(LANES - 1) * LANE_W{1'b0}}, i_lane_data}),
     .i_lane_valid ({{(LANES - 1) {1'b0}}, i_lane_valid}),
     .i_lane_start ({{(LANES - 1) {1'b0}}, i_lane_start}),
-    .o_marker_open(marker_open),
+    .o_open_ready (open_ready),
+    .o_tag_next   (tag_next),
+    .o_run_first  (run_first),
     .o_open       (open),
     .o_open_tag   (open_tag),
     .o_open_seq_ok(open_seq_ok),
@@ -70,6 +74,7 @@ module gv_link_align_formal
   // Unit state
   // ===========================================================================
 
+  logic [       EV_W-1:0]            wr_ptr;
   logic [       EV_W-1:0]            newest;
   logic [       EV_W-1:0]            behind      [OPEN_EVENTS];
   logic [OPEN_EVENTS-1:0]            ev_valid;
@@ -85,11 +90,15 @@ module gv_link_align_formal
   logic                              vd_hold;
 
   always_comb begin
-    newest   = u_dut.wr_ptr_r - EV_W'(1);
-    ev_valid = u_dut.ev_valid_r;
+    wr_ptr = '0;
+    for (int k = 0; k < OPEN_EVENTS; k++) begin
+      if (u_dut.u_events.alloc_sel_r[k]) wr_ptr = EV_W'(k);
+    end
+    newest   = wr_ptr - EV_W'(1);
+    ev_valid = u_dut.u_events.ev_valid_r;
     for (int k = 0; k < OPEN_EVENTS; k++) begin
       behind[k] = EV_W'(k + 1);
-      ev_age[k] = AGE_W'(u_dut.ev_age_r[k]);
+      ev_age[k] = AGE_W'(u_dut.u_events.ev_age_r[k]);
     end
 
     start_word  = u_dut.g_lane[0].u_lane.start_word;
@@ -169,7 +178,7 @@ module gv_link_align_formal
 
       // A held frame never outlives its event
       for (int k = 0; k < OPEN_EVENTS; k++) begin
-        if (held[k]) assert (u_dut.ev_open_r[k] || u_dut.ev_read_r[k]);
+        if (held[k]) assert (u_dut.u_events.ev_open_r[k] || u_dut.u_events.ev_read_r[k]);
       end
     end
   end
@@ -203,30 +212,34 @@ module gv_link_align_formal
       // Age windows of an entry
       for (int k = 0; k < OPEN_EVENTS; k++) begin
         if (ev_valid[k]) assert (ev_age[k] >= AGE_W'(1) && ev_age[k] <= AGE_W'(READ_AT));
-        assert (u_dut.ev_open_r[k] == (ev_valid[k] && ev_age[k] <= AGE_W'(READ_AT - 1)));
-        assert (u_dut.ev_last_r[k] == (ev_valid[k] && ev_age[k] == AGE_W'(READ_AT - 1)));
-        assert (u_dut.ev_read_r[k] == (ev_valid[k] && ev_age[k] == AGE_W'(READ_AT)));
+        assert (u_dut.u_events.ev_open_r[k] == (ev_valid[k] && ev_age[k] <= AGE_W'(READ_AT - 1)));
+        assert (u_dut.u_events.ev_last_r[k] == (ev_valid[k] && ev_age[k] == AGE_W'(READ_AT - 1)));
+        assert (u_dut.u_events.ev_read_r[k] == (ev_valid[k] && ev_age[k] == AGE_W'(READ_AT)));
       end
 
       // Ring order and spacing
       for (int k = 0; k < OPEN_EVENTS; k++) begin
-        if (ev_valid[k] && behind[k] != u_dut.wr_ptr_r) begin
+        if (ev_valid[k] && behind[k] != wr_ptr) begin
           assert (ev_valid[behind[k]]);
           assert (ev_age[k] >= ev_age[behind[k]] + AGE_W'(MARKER_SPACING));
         end
       end
       if (ev_valid[newest] && ev_age[newest] < AGE_W'(MARKER_SPACING)) begin
-        assert (AGE_W'(u_dut.gap_r) == AGE_W'(MARKER_SPACING) - ev_age[newest]);
+        assert (AGE_W'(u_dut.u_events.gap_r) == AGE_W'(MARKER_SPACING) - ev_age[newest]);
       end else begin
-        assert (u_dut.gap_r == '0);
+        assert (u_dut.u_events.gap_r == '0);
       end
+
+      // Registered spacing qualifier and the one-hot entry pointer
+      assert (u_dut.u_events.open_ready_r == (u_dut.u_events.gap_r == '0));
+      assert ($countones(u_dut.u_events.alloc_sel_r) == 1);
 
       // Age order
       for (int k = 0; k < OPEN_EVENTS; k++) begin
-        assert (!u_dut.ev_older_r[k][k]);
+        assert (!u_dut.u_events.ev_older_r[k][k]);
         for (int j = 0; j < OPEN_EVENTS; j++) begin
           if (j != k && ev_valid[j] && ev_valid[k]) begin
-            assert (u_dut.ev_older_r[j][k] == (ev_age[j] > ev_age[k]));
+            assert (u_dut.u_events.ev_older_r[j][k] == (ev_age[j] > ev_age[k]));
           end
         end
       end
@@ -244,7 +257,7 @@ module gv_link_align_formal
       assert ($countones(vd_hold_set) <= 1);
       assert ((vd_hold_set != '0) == (vd_valid && vd_hold));
       assert ((vd_hold_set & held) == '0);
-      assert (u_dut.g_lane[0].u_lane.vd_rd_hold_r == ((vd_hold_set & u_dut.ev_read_r) != '0));
+      assert (u_dut.g_lane[0].u_lane.vd_rd_hold_r == ((vd_hold_set & u_dut.u_events.ev_read_r) != '0));
 
       // Ages of the events that hold a frame or are about to
       for (int k = 0; k < OPEN_EVENTS; k++) begin

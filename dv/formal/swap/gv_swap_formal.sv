@@ -100,6 +100,7 @@ module gv_swap_formal
   logic [  FLIGHT_W-1:0] flight_r;
   logic                  decision;
   logic                  evt_bank;
+  logic                  bank_expect;
   logic                  window_busy;
 
   assign decision = i_decision && (flight_r != '0) && i_rst_n;
@@ -110,7 +111,7 @@ module gv_swap_formal
     end else begin
       flight_r <= flight_r + FLIGHT_W'(marker_open) - FLIGHT_W'(decision);
       if (decision) flight_bank_r <= flight_bank_r >> 1;
-      if (marker_open) flight_bank_r[flight_r-FLIGHT_W'(decision)] <= evt_bank;
+      if (marker_open) flight_bank_r[flight_r-FLIGHT_W'(decision)] <= bank_expect;
     end
   end
 
@@ -137,22 +138,24 @@ module gv_swap_formal
   assign cmd.tag    = i_arm_tag;
 
   gv_swap u_dut (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_bank_sel   (bank_sel_r),
-    .i_run_en     (run_en_r),
-    .i_run_stop   (run_stop),
-    .i_marker_open(marker_open),
-    .i_evt_tag    (i_tag),
-    .o_evt_bank   (evt_bank),
-    .i_open       (open_r),
-    .i_open_tag   (open_tag_r),
-    .i_open_seq_ok(open_seq_ok_r),
-    .i_dec_valid  (decision),
-    .i_cmd        (cmd),
-    .o_refuse     (refuse),
-    .o_commit     (commit),
-    .o_state      (state)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_bank_sel  (bank_sel_r),
+    .i_run_en    (run_en_r),
+    .i_run_stop  (run_stop),
+    .i_evt_marker(i_marker && i_rst_n),
+    .i_evt_tag   (i_tag),
+    .i_open_ready(gap_r == '0),
+    .i_tag_next  (TAG_W'(last_tag_r + 1'b1)),
+    .i_run_first (run_first_r),
+    .o_evt_bank  (evt_bank),
+    .i_open      (open_r),
+    .i_open_tag  (open_tag_r),
+    .i_dec_valid (decision),
+    .i_cmd       (cmd),
+    .o_refuse    (refuse),
+    .o_commit    (commit),
+    .o_state     (state)
   );
 
   // ===========================================================================
@@ -196,6 +199,13 @@ module gv_swap_formal
   assign arm_taken = cmd.arm && !refuse;
   assign cancel_taken = cmd.cancel && !refuse;
 
+  // Bank of each event from its own tag, given by the unit one edge later
+  assign bank_expect = bank_sel_r ^ (armed_r ? at_or_after(
+    i_tag, armed_tag_r
+  ) : arm_taken && at_or_after(
+    i_tag, cmd.tag
+  ));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       armed_r      <= 1'b0;
@@ -225,6 +235,8 @@ module gv_swap_formal
   // ===========================================================================
 
   logic                   past_valid_r;
+  logic                   marker_open_r;
+  logic                   bank_expect_r;
   logic                   cmd_valid_r;
   logic                   arm_taken_r;
   logic                   cancel_taken_r;
@@ -233,6 +245,8 @@ module gv_swap_formal
 
   always_ff @(posedge i_clk) begin
     past_valid_r   <= i_rst_n && !first_r;
+    marker_open_r  <= marker_open;
+    bank_expect_r  <= bank_expect;
     cmd_valid_r    <= cmd.arm || cmd.cancel;
     arm_taken_r    <= arm_taken;
     cancel_taken_r <= cancel_taken;
@@ -249,12 +263,6 @@ module gv_swap_formal
     if (flight_r == FLIGHT_W'(FLIGHT_MAX)) assume (!marker_open || decision);
 
     if (!first_r && i_rst_n) begin
-      // Bank of each event from its own tag
-      if (marker_open) begin
-        assert (evt_bank == (bank_sel_r ^ (armed_r ? at_or_after(i_tag, armed_tag_r) :
-                                           arm_taken && at_or_after(i_tag, cmd.tag))));
-      end
-
       // Commit, drain and the armed state
       assert (commit == commit_due);
       assert (state.armed == armed_r);
@@ -267,6 +275,7 @@ module gv_swap_formal
     end
 
     if (past_valid_r && i_rst_n) begin
+      if (marker_open_r) assert (evt_bank == bank_expect_r);
       if (cmd_valid_r) assert (state.code == code_r);
       if (arm_taken_r)
         assert (state.armed && (state.tag == cmd_tag_r) && !state.done && !state.cancelled);

@@ -50,6 +50,16 @@ two rows. `gv_menu` holds only instances and wiring, so no operator applies to
 any of its lines and it has no row. `gv_menu_score_cut` and `gv_menu_trig` have
 two such lines each and `gv_pair` one, and every one of them now carries a row.
 
+Rows M03, M06, M32, M36, M66 to M68, M70, M83, M98 and M99 have left the table
+because their lines are gone. The marker rules moved from `gv_link_align` into
+`gv_link_events`, the pair deltas from `gv_pair` into `gv_pair_entry`, the bank
+hit and the read data merge of `gv_model_bank` into its parts, and the accept
+gate of `gv_top` into `gv_final`, while the lines of M06, M36 and M83 were
+rewritten when the outputs of the layout units were registered. The equivalence
+proof of M06 and the waiver of M68 left with them. Rows M102 to M111 were drawn
+with seed 8, one draw per file, in the files whose logic changed then.
+`gv_pair_entry` has only one line that an operator applies to.
+
 The RAM wrapper rows M77 and M79 change a generate condition. At every shape
 where the mutated condition differs from the original, the mutant does not
 elaborate (a reversed part-select, or two drivers of the read data), or the
