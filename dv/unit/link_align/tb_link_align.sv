@@ -69,12 +69,18 @@ module tb_link_align;
 
   // The registered qualifiers give the marker rule at the marker edge
   a_marker_open :
-  assert property (@(posedge clk) rst_n && $past(rst_n) |->
-    (open == $past(evt_marker && run_en && open_ready)));
+  assert property (@(posedge clk) rst_n && $past(
+    rst_n
+  ) |-> (open == $past(
+    evt_marker && run_en && open_ready
+  )));
 
   a_tag_sequence :
-  assert property (@(posedge clk) rst_n && $past(rst_n) && open && !open_first |->
-    (open_seq_ok == $past(run_first || (evt_tag == tag_next))));
+  assert property (@(posedge clk) rst_n && $past(
+    rst_n
+  ) && open && !open_first |-> (open_seq_ok == $past(
+    run_first || (evt_tag == tag_next)
+  )));
 
   // ===========================================================================
   // Checker state
@@ -310,9 +316,9 @@ module tb_link_align;
     evt_tag     = x.tag;
     evt_bank    = marker_bank;
     marker_bank = x.bank;
-    lane_valid = x.valid;
-    lane_start = x.start;
-    lane_data  = x.data;
+    lane_valid  = x.valid;
+    lane_start  = x.start;
+    lane_data   = x.data;
   endtask
 
   task automatic play(tb_stim sb, string name);

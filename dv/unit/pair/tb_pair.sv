@@ -35,11 +35,11 @@ module tb_pair;
   // Device under test
   // ===========================================================================
 
-  logic                                         valid_in;
-  obj_t  [LEAD_OBJS-1:0]                        lead_in;
-  logic  [   LEVELS-1:0]                        load_in;
-  feat_t [   LEVELS-1:0][PAIR_ENTRIES-1:0]      copy_out;
-  feat_t [PAIR_ENTRIES-1:0]                     pair_out;
+  logic                                       valid_in;
+  obj_t  [   LEAD_OBJS-1:0]                   lead_in;
+  logic  [      LEVELS-1:0]                   load_in;
+  feat_t [      LEVELS-1:0][PAIR_ENTRIES-1:0] copy_out;
+  feat_t [PAIR_ENTRIES-1:0]                   pair_out;
 
   gv_pair u_pair (
     .i_clk  (clk),

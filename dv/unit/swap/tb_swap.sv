@@ -421,8 +421,8 @@ module tb_swap;
 
     if (bank_due_valid) begin
       if (evt_bank !== bank_due) begin
-        fail("bank of the marker at the edge before", $sformatf("%b", bank_due), $sformatf("%b",
-                                                                                           evt_bank));
+        fail("bank of the marker at the edge before", $sformatf("%b", bank_due), $sformatf(
+             "%b", evt_bank));
       end
       dut_bank[bank_due_cycle] = evt_bank;
     end
@@ -516,7 +516,7 @@ module tb_swap;
     bank = m_bank_sel ^
       (m_armed ? at_or_after(evt_tag, m_tag) : (arm_ok && at_or_after(evt_tag, bus.wdata[15:0])));
     bank_due_valid = mopen;
-    bank_due       = bank;
+    bank_due = bank;
     bank_due_cycle = cycle;
 
     // Swap state

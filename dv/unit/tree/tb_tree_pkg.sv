@@ -1062,14 +1062,14 @@ package tb_tree_pkg;
       init_pools();
       init_model();
       init_coverage();
-      d_rst_n      = 1'b0;
-      d_bank_sel   = 1'b0;
-      last_rst_n   = 1'b0;
+      d_rst_n       = 1'b0;
+      d_bank_sel    = 1'b0;
+      last_rst_n    = 1'b0;
       last_bank_sel = 1'b0;
-      d_start      = 1'b0;
-      d_start_bank = 1'b0;
-      d_tbl_req    = '0;
-      d_evt_tag    = '0;
+      d_start       = 1'b0;
+      d_start_bank  = 1'b0;
+      d_tbl_req     = '0;
+      d_evt_tag     = '0;
       for (int k = 0; k < int'(LEVELS); k++) d_feat[k] = '0;
     endfunction
 
