@@ -200,7 +200,8 @@ elab-build-%: check-top
 # The stock ASAP7 flow synthesizes each build from syn/config.mk, one build at
 # a time because each takes several GB. Each netlist is then timed at the slow
 # and fast corners by syn/sta.tcl, and syn/report.py checks and summarizes the
-# reports.
+# reports. In the build that make pnr lays out, syn/sta.tcl also times the
+# outputs of each layout unit that enter another unit.
 SYN_DIR    := $(BUILD_DIR)/synth
 SYN_BUILDS := 32 8
 STA        := sta
@@ -226,6 +227,7 @@ synth-sta-%:
 	GV_LIBS_WC="$$($(FLOW_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	GV_LIBS_BC="$$($(FLOW_MAKE) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
 	GV_TOP=gv_top \
+	GV_UNIT_BUDGETS=$(if $(filter $*,$(PNR_LANES)),1,0) \
 	GV_NETLIST=$(SYN_DIR)/lanes_$*/flow/results/asap7/gv_top_$*/base/1_2_yosys.v \
 	GV_SDC=syn/constraint.sdc \
 	GV_REPORTS=$(SYN_DIR)/lanes_$*/sta \
@@ -241,9 +243,9 @@ synth-sta-%:
 # UNIT=<module> lays out one unit, with the parameters the 8-lane gv_top gives it.
 PNR_DIR   := $(BUILD_DIR)/pnr
 PNR_LANES := 8
-PNR_UNITS := gv_lane_slice gv_pair_mass gv_score gv_menu_feat_cut gv_menu_score_cut \
-             gv_menu_trig gv_final gv_feat gv_sort gv_unpack gv_lane_rx gv_readout gv_csr \
-             gv_model_bank_tables gv_model_bank_window gv_swap
+PNR_UNITS := gv_lane_slice gv_pair_slice gv_score gv_menu_feat_cut gv_menu_score_trig \
+             gv_final gv_feat gv_sort gv_unpack gv_lane_rx gv_link_events gv_readout gv_csr \
+             gv_model_bank_tables gv_model_bank_window gv_swap gv_side_band
 
 # Unit parameters, name and value pairs
 PNR_PARAMS_gv_lane_slice        := MULTICLASS_EN 1

@@ -15,9 +15,10 @@ export PLATFORM        = asap7
 
 GV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-# The lane slice joins a tree lane to its tables for layout only
+# The slices and the side band join parts of different units for layout only
 export VERILOG_FILES := $(addprefix $(GV_ROOT)/,$(filter %.sv,$(shell sed -e 's://.*::' $(GV_ROOT)/rtl/gv.f))) \
-                        $(GV_ROOT)/syn/gv_lane_slice.sv
+                        $(GV_ROOT)/syn/gv_lane_slice.sv $(GV_ROOT)/syn/gv_pair_slice.sv \
+                        $(GV_ROOT)/syn/gv_menu_score_trig.sv $(GV_ROOT)/syn/gv_side_band.sv
 export VERILOG_DEFINES    = -D GV_ASAP7
 export VERILOG_TOP_PARAMS = $(GV_PARAMS)
 export SDC_FILE           = $(GV_ROOT)/syn/constraint.sdc
@@ -28,6 +29,30 @@ export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 # Units above the flow's minimum keep size stay separate, so cells are reported per unit
 export SYNTH_HIERARCHICAL = 1
+
+# In the whole block, every instance of a make pnr unit also stays separate
+# whatever its size, so that syn/sta.tcl finds the unit boundaries. The names
+# are those that the slang frontend gives each instance's module.
+ifeq ($(GV_UNIT),gv_top)
+GV_TREE_INDEX := $(shell seq 0 $$(($(SYN_LANES) - 1)))
+GV_LANE_INDEX := $(shell seq 0 7)
+GV_PAIR_INDEX := $(shell seq 0 23)
+GV_PAIR_PATH  := gv_top.u_feat.g_pair.u_pair.g_pair
+export SYNTH_KEEP_MODULES = \
+  $(foreach l,$(GV_TREE_INDEX),gv_tree_lane$$gv_top.g_lane[$(l)].u_tree_lane \
+    gv_lane_tables$$gv_top.u_model_bank.g_lane[$(l)].u_tables) \
+  $(foreach p,$(GV_PAIR_INDEX),gv_pair_entry$$$(GV_PAIR_PATH)[$(p)].u_entry \
+    gv_pair_mass$$$(GV_PAIR_PATH)[$(p)].u_mass) \
+  $(foreach l,$(GV_LANE_INDEX),gv_lane_rx$$gv_top.u_link_align.g_lane[$(l)].u_lane) \
+  gv_link_events$$gv_top.u_link_align.u_events gv_unpack$$gv_top.u_unpack gv_sort$$gv_top.u_sort \
+  gv_feat$$gv_top.u_feat gv_score$$gv_top.u_score gv_menu_feat_cut$$gv_top.u_menu.u_feat_cut \
+  gv_menu_score_cut$$gv_top.u_menu.u_score_cut gv_menu_trig$$gv_top.u_menu.u_trig \
+  gv_final$$gv_top.u_final gv_readout$$gv_top.u_readout gv_csr$$gv_top.u_csr \
+  gv_model_bank_tables$$gv_top.u_model_bank.g_bank[0].u_tables \
+  gv_model_bank_tables$$gv_top.u_model_bank.g_bank[1].u_tables \
+  gv_model_bank_window$$gv_top.u_model_bank.u_window gv_swap$$gv_top.u_model_bank.u_swap \
+  gv_delay$$gv_top.u_hold_first gv_delay$$gv_top.u_leaf_info
+endif
 
 # Macros instantiated by the RAM wrappers, one platform shape per name
 GV_MACROS = fakeram7_64x25 fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64

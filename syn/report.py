@@ -264,6 +264,97 @@ def check_port_paths(path):
     return ok
 
 
+# =============================================================================
+# Unit budgets
+# =============================================================================
+
+# Outputs of a layout unit that may reach another unit later than the input
+# delay, as driving unit, receiving pin and reason. Only APB paths that the
+# interface specification makes combinational are listed. The slack of the
+# whole path is printed with each.
+UNIT_REASONS = (
+    (r"gv_swap", r"u_csr/i_swap_refuse",
+     "SWAP_CTRL refusal, decided in the completing clock from the swap state as it stands "
+     "after the wait-state edge (interface specification, sections 13.2 and 14.1)"),
+)
+UNIT_BUILD = "8"
+
+
+def parse_units(path):
+    """Input delay, missing units, late driver pins and the worst pin of each
+    driving unit group."""
+    lines = read(path).splitlines()
+    header = re.match(r"^unit budgets, input delay (-?[\d.]+)$", lines[0] if lines else "")
+    if not header:
+        raise ReportError(f"{path}: header missing")
+    missing, late, worst = [], [], []
+    total = None
+    value = r"(-?[\d.]+|none|INF|-INF)"
+    for number, line in enumerate(lines[1:], 2):
+        text = line.strip()
+        if not text:
+            continue
+        fields = text.split()
+        end = re.match(r"^drivers (\d+) crossings (\d+)$", text)
+        if end and total is None:
+            total = (int(end.group(1)), int(end.group(2)))
+        elif fields[0] == "missing" and len(fields) == 2 and total is None:
+            missing.append(fields[1])
+        elif (fields[0] == "late" and len(fields) == 6 and re.fullmatch(value, fields[4])
+              and re.fullmatch(value, fields[5]) and total is None):
+            late.append(tuple(fields[1:]))
+        elif fields[0] == "unit" and len(fields) == 5 and re.fullmatch(value, fields[2]) and total is None:
+            worst.append(tuple(fields[1:]))
+        else:
+            raise ReportError(f"{path}:{number}: unparsed line: {text}")
+    if total is None:
+        raise ReportError(f"{path}: no driver count, so the search did not finish")
+    if total[0] == 0:
+        raise ReportError(f"{path}: no path between units found")
+    return float(header.group(1)), missing, late, worst
+
+
+def unit_base(group):
+    return re.sub(r"\[\d+\]$", "", group)
+
+
+def check_units(path):
+    """Print the worst arrival into another unit per unit, and return False
+    when a unit is missing or an output arrives after the input delay with no
+    stated reason."""
+    delay, missing, late, worst = parse_units(path)
+    ok = True
+    print(f"  unit outputs into other units, input delay {delay:.1f} ps:")
+    for unit in missing:
+        print(f"    {unit}: FAIL, no instance in the netlist")
+        ok = False
+    summary = {}
+    for group, arrival, driver, receiver in worst:
+        unit = unit_base(group)
+        seen = float(arrival.replace("none", "inf").replace("INF", "inf"))
+        if unit not in summary or seen > summary[unit][0]:
+            summary[unit] = (seen, driver, receiver)
+    for unit, (seen, driver, receiver) in sorted(summary.items()):
+        print(f"    {unit:<22} worst {seen:7.1f} ps  {driver} -> {receiver}")
+    for group, driver, receiver, arrival, slack in late:
+        unit = unit_base(group)
+        reason = None
+        if group != "none" and arrival != "none":
+            for unit_re, receiver_re, text in UNIT_REASONS:
+                if re.fullmatch(unit_re, unit) and re.fullmatch(receiver_re, receiver):
+                    reason = text
+        if group == "none":
+            verdict = "FAIL, driven by logic in no layout unit"
+        elif arrival == "none":
+            verdict = "FAIL, no arrival found"
+        else:
+            verdict = reason if reason else "FAIL, later than the input delay with no stated reason"
+        print(f"    late {driver} -> {receiver}: arrival {arrival} ps, "
+              f"whole path slack {slack} ps: {verdict}")
+        ok = ok and reason is not None
+    return ok
+
+
 def parse_paths(path):
     """Start, end and slack of every path in a full report_checks listing."""
     paths = []
@@ -371,6 +462,8 @@ def report_build(build):
 
     print_summary(summary)
     ports_ok = check_port_paths(sta / "port_paths.rpt")
+    if lanes == UNIT_BUILD:
+        ports_ok = check_units(sta / "units.rpt") and ports_ok
     for title, paths in (("worst setup paths", setup), ("worst register to register paths", internal)):
         print(f"  {title}:")
         for slack, start, end in paths[:PATHS_SHOWN]:
@@ -401,7 +494,7 @@ def main():
         print(f"error: {error}", file=sys.stderr)
         return 1
     if not met:
-        print("timing not met, or a port to port path without a reason")
+        print("timing not met, or a port to port path or a late unit output without a reason")
         return 1
     return 0
 

@@ -113,3 +113,161 @@ dict for {bus ports} $buses {
 }
 puts "pairs $pairs"
 sta::redirect_file_end
+
+# =============================================================================
+# Unit budgets
+# =============================================================================
+
+# Every make pnr unit is laid out with the input delay of the SDC on its
+# inputs, so a path from one unit into another is covered by the two layouts
+# only when it arrives at the receiving unit within that delay. The units of
+# the 8-lane gv_top are given below as instance paths, one pattern per member
+# instance. A wrapper unit of syn/ has several members, which share a group
+# per index (the tree lane, the pair or the bank). The caller asks for this
+# section with GV_UNIT_BUDGETS for the build that make pnr lays out.
+set unit_members {
+  gv_lane_slice        {{^g_lane\[(\d+)\]\.u_tree_lane$} {^u_model_bank/g_lane\[(\d+)\]\.u_tables$}}
+  gv_pair_slice        {{^u_feat/g_pair\.u_pair/g_pair\[(\d+)\]\.u_(?:entry|mass)$}}
+  gv_score             {{^u_score$}}
+  gv_menu_feat_cut     {{^u_menu/u_feat_cut$}}
+  gv_menu_score_trig   {{^u_menu/u_(?:score_cut|trig)$}}
+  gv_final             {{^u_final$}}
+  gv_feat              {{^u_feat$}}
+  gv_sort              {{^u_sort$}}
+  gv_unpack            {{^u_unpack$}}
+  gv_lane_rx           {{^u_link_align/g_lane\[(\d+)\]\.u_lane$}}
+  gv_link_events       {{^u_link_align/u_events$}}
+  gv_readout           {{^u_readout$}}
+  gv_csr               {{^u_csr$}}
+  gv_model_bank_tables {{^u_model_bank/g_bank\[(\d+)\]\.u_tables$}}
+  gv_model_bank_window {{^u_model_bank/u_window$}}
+  gv_swap              {{^u_model_bank/u_swap$}}
+  gv_side_band         {{^u_(?:hold_first|leaf_info)$}}
+}
+
+# Hierarchical instances that hold units but are no unit themselves
+set unit_containers {u_link_align u_model_bank u_menu u_feat u_feat/g_pair.u_pair}
+
+# Instances directly below a path, the top level for an empty path
+proc child_cells {path} {
+  if {$path eq ""} {
+    return [get_cells -quiet *]
+  }
+  return [get_cells -quiet [string map {[ \\[ ] \\]} $path]/*]
+}
+
+# Group of an instance path, or an empty string
+proc unit_group {name} {
+  foreach {unit patterns} $::unit_members {
+    foreach pattern $patterns {
+      set match [regexp -inline $pattern $name]
+      if {[llength $match] > 0} {
+        return [expr {[llength $match] > 1 ? "$unit\[[lindex $match 1]\]" : $unit}]
+      }
+    }
+  }
+  return ""
+}
+
+# Group of a leaf pin from the longest unit instance path that holds it
+proc pin_group {pin_name} {
+  set best ""
+  set best_length 0
+  dict for {path group} $::unit_paths {
+    set length [string length $path]
+    if {$length > $best_length && [string equal -length [expr {$length + 1}] "$path/" $pin_name]} {
+      set best $group
+      set best_length $length
+    }
+  }
+  return $best
+}
+
+set budgets [expr {[info exists ::env(GV_UNIT_BUDGETS)] && $::env(GV_UNIT_BUDGETS) eq "1"}]
+
+if {$budgets} {
+  set unit_paths [dict create]
+  foreach container [concat [list ""] $unit_containers] {
+    foreach cell [child_cells $container] {
+      set name [get_full_name $cell]
+      set group [unit_group $name]
+      if {$group ne ""} {
+        dict set unit_paths $name $group
+      }
+    }
+  }
+
+  # Arrival at each driver pin whose net enters another unit, worst per group
+  set drivers [dict create]
+  set missing [list]
+  foreach {unit patterns} $unit_members {
+    set found 0
+    dict for {path group} $unit_paths {
+      if {[regexp "^[regsub {\[\d+\]$} $group {}]$" $unit]} {
+        set found 1
+      }
+    }
+    if {!$found} {
+      lappend missing $unit
+    }
+  }
+
+  sta::redirect_file_begin $out/units.rpt
+  puts "unit budgets, input delay [format %.1f $in_max]"
+  foreach unit $missing {
+    puts "missing $unit"
+  }
+  set crossings 0
+  dict for {path group} $unit_paths {
+    foreach pin [get_pins -quiet [string map {[ \\[ ] \\]} $path]/*] {
+      if {[get_property $pin direction] ne "input"} {
+        continue
+      }
+      set net [get_nets -quiet -of_objects $pin]
+      if {$net eq ""} {
+        continue
+      }
+      foreach driver [sta::net_driver_pins $net] {
+        set driver_name [get_full_name $driver]
+        # A chip input port has the same input delay as a unit input
+        if {[string first / $driver_name] < 0} {
+          continue
+        }
+        set from [pin_group $driver_name]
+        if {$from eq $group} {
+          continue
+        }
+        incr crossings
+        if {![dict exists $drivers $driver_name]} {
+          set arrival_path [sta::vertex_worst_arrival_path [lindex [$driver vertices] 0] max]
+          set arrival [expr {$arrival_path eq "NULL" ? "none" : [$arrival_path arrival] * 1e12}]
+          dict set drivers $driver_name [list $from $arrival [get_full_name $pin] $driver]
+        }
+      }
+    }
+  }
+
+  # One line per driver pin later than the input delay, with the slack of the
+  # worst whole path through it, and the worst pin of each driving group
+  set worst [dict create]
+  dict for {driver_name entry} $drivers {
+    lassign $entry from arrival to driver
+    set key [expr {$from eq "" ? "none" : $from}]
+    if {![dict exists $worst $key] || ($arrival ne "none" &&
+        ([lindex [dict get $worst $key] 0] eq "none" || $arrival > [lindex [dict get $worst $key] 0]))} {
+      dict set worst $key [list $arrival $driver_name $to]
+    }
+    if {$arrival eq "none" || $arrival > $in_max || $from eq ""} {
+      set paths [find_timing_paths -through $driver -path_delay max -scenes WC \
+        -group_path_count 1 -endpoint_path_count 1]
+      set slack [expr {[llength $paths] > 0 ? [slack_text [get_property [lindex $paths 0] slack]] : "none"}]
+      puts "late $key $driver_name $to [expr {$arrival eq "none" ? "none" : [format %.1f $arrival]}] $slack"
+    }
+  }
+  dict for {key entry} $worst {
+    lassign $entry arrival driver_name to
+    puts "unit $key [expr {$arrival eq "none" ? "none" : [format %.1f $arrival]}] $driver_name $to"
+  }
+  puts "drivers [dict size $drivers] crossings $crossings"
+  sta::redirect_file_end
+}

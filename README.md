@@ -118,21 +118,56 @@ violation, and on a missing or unreadable report. The work directory is
 | Unit | Parameters | Contents |
 |---|---|---|
 | `gv_lane_slice` | `MULTICLASS_EN=1` | One `gv_tree_lane` with its `gv_lane_tables` and their 10 macros, joined by `syn/gv_lane_slice.sv` for layout only |
-| `gv_pair_mass` | | The mass-squared engine of one of the 24 pairs |
+| `gv_pair_slice` | | One pair: its `gv_pair_entry` (deltas and level copies) with its `gv_pair_mass`, joined by `syn/gv_pair_slice.sv` |
 | `gv_score` | `TREE_LANES=8`, `MULTICLASS_EN=1` | |
 | `gv_menu_feat_cut` | | The feature cuts of `gv_menu` and their pending results |
-| `gv_menu_score_cut` | | The score cuts of `gv_menu` with its event and score register |
-| `gv_menu_trig` | | The trigger bits of `gv_menu` |
+| `gv_menu_score_trig` | | The score cuts and the trigger bits of `gv_menu`, joined by `syn/gv_menu_score_trig.sv` |
 | `gv_final` | | |
-| `gv_feat` | `PAIRWISE_EN=0` | Own logic only. The pairwise unit has no abstract to place as a black box, so it is left out with the level copies of its entries |
+| `gv_feat` | `PAIRWISE_EN=0` | Own logic only. The pairwise entries are laid out in `gv_pair_slice` |
 | `gv_sort` | | |
 | `gv_unpack` | | |
 | `gv_lane_rx` | `LANE=0` | One of the eight lane receivers of `gv_link_align` |
+| `gv_link_events` | | The marker rules, open events and read fields of `gv_link_align` |
 | `gv_readout` | | With its two macros |
 | `gv_csr` | `TREE_LANES=8`, all options on | With `gv_rate` and `gv_spy` (28 macros) |
-| `gv_model_bank_tables` | `MULTICLASS_EN=1` | The model-wide tables of one bank of `gv_model_bank`. Both banks are instances of this unit |
+| `gv_model_bank_tables` | `MULTICLASS_EN=1` | The model-wide tables of one bank of `gv_model_bank`. Both banks are instances of this unit, which differ only in the constant of the bank compare |
 | `gv_model_bank_window` | `TREE_LANES=8`, `MULTICLASS_EN=1` | The table window of `gv_model_bank` |
 | `gv_swap` | | The swap of `gv_model_bank` |
+| `gv_side_band` | | The two event side-band delay lines of `gv_top`, joined by `syn/gv_side_band.sv` |
+
+Every RTL module of the 8-lane build is laid out in the unit listed below. The
+modules with no unit hold instances and wiring only.
+
+| Module | Unit |
+|---|---|
+| `gv_top`, `gv_link_align`, `gv_pair`, `gv_model_bank`, `gv_menu` | none (instances and wiring) |
+| `gv_tree_lane`, `gv_lane_tables`, and `gv_ram_1rw` under them | `gv_lane_slice`, one per tree lane |
+| `gv_pair_entry`, `gv_pair_mass`, `gv_mass_term` | `gv_pair_slice`, one per pair |
+| `gv_score` | `gv_score` |
+| `gv_menu_feat_cut` | `gv_menu_feat_cut` |
+| `gv_menu_score_cut`, `gv_menu_trig` | `gv_menu_score_trig` |
+| `gv_final` | `gv_final` |
+| `gv_feat` | `gv_feat` |
+| `gv_sort` | `gv_sort` |
+| `gv_unpack` | `gv_unpack` |
+| `gv_lane_rx` | `gv_lane_rx`, one per input lane |
+| `gv_link_events` | `gv_link_events` |
+| `gv_readout`, and `gv_ram_1r1w` under it | `gv_readout` |
+| `gv_csr`, `gv_csr_decode`, `gv_csr_counters`, `gv_rate`, `gv_spy`, and `gv_ram_1rw` under it | `gv_csr` |
+| `gv_model_bank_tables` | `gv_model_bank_tables`, one per bank |
+| `gv_model_bank_window` | `gv_model_bank_window` |
+| `gv_swap` | `gv_swap` |
+| `gv_delay` (both instances in `gv_top`) | `gv_side_band` |
+
+Every output of a unit that feeds another unit is driven by a register, with
+at most a select or an enable gate behind it, so the 30 % port delays of the
+SDC budget every path between units (design notes, section 5). `make synth`
+times the arrival of each such output in the 8-lane netlist and fails on one
+later than the input delay, unless `syn/report.py` lists it with a reason. It
+lists the SWAP_CTRL refusal of `gv_swap` only, an APB path that the interface
+specification makes combinational. The synthesis of the whole block keeps every
+unit instance as a module of its own for this check (`SYNTH_KEEP_MODULES` in
+`syn/config.mk`).
 
 The units below are not laid out whole, because each is more than one layout
 run can route on the build machine. Their cell counts are from `make synth` of
@@ -144,14 +179,14 @@ GV_UNIT=<part> GV_PARAMS="<parameters>" WORK_HOME=$PWD/build/synth/<part> synth`
 
 | Unit | Cells | Layout |
 |---|---|---|
-| `gv_menu` | 80,807 | Split for layout into three parts: `gv_menu_feat_cut` (38,955 cells), `gv_menu_score_cut` (19,303) and `gv_menu_trig` (17,704) |
+| `gv_menu` | 80,807 | Split for layout into two units: `gv_menu_feat_cut` (38,955 cells) and `gv_menu_score_trig`, which joins `gv_menu_score_cut` (19,303) and `gv_menu_trig` (17,704) |
 | `gv_model_bank` own logic with `gv_swap` | 81,931 (247,059 with the lane tables) | Split for layout into two `gv_model_bank_tables` (34,043 cells each), `gv_model_bank_window` (1,524) and `gv_swap` (685). The eight lane tables are laid out in `gv_lane_slice` |
-| `gv_link_align` with eight `gv_lane_rx` | over 66,795 | Each receiver is laid out alone. The marker rules and the aligned read are not laid out |
-| `gv_pair` (24 `gv_pair_mass`) | 234,295 | Each engine is laid out alone |
+| `gv_link_align` with eight `gv_lane_rx` | over 66,795 | Each receiver is laid out alone, and the marker rules and open events as `gv_link_events` |
+| `gv_pair` (24 pairs) | 234,295 | Each pair is laid out alone as `gv_pair_slice` |
 
-The connections between units and the side-band delay lines of `gv_top` are
-not laid out, so no figure here covers a path that crosses a unit boundary.
-Each such path is timed in `make synth` instead, before placement.
+These cell counts are of the design before the outputs of the units were
+registered, which moved the level copies of the pairwise entries from
+`gv_feat` into `gv_pair_entry` and changed the parts of `gv_model_bank`.
 
 ## Measured results
 
@@ -224,11 +259,12 @@ The builds have these cells per unit, each with the units below it, as
   `o_apb_pslverr`.
 - Layout has been run to the end for `gv_score` and `gv_pair_mass` alone
   (`make pnr UNIT=<unit>`), and both meet setup and hold at both corners with no
-  router DRC violation. No other unit and no full `make pnr` has been run to the
-  end, so the release check of routed timing and DRC is not met for the block.
-  `gv_menu` and `gv_model_bank` are split into parts for layout but no part has
-  been laid out, the own logic of `gv_link_align` and `gv_pair` as a whole are
-  not laid out (see Layout), and no path between units is timed after routing.
+  router DRC violation. `gv_pair_mass` has since been joined with its
+  `gv_pair_entry` in `gv_pair_slice`, which has not been laid out. No other unit
+  and no full `make pnr` has been run to the end, so the release check of routed
+  timing and DRC is not met for the block. The units `gv_link_events`,
+  `gv_pair_slice`, `gv_menu_score_trig` and `gv_side_band` and the parts of
+  `gv_model_bank` have not been laid out.
 - The lane slice (`gv_lane_slice`) is not laid out after two attempts. At 40 %
   utilization its 13,237 pins need a die perimeter of about 1,271 um against
   539 um, so pin placement stopped (PPL-0024). At 6 % utilization
@@ -253,10 +289,11 @@ The builds have these cells per unit, each with the units below it, as
   the interface specification (section 16) makes them low while reset is low.
   These paths are timed before placement, and the reset buffer tree will take
   part of their slack in layout.
-- The STRAY and TRUNC pulses run from the CRC and tag check of each lane to the
-  counters of `gv_csr` without a register, and STATUS bit 5 takes the open
-  pulse of `gv_link_align` in the same clock. Neither path is timed, because
-  `make synth` has not been run since they were changed.
+- The arrival check of the unit outputs in `make synth` (design notes,
+  section 5) has not been run on a netlist of the current RTL, because `make
+  synth` has not been run since the outputs of the units were registered. The
+  module names of `SYNTH_KEEP_MODULES` were checked against the flow's
+  elaboration of the current RTL, not by a synthesis run.
 - The equivalence proofs of the register-block mutant rows M12, M14 and M15
   are slow. Their proof files name `gv_rate` and `gv_spy` as black boxes, but
   the selection matches no module once `read_slang` has flattened the
