@@ -20,8 +20,11 @@ Unit                    Job
 ======================  ========================================================
 gv_link_align           Marker rules, frame assembly, CRC and tag checks, lane
                         flags, aligned read at T+25
+gv_link_events          Marker rules, open events, read strobes and read fields
+                        (under gv_link_align)
 gv_lane_rx              One lane's frame assembly, four frame stores, CRC and
-                        trailer checks (eight under gv_link_align)
+                        trailer checks, registered read (eight under
+                        gv_link_align)
 gv_unpack               Slot map decode into typed objects with valid bits
 gv_sort                 Leading 4 jets, 2 e/gamma, 2 muons, 2 taus, all-pairs
                         compare then rank select, three stages
@@ -47,6 +50,8 @@ gv_menu_score_cut       Score cuts, cut results, event and score register (under
 gv_menu_trig            Trigger bits and their register (under gv_menu)
 gv_pair                 Pairwise delta-eta, delta-phi and mass-squared code of
                         the 24 pairs, five stages inside gv_feat
+gv_pair_entry           Delta-eta and delta-phi of one pair and the six level
+                        copies of its three entries (24 under gv_pair)
 gv_pair_mass            Mass-squared code of one pair (24 under gv_pair)
 gv_mass_term            One mass-squared term from its segment and direct tables
                         (two under gv_pair_mass)
@@ -124,11 +129,13 @@ with every event. Widths come from ``gv_pkg``.
      input  logic                              i_run_en,
      input  logic                              i_evt_marker,
      input  logic [TAG_W-1:0]                  i_evt_tag,
-     input  logic                              i_evt_bank,     // bank for a marker at this edge
+     input  logic                              i_evt_bank,     // bank of the marker at the edge before
      input  logic [LANES-1:0][LANE_W-1:0]      i_lane_data,
      input  logic [LANES-1:0]                  i_lane_valid,
      input  logic [LANES-1:0]                  i_lane_start,
-     output logic                              o_marker_open,  // combinational, the marker opens an event
+     output logic                              o_open_ready,   // a marker at the next edge opens if RUN_EN
+     output logic [TAG_W-1:0]                  o_tag_next,     // tag that follows the newest event
+     output logic                              o_run_first,    // the next event is the first of the run
      output logic                              o_open,         // present at T+1
      output logic [TAG_W-1:0]                  o_open_tag,
      output logic                              o_open_seq_ok,  // tag follows the previous event of the run
@@ -142,12 +149,23 @@ with every event. Widths come from ``gv_pkg``.
 
 The MARKER_DROP, MARKER_IDLE and TAG_SEQ pulses of a marker are present at T+1,
 the ABSENT, CRC, TAG and SKEW pulses of event E at T+26, and the STRAY and TRUNC
-pulses at the edge after the word that caused them. The STRAY and TRUNC pulses
-come from the trailer check of the input register without a flop of their own,
-because a registered pulse would step the counter two edges after the word.
-``i_evt_bank`` is combinational from gv_model_bank for the tag on
-``i_evt_tag`` and is stored with the event. The increment pulses for STRAY and
-TRUNC are gated by ``i_run_en``.
+pulses at the second edge after the word that caused them. Each pulse leaves
+its unit on a register. ``i_evt_bank`` is the bank that gv_model_bank chose for
+the marker at the edge before, registered there, and is stored with the event
+at T+1. The increment pulses for STRAY and TRUNC are gated by ``i_run_en``.
+
+The marker rules and the open events sit in ``gv_link_events``. The spacing
+rule leaves it only as the registered qualifier ``o_open_ready``, and each lane
+receiver and the swap unit form the open of a marker at its own edge as
+``i_evt_marker && i_run_en && o_open_ready``, so no marker logic of one unit
+sits in front of a register of another. The swap unit takes ``o_tag_next`` and
+``o_run_first`` for the same reason, to form the tag sequence check of a marker
+at its own edge.
+
+Each lane receiver forms the read of event E one edge ahead, merging the
+verdict of a trailer checked in that clock, and registers the good bit, the
+four flags and a one-hot select of the frame store at T+24. The 56 object words
+reach gv_unpack through that select only, and the read stays at T+25.
 
 Each lane stores frames in four slots. A start word inside a frame takes the
 slot of the frame that it truncates. Any other start word finds at most three
@@ -213,16 +231,18 @@ Invalid objects leave gv_unpack with every field zero.
      input  logic                                              i_rst_n,
      input  logic                                              i_bank_sel,   // active bank, run constant
      input  tbl_req_t                                          i_tbl_req,
-     output tbl_rsp_t                                          o_tbl_rsp,    // exactly 2 clocks after the request
+     output tbl_rsp_t                                          o_tbl_rsp,    // exactly 3 clocks after the request
      input  logic                                              i_run_en,
      input  logic                                              i_run_stop,
-     input  logic                                              i_marker_open,
+     input  logic                                              i_evt_marker,
      input  logic [TAG_W-1:0]                                  i_evt_tag,
-     output logic                                              o_evt_bank,   // combinational
+     input  logic                                              i_open_ready, // from gv_link_align
+     input  logic [TAG_W-1:0]                                  i_tag_next,
+     input  logic                                              i_run_first,
+     output logic                                              o_evt_bank,   // the clock after the marker
      input  logic                                              i_open,       // present at T+1
      input  logic [TAG_W-1:0]                                  i_open_tag,
-     input  logic                                              i_open_seq_ok,
-     input  logic                                              i_dec_valid,
+     input  logic                                              i_dec_valid,  // o_done of gv_final
      input  swap_cmd_t                                         i_swap_cmd,   // at the completing edge
      output logic                                              o_swap_refuse,
      output logic                                              o_swap_commit,
@@ -252,19 +272,21 @@ below, so that each fits one layout run.
 Part                  Contents
 ====================  =========================================================
 gv_model_bank_window  Window decode, request register of the lane and response
-                      fields, each lane's copy of the request, response with
-                      the lane and table read data merged
-gv_model_bank_tables  One instance per bank: a copy of the request's
-                      model-wide fields (bank hit, table, index, write data),
-                      the base scores, cuts, triggers and prescales of the
-                      bank, read data register
+                      fields, each lane's copy of the request, response
+                      register with the lane and table read data merged
+gv_model_bank_tables  One instance per bank: decode of the model-wide words,
+                      a copy of the request's fields (bank hit, table, index,
+                      write data), the base scores, cuts, triggers and
+                      prescales of the bank, read data register
 ====================  =========================================================
 
-Each bank's tables take their own copy of the request, as each lane does, and
-write or read only when the request is for their bank. The read data of the
-bank that is not addressed is zero, so the two merge by OR. No path gains or
-loses a register stage. The decoded request goes from the window to the tables
-through logic only.
+Each bank's tables decode the model-wide words from the request of gv_csr with
+the same function (``tbl_global`` of ``gv_pkg``) as the window, take their own
+copy of the request, as each lane does, and write or read only when the request
+is for their bank. The read data of the bank that is not addressed is zero, so
+the banks and the lanes merge by OR into the response register of the window.
+That register makes a table access one clock longer than it was (four wait
+states). ``gv_model_bank`` itself holds instances and wiring only.
 
 Each lane keeps its tables as listed below. The RAM wrapper takes a platform
 macro whenever one of its shapes divides the array (2048 words, then 256, then
@@ -370,14 +392,20 @@ run again since the gate was added.
      output logic                                   o_dec_valid,   // at T+LATENCY
      output logic                                   o_dec_accept,
      output logic [TAG_W-1:0]                       o_dec_tag,
+     output logic                                   o_done,        // o_dec_valid without the reset gate
+     output logic                                   o_accepted,    // o_dec_accept without the reset gate
      output logic                                   o_rec_valid,   // present at 56
      output dec_rec_t                               o_rec,
      output logic [EVT_NUM_W-1:0]                   o_rec_number,
-     output logic                                   o_busy         // an event is in flight
+     output logic                                   o_busy         // from the edge after the open strobe
    );
 
-``o_busy`` covers the whole in-flight interval of section 3.1 of the interface
-specification, including the edge after a marker that opened an event.
+``o_busy`` with the open strobe of gv_link_align covers the whole in-flight
+interval of section 3.1 of the interface specification. gv_csr ORs the two for
+STATUS.BUSY, so the open strobe does not pass through gv_final on its way.
+The port outputs ``o_dec_*`` carry the reset gate of section 16 of the interface
+specification, and the other units take ``o_done`` and ``o_accepted``, which
+are the same registers without it.
 
 ``gv_menu`` is built from the three parts below, so that each fits one layout
 run. The split follows the cut results, and every register stays where it was
@@ -394,10 +422,10 @@ gv_menu_score_cut  Score cuts, the choice of feature or score result per cut,
 gv_menu_trig       Trigger bits from the cut results, raw bit register
 =================  ============================================================
 
-The head of the pending results and the 64 cut results pass between the parts
-through logic only, so the path from the score input to the raw bit register
-crosses two part boundaries in one clock. Such paths are timed in ``make
-synth``, and the layout of a part times them only up to its ports.
+The head of the pending results leaves ``gv_menu_feat_cut`` through a select
+of its registers. The 64 cut results pass from ``gv_menu_score_cut`` to
+``gv_menu_trig`` through logic in the same clock, so the two parts are laid out
+together as one unit, ``gv_menu_score_trig`` (``syn/gv_menu_score_trig.sv``).
 
 3.7 gv_csr
 ----------
@@ -463,10 +491,18 @@ and returns the address space, page, word index, write select and refusal of
 the transfer. The event, accept, marker and lane error counters are placed in
 ``gv_csr_counters``, which also selects the counter word for the registered
 read index. Neither sub-unit adds a register on the access path. Each counter
-steps at the edge at which its pulse is present, with CNT_CLR taking priority,
-and the late STRAY and TRUNC pulses only select the incremented value.
-STATUS bit 5 is the registered run-event flag ORed with the open pulse of
-gv_link_align, so that it rises with STATUS.BUSY.
+steps at the edge at which its pulse is present, with CNT_CLR taking priority.
+STATUS bit 5 is the registered run-event flag ORed with the open strobe of
+gv_link_align, and STATUS.BUSY is ``i_busy`` ORed with the same strobe, so both
+rise at the edge after the marker. The strobe is a register of
+``gv_link_events``, so these ORs sit only on the read path of gv_csr.
+
+``o_run_stop``, ``o_swap_cmd`` and ``o_cnt_clr`` are formed from registers of
+the transfer only. CTRL.RUN_EN is taken from PWDATA at the setup phase, which
+APB holds stable through the access phase, so the run stop sent to the swap
+unit does not depend on PWDATA at the completing edge. The table request is not
+gated with the reset, because the window and the tables ignore a request while
+they are in reset.
 
 3.8 New and extended units
 --------------------------
@@ -476,18 +512,20 @@ the readout, the rate counters and the spy buffer. Each paragraph names the
 edges at which its signals are present.
 
 * ``gv_pair`` sits inside ``gv_feat``. It takes ``i_sorted`` (present at 29) and
-  gives the 72 pairwise entries to the load of copy 0 at edge 33, so the entries
-  are present at 34 with the rest of the vector. With PAIRWISE_EN = 0 it is not
-  instantiated.
-* ``gv_link_align`` gains ``o_marker_open``, combinational and high when the
-  marker sampled at this edge opens an event. ``gv_model_bank`` uses it with
-  ``i_evt_tag`` for the bank choice at the marker edge and to load the seen
-  flag and the newest tag that the arm check reads.
+  the copy load strobes of ``gv_feat``, and loads copy 0 of the 72 pairwise
+  entries at edge 33, so the entries are present at 34 with the rest of the
+  vector. Each pair keeps its own six copies (section 4). With PAIRWISE_EN = 0
+  it is not instantiated.
+* ``gv_model_bank`` forms the open of a marker at its own edge from
+  ``i_evt_marker``, RUN_EN and ``o_open_ready`` of ``gv_link_align`` (section
+  3.1), for the bank choice at the marker edge and to load the seen flag and
+  the newest tag that the arm check reads. The bank leaves it registered, one
+  edge after the marker.
 * ``gv_model_bank`` gains the swap: ``i_run_en``, ``i_run_stop`` (a CTRL write
   of RUN_EN 0 completing while the run is enabled), the arm and cancel commands
-  from ``gv_csr`` (valid at the completing edge, with the tag), ``i_open``,
-  ``i_open_tag`` and ``i_open_seq_ok`` (present at T+1) for the commit, the
-  decision strobe for the drain, and the swap state (armed, drain, done,
+  from ``gv_csr`` (valid at the completing edge, with the tag), ``i_open`` and
+  ``i_open_tag`` (present at T+1) and the tag sequence qualifiers for the
+  commit, the decision strobe for the drain, and the swap state (armed, drain, done,
   cancelled, code, armed tag, bank select) back to ``gv_csr``. BANK_SEL itself
   stays in ``gv_csr``, which takes the committed bank from ``gv_model_bank``.
   The arm and cancel refusal reaches the APB completion combinationally, but
@@ -495,7 +533,12 @@ edges at which its signals are present.
   logic sits in ``gv_swap``. It
   tracks the events in flight with a count and, per bank, the position of the
   newest event on that bank counted from the oldest, because decisions leave
-  in marker order. DRAIN is a nonzero position on the window bank.
+  in marker order. DRAIN is a nonzero position on the window bank. The commit
+  is formed at the marker edge of the second event, from the marker, its tag
+  and the tag sequence qualifiers, and registered, so it acts at the edge after
+  the marker as before. DRAIN is registered from the positions and the bank
+  after the same edge. A BANK_SEL write is accepted only with no event in
+  flight, when both positions are zero, so it never changes DRAIN.
 * Swap commands and the register block. Every SWAP_CTRL write takes one wait
   state: ``gv_csr`` sends it through the one-clock hold that refused window
   accesses also use, so PREADY is low in the first access clock, and the
@@ -612,6 +655,7 @@ accepts.
      input  logic                   i_tready,
      output logic                   o_tlast,
      output logic                   o_busy,
+     output logic                   o_held_busy,    // DAQ_STATUS, o_busy without the reset gate
      output logic [DAQ_COUNT_W-1:0] o_held,         // DAQ_STATUS
      output logic [CNT_W-1:0]       o_drops         // DAQ_DROPS
    );
@@ -650,10 +694,15 @@ the slot it reuses was taken whole before.
 4. Pairwise unit
 ================
 
-``gv_pair`` forms the 72 pairwise entries of the 24 pairs. Delta-eta and
-delta-phi are taken from ``i_lead`` with ``deta_abs`` and ``dphi_abs`` of
-``gv_pkg`` and held, with the pair valid bit, from the event's edge until the
-next event. Each pair has its own ``gv_pair_mass``, which computes the mass code
+``gv_pair`` forms the 72 pairwise entries of the 24 pairs and keeps their six
+level copies. Each pair has its own ``gv_pair_entry``, which takes delta-eta
+and delta-phi from ``i_lead`` with ``deta_abs`` and ``dphi_abs`` of ``gv_pkg``,
+holds them with the pair valid bit from the event's edge until the next event,
+and loads the three entries into its copies on the load strobes of ``gv_feat``.
+The mass code of the fourth stage is rounded on its way into copy 0, so the
+entry and the engine of a pair are laid out together as one unit,
+``gv_pair_slice`` (``syn/gv_pair_slice.sv``). Each pair has its own
+``gv_pair_mass``, which computes the mass code
 in the integer steps of the interface specification (section 7.6). It holds one
 ``gv_mass_term`` for the delta-eta term and one for the delta-phi term. The
 tables are constants of ``gv_mass_pkg``, which ``dv/scripts/gen_mass_tables.py``
@@ -662,16 +711,16 @@ writes and ``make lint`` checks against its generator.
 .. code-block:: systemverilog
 
    module gv_pair (
-     input  logic                        i_clk,
-     input  logic                        i_rst_n,
-     input  logic                        i_valid,   // present at 29
-     input  obj_t  [LEAD_OBJS-1:0]       i_lead,
-     output logic                        o_valid,   // present at 33
-     output feat_t [N_FEAT-F_PAIR0-1:0]  o_pair     // for the copy-0 load at 33
+     input  logic                                     i_clk,
+     input  logic                                     i_rst_n,
+     input  logic                                     i_valid,  // present at 29
+     input  obj_t  [LEAD_OBJS-1:0]                    i_lead,
+     input  logic  [LEVELS-1:0]                       i_load,   // copy k loads at 33 + 2k
+     output feat_t [LEVELS-1:0][N_FEAT-F_PAIR0-1:0]   o_copy    // copy k holds 34+2k to 41+2k
    );
 
 The mass pipeline has no enables and no reset. Only the event strobe through it
-is reset, and ``gv_feat`` asserts that it meets the copy-0 load. The five stages
+is reset, and ``gv_pair_entry`` asserts that the copy-0 load meets it. The five stages
 and their longest paths are listed below, with the slow-corner figures of a
 16x16 multiply (1.5 ns) and a 32-bit add (1.1 ns). None of them has been timed.
 
@@ -705,8 +754,8 @@ One engine per pair is kept. Sharing an engine between two pairs over two
 clocks would remove about half of those cells, but the second pair's code would
 be ready one clock later, which moves the copy-0 load to 35 and the natural
 latency to 58, and adds a 2-to-1 select in front of every stage-1 input. Layout
-does not need the saving, because ``make pnr`` lays out the engine of one pair
-and not the whole unit.
+does not need the saving, because ``make pnr`` lays out one pair
+(``gv_pair_slice``) and not the whole unit.
 
 ================  =======  ====================================================
 Table             Entries  Index
@@ -716,4 +765,43 @@ MASS_SINH_DIRECT  32       delta-eta bits 4:0, when bits 11:5 are zero
 MASS_SIN_SEG      65       delta-phi bits 11:5 (0 to 64)
 MASS_SIN_DIRECT   32       delta-phi bits 4:0, when bits 11:5 are zero
 ================  =======  ====================================================
+
+5. Layout units and budgets
+===========================
+
+``make pnr`` lays out the 8-lane build as the units that the README lists, each
+with the same SDC, so each unit sees an input delay and an output delay of 30 %
+of the period on every port. A path from one unit into another is covered by
+the two layouts only when it reaches the receiving unit within that input
+delay. Every output of a unit that feeds another unit is therefore driven by a
+register, with at most a select or an enable gate behind it, and no logic sits
+outside the units. The outputs that once had logic behind them are listed
+below with their fix.
+
+==========================  ==================================================
+Output                      Fix
+==========================  ==================================================
+STRAY and TRUNC pulses      Registered in ``gv_lane_rx``, one edge later
+                            (interface specification, section 14.2)
+Lane flags, good bit and    Formed one edge ahead and registered in
+read words                  ``gv_lane_rx``, the words behind a one-hot select
+Marker open                 Registered spacing qualifier, the open formed by
+                            each receiving unit from the marker port
+Event bank, commit, DRAIN   Registered in ``gv_swap`` at the same edges
+BUSY open edge, accept,     ORed or taken in ``gv_csr`` and ``gv_swap`` from
+decision strobe, DAQ busy   registers without the reset gate of the ports
+Run stop                    RUN_EN taken from PWDATA at the setup phase
+Model-wide table decode     Decoded again in ``gv_model_bank_tables``
+Table read data             Merged into a register of the window, one clock
+Cut results of the menu     Score cuts and trigger bits in one layout unit
+Mass code into copy 0       Entry and engine of a pair in one layout unit
+==========================  ==================================================
+
+``make synth`` times the arrival of every such output in the 8-lane netlist
+(``syn/sta.tcl``) and fails on one later than the input delay unless
+``syn/report.py`` lists it with a reason. The one listed output is the SWAP_CTRL
+refusal of ``gv_swap``, which the interface specification (sections 13.2 and
+14.1) makes the register block answer in the completing clock from the swap
+state after the wait-state edge. The report gives the slack of its whole path to
+PSLVERR.
 

@@ -293,3 +293,39 @@ timed at 533 MHz. Each was shown with the failing case in the first column.
      - RAM unit tests ``ram`` and ``ram_asap7``, tree and spy unit tests and
        the top-level tests for behaviour. The hold slack is to be shown by
        ``make synth``, which has not been rerun.
+   * - 22
+     - Outputs of one layout unit ran through logic into another with no
+       register between, so neither unit's layout timed the whole path. The
+       STRAY and TRUNC pulses went from the CRC and tag check of ``gv_lane_rx``
+       to the 32-bit counters of ``gv_csr``. The marker open of the alignment
+       fed the swap unit and the lane receivers, the event bank came back
+       from the swap unit in the same clock, and the commit, DRAIN, BUSY,
+       the run stop (from PWDATA), the table decode and read data, the menu
+       cut results and the mass code into copy 0 crossed units the same way.
+     - low
+     - Each such output is registered or its logic moves into the receiving
+       unit (design notes, section 5). STRAY and TRUNC step one edge later
+       (interface section 14.2). Every other edge is kept, except that a
+       table access takes four wait states instead of three.
+     - Unit tests ``link_align``, ``swap``, ``tree``, ``csr``, ``final``,
+       ``readout`` and ``pair``, the proofs ``swap.prove`` and
+       ``align.prove`` of ``make formal``, the top-level tests of ``make
+       test``, and the arrival check of the unit outputs in ``make synth``
+       on the 8-lane build.
+   * - 23
+     - ``make pnr`` laid out each unit with 30 % input and output delays, but
+       nothing showed that a unit's output reaches the next unit within the
+       input delay that unit was laid out with, and the marker rules of
+       ``gv_link_align``, the level copies of the pairwise entries and the
+       side-band delay lines of ``gv_top`` were in no unit at all.
+     - low
+     - Every unit output into another unit leaves on a register, at most
+       behind a select or an enable gate. ``make synth`` keeps every unit
+       instance in the 8-lane netlist and fails on an output that arrives
+       later than the input delay, unless it is listed with a reason and the
+       slack of its whole path (only the SWAP_CTRL refusal of ``gv_swap``).
+       The missing logic is laid out as ``gv_link_events``,
+       ``gv_pair_slice``, ``gv_menu_score_trig`` and ``gv_side_band``, and the
+       README maps every module to its unit.
+     - ``make synth`` on the 8-lane build (the arrival check), and ``make
+       pnr`` of the new units. Neither has been run on the current RTL.
