@@ -70,7 +70,7 @@ bind gv_lane_rx gv_cover_lane_rx u_cover (
   .i_tag_dup    (tag_dup),
   .i_trailer    (trailer),
   .i_busy       (busy_r),
-  .i_read       (rd_active_r),
+  .i_read       (rd_good_r || (rd_flags_r != '0)),
   .i_good       (o_good),
   .i_late_hold  (vd_rd_hold_r)
 );
