@@ -88,7 +88,7 @@ The per-commit check is `make ci`, which runs `make lint`, `make coverage`,
 | `make test-full` | The 200,000-event physics run (outside CI) |
 | `make mass` | The mass-squared codes of the pairwise unit against NumPy float64 over more than a million pairs (outside CI) |
 | `make agreement` | Accept bits of top-level runs against an onnxruntime float64 evaluation over 110,500 events (outside CI; `make test` runs 5,100) |
-| `make synth` | Synthesis of the 32-lane and 8-lane builds in the stock ASAP7 flow from `syn/config.mk` and `syn/constraint.sdc`, setup at the slow (WC) and hold at the fast (BC) corner at 533 MHz, every combinational port to port path, and cells, area and macros per unit (outside CI). It fails on negative slack and on a port to port path that starts at `i_evt_marker`, `i_evt_tag` or a lane input or has no stated reason |
+| `make synth` | Synthesis of the 32-lane and 8-lane builds in the stock ASAP7 flow from `syn/config.mk` and `syn/constraint.sdc`, setup at the slow (WC) and hold at the fast (BC) corner at 533 MHz, every combinational port to port path, and cells, area and macros per unit (outside CI). It fails on negative slack, on a port to port path that starts at `i_evt_marker`, `i_evt_tag` or a lane input or has no stated reason, and on an output of a layout unit of the 8-lane build that reaches another unit later than the input delay of the SDC with no stated reason |
 | `make pnr` | Layout of the 8-lane build unit by unit to detailed route, from the same config and SDC, with routed timing at both corners (outside CI). `make pnr UNIT=<module>` lays out one unit |
 | `make gls` | The synthesized netlists of single units under their own testbenches in Verilator, and from x through reset in Icarus (outside CI, over an hour) |
 
