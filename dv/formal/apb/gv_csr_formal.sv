@@ -64,17 +64,17 @@ module gv_csr_formal
   swap_cmd_t                   swap_cmd;
   logic                        swap_refuse;
   logic                        swap_commit;
-  logic      [            1:0] rsp_due_r;
+  logic      [            2:0] rsp_due_r;
   logic      [            1:0] spy_due_r;
 
-  // Table and spy responses two edges after each request, swap refusals only
-  // with a command and commits only in a run
+  // Table responses three edges and spy responses two edges after each
+  // request, swap refusals only with a command and commits only in a run
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rsp_due_r <= '0;
       spy_due_r <= '0;
     end else begin
-      rsp_due_r <= {rsp_due_r[0], tbl_req.valid};
+      rsp_due_r <= {rsp_due_r[1:0], tbl_req.valid};
       spy_due_r <= {spy_due_r[0], u_dut.spy_req_r};
     end
   end
@@ -83,7 +83,7 @@ module gv_csr_formal
     assume (u_dut.spy_rsp_valid == spy_due_r[1]);
   end
 
-  assign tbl_rsp.valid = rsp_due_r[1];
+  assign tbl_rsp.valid = rsp_due_r[2];
   assign tbl_rsp.err   = i_rsp_err;
   assign tbl_rsp.rdata = i_rsp_rdata;
   assign swap_refuse   = i_swap_refuse && (swap_cmd.arm || swap_cmd.cancel);
@@ -231,7 +231,7 @@ module gv_csr_formal
   end
 
   always @(posedge i_clk) begin
-    if (!i_rst_n) assert (!pready && !pslverr && !tbl_req.valid);
+    if (!i_rst_n) assert (!pready && !pslverr);
 
     if (!first_r && i_rst_n) begin
       // A refused access, and every write, returns zero

@@ -9,13 +9,13 @@
 
 # Gold from the repository
 [gold]
-read_slang ../../../rtl/gv_pkg.sv ../../../rtl/gv_mass_pkg.sv ../../../rtl/gv_mass_term.sv ../../../rtl/gv_pair_mass.sv ../../../rtl/gv_pair.sv --top gv_pair
+read_slang ../../../rtl/gv_pkg.sv ../../../rtl/gv_mass_pkg.sv ../../../rtl/gv_mass_term.sv ../../../rtl/gv_pair_mass.sv ../../../rtl/gv_pair_entry.sv ../../../rtl/gv_pair.sv --top gv_pair
 prep -top gv_pair
 flatten
 
 # Gate from the mutated copy, the working directory
 [gate]
-read_slang rtl/gv_pkg.sv rtl/gv_mass_pkg.sv rtl/gv_mass_term.sv rtl/gv_pair_mass.sv rtl/gv_pair.sv --top gv_pair
+read_slang rtl/gv_pkg.sv rtl/gv_mass_pkg.sv rtl/gv_mass_term.sv rtl/gv_pair_mass.sv rtl/gv_pair_entry.sv rtl/gv_pair.sv --top gv_pair
 prep -top gv_pair
 flatten
 
