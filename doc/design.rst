@@ -101,8 +101,9 @@ o_dec_valid (natural latency)             57
 ========================================  ==========
 
 The aligned read is stable at edge T+25 and is registered by gv_unpack at that
-edge. It may be driven through the slot select from state present at T+25, so a
-trailer sampled at T+23 (verdict present at T+25) still counts.
+edge. It is driven through the slot select from registers present at T+25,
+which already merge the check of a trailer sampled at T+23, so that trailer
+still counts.
 
 Level 0 to 2 nodes are read from flops and levels 3 to 5 and the leaf rows from
 RAM, each with the address registered in one clock and the data registered in the
