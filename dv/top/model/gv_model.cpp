@@ -116,8 +116,6 @@ void Model::reset(uint64_t edge) {
   have_run_tag_      = false;
   have_last_tag_     = false;
   last_tag_          = 0;
-  run_en_changed_    = false;
-  stray_log_.clear();
 
   for (auto& count : prescale_count_) count = 0;
   have_prev_bank_ = false;
@@ -286,28 +284,11 @@ Model::CounterStep& Model::stepAt(uint64_t edge) {
   return step_;
 }
 
-// STRAY and TRUNC count only while the run is enabled, as RUN_EN stands
-// before any write at the edge of the word. An orphan or truncating word
-// is that word itself, so its count is exact. A frame under rule 2 runs
-// from its start to its trailer, and near a RUN_EN change either outcome
-// is allowed for it. Every count steps the register at the next edge.
-void Model::countStray(uint64_t edge, int lane, int counter, bool exact) {
-  CounterRange& step = stepAt(edge).lane[lane][counter];
-  if (exact) {
-    if (run_en_) incrementLane(lane, counter, &step);
-    return;
-  }
-  while (!stray_log_.empty() && stray_log_.front().edge + kStrayGuard < edge) stray_log_.pop_front();
-  CounterRange& range = lane_cnt_[lane][counter];
-  if (run_en_changed_ && edge <= run_en_change_edge_ + kStrayGuard) {
-    if (range.hi != 0xFFFFFFFF) {
-      ++range.hi;
-      ++step.hi;
-    }
-    return;
-  }
-  if (run_en_) incrementLane(lane, counter, &step);
-  stray_log_.push_back({edge, lane, counter, run_en_});
+// STRAY and TRUNC count only with RUN_EN 1 as it stands before any write at
+// the edge of the word that causes them. For a frame under rule 2 that word is
+// the trailer. Every count steps the register at the next edge.
+void Model::countStray(uint64_t edge, int lane, int counter) {
+  if (run_en_) incrementLane(lane, counter, &stepAt(edge).lane[lane][counter]);
 }
 
 void Model::laneWord(uint64_t edge, int lane, bool start, uint64_t data) {
@@ -315,12 +296,12 @@ void Model::laneWord(uint64_t edge, int lane, bool start, uint64_t data) {
   Frame& frame = frame_[lane];
 
   if (start) {
-    if (frame.active) countStray(edge, lane, kCntTrunc, true);
+    if (frame.active) countStray(edge, lane, kCntTrunc);
     frame = Frame();
     frame.active = true;
     frame.start = edge;
   } else if (!frame.active) {
-    countStray(edge, lane, kCntStray, true);
+    countStray(edge, lane, kCntStray);
     return;
   }
 
@@ -365,7 +346,7 @@ void Model::attribute(uint64_t edge, int lane, const Frame& frame) {
   if (target == nullptr) {
     for (auto& e : events_in_flight_)
       if (is_open(e) && in_window(e)) e.flags[lane].tag = true;
-    countStray(edge, lane, kCntStray, false);
+    countStray(edge, lane, kCntStray);
     return;
   }
 
@@ -644,26 +625,6 @@ HostResult Model::registerWrite(uint64_t edge, uint32_t addr, uint32_t data) {
   switch (addr) {
     case kRegCtrl: {
       const bool enable = data & 1;
-      if (enable != run_en_) {
-        // Strays counted just before the change may fall on either side of it
-        for (const auto& entry : stray_log_) {
-          if (entry.edge + kStrayGuard < edge) continue;
-          CounterRange& range = lane_cnt_[entry.lane][entry.counter];
-          const bool pending = step_.valid && step_.edge == entry.edge;
-          CounterRange& step = step_.lane[entry.lane][entry.counter];
-          if (entry.counted && range.lo > 0) {
-            --range.lo;
-            if (pending && step.lo > 0) --step.lo;
-          }
-          if (!entry.counted && range.hi != 0xFFFFFFFF) {
-            ++range.hi;
-            if (pending) ++step.hi;
-          }
-        }
-        stray_log_.clear();
-        run_en_changed_ = true;
-        run_en_change_edge_ = edge;
-      }
       if (enable && !run_en_) {
         run_start_pending_ = true;
         run_has_event_ = false;

@@ -42,7 +42,6 @@ constexpr int kRules          = 4;
 constexpr int kPairs          = 24;
 constexpr int32_t kScoreMax   = 8388607;
 constexpr int32_t kScoreMin   = -8388608;
-constexpr uint64_t kStrayGuard = 4;
 constexpr uint64_t kQuietEdges = 6;
 
 constexpr uint32_t kTableBase  = 0x10000;
@@ -325,17 +324,10 @@ class Model {
     CounterRange lane[kLanes][kLaneCounters];
   };
 
-  struct StrayEntry {
-    uint64_t edge    = 0;
-    int      lane    = 0;
-    int      counter = 0;
-    bool     counted = false;
-  };
-
   uint32_t tableWord(int bank, uint32_t word);
   void     attribute(uint64_t edge, int lane, const Frame& frame);
   void     readEvent(OpenEvent& event, uint64_t edge);
-  void     countStray(uint64_t edge, int lane, int counter, bool exact);
+  void     countStray(uint64_t edge, int lane, int counter);
   void     incrementLane(int lane, int counter, CounterRange* step = nullptr);
   CounterStep& stepAt(uint64_t edge);
   HostResult registerRead(uint64_t edge, uint32_t addr);
@@ -374,10 +366,7 @@ class Model {
   uint16_t last_run_tag_    = 0;
   bool     have_last_tag_   = false;
   uint16_t last_tag_        = 0;
-  uint64_t run_en_change_edge_ = 0;
-  bool     run_en_changed_  = false;
   uint64_t last_activity_edge_ = 0;
-  std::deque<StrayEntry> stray_log_;
 
   // Final stage state
   uint32_t prescale_count_[kTriggers] = {};
