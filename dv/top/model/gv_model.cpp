@@ -133,7 +133,7 @@ void Model::reset(uint64_t edge) {
   tag_seq_     = 0;
   for (auto& lane : lane_cnt_)
     for (auto& counter : lane) counter = CounterRange();
-  step_ = CounterStep();
+  steps_.clear();
   last_activity_edge_ = edge;
   swapReset();
 }
@@ -276,17 +276,38 @@ void Model::incrementLane(int lane, int counter, CounterRange* step) {
 }
 
 Model::CounterStep& Model::stepAt(uint64_t edge) {
-  if (!step_.valid || step_.edge != edge) {
-    step_ = CounterStep();
-    step_.valid = true;
-    step_.edge = edge;
+  while (!steps_.empty() && steps_.front().edge + kWordCountDelay < edge) steps_.pop_front();
+  if (steps_.empty() || steps_.back().edge != edge) {
+    steps_.emplace_back();
+    steps_.back().edge = edge;
   }
-  return step_;
+  return steps_.back();
+}
+
+// Counts whose registers step at edge or later
+Model::CounterStep Model::unstepped(uint64_t edge) const {
+  CounterStep total;
+  for (const auto& step : steps_) {
+    if (step.edge + kMarkerCountDelay >= edge) {
+      total.events += step.events;
+      total.marker_drop += step.marker_drop;
+      total.marker_idle += step.marker_idle;
+      total.tag_seq += step.tag_seq;
+    }
+    if (step.edge + kWordCountDelay < edge) continue;
+    for (int l = 0; l < kLanes; ++l) {
+      for (int c = 0; c < kLaneCounters; ++c) {
+        total.lane[l][c].lo += step.lane[l][c].lo;
+        total.lane[l][c].hi += step.lane[l][c].hi;
+      }
+    }
+  }
+  return total;
 }
 
 // STRAY and TRUNC count only with RUN_EN 1 as it stands before any write at
 // the edge of the word that causes them. For a frame under rule 2 that word is
-// the trailer. Every count steps the register at the next edge.
+// the trailer. The count steps the register kWordCountDelay edges later.
 void Model::countStray(uint64_t edge, int lane, int counter) {
   if (run_en_) incrementLane(lane, counter, &stepAt(edge).lane[lane][counter]);
 }
@@ -493,9 +514,7 @@ HostResult Model::registerRead(uint64_t edge, uint32_t addr) {
   const bool quiet = edge > last_activity_edge_ + kQuietEdges;
   const uint32_t counter_mask = quiet ? 0xFFFFFFFF : 0;
 
-  // Counts of the previous edge have not stepped the registers yet
-  const CounterStep none{};
-  const CounterStep& pending = (step_.valid && step_.edge + 1 == edge) ? step_ : none;
+  const CounterStep pending = unstepped(edge);
   if (addr == kRegSwapCtrl || addr == kRegSwapStatus) return swapRead(edge, addr);
   if (readout_.registerRead(edge, addr, &result)) return result;
 
@@ -631,10 +650,10 @@ HostResult Model::registerWrite(uint64_t edge, uint32_t addr, uint32_t data) {
         have_run_tag_ = false;
       }
       run_en_ = enable;
-      // The clear wins over the counts of the previous edge, and the counts
-      // of this edge step the cleared registers at the next
+      // The clear wins over the counts that step at this edge, and the later
+      // ones step the cleared registers
       if (data & 2) {
-        const CounterStep& now = (step_.valid && step_.edge == edge) ? step_ : CounterStep();
+        const CounterStep now = unstepped(edge + 1);
         events_ = now.events;
         accepts_ = 0;
         marker_drop_ = now.marker_drop;

@@ -44,6 +44,10 @@ constexpr int32_t kScoreMax   = 8388607;
 constexpr int32_t kScoreMin   = -8388608;
 constexpr uint64_t kQuietEdges = 6;
 
+// Edges from a marker or lane word to the step of the counters it causes
+constexpr uint64_t kMarkerCountDelay = 1;
+constexpr uint64_t kWordCountDelay   = 2;
+
 constexpr uint32_t kTableBase  = 0x10000;
 constexpr uint32_t kTableEnd   = 0x3FFFF;
 constexpr uint32_t kTableWords = (kTableEnd - kTableBase + 1) / 4;
@@ -312,10 +316,11 @@ class Model {
     bool     accept      = false;
   };
 
-  // Counts caused by the words and markers of one edge. The registers take
-  // them at the next edge, after a read and before a clear completing there.
+  // Counts caused by the markers and words of one edge. EVENTS, MARKER_DROP,
+  // MARKER_IDLE and TAG_SEQ take them kMarkerCountDelay edges later, STRAY
+  // and TRUNC kWordCountDelay edges later, after a read and before a clear
+  // completing at that edge.
   struct CounterStep {
-    bool         valid       = false;
     uint64_t     edge        = 0;
     uint32_t     events      = 0;
     uint32_t     marker_drop = 0;
@@ -330,6 +335,7 @@ class Model {
   void     countStray(uint64_t edge, int lane, int counter);
   void     incrementLane(int lane, int counter, CounterRange* step = nullptr);
   CounterStep& stepAt(uint64_t edge);
+  CounterStep  unstepped(uint64_t edge) const;
   HostResult registerRead(uint64_t edge, uint32_t addr);
   HostResult registerWrite(uint64_t edge, uint32_t addr, uint32_t data);
   bool     isRunConstant(uint32_t addr) const;
@@ -387,7 +393,7 @@ class Model {
   uint32_t marker_idle_ = 0;
   uint32_t tag_seq_     = 0;
   CounterRange lane_cnt_[kLanes][kLaneCounters];
-  CounterStep  step_;
+  std::deque<CounterStep> steps_;
 
   Readout readout_;
 
