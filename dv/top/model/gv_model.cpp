@@ -529,7 +529,11 @@ HostResult Model::registerRead(uint64_t edge, uint32_t addr) {
     range.lo -= pending.lane[lane][index].lo;
     range.hi -= pending.lane[lane][index].hi;
     result.value = range.lo;
-    result.check_mask = (quiet && range.lo == range.hi) ? 0xFFFFFFFF : 0;
+
+    // STRAY and TRUNC step at a stated edge, so they are checked under traffic
+    // too. The flag counters are given only a latest edge.
+    const bool exact = index == kCntStray || index == kCntTrunc;
+    result.check_mask = ((quiet || exact) && range.lo == range.hi) ? 0xFFFFFFFF : 0;
     return result;
   }
 
