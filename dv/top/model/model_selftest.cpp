@@ -461,6 +461,148 @@ void checkAlignment(Checker& check) {
   check.equal("model error", model.error().empty() ? 0 : 1, 0);
 }
 
+// STRAY, TRUNC and the marker counters read and cleared around their step
+// edges. A word at edge w steps its counter at w + 2 and a marker at edge m
+// at m + 1. A read at the step edge returns the old count, and a clear there
+// wins over the step.
+void checkCounterEdges(Checker& check) {
+  BuildConfig config;
+  config.tree_lanes = 1;
+  Model model(config);
+  loadNeutral(model, 0);
+  loadNeutral(model, 1);
+
+  struct Word {
+    uint64_t edge;
+    int lane;
+    bool start;
+    uint64_t data;
+  };
+  struct Read {
+    uint64_t edge;
+    uint32_t addr;
+    uint32_t value;
+    const char* what;
+  };
+  struct Write {
+    uint64_t edge;
+    uint32_t data;
+  };
+  std::vector<Word> words;
+  std::vector<Read> reads;
+  std::vector<Write> writes;
+  std::vector<uint64_t> markers;
+
+  auto stray = [](int lane) { return kRegLaneCnt0 + kLaneCntStride * uint32_t(lane) + 4 * kCntStray; };
+  auto trunc = [](int lane) { return kRegLaneCnt0 + kLaneCntStride * uint32_t(lane) + 4 * kCntTrunc; };
+  auto orphan = [&](uint64_t edge) { words.push_back({edge, 1, false, 0x0123456789ABCDEFull}); };
+
+  // Good frame of lane 3 with a tag of no open event, trailer at last
+  auto unknownTag = [&](uint64_t last) {
+    uint64_t frame[kFrameWords];
+    for (int w = 0; w < kObjWords; ++w) frame[w] = objectWord(true, 1, uint16_t(5 * w), 0, 0, 0);
+    frame[kObjWords] = trailerWord(0x5A5A, 3, 0);
+    frame[kObjWords] = trailerWord(0x5A5A, 3, frameCrc(frame));
+    for (int w = 0; w < kFrameWords; ++w) words.push_back({last - kObjWords + w, 3, w == 0, frame[w]});
+  };
+
+  writes.push_back({10, 1});
+
+  // Steps of an orphan, a truncating start and a rule 2 trailer
+  orphan(20);
+  reads.push_back({20, stray(1), 0, "STRAY at the orphan edge"});
+  reads.push_back({21, stray(1), 0, "STRAY one edge after the orphan"});
+  reads.push_back({22, stray(1), 0, "STRAY at the step edge of the orphan"});
+  reads.push_back({23, stray(1), 1, "STRAY one edge after the step"});
+  words.push_back({30, 2, true, 0});
+  words.push_back({31, 2, false, 0});
+  words.push_back({32, 2, true, 0});
+  reads.push_back({33, trunc(2), 0, "TRUNC one edge after the truncating start"});
+  reads.push_back({34, trunc(2), 0, "TRUNC at the step edge"});
+  reads.push_back({35, trunc(2), 1, "TRUNC one edge after the step"});
+  unknownTag(47);
+  reads.push_back({48, stray(3), 0, "rule 2 STRAY one edge after the trailer"});
+  reads.push_back({49, stray(3), 0, "rule 2 STRAY at the step edge"});
+  reads.push_back({50, stray(3), 1, "rule 2 STRAY one edge after the step"});
+
+  // Clears at the word edge, one edge after it and at the step edge
+  orphan(60);
+  writes.push_back({60, 3});
+  reads.push_back({70, stray(1), 1, "STRAY after a clear at the orphan edge"});
+  reads.push_back({70, trunc(2), 0, "TRUNC after a clear"});
+  reads.push_back({70, stray(3), 0, "rule 2 STRAY after a clear"});
+  orphan(80);
+  writes.push_back({81, 3});
+  reads.push_back({90, stray(1), 1, "STRAY after a clear one edge after the orphan"});
+  orphan(100);
+  writes.push_back({102, 3});
+  reads.push_back({102, stray(1), 1, "STRAY read with a clear at the step edge"});
+  reads.push_back({103, stray(1), 0, "STRAY after a clear at the step edge"});
+  orphan(120);
+  orphan(121);
+  writes.push_back({122, 3});
+  reads.push_back({123, stray(1), 0, "STRAY at the step edge of the orphan kept by the clear"});
+  reads.push_back({124, stray(1), 1, "STRAY of two orphans, the first cleared at its step edge"});
+  words.push_back({140, 2, true, 0});
+  writes.push_back({141, 3});
+  reads.push_back({150, trunc(2), 1, "TRUNC after a clear one edge after the start"});
+  words.push_back({160, 2, true, 0});
+  writes.push_back({162, 3});
+  reads.push_back({170, trunc(2), 0, "TRUNC after a clear at the step edge"});
+  unknownTag(187);
+  writes.push_back({188, 3});
+  reads.push_back({195, stray(3), 1, "rule 2 STRAY after a clear one edge after the trailer"});
+  unknownTag(207);
+  writes.push_back({209, 3});
+  reads.push_back({215, stray(3), 0, "rule 2 STRAY after a clear at the step edge"});
+
+  // RUN_EN as it stands before a write at the edge of the word
+  orphan(220);
+  writes.push_back({220, 0});
+  orphan(221);
+  reads.push_back({230, stray(1), 1, "STRAY of orphans at and after the run disable"});
+  markers.push_back(225);
+  reads.push_back({226, kRegMarkerIdle, 0, "MARKER_IDLE at the step edge"});
+  reads.push_back({227, kRegMarkerIdle, 1, "MARKER_IDLE one edge after the step"});
+  unknownTag(247);
+  writes.push_back({247, 1});
+  reads.push_back({255, stray(3), 0, "rule 2 STRAY with its trailer at the run enable"});
+  unknownTag(267);
+  writes.push_back({267, 0});
+  reads.push_back({275, stray(3), 1, "rule 2 STRAY with its trailer at the run disable"});
+  writes.push_back({280, 1});
+
+  // EVENTS, and clears at the edge after a marker and at the marker edge
+  markers.push_back(300);
+  reads.push_back({300, kRegEvents, 0, "EVENTS at the marker edge"});
+  reads.push_back({301, kRegEvents, 0, "EVENTS at the step edge"});
+  reads.push_back({302, kRegEvents, 1, "EVENTS one edge after the step"});
+  markers.push_back(310);
+  writes.push_back({311, 3});
+  reads.push_back({320, kRegEvents, 0, "EVENTS after a clear at the step edge"});
+  markers.push_back(330);
+  writes.push_back({330, 3});
+  reads.push_back({340, kRegEvents, 1, "EVENTS after a clear at the marker edge"});
+
+  for (uint64_t edge = 10; edge < 420; ++edge) {
+    for (const Read& read : reads) {
+      if (read.edge != edge) continue;
+      const HostResult result = model.hostRead(edge, read.addr);
+      check.equal(read.what, result.err ? -1 : result.value, read.value);
+      if (read.addr >= kRegLaneCnt0)
+        check.equal((std::string(read.what) + ", checked bits").c_str(), result.check_mask, 0xFFFFFFFF);
+    }
+    for (uint64_t marker : markers)
+      if (marker == edge) model.marker(edge, uint16_t(edge));
+    for (const Word& word : words)
+      if (word.edge == edge) model.laneWord(edge, word.lane, word.start, word.data);
+    model.endEdge(edge);
+    for (const Write& write : writes)
+      if (write.edge == edge) check.equal("CTRL write", model.hostWrite(edge, kRegCtrl, write.data, 0xF).err, 0);
+  }
+  check.equal("counter edges model error", model.error().empty() ? 0 : 1, 0);
+}
+
 void checkHostWindow(Checker& check) {
   BuildConfig config;
   config.tree_lanes = 2;
@@ -503,6 +645,7 @@ bool modelSelfTest() {
   checkTreesAndMenu(check);
   checkPrescalesAndRules(check);
   checkAlignment(check);
+  checkCounterEdges(check);
   checkHostWindow(check);
   std::printf("model self-test: %d checks, %d failed\n", check.checks, check.failures);
   return check.failures == 0;
