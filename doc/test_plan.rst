@@ -354,13 +354,16 @@ edge_restart_255        edge_restart at LATENCY 255, with up to 26 events in fli
 edge_cnt_clr            CNT_CLR with RUN_EN 1 under degraded full-rate traffic
                         with rule 0 enabled: the run, the record event numbers and
                         LAST_TAG go on, and the counters after the traffic match
-edge_counter_edges      STRAY after an orphan and a frame with an unknown tag,
-                        TRUNC after a truncating start, EVENTS, MARKER_DROP and
-                        MARKER_IDLE after their marker, each read at the edge
-                        after its word or marker (old value) and the edge after
-                        that (new value), ABSENT read at T+27, and CNT_CLR at the
-                        edge after a marker that opens an event and after an
-                        orphan word (cleared) and at the edge of each (kept)
+edge_counter_edges      STRAY after an orphan and a frame with an unknown tag and
+                        TRUNC after a truncating start, read one and two edges
+                        after the word (old value) and three edges after it (new
+                        value). EVENTS, MARKER_DROP and MARKER_IDLE read at the
+                        edge after the marker (old value) and the edge after that
+                        (new value), and ABSENT read at T+27. CNT_CLR at the edge
+                        after a marker that opens an event (cleared) and at the
+                        marker edge (kept), and at the edge of each of the three
+                        words and one edge after it (kept) and two edges after it
+                        (cleared).
 edge_align              Three rounds of six scripted events: frames starting at
                         T-1, T, T+16 and T+17, trailers at T+23 and T+24 with idle
                         clocks, a truncated frame, a CRC error beside a good frame,

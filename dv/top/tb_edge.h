@@ -582,9 +582,9 @@ int testEdgeCntClr(Bench& bench) {
 // =============================================================================
 
 // An orphan word, a truncating start and a rule 2 frame, each followed by a
-// STRAY or TRUNC read at the edge after the word, where the counter steps (old
-// value), or the edge after that (new value), and ABSENT read at T+27 of an
-// event with a missing frame
+// STRAY or TRUNC read one edge after the word, at the step edge two edges
+// after it (both old value) or three edges after it (new value), and ABSENT
+// read at T+27 of an event with a missing frame
 int testEdgeCounterEdges(Bench& bench) {
   bench.setMaxCycles(2000000);
   literal_checks.collect = true;
@@ -592,15 +592,17 @@ int testEdgeCounterEdges(Bench& bench) {
   EdgeScript script(bench, bench.options().seed);
   enableRun(bench, true);
   const uint32_t stride = gv::kLaneCntStride;
-  for (int round = 0; round < 4; ++round) {
-    const uint32_t late = uint32_t(round % 2);
+  const uint64_t step = gv::kWordCountDelay;
+  for (int round = 0; round < 6; ++round) {
+    const uint64_t after = uint64_t(1 + round % 3);
+    const uint32_t stepped = after > step ? 1 : 0;
     const uint32_t before = uint32_t(round);
 
     // Orphan on lane 1
     uint64_t e = bench.edge() + 10;
     script.orphan(1, e);
-    expectField(bench, readAtEdge(bench, gv::kRegLaneCnt0 + stride + 4 * gv::kCntStray, e + 1 + late), 0xFFFFFFFF,
-                before + late, "lane 1 STRAY after an orphan word");
+    expectField(bench, readAtEdge(bench, gv::kRegLaneCnt0 + stride + 4 * gv::kCntStray, e + after), 0xFFFFFFFF,
+                before + stepped, "lane 1 STRAY after an orphan word");
 
     // Truncating start on lane 2
     e = bench.edge() + 10;
@@ -612,16 +614,16 @@ int testEdgeCounterEdges(Bench& bench) {
     rest.words = 1;
     rest.start_bit = false;
     for (int w = 0; w < gv::kFrameWords - 2; ++w) script.frame(e + 2 + uint64_t(w), 2, rest);
-    expectField(bench, readAtEdge(bench, gv::kRegLaneCnt0 + 2 * stride + 4 * gv::kCntTrunc, e + 1 + late),
-                0xFFFFFFFF, before + late, "lane 2 TRUNC after a truncating start");
+    expectField(bench, readAtEdge(bench, gv::kRegLaneCnt0 + 2 * stride + 4 * gv::kCntTrunc, e + after),
+                0xFFFFFFFF, before + stepped, "lane 2 TRUNC after a truncating start");
 
     // Rule 2 frame on lane 3, tag of no open event, trailer at e + 7
     e = bench.edge() + 10;
     FramePlan stray;
     stray.tag = 0x5A5A;
     script.frame(e, 3, stray);
-    expectField(bench, readAtEdge(bench, gv::kRegLaneCnt0 + 3 * stride + 4 * gv::kCntStray, e + 8 + late),
-                0xFFFFFFFF, before + late, "lane 3 STRAY after a frame with an unknown tag");
+    expectField(bench, readAtEdge(bench, gv::kRegLaneCnt0 + 3 * stride + 4 * gv::kCntStray, e + 7 + after),
+                0xFFFFFFFF, before + stepped, "lane 3 STRAY after a frame with an unknown tag");
 
     // Event with no frame on lane 4: ABSENT is read at T+27
     e = bench.edge() + 10;
@@ -677,18 +679,37 @@ int testEdgeCounterEdges(Bench& bench) {
   quiet(bench);
   expectCount(bench, gv::kRegEvents, 1, "EVENTS cleared at the marker edge");
 
-  // The same for STRAY on lane 1, with the orphan word one edge before the
-  // clear, then at the edge of the clear
-  uint64_t w = bench.edge() + 10;
-  script.orphan(1, w);
-  writeAtEdge(bench, gv::kRegCtrl, 3, w + 1);
-  quiet(bench);
-  expectCount(bench, gv::kRegLaneCnt0 + stride + 4 * gv::kCntStray, 0, "lane 1 STRAY cleared at the edge after the word");
-  w = bench.edge() + 10;
-  script.orphan(1, w);
-  writeAtEdge(bench, gv::kRegCtrl, 3, w);
-  quiet(bench);
-  expectCount(bench, gv::kRegLaneCnt0 + stride + 4 * gv::kCntStray, 1, "lane 1 STRAY cleared at the edge of the word");
+  // CNT_CLR at the edge of a word, one edge after it and at its step edge:
+  // only the clear at the step edge wins over the count of the word
+  for (uint64_t at = 0; at <= step; ++at) {
+    const uint32_t kept = at < step ? 1 : 0;
+    uint64_t w = bench.edge() + 10;
+    script.orphan(1, w);
+    writeAtEdge(bench, gv::kRegCtrl, 3, w + at);
+    quiet(bench);
+    char what[96];
+    std::snprintf(what, sizeof what, "lane 1 STRAY cleared %" PRIu64 " edges after an orphan word", at);
+    expectCount(bench, gv::kRegLaneCnt0 + stride + 4 * gv::kCntStray, kept, what);
+
+    w = bench.edge() + 10;
+    FramePlan partial;
+    partial.words = 2;
+    script.frame(w - 4, 2, partial);
+    script.frame(w, 2, partial);
+    writeAtEdge(bench, gv::kRegCtrl, 3, w + at);
+    quiet(bench);
+    std::snprintf(what, sizeof what, "lane 2 TRUNC cleared %" PRIu64 " edges after a truncating start", at);
+    expectCount(bench, gv::kRegLaneCnt0 + 2 * stride + 4 * gv::kCntTrunc, kept, what);
+
+    w = bench.edge() + 10;
+    FramePlan stray;
+    stray.tag = 0x5A5A;
+    script.frame(w - 7, 3, stray);
+    writeAtEdge(bench, gv::kRegCtrl, 3, w + at);
+    quiet(bench);
+    std::snprintf(what, sizeof what, "lane 3 STRAY cleared %" PRIu64 " edges after the trailer of a rule 2 frame", at);
+    expectCount(bench, gv::kRegLaneCnt0 + 3 * stride + 4 * gv::kCntStray, kept, what);
+  }
   endCollecting(bench);
   compareCounters(bench);
   printStats(bench);
