@@ -189,6 +189,7 @@ struct Stats {
   uint64_t lanes_good = 0, lane_flag[4] = {};
   uint64_t raw_seen = 0, prescaled_seen = 0, saturated = 0;
   uint64_t latency_min = ~0ull, latency_max = 0;
+  uint64_t window_waits[5] = {};
 };
 
 class Bench {
@@ -454,8 +455,9 @@ class Bench {
     const int register_waits = op.write && op.addr == gv::kRegSwapCtrl ? 1 : 0;
     if (registers && op.waits != register_waits)
       failField(what, nullptr, "wait states", uint64_t(register_waits), uint64_t(op.waits));
-    if (table && (op.waits > 4 || (!op.err && op.waits < 1)))
+    if (table && (op.waits < 1 || op.waits > 4))
       failField(what, nullptr, "wait states (1 to 4)", 1, uint64_t(op.waits));
+    if (table) ++stats_.window_waits[op.waits];
     if (expected.err_known && op.err != expected.err) failField(what, nullptr, "PSLVERR", expected.err, op.err);
     if (!op.write) {
       if (op.err && op.rdata != 0) failField(what, nullptr, "PRDATA of a refused read", 0, op.rdata);
@@ -792,6 +794,9 @@ void printStats(Bench& bench) {
               s.raw_seen, s.prescaled_seen, s.saturated);
   std::printf("marker drops %u, idle markers %u, clocks %" PRIu64 "\n", bench.model().markerDrops(),
               bench.model().markerIdles(), bench.edge());
+  std::printf("table and spy accesses with 1, 2, 3 and 4 wait states: %" PRIu64 ", %" PRIu64 ", %" PRIu64
+              ", %" PRIu64 "\n",
+              s.window_waits[1], s.window_waits[2], s.window_waits[3], s.window_waits[4]);
   printReadout(bench);
 }
 
