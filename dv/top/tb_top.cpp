@@ -769,13 +769,13 @@ void compareCounters(Bench& bench) {
   compareReadout(bench);
   for (int l = 0; l < gv::kLanes; ++l) {
     for (int c = 0; c < gv::kLaneCounters; ++c) {
-      const gv::CounterRange range = bench.model().laneCounter(l, c);
+      const uint32_t count = bench.model().laneCounter(l, c);
       const ApbOp op = bench.read(gv::kRegLaneCnt0 + gv::kLaneCntStride * l + 4 * c);
-      if (op.err || op.rdata < range.lo || op.rdata > range.hi) {
+      if (op.err || op.rdata != count) {
         static const char* names[] = {"ABSENT", "CRC", "TAG", "SKEW", "STRAY", "TRUNC"};
         char what[64];
-        std::snprintf(what, sizeof what, "lane %d %s counter (model %u to %u)", l, names[c], range.lo, range.hi);
-        bench.failField(what, nullptr, "value", range.lo, op.rdata);
+        std::snprintf(what, sizeof what, "lane %d %s counter", l, names[c]);
+        bench.failField(what, nullptr, "value", count, op.rdata);
       }
     }
   }
@@ -914,8 +914,8 @@ int testTraffic(Bench& bench, const TrafficConfig& config, Content content) {
     const gv::Model& m = bench.model();
     uint32_t stray = 0, trunc = 0;
     for (int l = 0; l < gv::kLanes; ++l) {
-      stray += m.laneCounter(l, gv::kCntStray).lo;
-      trunc += m.laneCounter(l, gv::kCntTrunc).lo;
+      stray += m.laneCounter(l, gv::kCntStray);
+      trunc += m.laneCounter(l, gv::kCntTrunc);
     }
     const FaultStats& f = bench.traffic().faults();
     std::printf("faults: crc %d tag %d lane %d late %d early %d missing %d truncated %d no-start %d orphan %d "

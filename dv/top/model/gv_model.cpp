@@ -132,7 +132,7 @@ void Model::reset(uint64_t edge) {
   marker_idle_ = 0;
   tag_seq_     = 0;
   for (auto& lane : lane_cnt_)
-    for (auto& counter : lane) counter = CounterRange();
+    for (auto& counter : lane) counter = 0;
   steps_.clear();
   last_activity_edge_ = edge;
   swapReset();
@@ -263,16 +263,11 @@ void Model::marker(uint64_t edge, uint16_t tag) {
 // Frame assembly and attribution
 // =============================================================================
 
-void Model::incrementLane(int lane, int counter, CounterRange* step) {
-  CounterRange& range = lane_cnt_[lane][counter];
-  if (range.lo != 0xFFFFFFFF) {
-    ++range.lo;
-    if (step != nullptr) ++step->lo;
-  }
-  if (range.hi != 0xFFFFFFFF) {
-    ++range.hi;
-    if (step != nullptr) ++step->hi;
-  }
+void Model::incrementLane(int lane, int counter, uint32_t* step) {
+  uint32_t& count = lane_cnt_[lane][counter];
+  if (count == 0xFFFFFFFF) return;
+  ++count;
+  if (step != nullptr) ++*step;
 }
 
 Model::CounterStep& Model::stepAt(uint64_t edge) {
@@ -295,12 +290,8 @@ Model::CounterStep Model::unstepped(uint64_t edge) const {
       total.tag_seq += step.tag_seq;
     }
     if (step.edge + kWordCountDelay < edge) continue;
-    for (int l = 0; l < kLanes; ++l) {
-      for (int c = 0; c < kLaneCounters; ++c) {
-        total.lane[l][c].lo += step.lane[l][c].lo;
-        total.lane[l][c].hi += step.lane[l][c].hi;
-      }
-    }
+    for (int l = 0; l < kLanes; ++l)
+      for (int c = 0; c < kLaneCounters; ++c) total.lane[l][c] += step.lane[l][c];
   }
   return total;
 }
@@ -477,8 +468,6 @@ bool Model::busyBoundary(uint64_t edge) const {
 
 bool Model::runConstantWritable(uint64_t edge) const { return !run_en_ && !busy(edge) && !swapDrain(edge); }
 
-CounterRange Model::laneCounter(int lane, int counter) const { return lane_cnt_[lane][counter]; }
-
 // =============================================================================
 // Host accesses
 // =============================================================================
@@ -525,15 +514,12 @@ HostResult Model::registerRead(uint64_t edge, uint32_t addr) {
       result.err = true;
       return result;
     }
-    CounterRange range = lane_cnt_[lane][index];
-    range.lo -= pending.lane[lane][index].lo;
-    range.hi -= pending.lane[lane][index].hi;
-    result.value = range.lo;
+    result.value = lane_cnt_[lane][index] - pending.lane[lane][index];
 
     // STRAY and TRUNC step at a stated edge, so they are checked under traffic
     // too. The flag counters are given only a latest edge.
     const bool exact = index == kCntStray || index == kCntTrunc;
-    result.check_mask = ((quiet || exact) && range.lo == range.hi) ? 0xFFFFFFFF : 0;
+    result.check_mask = (quiet || exact) ? 0xFFFFFFFF : 0;
     return result;
   }
 

@@ -214,13 +214,6 @@ struct HostResult {
   uint32_t check_mask = 0xFFFFFFFF;
 };
 
-// A counter the model predicts within a range, because the datasheet leaves
-// the edge of some increments open.
-struct CounterRange {
-  uint32_t lo = 0;
-  uint32_t hi = 0;
-};
-
 // =============================================================================
 // Model
 // =============================================================================
@@ -258,7 +251,7 @@ class Model {
   bool     busyBoundary(uint64_t edge) const;
   uint64_t lastOpenEdge() const { return last_open_edge_; }
   bool     runConstantWritable(uint64_t edge) const;
-  CounterRange laneCounter(int lane, int counter) const;
+  uint32_t laneCounter(int lane, int counter) const { return lane_cnt_[lane][counter]; }
   uint32_t eventsCounter() const { return events_; }
   uint32_t acceptsCounter() const { return accepts_; }
   uint32_t markerDrops() const { return marker_drop_; }
@@ -326,14 +319,14 @@ class Model {
     uint32_t     marker_drop = 0;
     uint32_t     marker_idle = 0;
     uint32_t     tag_seq     = 0;
-    CounterRange lane[kLanes][kLaneCounters];
+    uint32_t     lane[kLanes][kLaneCounters] = {};
   };
 
   uint32_t tableWord(int bank, uint32_t word);
   void     attribute(uint64_t edge, int lane, const Frame& frame);
   void     readEvent(OpenEvent& event, uint64_t edge);
   void     countStray(uint64_t edge, int lane, int counter);
-  void     incrementLane(int lane, int counter, CounterRange* step = nullptr);
+  void     incrementLane(int lane, int counter, uint32_t* step = nullptr);
   CounterStep& stepAt(uint64_t edge);
   CounterStep  unstepped(uint64_t edge) const;
   HostResult registerRead(uint64_t edge, uint32_t addr);
@@ -392,7 +385,7 @@ class Model {
   uint32_t marker_drop_ = 0;
   uint32_t marker_idle_ = 0;
   uint32_t tag_seq_     = 0;
-  CounterRange lane_cnt_[kLanes][kLaneCounters];
+  uint32_t     lane_cnt_[kLanes][kLaneCounters] = {};
   std::deque<CounterStep> steps_;
 
   Readout readout_;

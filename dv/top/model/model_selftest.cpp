@@ -452,7 +452,7 @@ void checkAlignment(Checker& check) {
     for (int c = 0; c < kLaneCounters; ++c) {
       char what[64];
       std::snprintf(what, sizeof what, "lane %d counter %d", l, c);
-      check.equal(what, model.laneCounter(l, c).lo, expected[l][c]);
+      check.equal(what, model.laneCounter(l, c), expected[l][c]);
     }
   }
   check.equal("MARKER_DROP", model.markerDrops(), 1);
