@@ -129,7 +129,8 @@ Test                   Content
 =====================  =========================================================
 model_selftest         The model's own checks against values worked from the
                        interface specification (CRC, keys, mass codes, scores,
-                       counters and register rules), with no RTL
+                       counters with their step and clear edges, and register
+                       rules), with no RTL
 powerup                100 events from random initial state, with every register
                        and lane counter read at its reset value first, and
                        CNT_CLR under a running run
@@ -224,14 +225,19 @@ than N fails the test.
 
 Every top-level test checks the wait states of each APB transfer: none for a
 register access, exactly one for every write of SWAP_CTRL, and one to four for a
-table or spy access. In every access clock the testbench also inverts the marker,
-tag and lane inputs, evaluates the block again without a clock edge, and fails if
-PREADY, PSLVERR or PRDATA changes, because the response must come from registered
-state and the APB inputs only. The model checks a SWAP_CTRL write at its
-wait-state edge. The swap tests check the bank of every event against the
-use case (old bank before the armed tag, new bank from it) as well as against the
-model, and the two ensembles of a swap test must give different scores on at
-least 90% of the events.
+table or spy access, refused or not. In every access clock the testbench also
+inverts the marker, tag and lane inputs, evaluates the block again without a
+clock edge, and fails if PREADY, PSLVERR or PRDATA changes, because the response
+must come from registered state and the APB inputs only. The model checks a
+SWAP_CTRL write at its wait-state edge. The swap tests check the bank of every
+event against the use case (old bank before the armed tag, new bank from it) as
+well as against the model, and the two ensembles of a swap test must give
+different scores on at least 90% of the events.
+
+The model checks every read of STRAY and TRUNC at the edge where it completes,
+because the specification states their step edges. The other counters and
+LAST_TAG are checked only when more than six edges have passed since the last
+marker, lane word, event read or decision.
 
 The swap and trigger rule tests are listed below.
 
