@@ -129,7 +129,8 @@ Test                   Content
 =====================  =========================================================
 model_selftest         The model's own checks against values worked from the
                        interface specification (CRC, keys, mass codes, scores,
-                       counters and register rules), with no RTL
+                       counters with their step and clear edges, and register
+                       rules), with no RTL
 powerup                100 events from random initial state, with every register
                        and lane counter read at its reset value first, and
                        CNT_CLR under a running run
@@ -224,14 +225,19 @@ than N fails the test.
 
 Every top-level test checks the wait states of each APB transfer: none for a
 register access, exactly one for every write of SWAP_CTRL, and one to four for a
-table or spy access. In every access clock the testbench also inverts the marker,
-tag and lane inputs, evaluates the block again without a clock edge, and fails if
-PREADY, PSLVERR or PRDATA changes, because the response must come from registered
-state and the APB inputs only. The model checks a SWAP_CTRL write at its
-wait-state edge. The swap tests check the bank of every event against the
-use case (old bank before the armed tag, new bank from it) as well as against the
-model, and the two ensembles of a swap test must give different scores on at
-least 90% of the events.
+table or spy access, refused or not. In every access clock the testbench also
+inverts the marker, tag and lane inputs, evaluates the block again without a
+clock edge, and fails if PREADY, PSLVERR or PRDATA changes, because the response
+must come from registered state and the APB inputs only. The model checks a
+SWAP_CTRL write at its wait-state edge. The swap tests check the bank of every
+event against the use case (old bank before the armed tag, new bank from it) as
+well as against the model, and the two ensembles of a swap test must give
+different scores on at least 90% of the events.
+
+The model checks every read of STRAY and TRUNC at the edge where it completes,
+because the specification states their step edges. The other counters and
+LAST_TAG are checked only when more than six edges have passed since the last
+marker, lane word, event read or decision.
 
 The swap and trigger rule tests are listed below.
 
@@ -354,13 +360,16 @@ edge_restart_255        edge_restart at LATENCY 255, with up to 26 events in fli
 edge_cnt_clr            CNT_CLR with RUN_EN 1 under degraded full-rate traffic
                         with rule 0 enabled: the run, the record event numbers and
                         LAST_TAG go on, and the counters after the traffic match
-edge_counter_edges      STRAY after an orphan and a frame with an unknown tag,
-                        TRUNC after a truncating start, EVENTS, MARKER_DROP and
-                        MARKER_IDLE after their marker, each read at the edge
-                        after its word or marker (old value) and the edge after
-                        that (new value), ABSENT read at T+27, and CNT_CLR at the
-                        edge after a marker that opens an event and after an
-                        orphan word (cleared) and at the edge of each (kept)
+edge_counter_edges      STRAY after an orphan and a frame with an unknown tag and
+                        TRUNC after a truncating start, read one and two edges
+                        after the word (old value) and three edges after it (new
+                        value). EVENTS, MARKER_DROP and MARKER_IDLE read at the
+                        edge after the marker (old value) and the edge after that
+                        (new value), and ABSENT read at T+27. CNT_CLR at the edge
+                        after a marker that opens an event (cleared) and at the
+                        marker edge (kept), and at the edge of each of the three
+                        words and one edge after it (kept) and two edges after it
+                        (cleared).
 edge_align              Three rounds of six scripted events: frames starting at
                         T-1, T, T+16 and T+17, trailers at T+23 and T+24 with idle
                         clocks, a truncated frame, a CRC error beside a good frame,

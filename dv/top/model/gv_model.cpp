@@ -116,8 +116,6 @@ void Model::reset(uint64_t edge) {
   have_run_tag_      = false;
   have_last_tag_     = false;
   last_tag_          = 0;
-  run_en_changed_    = false;
-  stray_log_.clear();
 
   for (auto& count : prescale_count_) count = 0;
   have_prev_bank_ = false;
@@ -134,8 +132,8 @@ void Model::reset(uint64_t edge) {
   marker_idle_ = 0;
   tag_seq_     = 0;
   for (auto& lane : lane_cnt_)
-    for (auto& counter : lane) counter = CounterRange();
-  step_ = CounterStep();
+    for (auto& counter : lane) counter = 0;
+  steps_.clear();
   last_activity_edge_ = edge;
   swapReset();
 }
@@ -265,49 +263,44 @@ void Model::marker(uint64_t edge, uint16_t tag) {
 // Frame assembly and attribution
 // =============================================================================
 
-void Model::incrementLane(int lane, int counter, CounterRange* step) {
-  CounterRange& range = lane_cnt_[lane][counter];
-  if (range.lo != 0xFFFFFFFF) {
-    ++range.lo;
-    if (step != nullptr) ++step->lo;
-  }
-  if (range.hi != 0xFFFFFFFF) {
-    ++range.hi;
-    if (step != nullptr) ++step->hi;
-  }
+void Model::incrementLane(int lane, int counter, uint32_t* step) {
+  uint32_t& count = lane_cnt_[lane][counter];
+  if (count == 0xFFFFFFFF) return;
+  ++count;
+  if (step != nullptr) ++*step;
 }
 
 Model::CounterStep& Model::stepAt(uint64_t edge) {
-  if (!step_.valid || step_.edge != edge) {
-    step_ = CounterStep();
-    step_.valid = true;
-    step_.edge = edge;
+  while (!steps_.empty() && steps_.front().edge + kWordCountDelay < edge) steps_.pop_front();
+  if (steps_.empty() || steps_.back().edge != edge) {
+    steps_.emplace_back();
+    steps_.back().edge = edge;
   }
-  return step_;
+  return steps_.back();
 }
 
-// STRAY and TRUNC count only while the run is enabled, as RUN_EN stands
-// before any write at the edge of the word. An orphan or truncating word
-// is that word itself, so its count is exact. A frame under rule 2 runs
-// from its start to its trailer, and near a RUN_EN change either outcome
-// is allowed for it. Every count steps the register at the next edge.
-void Model::countStray(uint64_t edge, int lane, int counter, bool exact) {
-  CounterRange& step = stepAt(edge).lane[lane][counter];
-  if (exact) {
-    if (run_en_) incrementLane(lane, counter, &step);
-    return;
-  }
-  while (!stray_log_.empty() && stray_log_.front().edge + kStrayGuard < edge) stray_log_.pop_front();
-  CounterRange& range = lane_cnt_[lane][counter];
-  if (run_en_changed_ && edge <= run_en_change_edge_ + kStrayGuard) {
-    if (range.hi != 0xFFFFFFFF) {
-      ++range.hi;
-      ++step.hi;
+// Counts whose registers step at edge or later
+Model::CounterStep Model::unstepped(uint64_t edge) const {
+  CounterStep total;
+  for (const auto& step : steps_) {
+    if (step.edge + kMarkerCountDelay >= edge) {
+      total.events += step.events;
+      total.marker_drop += step.marker_drop;
+      total.marker_idle += step.marker_idle;
+      total.tag_seq += step.tag_seq;
     }
-    return;
+    if (step.edge + kWordCountDelay < edge) continue;
+    for (int l = 0; l < kLanes; ++l)
+      for (int c = 0; c < kLaneCounters; ++c) total.lane[l][c] += step.lane[l][c];
   }
-  if (run_en_) incrementLane(lane, counter, &step);
-  stray_log_.push_back({edge, lane, counter, run_en_});
+  return total;
+}
+
+// STRAY and TRUNC count only with RUN_EN 1 as it stands before any write at
+// the edge of the word that causes them. For a frame under rule 2 that word is
+// the trailer. The count steps the register kWordCountDelay edges later.
+void Model::countStray(uint64_t edge, int lane, int counter) {
+  if (run_en_) incrementLane(lane, counter, &stepAt(edge).lane[lane][counter]);
 }
 
 void Model::laneWord(uint64_t edge, int lane, bool start, uint64_t data) {
@@ -315,12 +308,12 @@ void Model::laneWord(uint64_t edge, int lane, bool start, uint64_t data) {
   Frame& frame = frame_[lane];
 
   if (start) {
-    if (frame.active) countStray(edge, lane, kCntTrunc, true);
+    if (frame.active) countStray(edge, lane, kCntTrunc);
     frame = Frame();
     frame.active = true;
     frame.start = edge;
   } else if (!frame.active) {
-    countStray(edge, lane, kCntStray, true);
+    countStray(edge, lane, kCntStray);
     return;
   }
 
@@ -365,7 +358,7 @@ void Model::attribute(uint64_t edge, int lane, const Frame& frame) {
   if (target == nullptr) {
     for (auto& e : events_in_flight_)
       if (is_open(e) && in_window(e)) e.flags[lane].tag = true;
-    countStray(edge, lane, kCntStray, false);
+    countStray(edge, lane, kCntStray);
     return;
   }
 
@@ -475,8 +468,6 @@ bool Model::busyBoundary(uint64_t edge) const {
 
 bool Model::runConstantWritable(uint64_t edge) const { return !run_en_ && !busy(edge) && !swapDrain(edge); }
 
-CounterRange Model::laneCounter(int lane, int counter) const { return lane_cnt_[lane][counter]; }
-
 // =============================================================================
 // Host accesses
 // =============================================================================
@@ -512,9 +503,7 @@ HostResult Model::registerRead(uint64_t edge, uint32_t addr) {
   const bool quiet = edge > last_activity_edge_ + kQuietEdges;
   const uint32_t counter_mask = quiet ? 0xFFFFFFFF : 0;
 
-  // Counts of the previous edge have not stepped the registers yet
-  const CounterStep none{};
-  const CounterStep& pending = (step_.valid && step_.edge + 1 == edge) ? step_ : none;
+  const CounterStep pending = unstepped(edge);
   if (addr == kRegSwapCtrl || addr == kRegSwapStatus) return swapRead(edge, addr);
   if (readout_.registerRead(edge, addr, &result)) return result;
 
@@ -525,11 +514,12 @@ HostResult Model::registerRead(uint64_t edge, uint32_t addr) {
       result.err = true;
       return result;
     }
-    CounterRange range = lane_cnt_[lane][index];
-    range.lo -= pending.lane[lane][index].lo;
-    range.hi -= pending.lane[lane][index].hi;
-    result.value = range.lo;
-    result.check_mask = (quiet && range.lo == range.hi) ? 0xFFFFFFFF : 0;
+    result.value = lane_cnt_[lane][index] - pending.lane[lane][index];
+
+    // STRAY and TRUNC step at a stated edge, so they are checked under traffic
+    // too. The flag counters are given only a latest edge.
+    const bool exact = index == kCntStray || index == kCntTrunc;
+    result.check_mask = (quiet || exact) ? 0xFFFFFFFF : 0;
     return result;
   }
 
@@ -644,36 +634,16 @@ HostResult Model::registerWrite(uint64_t edge, uint32_t addr, uint32_t data) {
   switch (addr) {
     case kRegCtrl: {
       const bool enable = data & 1;
-      if (enable != run_en_) {
-        // Strays counted just before the change may fall on either side of it
-        for (const auto& entry : stray_log_) {
-          if (entry.edge + kStrayGuard < edge) continue;
-          CounterRange& range = lane_cnt_[entry.lane][entry.counter];
-          const bool pending = step_.valid && step_.edge == entry.edge;
-          CounterRange& step = step_.lane[entry.lane][entry.counter];
-          if (entry.counted && range.lo > 0) {
-            --range.lo;
-            if (pending && step.lo > 0) --step.lo;
-          }
-          if (!entry.counted && range.hi != 0xFFFFFFFF) {
-            ++range.hi;
-            if (pending) ++step.hi;
-          }
-        }
-        stray_log_.clear();
-        run_en_changed_ = true;
-        run_en_change_edge_ = edge;
-      }
       if (enable && !run_en_) {
         run_start_pending_ = true;
         run_has_event_ = false;
         have_run_tag_ = false;
       }
       run_en_ = enable;
-      // The clear wins over the counts of the previous edge, and the counts
-      // of this edge step the cleared registers at the next
+      // The clear wins over the counts that step at this edge, and the later
+      // ones step the cleared registers
       if (data & 2) {
-        const CounterStep& now = (step_.valid && step_.edge == edge) ? step_ : CounterStep();
+        const CounterStep now = unstepped(edge + 1);
         events_ = now.events;
         accepts_ = 0;
         marker_drop_ = now.marker_drop;

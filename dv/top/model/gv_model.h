@@ -42,8 +42,11 @@ constexpr int kRules          = 4;
 constexpr int kPairs          = 24;
 constexpr int32_t kScoreMax   = 8388607;
 constexpr int32_t kScoreMin   = -8388608;
-constexpr uint64_t kStrayGuard = 4;
 constexpr uint64_t kQuietEdges = 6;
+
+// Edges from a marker or lane word to the step of the counters it causes
+constexpr uint64_t kMarkerCountDelay = 1;
+constexpr uint64_t kWordCountDelay   = 2;
 
 constexpr uint32_t kTableBase  = 0x10000;
 constexpr uint32_t kTableEnd   = 0x3FFFF;
@@ -211,13 +214,6 @@ struct HostResult {
   uint32_t check_mask = 0xFFFFFFFF;
 };
 
-// A counter the model predicts within a range, because the datasheet leaves
-// the edge of some increments open.
-struct CounterRange {
-  uint32_t lo = 0;
-  uint32_t hi = 0;
-};
-
 // =============================================================================
 // Model
 // =============================================================================
@@ -255,7 +251,7 @@ class Model {
   bool     busyBoundary(uint64_t edge) const;
   uint64_t lastOpenEdge() const { return last_open_edge_; }
   bool     runConstantWritable(uint64_t edge) const;
-  CounterRange laneCounter(int lane, int counter) const;
+  uint32_t laneCounter(int lane, int counter) const { return lane_cnt_[lane][counter]; }
   uint32_t eventsCounter() const { return events_; }
   uint32_t acceptsCounter() const { return accepts_; }
   uint32_t markerDrops() const { return marker_drop_; }
@@ -313,31 +309,26 @@ class Model {
     bool     accept      = false;
   };
 
-  // Counts caused by the words and markers of one edge. The registers take
-  // them at the next edge, after a read and before a clear completing there.
+  // Counts caused by the markers and words of one edge. EVENTS, MARKER_DROP,
+  // MARKER_IDLE and TAG_SEQ take them kMarkerCountDelay edges later, STRAY
+  // and TRUNC kWordCountDelay edges later, after a read and before a clear
+  // completing at that edge.
   struct CounterStep {
-    bool         valid       = false;
     uint64_t     edge        = 0;
     uint32_t     events      = 0;
     uint32_t     marker_drop = 0;
     uint32_t     marker_idle = 0;
     uint32_t     tag_seq     = 0;
-    CounterRange lane[kLanes][kLaneCounters];
-  };
-
-  struct StrayEntry {
-    uint64_t edge    = 0;
-    int      lane    = 0;
-    int      counter = 0;
-    bool     counted = false;
+    uint32_t     lane[kLanes][kLaneCounters] = {};
   };
 
   uint32_t tableWord(int bank, uint32_t word);
   void     attribute(uint64_t edge, int lane, const Frame& frame);
   void     readEvent(OpenEvent& event, uint64_t edge);
-  void     countStray(uint64_t edge, int lane, int counter, bool exact);
-  void     incrementLane(int lane, int counter, CounterRange* step = nullptr);
+  void     countStray(uint64_t edge, int lane, int counter);
+  void     incrementLane(int lane, int counter, uint32_t* step = nullptr);
   CounterStep& stepAt(uint64_t edge);
+  CounterStep  unstepped(uint64_t edge) const;
   HostResult registerRead(uint64_t edge, uint32_t addr);
   HostResult registerWrite(uint64_t edge, uint32_t addr, uint32_t data);
   bool     isRunConstant(uint32_t addr) const;
@@ -374,10 +365,7 @@ class Model {
   uint16_t last_run_tag_    = 0;
   bool     have_last_tag_   = false;
   uint16_t last_tag_        = 0;
-  uint64_t run_en_change_edge_ = 0;
-  bool     run_en_changed_  = false;
   uint64_t last_activity_edge_ = 0;
-  std::deque<StrayEntry> stray_log_;
 
   // Final stage state
   uint32_t prescale_count_[kTriggers] = {};
@@ -397,8 +385,8 @@ class Model {
   uint32_t marker_drop_ = 0;
   uint32_t marker_idle_ = 0;
   uint32_t tag_seq_     = 0;
-  CounterRange lane_cnt_[kLanes][kLaneCounters];
-  CounterStep  step_;
+  uint32_t     lane_cnt_[kLanes][kLaneCounters] = {};
+  std::deque<CounterStep> steps_;
 
   Readout readout_;
 
