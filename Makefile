@@ -47,7 +47,10 @@ MASS_MIN   := 1000000
 
 all: ci
 
-ci: lint coverage elab mutants formal
+# The five checks run side by side, each with its own pool of jobs, so no core
+# waits on the longest of them. Each check's output is printed when it ends.
+ci:
+	$(MAKE) --no-print-directory -j --output-sync=target lint coverage elab mutants formal
 
 # =============================================================================
 # Lint

@@ -35,6 +35,14 @@ VERILATOR_COMMON = [
 # Coverage builds add line, toggle and user cover points and the bound cover
 # modules. Each run writes its own data file, merged after the last run.
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-toggle", "--coverage-user"]
+
+# Toggle points make the default build's harness run about three times slower,
+# so it collects line and cover points only. Toggle figures come from the unit
+# testbenches and the min build's top-level runs.
+TOP_COVERAGE_FLAGS = {
+    "default": ["--coverage-line", "--coverage-user"],
+    "min":     COVERAGE_FLAGS,
+}
 COVER_SOURCES = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "cover").glob("*.sv"))
 TIME = "/usr/bin/time"
 
@@ -177,7 +185,7 @@ def top_tests(builds, runs, listing, coverage):
                 cmd += [f"-G{key}={value}", "-CFLAGS", f"-DGV_{key}={value}"]
             cmd += [str(src.relative_to(ROOT)) for src in sources]
             if coverage:
-                cmd += COVERAGE_FLAGS + COVER_SOURCES + COVER_MAKEFLAGS
+                cmd += TOP_COVERAGE_FLAGS[build_name] + COVER_SOURCES + COVER_MAKEFLAGS
             harness[build_name] = Build(f"top_{build_name}", out, cmd)
             builds.append(harness[build_name])
         build = harness[build_name]
@@ -226,7 +234,7 @@ def main():
         parser.error("--coverage runs the tests of make test, not --full")
     started = time.monotonic()
 
-    jobs = int(os.environ.get("JOBS", "4"))
+    jobs = int(os.environ.get("JOBS", str(os.cpu_count() or 2)))
     timeout = float(os.environ.get("TEST_TIMEOUT", "900"))
     known = set(read_list(ROOT / "dv" / "known_failures.txt"))
 
