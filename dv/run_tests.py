@@ -100,6 +100,18 @@ def run_command(cmd, log, timeout, env=None):
             return -1, True
 
 
+def build_env():
+    """Environment of the builds. Where ccache is installed it shares the
+    compiles of the Verilated runtime and of unchanged sources between builds."""
+    if not shutil.which("ccache"):
+        return None
+    env = dict(os.environ)
+    env.setdefault("OBJCACHE", "ccache")
+    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    env.setdefault("CCACHE_BASEDIR", str(ROOT))
+    return env
+
+
 def last_line(log):
     lines = [line.strip() for line in log.read_text(errors="replace").splitlines()]
     lines = [line for line in lines if line and not SIM_TRAILER.match(line)]
@@ -292,8 +304,8 @@ def main():
         limit = timeout * 2 if opts.coverage else timeout
         if build in top_builds:
             with top_lock:
-                return run_command(cmd, build.dir / "build.log", limit)
-        return run_command(cmd, build.dir / "build.log", limit)
+                return run_command(cmd, build.dir / "build.log", limit, build_env())
+        return run_command(cmd, build.dir / "build.log", limit, build_env())
 
     def execute(run):
         if not run.build.ok:
