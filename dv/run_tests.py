@@ -115,7 +115,14 @@ def extra_args(path):
     return args
 
 
-def unit_tests(builds, runs, coverage):
+def opt_flags(level):
+    """Verilator make flags that compile the generated C++ at this level."""
+    if level is None:
+        return []
+    return ["-MAKEFLAGS", f"OPT_FAST={level}", "-MAKEFLAGS", f"OPT_SLOW={level}"]
+
+
+def unit_tests(builds, runs, coverage, cxx_opt=None):
     build_root = COVER_BUILD if coverage else BUILD
     for tb_dir in sorted((ROOT / "dv" / "unit").glob("*/")):
         name = tb_dir.name
@@ -130,6 +137,7 @@ def unit_tests(builds, runs, coverage):
         cmd += extra_args(tb_dir / "extra.f")
         if coverage:
             cmd += COVERAGE_FLAGS + COVER_SOURCES
+        cmd += opt_flags(cxx_opt)
         cmd += [str(tb.relative_to(ROOT)), "--top-module", f"tb_{name}",
                 "-Mdir", str(out), "-o", f"tb_{name}"]
         build = Build(name, out, cmd)
@@ -148,7 +156,7 @@ def unit_tests(builds, runs, coverage):
             runs.append(run)
 
 
-def top_tests(builds, runs, listing, coverage):
+def top_tests(builds, runs, listing, coverage, cxx_opt=None):
     if not listing.exists():
         return
     build_root = COVER_BUILD if coverage else BUILD
@@ -164,9 +172,10 @@ def top_tests(builds, runs, listing, coverage):
             sources += sorted((ROOT / "dv" / "top" / "model").glob("*.cpp"))
             params = BUILD_PARAMS[build_name]
             # The harness runs the RAM wrappers on the ASAP7 macro models
+            harness_opt = "" if coverage else f"{cxx_opt or '-O2'} "
             cmd = VERILATOR_COMMON + [
                 "--cc", "--exe", "--build", "-j", "4",
-                "-CFLAGS", "-std=c++17" if coverage else "-O2 -std=c++17",
+                "-CFLAGS", f"{harness_opt}-std=c++17",
                 "-CFLAGS", f"-I{ROOT / 'dv' / 'top'} -I{ROOT / 'dv' / 'top' / 'model'}",
                 "-DGV_ASAP7", "-f", ASAP7_F,
                 "-f", RTL_F, WAIVERS, "--top-module", "gv_top",
@@ -178,6 +187,8 @@ def top_tests(builds, runs, listing, coverage):
             cmd += [str(src.relative_to(ROOT)) for src in sources]
             if coverage:
                 cmd += COVERAGE_FLAGS + COVER_SOURCES + COVER_MAKEFLAGS
+            else:
+                cmd += opt_flags(cxx_opt)
             harness[build_name] = Build(f"top_{build_name}", out, cmd)
             builds.append(harness[build_name])
         build = harness[build_name]
@@ -221,9 +232,20 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="build with line, toggle and user coverage into build/coverage and "
                              "merge every run's data into build/coverage/coverage.dat")
+    parser.add_argument("--stop-on-fail", action="store_true",
+                        help="start no further run once a run has failed; the runs left are "
+                             "reported as SKIP")
+    parser.add_argument("--plusargs", default="",
+                        help="put these arguments ahead of those of every selected top-level run, "
+                             "where the harness takes the first of each name")
+    parser.add_argument("--cxx-opt", metavar="LEVEL",
+                        help="compile the generated C++ and the harness at this level (such as -O0) "
+                             "instead of the default")
     opts = parser.parse_args()
     if opts.coverage and opts.full:
         parser.error("--coverage runs the tests of make test, not --full")
+    if opts.coverage and opts.cxx_opt:
+        parser.error("--coverage sets its own optimization levels")
     started = time.monotonic()
 
     jobs = int(os.environ.get("JOBS", "4"))
@@ -232,10 +254,10 @@ def main():
 
     builds, runs = [], []
     if not opts.full:
-        unit_tests(builds, runs, opts.coverage)
+        unit_tests(builds, runs, opts.coverage, opts.cxx_opt)
     unit_count = len(runs)
     listing = "tests_full.txt" if opts.full else "tests.txt"
-    top_tests(builds, runs, ROOT / "dv" / "top" / listing, opts.coverage)
+    top_tests(builds, runs, ROOT / "dv" / "top" / listing, opts.coverage, opts.cxx_opt)
     if not opts.full:
         agreement_test(builds, runs, opts.agreement, opts.coverage)
     print(f"{unit_count} unit runs, {len(runs) - unit_count} top runs")
@@ -251,17 +273,27 @@ def main():
         if not runs:
             print(f"error: no test named '{opts.test}'")
             return 1
+    for run in runs:
+        if opts.plusargs and run.cmd[0].endswith("Vgv_top"):
+            run.cmd[1:1] = opts.plusargs.split()
         needed = {id(run.build) for run in runs}
         builds = [build for build in builds if id(build) in needed]
     if not runs:
         print("error: no tests found")
         return 1
 
-    # Ensembles named by the top-level tests
-    if any(run.build.name.startswith("top_") for run in runs):
+    # Ensembles named by the selected top-level tests
+    top_runs = [run for run in runs if run.build.name.startswith("top_")]
+    if top_runs:
+        selection = ROOT / "dv" / "top" / listing
+        if opts.test and all(run.cmd[0].endswith("Vgv_top") for run in top_runs):
+            selection = ROOT / "build" / "top" / "selected_tests.txt"
+            selection.parent.mkdir(parents=True, exist_ok=True)
+            selection.write_text("".join(f"{run.test} {run.build.name[4:]} {' '.join(run.cmd[1:])}\n"
+                                         for run in top_runs))
         prepare = subprocess.run([sys.executable, str(ROOT / "dv" / "top" / "prepare.py"),
                                   "--out", str(ROOT / "build" / "top" / "ensembles"),
-                                  str(ROOT / "dv" / "top" / listing)],
+                                  str(selection)],
                                  cwd=ROOT, capture_output=True, text=True)
         if prepare.returncode != 0:
             print(prepare.stdout + prepare.stderr)
@@ -272,6 +304,7 @@ def main():
     # it is done. Top-level harness builds take several GB each, so they run
     # one at a time, the first ahead of the unit builds and the rest after.
     results = {}
+    stopped = threading.Event()
     top_lock = threading.Lock()
     top_builds = [build for build in builds if build.name.startswith("top_")]
     builds = top_builds[:1] + [b for b in builds if b not in top_builds] + top_builds[1:]
@@ -288,6 +321,14 @@ def main():
         return run_command(cmd, build.dir / "build.log", limit)
 
     def execute(run):
+        if stopped.is_set():
+            return None, "not run, an earlier run failed", 0.0
+        passed, reason, elapsed = check(run)
+        if not passed and opts.stop_on_fail and run.test not in known:
+            stopped.set()
+        return passed, reason, elapsed
+
+    def check(run):
         if not run.build.ok:
             return False, run.build.message, 0.0
         start = time.monotonic()
@@ -320,7 +361,9 @@ def main():
 
     def report_run(run, passed, reason, elapsed):
         xfail = run.test in known
-        if passed:
+        if passed is None:
+            state = "SKIP"
+        elif passed:
             state = "XPASS" if xfail else "PASS"
         else:
             state = "XFAIL" if xfail else "FAIL"
@@ -345,9 +388,10 @@ def main():
                     report_run(item, *future.result())
 
     counts = {state: list(results.values()).count(state)
-              for state in ("PASS", "FAIL", "XFAIL", "XPASS")}
+              for state in ("PASS", "FAIL", "XFAIL", "XPASS", "SKIP")}
     print(f"{counts['XFAIL']} xfail, {counts['XPASS']} xpass")
-    print(f"{counts['PASS'] + counts['XPASS']} passed, {counts['FAIL']} failed")
+    skipped = f", {counts['SKIP']} skipped" if counts["SKIP"] else ""
+    print(f"{counts['PASS'] + counts['XPASS']} passed, {counts['FAIL']} failed{skipped}")
     if opts.coverage and not merge_coverage(runs):
         return 1
     if opts.coverage:
