@@ -8,10 +8,12 @@ dv/mutants/ci_units.txt (or the units named with --unit).
 A mutant is killed when its test fails in simulation: a mismatch, an assertion
 or the testbench's cycle watchdog. A build error or a wall-clock time-out is not
 a kill. A survivor fails the target unless dv/mutants/waivers.txt names it with
-a reason.
+a reason. A row closed by a proof is proved again only when an input of the
+proof differs from the one recorded in dv/mutants/proved.tsv.
 """
 
 import argparse
+import hashlib
 import os
 import re
 import shutil
@@ -19,7 +21,7 @@ import signal
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -27,6 +29,15 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 PROOFS = ROOT / "dv" / "mutants" / "eqy"
 MITERS = ROOT / "dv" / "mutants" / "sby"
+RECORD = ROOT / "dv" / "mutants" / "proved.tsv"
+ROW_ARGS = ROOT / "dv" / "mutants" / "row_args.txt"
+CCACHE_DIR = ROOT / "build" / "ccache"
+
+# Mutant builds compile the generated C++ without optimization, which saves
+# more build time than the slower runs cost, top-level rows included. The tree
+# testbench runs five times slower so, and is compiled at -O1.
+CXX_OPT = "-O0"
+CXX_OPT_TEST = {"tree": "-O1"}
 
 sys.path.insert(0, str(ROOT / "dv"))
 from run_tests import read_list  # noqa: E402
@@ -35,7 +46,7 @@ from run_tests import read_list  # noqa: E402
 def load_rows():
     lines = TABLE.read_text().splitlines()
     header = lines[0].split("\t")
-    return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
+    return [dict(zip(header, line.split("\t")), text=line) for line in lines[1:] if line.strip()]
 
 
 # =============================================================================
@@ -126,6 +137,145 @@ def apply_row(source, row):
     return source[:begin] + insert + source[end:], line_of[0]
 
 
+def proof_file(row):
+    """The equivalence proof or miter that closes a row, or None."""
+    for path in (PROOFS / f"{row['id']}.eqy", MITERS / f"{row['id']}.sby"):
+        if path.exists():
+            return path
+    return None
+
+
+def is_unit_test(name):
+    return (ROOT / "dv" / "unit" / name / f"tb_{name}.sv").exists()
+
+
+# =============================================================================
+# Proof record
+# =============================================================================
+
+SOURCE_SUFFIXES = (".sv", ".v", ".svh", ".vh")
+TOOL_VERSION = {}
+
+
+class ProofInputError(Exception):
+    pass
+
+
+def sha256(data):
+    return hashlib.sha256(data).hexdigest()
+
+
+def repository_path(row_id, name):
+    """Repository path of a file that a proof names from the row's copy.
+
+    A path into the copy stands for the repository file of the same name,
+    because the copy differs from the repository only in the row's own text.
+    """
+    copy = WORK / row_id
+    path = Path(os.path.normpath(copy / name))
+    for base in (copy, ROOT):
+        if path.is_relative_to(base):
+            return path.relative_to(base)
+    raise ProofInputError(f"{name} is outside the repository")
+
+
+def proof_sources(proof):
+    """Names of the files and folders that a proof reads.
+
+    In an eqy file these are the source files of its script sections. In a
+    SymbiYosys file they are the sources of its [files] section, where a folder
+    stands for every file in it.
+    """
+    names = []
+    section = None
+    for line in proof.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        if line.startswith("[") and line.endswith("]"):
+            section = line[1:-1].strip()
+            continue
+        if proof.suffix == ".eqy" and section in ("gold", "gate", "script"):
+            names += [word for word in line.split() if word.endswith(SOURCE_SUFFIXES)]
+        elif proof.suffix == ".sby" and section == "files":
+            names.append(line.split()[-1])
+    if not names:
+        raise ProofInputError(f"{proof.name} names no source file")
+    return names
+
+
+def tool_version():
+    """Version line of Yosys, which every proof runs on."""
+    if "yosys" not in TOOL_VERSION:
+        try:
+            result = subprocess.run(["yosys", "-V"], capture_output=True, text=True)
+        except OSError:
+            raise ProofInputError("yosys not found")
+        if result.returncode != 0 or not result.stdout.strip():
+            raise ProofInputError("yosys -V gave no version")
+        TOOL_VERSION["yosys"] = result.stdout.strip()
+    return TOOL_VERSION["yosys"]
+
+
+def proof_inputs(row, proof):
+    """Digest of every input of a row's proof, by input name.
+
+    The inputs are the proof file, every repository file that it reads, the
+    table row (the mutated file is the repository file with the row applied)
+    and the Yosys version.
+    """
+    files = {proof.relative_to(ROOT)}
+    for name in proof_sources(proof):
+        path = repository_path(row["id"], name)
+        if (ROOT / path).is_dir():
+            files.update(item.relative_to(ROOT) for item in (ROOT / path).rglob("*") if item.is_file())
+        elif (ROOT / path).is_file():
+            files.add(path)
+        else:
+            raise ProofInputError(f"{path}, named by {proof.name}, is not in the repository")
+    inputs = {}
+    for path in sorted(files):
+        data = (ROOT / path).read_bytes()
+        # An included file would be read without being named
+        if path.suffix in SOURCE_SUFFIXES and b"`include" in data:
+            raise ProofInputError(f"{path} includes another file, which the record does not follow")
+        inputs[str(path)] = sha256(data)
+    inputs["row"] = sha256(row["text"].encode())
+    inputs["yosys"] = sha256(tool_version().encode())
+    return inputs
+
+
+def load_record():
+    """Recorded proof inputs, as row id to input name to digest."""
+    record = {}
+    if not RECORD.exists():
+        return record
+    for number, line in enumerate(RECORD.read_text().splitlines()[1:], start=2):
+        fields = line.split("\t")
+        if len(fields) != 3:
+            raise SystemExit(f"error: {RECORD.relative_to(ROOT)}:{number}: expected three columns")
+        record.setdefault(fields[0], {})[fields[1]] = fields[2]
+    return record
+
+
+def save_record(record, rows):
+    """Write the record in table order, for the rows that still have a proof."""
+    lines = ["id\tinput\tsha256"]
+    for row in rows:
+        if row["id"] in record and proof_file(row) is not None:
+            lines += [f"{row['id']}\t{name}\t{digest}" for name, digest in record[row["id"]].items()]
+    RECORD.write_text("\n".join(lines) + "\n")
+
+
+def changed_inputs(recorded, current):
+    names = sorted(set(recorded) | set(current))
+    return [name for name in names if recorded.get(name) != current.get(name)]
+
+
+# =============================================================================
+# Proofs
+# =============================================================================
+
 def run_proof(copy, cmd, timeout):
     """Exit code of a proof tool run in the copy, or None on a time-out."""
     with open(copy / "mutant.log", "w") as log:
@@ -143,20 +293,20 @@ def run_proof(copy, cmd, timeout):
             return None
 
 
-def prove_mutant(row, copy, proof, timeout):
+def prove_mutant(copy, proof, timeout):
     # The proof reads the gold design from the repository and the gate from the copy
-    code = run_proof(copy, ["eqy", "-f", "-d", "eqy", str(proof)], timeout)
+    code = run_proof(copy, ["eqy", "-f", "-j", "2", "-d", "eqy", str(proof)], timeout)
     if code is None:
-        return row, "timeout", "eqy timed out"
+        return "timeout", "eqy timed out"
     output = (copy / "mutant.log").read_text(errors="replace")
     if re.search(r"DONE \(PASS, rc=0\)", output) and code == 0:
-        return row, "equivalent", "eqy proof"
+        return "equivalent", "eqy proof"
     if re.search(r"DONE \((FAIL|UNKNOWN)", output):
-        return row, "survived", "eqy found no proof"
-    return row, "error", "eqy gave no verdict"
+        return "survived", "eqy found no proof"
+    return "error", "eqy gave no verdict"
 
 
-def check_miter(row, copy, proof, timeout):
+def check_miter(copy, proof, timeout):
     """Run every task of a SymbiYosys miter of the repository's design and the copy's.
 
     Each task leaves its own work directory with a status file, and every task
@@ -165,32 +315,51 @@ def check_miter(row, copy, proof, timeout):
     try:
         listed = subprocess.run(["sby", "--dumptasks", str(proof)], capture_output=True, text=True)
     except OSError:
-        return row, "error", "sby did not run"
+        return "error", "sby did not run"
     tasks = listed.stdout.split()
     if listed.returncode != 0 or not tasks:
-        return row, "error", "sby listed no tasks"
+        return "error", "sby listed no tasks"
     code = run_proof(copy, ["sby", "-f", "-j", "2", "--prefix", "sby/miter", str(proof)], timeout)
     if code is None:
-        return row, "timeout", "sby timed out"
+        return "timeout", "sby timed out"
     status = {}
     for task in tasks:
         path = copy / "sby" / f"miter_{task}" / "status"
         status[task] = path.read_text().split()[0] if path.exists() and path.read_text().strip() else "MISSING"
     if all(value == "PASS" for value in status.values()) and code == 0:
-        return row, "equivalent", f"sby miter, {len(tasks)} tasks"
+        return "equivalent", f"sby miter, {len(tasks)} tasks"
     failed = [task for task, value in status.items() if value == "FAIL"]
     if failed:
-        return row, "survived", "sby miter failed in " + ", ".join(failed)
-    return row, "error", "sby gave no verdict: " + ", ".join(f"{t} {v}" for t, v in status.items())
+        return "survived", "sby miter failed in " + ", ".join(failed)
+    return "error", "sby gave no verdict: " + ", ".join(f"{t} {v}" for t, v in status.items())
 
 
-def run_mutant(row, timeout):
+# =============================================================================
+# Rows
+# =============================================================================
+
+def test_env(timeout):
+    """Environment of a row's test run: one run at a time, and a shared compiler cache.
+
+    The cache base is the repository, so that copies in different folders
+    share their hits.
+    """
+    env = dict(os.environ, JOBS="1", TEST_TIMEOUT=str(timeout))
+    if shutil.which("ccache"):
+        env.update(OBJCACHE="ccache", CCACHE_DIR=str(CCACHE_DIR), CCACHE_BASEDIR=str(ROOT),
+                   CCACHE_NOHASHDIR="true", CCACHE_MAXSIZE="4G",
+                   CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
+    return env
+
+
+def run_mutant(row, timeout, plan):
     start = time.monotonic()
-    row, verdict, note = try_mutant(row, timeout)
-    return dict(row, seconds=f"{time.monotonic() - start:.0f} s"), verdict, note
+    verdict, note = try_mutant(row, timeout, plan)
+    return verdict, note, time.monotonic() - start
 
 
-def try_mutant(row, timeout):
+def make_copy(row):
+    """A fresh copy of the repository with the row applied, and the line it changed."""
     copy = WORK / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -201,46 +370,116 @@ def try_mutant(row, timeout):
             shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("build"))
         else:
             shutil.copy2(source, copy / item)
-
     target = copy / row["file"]
-    source = target.read_text() if target.exists() else ""
-    mutated, line = apply_row(source, row)
-    if mutated is None:
-        return row, "line-gone", line
-    target.write_text(mutated)
-    row = dict(row, found=str(line))
+    mutated, line = apply_row(target.read_text() if target.exists() else "", row)
+    if mutated is not None:
+        target.write_text(mutated)
+    return copy, mutated is not None, line
 
-    proof = PROOFS / f"{row['id']}.eqy"
-    if proof.exists():
-        return prove_mutant(row, copy, proof, timeout)
-    proof = MITERS / f"{row['id']}.sby"
-    if proof.exists():
-        return check_miter(row, copy, proof, timeout)
 
-    env = dict(os.environ, JOBS="1", TEST_TIMEOUT=str(timeout))
-    result = subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "--test", row["test"]],
-                            cwd=copy, env=env, capture_output=True, text=True)
+def try_mutant(row, timeout, plan):
+    """Verdict and note of one row.
+
+    plan holds what main() found out for a proof row: the inputs it has now,
+    and whether the record already covers them.
+    """
+    if plan.get("cached"):
+        return "equivalent", "proved earlier, inputs unchanged"
+    copy, applied, line = make_copy(row)
+    if not applied:
+        return "line-gone", line
+    row["found"] = str(line)
+
+    proof = proof_file(row)
+    if proof is not None:
+        if plan.get("error"):
+            return "error", plan["error"]
+        if proof.suffix == ".eqy":
+            verdict, note = prove_mutant(copy, proof, timeout)
+        else:
+            verdict, note = check_miter(copy, proof, timeout)
+        if plan.get("changed"):
+            note += ", proved again after a change of " + ", ".join(plan["changed"])
+        return verdict, note
+
+    cmd = [sys.executable, str(copy / "dv" / "run_tests.py"), "--test", row["test"],
+           "--stop-on-fail", f"--cxx-opt={CXX_OPT_TEST.get(row['test'], CXX_OPT)}"]
+    if plan.get("args"):
+        cmd.append(f"--plusargs={plan['args']}")
+    result = subprocess.run(cmd, cwd=copy, env=test_env(timeout), capture_output=True, text=True)
     output = result.stdout + result.stderr
     (copy / "mutant.log").write_text(output)
     if re.search(r"^BUILD .*: (build failed|build timed out)", output, re.M):
-        return row, "build-error", "no kill"
+        return "build-error", "no kill"
     if re.search(r"^FAIL .*timed out", output, re.M):
-        return row, "timeout", "no kill"
-    if re.search(r"^FAIL ", output, re.M):
-        return row, "killed", ""
-    if re.search(r"^PASS ", output, re.M) and result.returncode == 0:
-        return row, "survived", ""
-    return row, "error", "the test runner gave no verdict"
+        return "timeout", "no kill"
+    failed = re.findall(r"^FAIL +(.*?) \(", output, re.M)
+    if failed:
+        runs = len(re.findall(r"^(PASS|FAIL|SKIP) ", output, re.M))
+        note = f"{failed[0]}, {len(failed)} of {runs} runs failed"
+        return "killed", note + (f", run with {plan['args']}" if plan.get("args") else "")
+    if re.search(r"^PASS ", output, re.M) and not re.search(r"^SKIP ", output, re.M) \
+            and result.returncode == 0:
+        return "survived", ""
+    return "error", "the test runner gave no verdict"
+
+
+# =============================================================================
+# Scheduling
+# =============================================================================
+
+def schedule(rows, plans):
+    """Rows in start order, and the rows that wait for another row of their build.
+
+    The first row of each test builds it alone, and the others of that test
+    start when it is done, so that they find its objects in the compiler
+    cache. Top-level rows, whose builds are the longest, and proofs that must
+    run go first.
+    """
+    def rank(row):
+        if plans[row["id"]].get("cached"):
+            return 3
+        if proof_file(row) is not None:
+            return 1
+        return 0 if not is_unit_test(row["test"]) else 2
+
+    ordered = sorted(rows, key=rank)
+    first, waiting = [], {}
+    builds = {}
+    for row in ordered:
+        if rank(row) in (1, 3):
+            first.append(row)
+            continue
+        build = row["test"] if is_unit_test(row["test"]) else "top"
+        if build in builds:
+            waiting.setdefault(builds[build], []).append(row)
+        else:
+            builds[build] = row["id"]
+            first.append(row)
+    return first, waiting
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def default_jobs():
+    """Rows at a time: unit builds compile on two cores, so 3 rows for every 4 cores."""
+    return max(2, (os.cpu_count() or 2) * 3 // 4)
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", action="append", help="run this unit's rows")
     parser.add_argument("--id", action="append", help="run this row")
-    parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "4")))
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "0")) or default_jobs())
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--locate", action="store_true",
                         help="only find each row's line in the repository, running nothing")
+    parser.add_argument("--record-proofs", action="store_true",
+                        help="run only the selected rows that have a proof, prove each of them again, "
+                             "and record the inputs of every proof that passes in "
+                             "dv/mutants/proved.tsv")
     opts = parser.parse_args()
 
     if opts.locate:
@@ -256,33 +495,90 @@ def main():
 
     units = opts.unit or read_list(ROOT / "dv" / "mutants" / "ci_units.txt")
     waived = {line.split()[0] for line in read_list(ROOT / "dv" / "mutants" / "waivers.txt")}
+    all_rows = load_rows()
     if opts.id:
-        rows = [row for row in load_rows() if row["id"] in opts.id]
+        rows = [row for row in all_rows if row["id"] in opts.id]
     else:
-        rows = [row for row in load_rows() if row["unit"] in units]
+        rows = [row for row in all_rows if row["unit"] in units]
+    if opts.record_proofs:
+        rows = [row for row in rows if proof_file(row) is not None]
     if not rows:
-        print("error: no mutant rows for the selected units")
+        print("error: no mutant rows selected")
         return 1
+    if not shutil.which("ccache"):
+        print("note: ccache not found, so every row compiles its build in full")
+
+    # Rows that shorten their top-level test
+    plans = {row["id"]: {} for row in rows}
+    for line in read_list(ROW_ARGS):
+        row_id, _, args = line.partition(" ")
+        if row_id in plans:
+            plans[row_id]["args"] = args.strip()
+
+    # A proof row whose inputs all match the record is not proved again
+    record = load_record()
+    for row in rows:
+        proof = proof_file(row)
+        if proof is None:
+            continue
+        plan = plans[row["id"]]
+        try:
+            plan["inputs"] = proof_inputs(row, proof)
+        except ProofInputError as error:
+            plan["error"] = str(error)
+            continue
+        path = ROOT / row["file"]
+        located, _ = apply_row(path.read_text() if path.exists() else "", row)
+        if opts.record_proofs or located is None:
+            continue
+        if record.get(row["id"]) == plan["inputs"]:
+            plan["cached"] = True
+        elif row["id"] in record:
+            plan["changed"] = changed_inputs(record[row["id"]], plan["inputs"])
 
     # Rows run in parallel, each with its own copy, and report as they finish
     started = time.monotonic()
     failed = 0
     results = []
+    ready, waiting = schedule(rows, plans)
     with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futures = [pool.submit(run_mutant, row, opts.timeout) for row in rows]
-        for future in as_completed(futures):
-            row, verdict, note = future.result()
-            results.append((row, verdict, note))
-            ok = verdict in ("killed", "equivalent") or (verdict == "survived" and row["id"] in waived)
-            failed += 0 if ok else 1
-            print(f"{row['id']}  {row['unit']:10} {verdict:11} {row['test']:12} "
-                  f"{row['file']}:{row.get('found', row['line'])}  {row['op']}  {row['seconds']}  {note}",
-                  flush=True)
-    killed = sum(1 for _, verdict, _ in results if verdict == "killed")
-    equivalent = sum(1 for _, verdict, _ in results if verdict == "equivalent")
-    print(f"{killed} of {len(results)} mutants killed, {equivalent} proved equivalent")
-    print(f"{len(results) - failed} passed, {failed} failed, "
-          f"{(time.monotonic() - started) / 60:.1f} minutes with {opts.jobs} rows at a time")
+        running = {}
+        while ready or running:
+            while ready and len(running) < opts.jobs:
+                row = ready.pop(0)
+                running[pool.submit(run_mutant, row, opts.timeout, plans[row["id"]])] = row
+            done, _ = wait(running, return_when=FIRST_COMPLETED)
+            for future in done:
+                row = running.pop(future)
+                ready[0:0] = waiting.pop(row["id"], [])
+                verdict, note, seconds = future.result()
+                results.append((row, verdict))
+                ok = verdict in ("killed", "equivalent") or (verdict == "survived" and row["id"] in waived)
+                failed += 0 if ok else 1
+                print(f"{row['id']:5} {row['unit']:10} {verdict:11} {row['test']:12} "
+                      f"{row['file']}:{row.get('found', row['line'])}  {row['op']}  {seconds:.0f} s  {note}",
+                      flush=True)
+
+    if opts.record_proofs:
+        for row, verdict in results:
+            record.pop(row["id"], None)
+            if verdict == "equivalent" and "inputs" in plans[row["id"]]:
+                record[row["id"]] = plans[row["id"]]["inputs"]
+        save_record(record, all_rows)
+        print(f"recorded the inputs of {sum(1 for _, v in results if v == 'equivalent')} proofs "
+              f"in {RECORD.relative_to(ROOT)}")
+
+    killed = sum(1 for _, verdict in results if verdict == "killed")
+    equivalent = sum(1 for _, verdict in results if verdict == "equivalent")
+    cached = sum(1 for row, verdict in results if verdict == "equivalent" and plans[row["id"]].get("cached"))
+    stale = [row["id"] for row, verdict in results if plans[row["id"]].get("changed") and verdict == "equivalent"]
+    print(f"{killed} of {len(results)} mutants killed, {equivalent} proved equivalent "
+          f"({cached} of them proved earlier with the same inputs)")
+    if stale:
+        print(f"note: proved again because their inputs changed, record not updated: {' '.join(stale)} "
+              f"(dv/mutants/run.py --record-proofs updates it)")
+    print(f"{len(results) - failed} passed, {failed} failed")
+    print(f"{(time.monotonic() - started) / 60:.1f} minutes with {opts.jobs} rows at a time")
     return 1 if failed else 0
 
 
