@@ -34,10 +34,11 @@ ROW_ARGS = ROOT / "dv" / "mutants" / "row_args.txt"
 CCACHE_DIR = ROOT / "build" / "ccache"
 
 # Mutant builds compile the generated C++ without optimization, which saves
-# more build time than the slower runs cost, top-level rows included. The tree
-# testbench runs five times slower so, and is compiled at -O1.
+# more build time than the slower runs cost, top-level rows included. The
+# testbenches for which a build and one whole seed take less CPU time at -O1
+# are compiled at -O1.
 CXX_OPT = "-O0"
-CXX_OPT_TEST = {"tree": "-O1"}
+CXX_OPT_TEST = {"tree": "-O1", "final": "-O1", "sort": "-O1", "readout": "-O1"}
 
 sys.path.insert(0, str(ROOT / "dv"))
 from run_tests import read_list  # noqa: E402
@@ -528,11 +529,12 @@ def main():
             plan["error"] = str(error)
             continue
         path = ROOT / row["file"]
-        located, _ = apply_row(path.read_text() if path.exists() else "", row)
+        located, line = apply_row(path.read_text() if path.exists() else "", row)
         if opts.record_proofs or located is None:
             continue
         if record.get(row["id"]) == plan["inputs"]:
             plan["cached"] = True
+            row["found"] = str(line)
         elif row["id"] in record:
             plan["changed"] = changed_inputs(record[row["id"]], plan["inputs"])
 
