@@ -33,12 +33,13 @@ RECORD = ROOT / "dv" / "mutants" / "proved.tsv"
 ROW_ARGS = ROOT / "dv" / "mutants" / "row_args.txt"
 CCACHE_DIR = ROOT / "build" / "ccache"
 
-# Mutant builds compile the generated C++ without optimization, which saves
-# more build time than the slower runs cost, top-level rows included. The
-# testbenches for which a build and one whole seed take less CPU time at -O1
-# are compiled at -O1.
+# Mutant builds compile the generated C++ without optimization. A killed row
+# fails within seconds of its first seed, so the build is most of its time,
+# and even the top-level rows, whose tests take four times longer so, spend
+# less in all. M22 is waived and runs every seed of the tree testbench, which
+# is five times slower at -O0, so it is built at -O1.
 CXX_OPT = "-O0"
-CXX_OPT_TEST = {"tree": "-O1", "final": "-O1", "sort": "-O1", "readout": "-O1"}
+CXX_OPT_ROW = {"M22": "-O1"}
 
 sys.path.insert(0, str(ROOT / "dv"))
 from run_tests import read_list  # noqa: E402
@@ -404,7 +405,7 @@ def try_mutant(row, timeout, plan):
         return verdict, note
 
     cmd = [sys.executable, str(copy / "dv" / "run_tests.py"), "--test", row["test"],
-           "--stop-on-fail", f"--cxx-opt={CXX_OPT_TEST.get(row['test'], CXX_OPT)}"]
+           "--stop-on-fail", f"--cxx-opt={CXX_OPT_ROW.get(row['id'], CXX_OPT)}"]
     if plan.get("args"):
         cmd.append(f"--plusargs={plan['args']}")
     result = subprocess.run(cmd, cwd=copy, env=test_env(timeout), capture_output=True, text=True)

@@ -83,7 +83,7 @@ The per-commit check is `make ci`, which runs `make lint`, `make coverage`,
 | `make test` | Unit testbenches and top-level harness tests on fixed seeds, from random initial state, with assertions on. The top-level harness and the tree unit test run the RAM wrappers on the ASAP7 macro models |
 | `make coverage` | The tests of `make test` with Verilator line, toggle and cover-point coverage, merged, with each RTL file's figures. It fails on a test failure, on a cover point with no hit and on a file under 90% of its lines whose unreached lines are not listed with a reason (`dv/coverage/exclusions.txt`) |
 | `make elab` | Yosys `read_slang` of both builds, failing on any latch, combinational loop, undriven or multiply driven net, and on any path through logic from an event or lane input to an output port |
-| `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt`, each found by its text and applied to a copy |
+| `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt`, each found by its text and applied to a copy. A row closed by a proof is proved again only when an input of the proof has changed since it was recorded in `dv/mutants/proved.tsv` |
 | `make formal` | SymbiYosys proofs of the swap, the APB refusals, the readout FIFO, the menu pending queue, the trigger rule counts, the latency line and the lane frame stores (`dv/formal`, test plan section 4) |
 | `make test-full` | The 200,000-event physics run (outside CI) |
 | `make mass` | The mass-squared codes of the pairwise unit against NumPy float64 over more than a million pairs (outside CI) |
@@ -93,7 +93,7 @@ The per-commit check is `make ci`, which runs `make lint`, `make coverage`,
 | `make gls` | The synthesized netlists of single units under their own testbenches in Verilator, and from x through reset in Icarus (outside CI, over an hour) |
 
 `make test T=<name>` runs one test and `make lint-units` lints each module alone.
-`.ci/run` installs the Python packages into `build/venv`, checks the tools
+`.ci/run` installs ccache, installs the Python packages into `build/venv`, checks the tools
 (Verilator 5.052, slang, Yosys 0.69, eqy, SymbiYosys, Verible, Python 3.11) and
 runs `make ci`. Everything generated goes under `build/`.
 
@@ -167,7 +167,7 @@ The figures below were measured by the make target named with each.
 | Line and branch coverage | at least 90% of the RTL's lines and branches, every exclusion with a reason | 924 of 958 points (96.5%), every RTL file at 100% of its reachable points, 34 points excluded (constant functions evaluated only at elaboration, and the mass segment guard that the index cannot reach); toggle 166,534 of 168,376 bits (98.9%) | `make coverage` |
 | Cover points | every point of the test plan hit | 117 of 117 hit | `make coverage` |
 | Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 11 tasks of `make formal` pass in 8 minutes on the shared machine: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue, rule counts (4 rules, W up to 256, 129 s), latency line (LATENCY_MAX 255, LATENCY 57 to 255, 245 s) and lane frame stores (full size, a start word never finds more than three of the four slots taken) proved unbounded | `make formal` |
-| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 99 rows: 87 killed, 10 proved equivalent (8 with eqy, 2 with bounded SymbiYosys miters), 2 waived. The RAM rows were run again alone after their changes and rows M91 to M101 alone after they were drawn (11 of 11 killed), the other rows are from the last full run | `make mutants` |
+| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 99 rows: 87 killed, 10 proved equivalent (8 with eqy, 2 with bounded SymbiYosys miters, all taken from the proof record), 2 waived, in 8 min 49 s and 41.3 CPU-minutes from an empty compiler cache with six rows at a time on a shared machine | `make mutants` |
 | Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | +111.4 ps, from `i_evt_marker` through the swap arm refusal to `o_apb_pslverr`, a path that the registered refusal has since removed; next +434.4 ps from `i_rst_n` to `o_apb_prdata`; register to register +488.7 ps (`gv_sort` to the pT product of `gv_pair_mass`) | `make synth` |
 | Fast-corner hold slack, 32-lane build, before placement | not negative | -2.3 ps, TNS -2,112.8 ps on 928 endpoints, the data pins of the spy input RAM macros; +2.6 ps at the slow corner | `make synth` |
 | Cells, area and macros, 32-lane build | | 2,291,020 cells, 402,972 um2, 350 macros; 3 h 04 min and 6.2 GB peak for synthesis on a shared machine | `make synth` |
@@ -257,14 +257,14 @@ The builds have these cells per unit, each with the units below it, as
   counters of `gv_csr` without a register, and STATUS bit 5 takes the open
   pulse of `gv_link_align` in the same clock. Neither path is timed, because
   `make synth` has not been run since they were changed.
-- The equivalence proofs of the register-block mutant rows M12, M14 and M15
-  are slow. Their proof files name `gv_rate` and `gv_spy` as black boxes, but
-  the selection matches no module once `read_slang` has flattened the
-  hierarchy, so the spy and its RAM arrays stay in the proof and give 5,344
-  partitions each. Each passes, in 703 to 720 s with four rows at a time on a
-  loaded machine (`make mutants`), and `make mutants` allows 3,000 s per row.
-  Reading the units as black boxes would shorten them, but that has not been
-  made to work.
+- `make mutants` does not run the ten mutant proofs again while their inputs
+  are unchanged. It compares the digests of each proof's files, table row and
+  Yosys version with `dv/mutants/proved.tsv` and proves a row again only on a
+  difference. A change to a file that the proofs read, such as `gv_pkg.sv`,
+  therefore costs a run of the proofs that read it. All ten took 31.5
+  CPU-minutes and 31 minutes with three rows at a time on a loaded machine,
+  29 of them for the pairwise row M31 with its 534 partitions
+  (`dv/mutants/run.py --record-proofs`).
 - `gv_menu` and `gv_model_bank` are split into parts for layout. The split is
   shown equal to the units before it by the unit and top-level tests and, for
   `gv_menu`, by its equal flop count (751), not by an equivalence proof: an eqy

@@ -1,17 +1,25 @@
 # Mutants
 
+## 1. Table
+
 The rows of `mutants.tsv` are deliberate test bugs: one-line RTL faults used to
 check that the tests catch them. None of them is ever applied to the product.
 `draw.py` draws the lines with `shuf` from a fixed random source and picks each
-fault from its fixed operator list; rows are only appended, and a row leaves the
-table only when it does not build or its line is gone. `run.py` applies each row
-to a copy of the repository under `build/mutants/` and runs the named test; a
-build error or a wall-clock time-out is not a kill. A row with a proof file in
-`eqy/` is checked by that equivalence proof instead of its test, and a row with
-a file in `sby/` by that SymbiYosys miter. `waivers.txt` lists the at most two
-survivors accepted with a reason. `make
-mutants` runs the rows of the units listed in `ci_units.txt`, up to `JOBS` rows
-at a time (4 if unset).
+fault from its fixed operator list. Rows are only appended, and a row leaves the
+table only when it does not build or its line is gone. `waivers.txt` lists the
+at most two survivors accepted with a reason.
+
+The table has these columns.
+
+| Column | Content |
+|---|---|
+| `id` | Row name, M01 upward |
+| `unit` | Unit whose share of the rows it is, as listed in `ci_units.txt` |
+| `file`, `line` | RTL file and the line the row was drawn from |
+| `op` | Operator from the fixed list |
+| `kind` | Control or data logic |
+| `test` | Test that is to catch the fault |
+| `old`, `new` | Text of the line before and after the fault |
 
 A row is found by its old text, not by its line number, so the RTL can be
 reformatted without touching the table. The text is compared with all
@@ -19,12 +27,7 @@ whitespace removed, must start a line and may run over several lines. When it
 occurs more than once, the occurrence nearest the table's line number is taken,
 and a tie fails the row as line gone, as does text that is not found. Only the
 characters that differ between the old and the new text are replaced.
-`run.py --locate` finds every row's line without running anything, and `--id`
-and `--unit` select rows.
-
-The table columns are the row id, the unit, the file and line, the operator,
-whether the line is control or data logic, the test that is to catch the fault,
-the old text and the new text.
+`run.py --locate` finds every row's line without running anything.
 
 Row M72 has left the table because it does not build. It inverted the width
 check of the delay line (`WIDTH == 0`), so every instance stopped elaboration
@@ -32,9 +35,7 @@ with its fatal error. The delay line has no other line that an operator applies
 to outside its reset branch, so it keeps the one row M73.
 
 Rows M51 to M82 were drawn with seed 5, one draw per file, so that every RTL
-file holds at least two rows where it has enough lines. The top-level rows
-(M51, M52 and M69 to M71) each build the whole top-level harness, which is by
-far the longest part of a row.
+file holds at least two rows where it has enough lines.
 
 Rows M81 and M82 were drawn in the model of the 64x25 macro. The four
 single-port macro models have since become shells around one parameterized
@@ -49,6 +50,83 @@ the model bank were split into parts, for the files that then held fewer than
 two rows. `gv_menu` holds only instances and wiring, so no operator applies to
 any of its lines and it has no row. `gv_menu_score_cut` and `gv_menu_trig` have
 two such lines each and `gv_pair` one, and every one of them now carries a row.
+
+## 2. Running the rows
+
+`make mutants` runs `run.py` on the rows of the units listed in
+`ci_units.txt`. Each row is applied to its own copy of the repository under
+`build/mutants/<id>/` and run against its test with
+`run_tests.py --test <test> --stop-on-fail`. A row with a proof file in `eqy/`
+or `sby/` is checked by that proof instead (section 4). `--id` and `--unit`
+select rows.
+
+A row is killed when its test fails in simulation: a mismatch, an assertion or
+the testbench's cycle watchdog. A kill on any seed is a kill, so the seeds of a
+unit testbench run one after the other and the first failing seed ends the row.
+A survivor must pass every seed. A build error, a wall-clock time-out or a
+runner that gives no verdict is not a kill and fails the target, as does a
+survivor that `waivers.txt` does not name.
+
+The builds of the rows differ from those of `make test` in two ways, to keep
+`make mutants` within the CPU budget of CI.
+
+- The generated C++ is compiled at `-O0`, which takes about a fifth of the CPU
+  time of the `-O2` harness build and half of the default `-Os` unit build.
+  In the last `make mutants` every killed unit row failed within 16 s of its
+  first seed, so the build is most of a row's time. The top-level tests run
+  about four times slower at `-O0`, which still costs less than the build
+  saves. The waived row M22 runs every seed of the tree testbench, five times
+  slower at `-O0`, and is built at `-O1`.
+- Every compile goes through ccache, with its cache in `build/ccache` and the
+  repository as its base folder, so that the copies share their hits. `.ci/run`
+  installs ccache. Without it on the path the rows still run, with a note that
+  every build compiles in full.
+
+The first row of each unit testbench, and of the top-level harness, is built
+alone, and the other rows that use the same build start once it is done. Even
+a cold cache then serves them the runtime library, the harness, the reference
+model and every generated file that the fault leaves unchanged. Top-level rows start first, because theirs are the
+longest builds. Rows run `JOBS` at a time, by default three for every four
+cores (six on eight cores). Unit builds compile on two cores and the
+top-level harness on four, and no build of a row takes more than 0.6 GB.
+
+## 3. Top-level rows
+
+Five rows are caught by a top-level test, and each builds the whole 32-lane
+harness of the default build. The table gives what each runs.
+
+| Row | Unit | Test | Run |
+|---|---|---|---|
+| M51 | `unpack` | `powerup` | As listed, 100 events |
+| M52 | `unpack` | `powerup` | As listed, 100 events |
+| M69 | `top` | `powerup` | As listed, 100 events |
+| M70 | `top` | `physics` | 200 events instead of 10,000 (`row_args.txt`) |
+| M71 | `top` | `powerup` | As listed, 100 events |
+
+`row_args.txt` gives the arguments that a row puts ahead of those of its test,
+where the harness takes the first of each name. M70 counts every decision as an
+accept, which the accept counter read at the end of every `physics` run shows,
+so 200 events kill it as 10,000 do. Most of a `powerup` run is the loading and
+read-back of the tables, so it has no shorter form.
+
+The 8-lane build (`TREE_LANES=8`) is not used. Its harness build saves about a
+fifth of the CPU time, and `powerup` fails on it without any fault, because the
+table read-back expects no error on words of lanes 8 and above.
+
+## 4. Proofs
+
+A row with a file `eqy/<id>.eqy` is closed by that equivalence proof, and a row
+with a file `sby/<id>.sby` by that SymbiYosys miter. The proofs read the gold
+design from the repository and the gate from the row's copy.
+
+The proofs of M12, M14 and M15 leave out the rate and spy units of `gv_csr`.
+Once the reset cycle has set their registers, the instances are cut out with
+`expose -evert`, so their inputs become outputs of `gv_csr` that must be proved
+equal and their outputs become inputs shared by gold and gate. `read_slang`
+flattens the design unless `--best-effort-hierarchy` is given, and it names
+each kept module after its instance (`gv_spy$gv_csr.g_spy.u_spy`), so the
+instances are selected by type pattern. Left in, the spy and its RAM arrays
+gave 5,344 partitions and about 700 s per row.
 
 The RAM wrapper rows M77 and M79 change a generate condition. At every shape
 where the mutated condition differs from the original, the mutant does not
@@ -66,3 +144,52 @@ checks are bounded (10 clocks, and 6 for the two spy shapes of M77), because
 an unbounded proof would need the RAM contents of both sides as an invariant.
 Row M78 is killed by the second check of the `ram_asap7` test, whose
 single-port array takes two columns of 256x32 macros.
+
+### 4.1 Proof record
+
+A proof is run again only when one of its inputs has changed since it last
+passed. `proved.tsv` holds, for every proof row, the SHA-256 digest of each
+input, one input a line. The inputs are listed below.
+
+| Input | Digest of |
+|---|---|
+| The proof file | Its text |
+| Each source file that the proof reads | Its text in the repository. Files named in the copy are the repository's, and a folder of a miter stands for every file in it |
+| `row` | The row's line of `mutants.tsv`, which with the repository file fixes the mutated file |
+| `yosys` | The output of `yosys -V` |
+
+A row whose digests all match the record is reported as `equivalent` with the
+note "proved earlier, inputs unchanged", and nothing is run for it. A row with
+any input changed, added or missing is proved again, and its note names the
+changed inputs. The run then ends with a note that the record is out of date.
+A proof that reads a file with an `` `include`` fails as an error, because the
+record would not follow the included file.
+
+`run.py --record-proofs` proves every selected proof row again and writes the
+inputs of each that passes into `proved.tsv`, removing the entry of any that
+does not. It is the only writer of the record. After a change to a file that a
+proof reads, it is run and `proved.tsv` is committed with the change. Rows
+checked by a test are never cached and run in every `make mutants`.
+
+## 5. Results
+
+The last `make mutants` started from an empty compiler cache and ran six rows
+at a time on an eight-core machine that other jobs kept at a load of about 20.
+Its figures are given below, as measured with `/usr/bin/time -v make mutants`
+and a sample of the memory of all its processes every 5 s.
+
+| Figure | Value |
+|---|---|
+| Rows | 99 |
+| Killed | 87 |
+| Proved equivalent | 10, all taken from the proof record |
+| Waived survivors | 2 (M22, M68) |
+| Wall time | 8 min 49 s |
+| CPU time, user and system | 41.3 min |
+| Longest row | 175 s (M51) |
+| Largest process | 0.49 GB |
+| All processes at once | 5.2 GB at most |
+
+The proof record was written by `run.py --record-proofs`, which proved the ten
+rows in 31 min and 31.5 CPU-minutes with three rows at a time on the same
+machine. M31 took 1,728 s of that, and the others 63 to 276 s each.
