@@ -34,10 +34,10 @@ ROW_ARGS = ROOT / "dv" / "mutants" / "row_args.txt"
 CCACHE_DIR = ROOT / "build" / "ccache"
 
 # Mutant builds compile the generated C++ without optimization. A killed row
-# fails within seconds of its first seed, so the build is most of its time,
-# and even the top-level rows, whose tests take four times longer so, spend
-# less in all. M22 is waived and runs every seed of the tree testbench, which
-# is five times slower at -O0, so it is built at -O1.
+# fails within seconds of its first seed, so its build is most of its time, and
+# even the top-level rows, whose tests run four times slower at -O0, spend less
+# in all. M22 is waived and so runs every seed of the tree testbench, five
+# times slower at -O0, and is built at -O1.
 CXX_OPT = "-O0"
 CXX_OPT_ROW = {"M22": "-O1"}
 
@@ -382,8 +382,9 @@ def make_copy(row):
 def try_mutant(row, timeout, plan):
     """Verdict and note of one row.
 
-    plan holds what main() found out for a proof row: the inputs it has now,
-    and whether the record already covers them.
+    plan holds what main() found out for the row: the arguments it adds to its
+    test and, for a proof row, the inputs it has now and whether the record
+    already covers them.
     """
     if plan.get("cached"):
         return "equivalent", "proved earlier, inputs unchanged"
