@@ -98,6 +98,9 @@ struct TrafficConfig {
   double  p_tag_jump     = 0.0;   // marker tag out of sequence
   double  p_close_marker = 0.0;   // extra marker less than 8 clocks after an event
   int     max_fault_lanes = 2;
+  // A late frame takes the place of the frames it overlaps, so the lane is
+  // back on time after it even at full occupancy
+  bool    late_replaces  = false;
 };
 
 struct FaultStats {
@@ -204,6 +207,11 @@ class Traffic {
     for (int k = 0; k < faulty_lanes; ++k) fault_lane[random_.range(0, gv::kLanes - 1)] = true;
 
     for (int l = 0; l < gv::kLanes; ++l) {
+      if (replaced_[l] > 0) {
+        --replaced_[l];
+        ++faults_.missing;
+        continue;
+      }
       uint64_t words[gv::kFrameWords];
       for (int w = 0; w < gv::kObjWords; ++w) {
         const int slot = gv::kObjWords * l + w;
@@ -243,7 +251,11 @@ class Traffic {
           ++faults_.tag;
           break;
         case 2: lane_field = (lane + random_.range(1, 7)) & 7; ++faults_.lane_field; break;
-        case 3: first = int64_t(marker_edge) + gv::kSkewMax + random_.range(1, 10); ++faults_.late; break;
+        case 3:
+          first = int64_t(marker_edge) + gv::kSkewMax + random_.range(1, 10);
+          if (config_.late_replaces) replaced_[lane] = int(first - int64_t(marker_edge) - skew_[lane] + 7) / 8;
+          ++faults_.late;
+          break;
         case 4: first = int64_t(marker_edge) - random_.range(1, 6); ++faults_.early; break;
         case 5: ++faults_.missing; return;
         case 6: count = random_.range(1, 7); ++faults_.truncate; break;
@@ -287,6 +299,7 @@ class Traffic {
   Random        random_;
   TrafficConfig config_;
   int           skew_[gv::kLanes] = {};
+  int           replaced_[gv::kLanes] = {};
   uint16_t      tag_ = 0;
   uint64_t      next_marker_ = 0;
   int           remaining_ = 0;
