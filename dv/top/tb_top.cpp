@@ -23,6 +23,7 @@
 #include "model/gv_model.h"
 #include "model/model_selftest.h"
 #include "rule_check.h"
+#include "trace.h"
 #include "verilated.h"
 #if VM_COVERAGE
 #include <unistd.h>
@@ -65,6 +66,7 @@ struct Options {
   int         fault_lanes = 2;
   std::string dump;
   std::string objects;
+  std::string trace;
 };
 
 std::string plusarg(int argc, char** argv, const char* name, const std::string& fallback) {
@@ -202,6 +204,7 @@ class Bench {
     top_ = std::make_unique<Vgv_top>(context);
     max_cycles_ = options.max_cycles;
     if (!options.dump.empty()) openDump(config);
+    if (!options.trace.empty()) trace_ = std::make_unique<Trace>(options.trace);
   }
 
   ~Bench() {
@@ -215,6 +218,7 @@ class Bench {
   uint64_t edge() const { return edge_; }
   Stats& stats() { return stats_; }
   const Options& options() const { return options_; }
+  Trace* trace() { return trace_.get(); }
   void setResetLow(bool low) { rst_n_ = !low; }
   void abandonApb() { apb_.abandon(); }
   void setTrafficConfig(const TrafficConfig& config) { traffic_.setConfig(config); }
@@ -290,6 +294,8 @@ class Bench {
     }
     top->i_lane_valid = valid_bits;
     top->i_lane_start = start_bits;
+    if (trace_) trace_->clock(e, rst_n_, marker, tag, valid_bits, start_bits, data, daq_ready,
+                              rst_n_ && model_.readout().daqBusy());
 
     top->i_clk = 0;
     top->eval();
@@ -311,8 +317,12 @@ class Bench {
     if (e > 0) checkPorts(e, dec_valid, dec_accept, dec_tag, pready, pslverr, prdata);
     if (e > 0 && rst_n_ && apb_.phase() == ApbMaster::kAccess) checkApbInputPaths(pready, pslverr, prdata);
     if (e > 0) {
+      const uint64_t taken = daq_.stats().records;
+      const gv::DaqRecord* front = model_.readout().daqFront();
+      const gv::DaqRecord record = front != nullptr ? *front : gv::DaqRecord();
       const std::string problem = rst_n_ ? daq_.edge(e, daq, model_.readout()) : daq_.resetEdge(daq);
       if (!problem.empty()) fail("DAQ port: " + problem);
+      if (trace_ && daq_.stats().records != taken) trace_->record(record);
     }
 
     // Model at this edge
@@ -357,6 +367,7 @@ class Bench {
     if (rst_n_ && apb_.advance(pready, pslverr, prdata, e, &finished)) {
       rule_check_.hostDone(finished);
       checkApb(finished, expected);
+      if (trace_) trace_->transfer(finished, expected, 1 - model_.bankSel());
     }
     if (apb_.waits() > 16) fail("APB transfer stalled for more than 16 wait states");
 
@@ -437,6 +448,7 @@ class Bench {
     if (!valid) failField("decision", &d, "o_dec_valid", 1, 0);
     if (accept != d.accept) failField("decision", &d, "o_dec_accept", d.accept, accept);
     if (tag != d.tag) failField("decision", &d, "o_dec_tag", d.tag, tag);
+    if (trace_) trace_->decision(d.edge, d.accept, d.tag);
     if (dump_ != nullptr) dumpDecision(d, accept);
     const uint64_t latency = e - d.marker_edge;
     stats_.latency_min = std::min(stats_.latency_min, latency);
@@ -675,6 +687,7 @@ class Bench {
   uint64_t                  max_cycles_ = 0;
   bool                      rst_n_ = false;
   FILE*                     dump_ = nullptr;
+  std::unique_ptr<Trace>    trace_;
   std::map<uint32_t, gv::EventResult> dump_inputs_;
 };
 
@@ -705,7 +718,10 @@ void expectRead(Bench& bench, uint32_t addr, uint32_t value) {
 }
 
 void loadTables(Bench& bench, const Ensemble& ensemble) {
+  // Lane blocks past the build's lanes are skipped, as their writes are refused
+  const uint32_t lane_words = uint32_t(bench.model().config().tree_lanes) * gv::kLaneWords;
   for (const auto& word : ensemble.words) {
+    if (word.first >= lane_words && word.first < gv::kBaseScore0) continue;
     ApbOp op;
     op.write = true;
     op.addr = gv::kTableBase + 4 * word.first;
@@ -1091,6 +1107,7 @@ int testRunConstants(Bench& bench) {
 
 #include "tb_rules.h"
 #include "tb_swap.h"
+#include "tb_gls.h"
 #include "tests_readout.h"
 #include "tb_edge.h"
 
@@ -1129,6 +1146,7 @@ int main(int argc, char** argv) {
   o.max_cycles = std::strtoull(plusarg(argc, argv, "maxcycles", "0").c_str(), nullptr, 0);
   o.dump      = plusarg(argc, argv, "dump", "");
   o.objects   = plusarg(argc, argv, "objects", "");
+  o.trace     = plusarg(argc, argv, "trace", "");
 
   std::printf("test %s, seed %" PRIu64 ", events %d, LATENCY %d, build TREE_LANES %d PAIRWISE %d SPY %d "
               "MULTICLASS %d\n",
@@ -1180,6 +1198,9 @@ int main(int argc, char** argv) {
     testRate(bench);
   } else if (o.test == "spy") {
     testSpy(bench);
+  } else if (o.test == "gls") {
+    gvtb::SwapTest swap(bench);
+    gvtb::testGls(swap);
   } else if (gvtb::runSwapTest(bench, argc, argv) || gvtb::runRuleTest(bench, argc, argv) ||
              gvtb::runEdgeTest(bench)) {
   } else {

@@ -1,0 +1,186 @@
+// =============================================================================
+// trace.h : stimulus and expected values for the netlist testbench
+// =============================================================================
+
+#ifndef GV_TB_TRACE_H
+#define GV_TB_TRACE_H
+
+#include <cinttypes>
+#include <cstdint>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "apb.h"
+#include "model/gv_model.h"
+
+namespace gvtb {
+
+// The netlist testbench reads these files with $readmemh, one packed word a
+// line. Clock lines hold the inputs of the reset edges and of every edge from
+// the start of traffic on. Host transfers are listed in order with their
+// expected response, and the testbench runs the handshake itself. Decisions
+// and records hold the values that the model expects at the ports.
+//
+// Table writes to the SRAM levels before traffic are also collected into one
+// image per lane, bank and table (levels 3 to 5 and the leaf rows, 256 words
+// each), which the testbench can load into the macro models instead.
+class Trace {
+ public:
+  static constexpr int kImageLanes  = 8;
+  static constexpr int kImageTables = 4;
+  static constexpr int kImageWords  = 256;
+
+  explicit Trace(const std::string& dir)
+      : dir_(dir), image_(size_t(kImageLanes * 2 * kImageTables * kImageWords), 0) {}
+
+  uint64_t trafficStart() const { return traffic_start_; }
+  bool trafficStarted() const { return traffic_started_; }
+
+  void beginTraffic(uint64_t edge) {
+    traffic_started_ = true;
+    traffic_start_ = edge;
+  }
+
+  // ===========================================================================
+  // Lines
+  // ===========================================================================
+
+  void clock(uint64_t edge, bool rst_n, bool marker, uint16_t tag, uint32_t valid, uint32_t start,
+             const uint64_t* data, bool daq_ready, bool busy) {
+    if (rst_n && !traffic_started_) return;
+    char text[200];
+    const unsigned flags = (unsigned(rst_n) << 3) | (unsigned(marker) << 2) | (unsigned(daq_ready) << 1) |
+                           unsigned(busy);
+    std::snprintf(text, sizeof text, "%08x%01x%04x%02x%02x", unsigned(edge), flags, tag, valid & 0xFF,
+                  start & 0xFF);
+    std::string line = text;
+    for (int l = gv::kLanes - 1; l >= 0; --l) {
+      std::snprintf(text, sizeof text, "%016" PRIx64, data[l]);
+      line += text;
+    }
+    clocks_.push_back(line);
+    last_edge_ = edge;
+  }
+
+  // Register accesses have their wait states fixed by the datasheet, table
+  // accesses take one to four, and a refused table access may take none
+  void transfer(const ApbOp& op, const gv::HostResult& expected, int window_bank) {
+    const uint64_t setup = op.edge - 1 - uint64_t(op.waits);
+    const bool exact = traffic_started_ && setup >= traffic_start_;
+    const bool ram = !exact && op.write && !op.err && imageWrite(window_bank, op.addr, op.data);
+    const bool table = op.addr >= gv::kTableBase;
+    int waits_min = 0, waits_max = 0;
+    if (table) {
+      waits_min = (expected.err_known && expected.err) ? 0 : 1;
+      waits_max = 4;
+    } else if (op.write && op.addr == gv::kRegSwapCtrl) {
+      waits_min = waits_max = 1;
+    }
+    const unsigned flags = (unsigned(exact) << 3) | (unsigned(op.write) << 2) |
+                           (unsigned(expected.err_known) << 1) | unsigned(expected.err);
+    const uint32_t mask = op.write ? 0u : expected.check_mask;
+    char text[96];
+    std::snprintf(text, sizeof text, "%08x%01x%01x%01x%05x%08x%01x%01x%08x%08x", unsigned(setup), flags, waits_min,
+                  waits_max, op.addr & 0xFFFFF, op.data, op.strb & 0xF, (unsigned(ram) << 3) | (op.prot & 0x7),
+                  expected.value & mask, mask);
+    transfers_.push_back(text);
+  }
+
+  void decision(uint64_t edge, bool accept, uint16_t tag) {
+    char text[32];
+    std::snprintf(text, sizeof text, "%08x%01x%04x", unsigned(edge), unsigned(accept), tag);
+    decisions_.push_back(text);
+  }
+
+  void record(const gv::DaqRecord& record) {
+    char text[32];
+    std::snprintf(text, sizeof text, "%08x%08x", record.number, unsigned(record.present_by));
+    std::string line = text;
+    for (int b = gv::kRecordBeats - 1; b >= 0; --b) {
+      for (int j = gv::kBeatWords - 1; j >= 0; --j) {
+        std::snprintf(text, sizeof text, "%08x", record.beat[b][j]);
+        line += text;
+      }
+    }
+    records_.push_back(line);
+  }
+
+  // ===========================================================================
+  // Files
+  // ===========================================================================
+
+  bool write(uint64_t events, std::string* error) const {
+    const std::vector<std::string> sizes = {
+        hex(clocks_.size()), hex(transfers_.size()), hex(decisions_.size()), hex(records_.size()),
+        hex(traffic_start_), hex(last_edge_),        hex(events)};
+    std::vector<std::string> image;
+    for (uint32_t word : image_) image.push_back(hex(word));
+    return writeFile("sizes.memh", sizes, error) && writeFile("clocks.memh", clocks_, error) &&
+           writeFile("transfers.memh", transfers_, error) && writeFile("decisions.memh", decisions_, error) &&
+           writeFile("records.memh", records_, error) && writeFile("rams.memh", image, error);
+  }
+
+ private:
+  // A node of level k (3 to 5) is at RAM address t * 2^k + n and keeps bits
+  // 23:0 of its word, a leaf row at t * 32 + n keeps all 32 bits
+  bool imageWrite(int bank, uint32_t addr, uint32_t data) {
+    if (addr < gv::kTableBase || (addr & 3) != 0) return false;
+    const uint32_t word = (addr - gv::kTableBase) / 4;
+    const uint32_t lane = word / gv::kLaneWords;
+    const uint32_t offset = word % gv::kLaneWords;
+    if (lane >= uint32_t(kImageLanes)) return false;
+    int table = 0;
+    uint32_t ram_addr = 0;
+    if (offset < 512) {
+      const uint32_t tree = offset / 64, heap = offset % 64;
+      if (heap < 7 || heap == 63) return false;
+      const uint32_t level = heap < 15 ? 3 : heap < 31 ? 4 : 5;
+      table = int(level) - 3;
+      ram_addr = (tree << level) | (heap + 1 - (1u << level));
+      data &= 0xFFFFFF;
+    } else if (offset < 768) {
+      table = 3;
+      ram_addr = offset - 512;
+    } else {
+      return false;
+    }
+    image_[((size_t(lane) * 2 + size_t(bank)) * kImageTables + size_t(table)) * kImageWords + ram_addr] = data;
+    return true;
+  }
+
+  static std::string hex(uint64_t value) {
+    char text[16];
+    std::snprintf(text, sizeof text, "%08x", unsigned(value));
+    return text;
+  }
+
+  bool writeFile(const char* name, const std::vector<std::string>& lines, std::string* error) const {
+    const std::string path = dir_ + "/" + name;
+    FILE* file = std::fopen(path.c_str(), "w");
+    if (file == nullptr) {
+      *error = "cannot write " + path;
+      return false;
+    }
+    for (const std::string& line : lines) std::fprintf(file, "%s\n", line.c_str());
+    // An empty list still needs one word for $readmemh
+    if (lines.empty()) std::fprintf(file, "0\n");
+    const bool ok = std::fclose(file) == 0;
+    if (!ok) *error = "cannot write " + path;
+    return ok;
+  }
+
+  std::string              dir_;
+  bool                     traffic_started_ = false;
+  uint64_t                 traffic_start_   = 0;
+  uint64_t                 last_edge_       = 0;
+  std::vector<std::string> clocks_;
+  std::vector<std::string> transfers_;
+  std::vector<std::string> decisions_;
+  std::vector<std::string> records_;
+  std::vector<uint32_t>    image_;
+};
+
+}  // namespace gvtb
+
+#endif
