@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# gls.py : netlist simulation of synthesized units
+# gls.py : simulation of synthesized netlists
 # =============================================================================
 
 import argparse
@@ -142,12 +142,6 @@ class Variant:
         self.netlist = self.dir / "flow" / "results" / "asap7" / self.name / "base" / "1_2_yosys.v"
         self.gate_name = f"{module}__gate{tag}"
         self.cells = 0
-        self.external = False
-
-    def use_netlist(self, path):
-        """Take the netlist of a synthesis run of the whole block instead."""
-        self.netlist = path
-        self.external = True
 
     def stamp(self):
         digest = hashlib.sha256()
@@ -159,11 +153,6 @@ class Variant:
     def synthesize(self, timeout):
         step = Step("synth", self.name, self.dir / "synth.log")
         self.dir.mkdir(parents=True, exist_ok=True)
-        if self.external:
-            step.log = self.netlist
-            step.ok = self.netlist.exists()
-            step.detail = "netlist of make synth" if step.ok else f"no netlist {self.netlist}"
-            return step
         stamp_file = self.dir / "stamp"
         stamp = self.stamp()
         if self.netlist.exists() and stamp_file.exists() and stamp_file.read_text() == stamp:
@@ -186,11 +175,7 @@ class Variant:
         return step
 
     def rename(self, out_dir):
-        """Copy of the netlist with every module it defines renamed to this variant.
-
-        The file is streamed line by line, because the netlist of the whole
-        block is over a gigabyte.
-        """
+        """Copy of the netlist with every module it defines renamed to this variant."""
         defined = set()
         with open(self.netlist) as netlist:
             for line in netlist:
@@ -430,6 +415,235 @@ def reset_test(variant, checks, timeout):
 
 
 # =============================================================================
+# Top-level test on the 8-lane netlist
+# =============================================================================
+
+# The C++ harness runs the scenario of dv/gls/top_test.txt on the 8-lane RTL
+# with the reference model and writes the trace. tb_gls_top reads it and drives
+# the RTL in Verilator, then the netlist in Icarus.
+TOP_TEST = ROOT / "dv" / "gls" / "top_test.txt"
+TOP_BENCH = ROOT / "dv" / "gls" / "tb_gls_top.sv"
+TOP_LANES = 8
+TOP_MEMORY_GB = 12
+TOP_MACRO = re.compile(r"u_model_bank\.g_lane\[(\d+)\]\.u_tables\."
+                       r"(?:g_ram_level\[(\d)\]\.g_bank\[(\d)\]|g_leaf_bank\[(\d)\])\."
+                       r"u_ram\.g_macro\.g_row\[(\d+)\]\.g_column\[0\]\.g_(64x25|256x32)\.u_macro$")
+INSTANCE_LINE = re.compile(r"^\s+(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
+
+
+def top_arguments():
+    rows = read_list(TOP_TEST)
+    if len(rows) != 1 or len(rows[0]) < 3:
+        raise SystemExit(f"error: {TOP_TEST.relative_to(ROOT)} must hold one test line")
+    return rows[0][2:]
+
+
+def preload_include(macros, path):
+    """One loop per tree-level or leaf macro, loading it from the trace's RAM image.
+
+    macros holds (instance names from gv_top down, macro type) pairs.
+    """
+    lines = []
+    seen = set()
+    for names, kind in macros:
+        joined = ".".join(name.lstrip("\\") for name in names)
+        found = TOP_MACRO.search(joined)
+        if not found or not kind.endswith(found.group(6)):
+            continue
+        lane, level, bank, leaf_bank, row, shape = found.groups()
+        table = 3 if level is None else int(level) - 3
+        bank = int(leaf_bank if level is None else bank)
+        depth, width = (64, 25) if shape == "64x25" else (256, 32)
+        key = (int(lane), bank, table, int(row))
+        if key in seen or int(lane) >= TOP_LANES:
+            raise RuntimeError(f"unexpected macro {joined}")
+        seen.add(key)
+        base = ((int(lane) * 2 + bank) * 4 + table) * 256 + int(row) * depth
+        reference = ".".join(name + " " if name.startswith("\\") else name for name in names)
+        lines.append(f"for (index = 0; index < {depth}; index = index + 1) "
+                     f"u_dut.{reference}.u_model.mem_r[index] = ram_image[{base} + index][{width - 1}:0];")
+        lines.append("preloaded = preloaded + 1;")
+    path.write_text("\n".join(lines) + "\n")
+    return len(seen)
+
+
+def rtl_macros():
+    """Macro instances of the RTL tables, by the generate names of gv_lane_tables."""
+    macros = []
+    for lane in range(TOP_LANES):
+        prefix = ["u_model_bank", f"g_lane[{lane}]", "u_tables"]
+        for bank in range(2):
+            for level, rows, shape in ((3, 1, "64x25"), (4, 2, "64x25"), (5, 1, "256x32")):
+                for row in range(rows):
+                    macros.append((prefix + [f"g_ram_level[{level}]", f"g_bank[{bank}]", "u_ram", "g_macro",
+                                             f"g_row[{row}]", "g_column[0]", f"g_{shape}", "u_macro"],
+                                   f"fakeram7_{shape}"))
+            macros.append((prefix + [f"g_leaf_bank[{bank}]", "u_ram", "g_macro", "g_row[0]", "g_column[0]",
+                                     "g_256x32", "u_macro"], "fakeram7_256x32"))
+    return macros
+
+
+def netlist_macros(netlist, top):
+    """Macro instances of a hierarchical netlist, with their instance paths from top."""
+    children = {}
+    module = None
+    with open(netlist) as text:
+        for line in text:
+            found = MODULE_LINE.match(line)
+            if found:
+                module = found.group(1)
+                children[module] = []
+                continue
+            found = INSTANCE_LINE.match(line) if module else None
+            if found and not found.group(1).endswith("_ASAP7_75t_R"):
+                children[module].append((found.group(1), found.group(2)))
+    macros = []
+
+    def walk(name, path):
+        for kind, instance in children.get(name, []):
+            if kind in children:
+                walk(kind, path + [instance])
+            elif kind.startswith("fakeram7_"):
+                macros.append((path + [instance], kind))
+
+    if top not in children:
+        raise RuntimeError(f"{netlist}: no module {top}")
+    walk(top, [])
+    return macros
+
+
+def count_cells(netlist):
+    with open(netlist) as text:
+        return sum(1 for line in text if CELL_LINE.match(line))
+
+
+def memory_available_gb():
+    for line in Path("/proc/meminfo").read_text().splitlines():
+        if line.startswith("MemAvailable:"):
+            return int(line.split()[1]) / 1024.0 / 1024.0
+    return 0.0
+
+
+def passed(step, marker="TEST PASSED"):
+    """A run passes only with the marker on its last line."""
+    if step.ok and marker not in last_line(step.log):
+        step.ok = False
+        step.detail = f"no {marker} on the last line"
+    return step.ok
+
+
+def top_test(netlist, timeout, mutant):
+    out = BUILD / "top"
+    trace = out / "trace"
+    trace.mkdir(parents=True, exist_ok=True)
+    steps = []
+
+    def done(step):
+        steps.append(step)
+        report(step)
+        return step.ok
+
+    # Harness on the 8-lane RTL
+    harness = out / "harness"
+    cmd = ["verilator", "--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-lint", "-Wno-style",
+           "--cc", "--exe", "--build", "-j", "2", "-CFLAGS", "-O2 -std=c++17",
+           "-CFLAGS", f"-I{ROOT / 'dv' / 'top'} -I{ROOT / 'dv' / 'top' / 'model'}",
+           "-DGV_ASAP7", "-f", str(ASAP7_F), "-f", str(RTL_F), str(ROOT / "rtl" / "lint" / "verilator.vlt"),
+           "--top-module", "gv_top", "-Mdir", str(harness), "-o", "Vgv_top",
+           f"-GTREE_LANES={TOP_LANES}", "-CFLAGS", f"-DGV_TREE_LANES={TOP_LANES}"]
+    cmd += [str(path) for path in sorted((ROOT / "dv" / "top").glob("*.cpp"))]
+    cmd += [str(path) for path in sorted((ROOT / "dv" / "top" / "model").glob("*.cpp"))]
+    step = Step("build", "top harness (RTL, 8 lanes)", out / "harness.log")
+    measure(step, cmd, timeout)
+    if not done(step):
+        return steps
+
+    ensembles = out / "ensembles"
+    step = Step("prepare", "top ensembles", out / "prepare.log")
+    measure(step, [sys.executable, str(ROOT / "dv" / "top" / "prepare.py"), "--out", str(ensembles),
+                   str(TOP_TEST)], timeout)
+    if not done(step):
+        return steps
+
+    step = Step("trace", "top harness run", out / "trace.log")
+    measure(step, [str(harness / "Vgv_top")] + top_arguments() +
+            [f"+ensdir={ensembles}", f"+trace={trace}", "+verilator+rand+reset+2"], timeout)
+    if not done(step) or not passed(step):
+        return steps
+
+    # The testbench on the RTL, with the same preload
+    rtl = out / "rtl"
+    rtl.mkdir(exist_ok=True)
+    count = preload_include(rtl_macros(), rtl / "preload.svh")
+    cmd = ["verilator", "--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-lint", "-Wno-style",
+                           "--binary", "--timing", "--timescale", "1ns/1ps", "-j", "2",
+                           "-DGV_RTL", "-DGV_PRELOAD", "-DGV_ASAP7", f"-I{rtl}",
+                           "-f", str(ASAP7_F), "-f", str(RTL_F), str(ROOT / "rtl" / "lint" / "verilator.vlt"),
+                           str(TOP_BENCH), "--top-module", "tb_gls_top", "-Mdir", str(rtl / "obj"),
+                           "-o", "tb_gls_top"]
+    step = Step("build", f"top bench on RTL ({count} macros)", rtl / "build.log")
+    measure(step, cmd, timeout)
+    if not done(step):
+        return steps
+    step = Step("run", "top bench on RTL", rtl / "run.log")
+    measure(step, [str(rtl / "obj" / "tb_gls_top"), f"+trace={trace}", "+verilator+rand+reset+2"], timeout)
+    if not done(step) or not passed(step):
+        return steps
+
+    # The testbench on the netlist, or on a copy with one fault
+    gate = out / ("mutant" if mutant else "netlist")
+    gate.mkdir(exist_ok=True)
+    step = Step("iverilog", "top netlist", gate / "build.log")
+    if not netlist.exists():
+        step.detail = f"no netlist {netlist}"
+        done(step)
+        return steps
+    if mutant:
+        netlist = apply_mutant(netlist, gate / "gv_top_mutant.v")
+    count = preload_include(netlist_macros(netlist, "gv_top"), gate / "preload.svh")
+    cells = count_cells(netlist)
+    step.name = f"top netlist ({cells} cells, {count} macros)"
+    free = memory_available_gb()
+    if free < TOP_MEMORY_GB:
+        step.detail = f"{free:.1f} GB available, the build needs about {TOP_MEMORY_GB} GB"
+        done(step)
+        return steps
+    cmd = ["iverilog", "-g2012", "-gno-specify", "-DSYNTHESIS", "-DGV_PRELOAD", f"-I{gate}",
+           "-o", str(gate / "sim.vvp"), "-s", "tb_gls_top"]
+    cmd += [str(CELLS / name) for name in ICARUS_CELLS]
+    cmd += [str(path) for path in file_list(ASAP7_F)] + [str(netlist), str(TOP_BENCH)]
+    measure(step, cmd, timeout)
+    if not done(step):
+        return steps
+    step = Step("run", "top netlist" + (" mutant" if mutant else ""), gate / "run.log")
+    measure(step, ["vvp", "-n", str(gate / "sim.vvp"), f"+trace={trace}"], timeout)
+    if mutant:
+        # The test must catch the fault: a mismatch, not a crash or a time-out
+        text = step.log.read_text(errors="replace")
+        step.ok = step.ok and "TEST FAILED" in text and "MISMATCH" in text
+        step.detail = step.detail or ("the fault was caught" if step.ok else "the fault was not caught")
+    else:
+        passed(step)
+    done(step)
+    return steps
+
+
+def apply_mutant(netlist, path):
+    """Copy of the netlist with MUTANT applied: one inverter added on a decision net."""
+    old, new = MUTANT
+    changed = 0
+    with open(netlist) as text, open(path, "w") as out:
+        for line in text:
+            if line.rstrip("\n") == old:
+                line = new + "\n"
+                changed += 1
+            out.write(line)
+    if changed != 1:
+        raise RuntimeError(f"the mutant line was found {changed} times in {netlist}")
+    return path
+
+
+# =============================================================================
 # Main
 # =============================================================================
 
@@ -444,14 +658,15 @@ def parse_variant(fields):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Simulate synthesized unit netlists.")
+    parser = argparse.ArgumentParser(description="Simulate synthesized netlists.")
     parser.add_argument("--test", action="append", help="run only this unit test (repeatable)")
     parser.add_argument("--seeds", type=int, default=1, help="seeds per unit test")
     parser.add_argument("--timeout", type=float, default=3600.0)
     parser.add_argument("--top-netlist", type=Path,
                         default=ROOT / "build" / "synth" / "lanes_8" / "flow" / "results" / "asap7"
                         / "gv_top_8" / "base" / "1_2_yosys.v",
-                        help="netlist of the whole block for the reset check of gv_top")
+                        help="8-lane netlist of make synth for the top-level test")
+    parser.add_argument("--top-timeout", type=float, default=14400.0)
     opts = parser.parse_args()
 
     if not (FLOW_HOME / "Makefile").exists():
@@ -472,12 +687,14 @@ def main():
             (params if "=" in field and "[" not in field else checks).append(field)
         key = (module, parse_variant(params))
         variants.setdefault(key, Variant(*key))
-        if module == "gv_top":
-            variants[key].use_netlist(opts.top_netlist.resolve())
         resets.append((variants[key], checks))
 
+    # The top-level test runs by default, the check of its mutant on request
+    top_names = {"top", "top_mutant"}
+    run_top = not opts.test or "top" in opts.test
+    run_mutant = bool(opts.test) and "top_mutant" in opts.test
     if opts.test:
-        unknown = set(opts.test) - set(tests) - {v.module for v, _ in resets}
+        unknown = set(opts.test) - set(tests) - {v.module for v, _ in resets} - top_names
         if unknown:
             print(f"error: no netlist test named {' '.join(sorted(unknown))}")
             return 1
@@ -533,6 +750,12 @@ def main():
         steps += run.result()
     synth_pool.shutdown()
     sim_pool.shutdown()
+
+    # The whole netlist alone, after every other build has finished
+    if run_top:
+        steps += top_test(opts.top_netlist.resolve(), opts.top_timeout, mutant=False)
+    if run_mutant:
+        steps += top_test(opts.top_netlist.resolve(), opts.top_timeout, mutant=True)
 
     summary = BUILD / "summary.txt"
     with open(summary, "w") as out:
