@@ -298,9 +298,11 @@ pnr-sta-%:
 # =============================================================================
 
 # The units of dv/gls/units.txt are synthesized alone by the flow of
-# syn/config.mk and run under their own testbenches in Verilator. The netlists
-# of dv/gls/reset.txt are reset from x in Icarus, gv_top from the 8-lane netlist
-# that make synth writes. Run and build figures go to build/gls/summary.txt.
+# syn/config.mk and run under their own testbenches in Verilator, and the
+# netlists of dv/gls/reset.txt are reset from x in Icarus. The top-level test
+# runs the 8-lane netlist that make synth writes in Icarus, T=top runs it
+# alone, and T=top_mutant runs it on a copy with one fault. Run and build
+# figures go to build/gls/summary.txt.
 GLS_TOP_NETLIST := $(SYN_DIR)/lanes_8/flow/results/asap7/gv_top_8/base/1_2_yosys.v
 
 gls:

@@ -575,6 +575,9 @@ module tb_gls_top;
       if (!traffic_on && edge_number > 8 * transfer_count + WATCHDOG_SLACK)
         fail("watchdog: configuration too long");
       edge_number = edge_number + 1;
+
+      // Progress of a long netlist run
+      if (!passed && !failed && edge_number % 2000 == 0) $display("edge %0d", edge_number);
     end
     $finish;
   end
