@@ -628,18 +628,37 @@ def top_test(netlist, timeout, mutant):
     return steps
 
 
+# The fault of T=top_mutant: the D pin of the flop that holds the accept of
+# latency line entry 2 in gv_final is inverted, so every event that passes
+# through that entry leaves with the wrong accept
+MUTANT = ("gv_final", "line_accept_r[2]", "D")
+PIN_LINE = re.compile(r"^(\s*\.(\w+)\()(.*)(\),?\s*)$")
+
+
 def apply_mutant(netlist, path):
-    """Copy of the netlist with MUTANT applied: one inverter added on a decision net."""
-    old, new = MUTANT
+    """Copy of the netlist with the pin of MUTANT driven through an inverter."""
+    module_prefix, instance_prefix, pin = MUTANT
+    inside = found = False
     changed = 0
     with open(netlist) as text, open(path, "w") as out:
         for line in text:
-            if line.rstrip("\n") == old:
-                line = new + "\n"
-                changed += 1
+            match = MODULE_LINE.match(line)
+            if match:
+                inside = match.group(1).lstrip("\\").startswith(module_prefix + "$")
+                found = False
+            elif inside:
+                match = INSTANCE_LINE.match(line)
+                if match:
+                    found = match.group(2).lstrip("\\").startswith(instance_prefix + "$")
+                elif found:
+                    match = PIN_LINE.match(line)
+                    if match and match.group(2) == pin:
+                        line = f"{match.group(1)}~{match.group(3)}{match.group(4)}"
+                        changed += 1
+                        found = False
             out.write(line)
     if changed != 1:
-        raise RuntimeError(f"the mutant line was found {changed} times in {netlist}")
+        raise RuntimeError(f"the mutant pin was changed {changed} times in {netlist}")
     return path
 
 
