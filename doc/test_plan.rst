@@ -641,21 +641,68 @@ The netlists listed in ``dv/gls/reset.txt`` are also simulated in Icarus with
 the library's own flop models, which start at x. Every input except the clock
 is held at zero, reset is held low for 2 clocks, and the listed control outputs
 must be known at the end of reset and at every one of the 64 clocks after it.
-The units are checked with the parameters of the 8-lane build. ``gv_top`` is
-checked from the 8-lane netlist of ``make synth SYN_LANES=8``, and this check
-fails while that netlist does not exist. It was run on the netlist of the
-8-lane build described in the README.
+The units are checked with the parameters of the 8-lane build.
+
+The whole 8-lane netlist of ``make synth`` runs one top-level test in Icarus
+(section 5.1). This test fails while that netlist does not exist.
 
 A netlist that does not synthesize, build or pass is a failure of ``make gls``.
 Build time and peak memory of every step go to ``build/gls/summary.txt``.
 
-5.1 Scope
+5.1 Top-level test
+------------------
+
+The top-level test runs the ``gls`` scenario of the C++ harness
+(``dv/gls/top_test.txt``) on the 8-lane netlist, with the library's own flop
+models, which start at x. Reset is held low for 2 clocks. Both banks are
+loaded and the run constants written over APB, the run is enabled, and 210
+events follow at one every 8 clocks on all eight lanes. About one event in ten
+has a CRC error or a late frame on one lane, and a late frame takes the place of
+the frames it overlaps, so its lane is on time again after it. The DAQ sink
+takes beats at random, and a swap is armed a few tags ahead of the newest event
+under traffic.
+
+The harness cannot drive the netlist itself, because Verilator needs 20 to 32
+kB per cell (section 5.2). It runs the scenario on the 8-lane RTL instead and,
+with ``+trace=DIR``, writes a trace: the inputs of every reset and traffic edge,
+the host transfers with the response that the model expects, and every
+decision and DAQ record that the model expects. No value in the trace is read
+from the design. ``dv/gls/tb_gls_top.sv`` reads the trace and drives the netlist
+edge by edge. It runs the APB handshake itself, so its stimulus never follows
+the design's responses. A register access must complete with no wait state (one
+for a SWAP_CTRL write) and a table access with one to four, and PSLVERR and the
+read data are compared with the model's under its mask. The testbench checks
+the decision port at every edge against the model's valid, accept and tag,
+every DAQ beat at its handshake, o_daq_busy at every edge, the presentation
+bound of a record written into an empty FIFO, data held while stalled and zero
+while not valid, and that every control output is known from the edge after
+the first edge of reset on. It stops at the first mismatch, and its cycle
+watchdog fails the test. The same testbench runs on the RTL in Verilator first,
+so a fault of the trace or the testbench shows before the netlist is built.
+
+Loading both banks over APB takes about 65,000 clocks, and 11,264 of its 12,952
+table writes go to the SRAM macros (tree levels 3 to 5 and the leaf rows). At
+the speed of Icarus on this netlist (section 5.3) that alone would take several
+hours, so the testbench preloads the 80 tree-level and leaf macro models of both
+banks from images that the harness collects from its own table writes, and
+writes only the flop tables over APB (1,688 words: levels 0 to 2, the class
+numbers and the model-wide tables of both banks). The configuration then takes
+8,480 clocks. Edges of the traffic part count from its first edge, so a shorter
+configuration moves no expected edge. Nothing that the test observes depends on
+absolute time, because BOUNDARY stays 0.
+
+``make gls T=top_mutant`` runs the same test on a copy of the netlist in which
+the D pin of the flop that holds the accept of latency line entry 2 in
+``gv_final`` (``line_accept_r[2]``) is driven through an inverter. The test
+must stop on a mismatch.
+
+5.2 Scope
 ---------
 
-The whole 8-lane netlist (1,041,482 cells) is not run under the top-level
-harness, because it does not fit the machine. The table below gives what the
-Verilator builds of the unit netlists took in Verilator itself, before the C++
-compiler runs.
+The C++ harness does not run on the whole 8-lane netlist (1,041,372 cells),
+because its Verilator build does not fit the machine. The table below gives
+what the Verilator builds of the unit netlists took in Verilator itself, before
+the C++ compiler runs.
 
 ==================  ========  ==============  =============  ===============
 Build               Cells     Verilator (MB)  C++ code (MB)  Conversion (s)
@@ -694,9 +741,9 @@ ram_asap7     This tests the RAM wrappers on the macro simulation models
 The Icarus check leaves out ``gv_pair`` and ``gv_model_bank`` alone, whose
 netlists are predicted at about 2.5 GB each in Icarus (about 10 kB per cell),
 and checks ``gv_feat`` in the build without the pairwise unit. Both are inside
-the ``gv_top`` check, whose compilation took 10.3 GB (section 5.2).
+the top-level test.
 
-5.2 Results
+5.3 Results
 -----------
 
 Times are wall-clock on a machine shared with other builds, and memory is
