@@ -262,10 +262,9 @@ PNR_PARAMS_gv_model_bank_window := TREE_LANES $(PNR_LANES) MULTICLASS_EN 1
 # Pin pitch in routing tracks where the pins, at the default two tracks, need a
 # larger die than the cells. The lane slice has 13,237 pins, which need a die
 # perimeter of about 1,270 um at two tracks and 635 um at one.
-PNR_PINS_gv_lane_slice     := 1
-PNR_PINS_gv_menu_score_cut := 1
-PNR_PINS_gv_menu_feat_cut  := 1
-PNR_PINS_gv_menu_trig      := 1
+PNR_PINS_gv_lane_slice      := 1
+PNR_PINS_gv_menu_feat_cut   := 1
+PNR_PINS_gv_menu_score_trig := 1
 
 # Core utilization in percent where the pins, not the cells, set the die
 PNR_UTIL_gv_lane_slice := 27
