@@ -112,8 +112,11 @@ swap         gv_csr, gv_link_align and gv_model_bank against a model of the
 3. Top-level tests
 ==================
 
-The top-level tests are listed in ``dv/top/tests.txt``. The 200,000-event run is
-in ``dv/top/tests_full.txt`` and runs with ``make test-full``. The tests whose
+The top-level tests are listed in ``dv/top/tests.txt``. ``make test-full`` runs
+the tests of ``dv/top/tests_full.txt``: the 200,000-event run and the long forms
+of eleven traffic tests, under the same names. In ``make test`` these eleven
+run with fewer events, enough to reach the same cases, edges and cover points,
+so that CI stays within its time. The table gives both counts. The tests whose
 names end in ``_pair`` use ensembles in which about half of the nodes and feature
 cuts read the pairwise entries 56 to 127, with thresholds drawn near the
 delta-eta, delta-phi and mass codes of the generated pairs.
@@ -134,13 +137,14 @@ model_selftest         The model's own checks against values worked from the
 powerup                100 events from random initial state, with every register
                        and lane counter read at its reset value first, and
                        CNT_CLR under a running run
-physics                10,000 events at full occupancy
+physics                2,500 events at full occupancy (10,000 in
+                       ``make test-full``)
 physics_skewed         1,500 events, an ensemble with most trees in class 0
 physics_saturate       1,000 events, an ensemble whose scores saturate at both
                        ends
 latency_57             500 events at LATENCY 57, every decision at exactly 57
 latency_255            500 events at LATENCY 255
-degraded               5,000 events with faults on up to two lanes in 45% of
+degraded               2,000 events (5,000 in ``make test-full``) with faults on up to two lanes in 45% of
                        the events: CRC errors, wrong tags and lane fields, late,
                        early and missing frames, truncated frames, frames with
                        no start, orphan words, gaps in valid, duplicate frames,
@@ -158,17 +162,24 @@ reset_on_decision      The same with the reset meeting a due decision, at
 runconst               Register map corners, run-constant writes refused during
                        traffic and while busy and taken when idle, and a new run
                        on the other bank
-physics_min            5,000 events
+physics_min            2,000 events (5,000 in ``make test-full``)
 degraded_min           3,000 degraded events
-physics_daq_random     Physics traffic with the ``random`` DAQ mode
-physics_daq_stall      Physics traffic with the ``stall`` DAQ mode
-physics_daq_block      Physics traffic with the ``block`` DAQ mode
-latency_255_daq_block  LATENCY 255 with the ``block`` DAQ mode
-degraded_daq_random    Degraded traffic with the ``random`` DAQ mode
-degraded_daq_block     Degraded traffic with the ``block`` DAQ mode
+physics_daq_random     Physics traffic with the ``random`` DAQ mode, 2,000
+                       events (6,000)
+physics_daq_stall      Physics traffic with the ``stall`` DAQ mode, 2,000
+                       events (6,000)
+physics_daq_block      Physics traffic with the ``block`` DAQ mode, 2,500
+                       events (8,000)
+latency_255_daq_block  LATENCY 255 with the ``block`` DAQ mode, 2,000 events
+                       (5,000)
+degraded_daq_random    Degraded traffic with the ``random`` DAQ mode, 2,000
+                       events (4,000)
+degraded_daq_block     Degraded traffic with the ``block`` DAQ mode, 2,000
+                       events (6,000)
 reset_daq_stall        The reset test with the ``stall`` DAQ mode
-physics_min_daq_block  Physics traffic in the minimum build, ``block`` DAQ mode
-rate_boundary          The rate counter scenarios below
+physics_min_daq_block  Physics traffic in the minimum build, ``block`` DAQ
+                       mode, 2,000 events (6,000)
+rate_boundary          The rate counter scenarios below, 2,000 events (4,000)
 rate_boundary_random   The same with the ``random`` DAQ mode at LATENCY 200
 spy_full_57            The spy buffer frozen full and read whole, LATENCY 57
 spy_full_255           The same at LATENCY 255 with the ``stall`` DAQ mode
