@@ -119,7 +119,7 @@ coverage:
 	$(PYTHON) dv/run_tests.py --coverage $(if $(T),--test $(T))
 	$(PYTHON) dv/scripts/coverage_report.py $(BUILD_DIR)/coverage/coverage.dat | tee $(BUILD_DIR)/coverage/report.txt
 
-# The 200,000-event physics run, outside the per-commit CI
+# The 200,000-event physics run and the long traffic runs, outside the per-commit CI
 test-full:
 	$(PYTHON) dv/run_tests.py --full
 
