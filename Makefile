@@ -47,10 +47,15 @@ MASS_MIN   := 1000000
 
 all: ci
 
-# The five checks run side by side, each with its own pool of jobs, so no core
-# waits on the longest of them. Each check's output is printed when it ends.
+# The five checks run side by side and share one slot per core through the
+# jobserver, which the test and mutant runners also take their jobs from. The
+# proofs and tests have wall-clock limits, so more jobs than cores would make a
+# slow machine fail them. Each check's output is printed when it ends.
+CI_JOBS ?= $(shell nproc)
+
 ci:
-	$(MAKE) --no-print-directory -j --output-sync=target lint coverage elab mutants formal
+	$(MAKE) --no-print-directory -j$(CI_JOBS) --jobserver-style=fifo --output-sync=target \
+	  lint coverage elab mutants formal
 
 # =============================================================================
 # Lint

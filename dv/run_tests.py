@@ -15,6 +15,8 @@ import time
 from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
+from jobslots import JobSlots
+
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "test"
 COVER_BUILD = ROOT / "build" / "coverage"
@@ -324,6 +326,7 @@ def main():
     # it is done. Top-level harness builds take several GB each, so they run
     # one at a time, the first ahead of the unit builds and the rest after.
     results = {}
+    slots = JobSlots()
     stopped = threading.Event()
     top_lock = threading.Lock()
     top_builds = [build for build in builds if build.name.startswith("top_")]
@@ -337,8 +340,15 @@ def main():
         limit = timeout * 2 if opts.coverage else timeout
         if build in top_builds:
             with top_lock:
-                return run_command(cmd, build.dir / "build.log", limit, build_env())
-        return run_command(cmd, build.dir / "build.log", limit, build_env())
+                return slotted(cmd, build.dir / "build.log", limit, build_env())
+        return slotted(cmd, build.dir / "build.log", limit, build_env())
+
+    def slotted(cmd, log, limit, env):
+        slot = slots.acquire()
+        try:
+            return run_command(cmd, log, limit, env)
+        finally:
+            slots.release(slot)
 
     def execute(run):
         if stopped.is_set():
@@ -355,7 +365,12 @@ def main():
         if run.coverage is not None:
             shutil.rmtree(run.coverage, ignore_errors=True)
             run.coverage.mkdir(parents=True)
-        code, timed_out = run_command(run.cmd, run.log, timeout, run.env)
+        slot = slots.acquire()
+        try:
+            start = time.monotonic()
+            code, timed_out = run_command(run.cmd, run.log, timeout, run.env)
+        finally:
+            slots.release(slot)
         elapsed = time.monotonic() - start
         if timed_out:
             return False, f"timed out after {timeout:.0f} s", elapsed

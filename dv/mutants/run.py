@@ -42,6 +42,7 @@ CXX_OPT = "-O0"
 CXX_OPT_ROW = {"M22": "-O1"}
 
 sys.path.insert(0, str(ROOT / "dv"))
+from jobslots import JobSlots  # noqa: E402
 from run_tests import read_list  # noqa: E402
 
 
@@ -354,9 +355,16 @@ def test_env(timeout):
     return env
 
 
+SLOTS = JobSlots()
+
+
 def run_mutant(row, timeout, plan):
-    start = time.monotonic()
-    verdict, note = try_mutant(row, timeout, plan)
+    slot = SLOTS.acquire()
+    try:
+        start = time.monotonic()
+        verdict, note = try_mutant(row, timeout, plan)
+    finally:
+        SLOTS.release(slot)
     return verdict, note, time.monotonic() - start
 
 
