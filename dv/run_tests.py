@@ -323,14 +323,13 @@ def main():
             return 1
 
     # Builds and runs share one pool, and each build's runs start as soon as
-    # it is done. Top-level harness builds take several GB each, so they run
-    # one at a time, the first ahead of the unit builds and the rest after.
+    # it is done. The top-level harness builds are the longest, so they start
+    # first.
     results = {}
     slots = JobSlots()
     stopped = threading.Event()
-    top_lock = threading.Lock()
     top_builds = [build for build in builds if build.name.startswith("top_")]
-    builds = top_builds[:1] + [b for b in builds if b not in top_builds] + top_builds[1:]
+    builds = top_builds + [b for b in builds if b not in top_builds]
 
     def make(build):
         build.dir.mkdir(parents=True, exist_ok=True)
@@ -338,9 +337,6 @@ def main():
         if opts.coverage:
             cmd = [TIME, "-v", "-o", str(build.dir / "time.txt")] + cmd
         limit = timeout * 2 if opts.coverage else timeout
-        if build in top_builds:
-            with top_lock:
-                return slotted(cmd, build.dir / "build.log", limit, build_env())
         return slotted(cmd, build.dir / "build.log", limit, build_env())
 
     def slotted(cmd, log, limit, env):
