@@ -266,13 +266,16 @@ PNR_PARAMS_gv_model_bank_window := TREE_LANES $(PNR_LANES) MULTICLASS_EN 1
 
 # Pin pitch in routing tracks where the pins, at the default two tracks, need a
 # larger die than the cells. The lane slice has 13,237 pins, which need a die
-# perimeter of about 1,270 um at two tracks and 635 um at one.
+# perimeter of about 1,270 um at two tracks and 635 um at one, and gv_unpack
+# 7,114 pins, 683 um at two tracks.
 PNR_PINS_gv_lane_slice      := 1
 PNR_PINS_gv_menu_feat_cut   := 1
 PNR_PINS_gv_menu_score_trig := 1
+PNR_PINS_gv_unpack          := 1
 
 # Core utilization in percent where the pins, not the cells, set the die
 PNR_UTIL_gv_lane_slice := 27
+PNR_UTIL_gv_unpack     := 20
 
 # Macro halo in um, x and y. At 2 um the macro placer left a 1.8 um channel
 # between two lane table macros, narrower than the 5.4 um pitch of the M5 grid.

@@ -86,3 +86,6 @@ export NUM_CORES         = $(GV_CORES)
 export PLACE_PINS_ARGS   = $(if $(GV_PIN_TRACKS),-min_distance $(GV_PIN_TRACKS) -min_distance_in_tracks)
 # Hold repair aims 20 ps above zero, so routing detours do not undo it
 export HOLD_SLACK_MARGIN = 20
+# Repair after the clock tree runs from syn/cts_repair.tcl, without a buffer cap
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(GV_ROOT)/syn/cts_repair.tcl
