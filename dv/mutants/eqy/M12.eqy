@@ -2,8 +2,11 @@
 # M12.eqy : reset value of run_const_r proved unobservable
 # =============================================================================
 
-# Every setup phase reloads run_const_r, and only an access completing after a
-# setup (reg_ready_r) checks it, so its reset value never reaches an output.
+# run_const_r is read only in the completing cycle of a register access
+# (reg_ready_r), where it gates the write enables and PSLVERR. Table and spy
+# completions take their error from the response instead. reg_ready_r rises
+# only at the edge after a setup phase, directly or through hold_r, and that
+# setup phase reloads run_const_r, so its reset value never reaches an output.
 
 # The rate and spy units are the same in both. Once the reset cycle has set
 # their registers, their instances are cut out and their pins become ports of
@@ -30,11 +33,16 @@ expose -evert gv_csr/t:gv_rate* gv_csr/t:gv_spy* %u
 flatten
 hierarchy -top gv_csr
 
-# Ports and registers, less the mutant and the registers gating its use
+# The write enables (wr_en) are cut as well, so the run-constant check is proved
+# in a small partition of its own. Left in the rule_r partition, with both
+# register decodes and 76 bits of state, its induction step ran past 3,000 s.
+
+# Ports, registers and write enables, less the mutant and the registers gating
+# its use
 [match gv_csr]
 nodefault
 gold-nomatch run_const_r,reg_ready_r,hold_r
-gold-match *_r,i_*,o_*,u_rate.*,g_spy.u_spy.*
+gold-match *_r,i_*,o_*,u_rate.*,g_spy.u_spy.*,wr_en
 
 # Read data and error logic share pready, so it is kept whole in them
 [collect gv_csr]
