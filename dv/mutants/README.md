@@ -136,6 +136,11 @@ each kept module after its instance (`gv_spy$gv_csr.g_spy.u_spy`), so the
 instances are selected by type pattern. Left in, the spy and its RAM arrays
 gave 5,344 partitions and about 700 s per row.
 
+The proof of M12 also matches the write enables of the control registers
+(`wr_en`), so that the run-constant check is proved in a partition of its own.
+Without that cut the check sat in the partition of the 76-bit rule registers,
+whose induction step did not finish within 3,000 s.
+
 The RAM wrapper rows M77 and M79 change a generate condition. At every shape
 where the mutated condition differs from the original, the mutant does not
 elaborate (a reversed part-select, or two drivers of the read data), or the
