@@ -74,8 +74,13 @@ Built and tested:
 ## Build and test
 
 The per-commit check is `make ci`, which runs `make lint`, `make coverage`,
-`make elab`, `make mutants` and `make formal`. `make coverage` runs the tests of
-`make test` with coverage on, so every test runs once in CI.
+`make elab`, `make mutants` and `make formal` side by side. `make coverage` runs
+the tests of `make test` with coverage on, so every test runs once in CI. The
+five checks share one job slot per core through the make jobserver, which the
+test and mutant runners and SymbiYosys also take their jobs from, so a machine
+with few cores runs them more slowly but never runs more jobs than cores
+against the wall-clock limits of the tests and proofs (`CI_JOBS` sets the slot
+count).
 
 | Target | What it runs |
 |---|---|
@@ -85,12 +90,12 @@ The per-commit check is `make ci`, which runs `make lint`, `make coverage`,
 | `make elab` | Yosys `read_slang` of both builds, failing on any latch, combinational loop, undriven or multiply driven net, and on any path through logic from an event or lane input to an output port |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt`, each found by its text and applied to a copy. A row closed by a proof is proved again only when an input of the proof has changed since it was recorded in `dv/mutants/proved.tsv` |
 | `make formal` | SymbiYosys proofs of the swap, the APB refusals, the readout FIFO, the menu pending queue, the trigger rule counts, the latency line and the lane frame stores (`dv/formal`, test plan section 4) |
-| `make test-full` | The 200,000-event physics run (outside CI) |
+| `make test-full` | The 200,000-event physics run and the long forms of eleven traffic tests that `make test` runs shorter (`dv/top/tests_full.txt`, outside CI) |
 | `make mass` | The mass-squared codes of the pairwise unit against NumPy float64 over more than a million pairs (outside CI) |
 | `make agreement` | Accept bits of top-level runs against an onnxruntime float64 evaluation over 110,500 events (outside CI; `make test` runs 5,100) |
 | `make synth` | Synthesis of the 32-lane and 8-lane builds in the stock ASAP7 flow from `syn/config.mk` and `syn/constraint.sdc`, setup at the slow (WC) and hold at the fast (BC) corner at 533 MHz, every combinational port to port path, and cells, area and macros per unit (outside CI). It fails on negative slack, on a port to port path that starts at `i_evt_marker`, `i_evt_tag` or a lane input or has no stated reason, and on an output of a layout unit of the 8-lane build that reaches another unit later than the input delay of the SDC with no stated reason |
 | `make pnr` | Layout of the 8-lane build unit by unit to detailed route, from the same config and SDC, with routed timing at both corners (outside CI). `make pnr UNIT=<module>` lays out one unit |
-| `make gls` | The synthesized netlists of single units under their own testbenches in Verilator, and from x through reset in Icarus (outside CI, over an hour) |
+| `make gls` | One top-level test on the 8-lane netlist of `make synth` in Icarus, with every expected value from the C++ reference model, the synthesized netlists of single units under their own testbenches in Verilator, and from x through reset in Icarus (outside CI, over an hour). `T=top` runs the top-level test alone and `T=top_mutant` runs it on a copy of the netlist with one deliberate fault |
 
 `make test T=<name>` runs one test and `make lint-units` lints each module alone.
 `.ci/run` installs ccache, installs the Python packages into `build/venv`, checks the tools
