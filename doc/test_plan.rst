@@ -806,8 +806,9 @@ memory than was free beside the other builds.
 6.1 Method
 ----------
 
-``make coverage`` builds every unit testbench and both top-level harness builds
-with Verilator line, branch, toggle and user coverage, and runs exactly the tests
+``make coverage`` builds every unit testbench and the minimum build's top-level
+harness with Verilator line, branch, toggle and user coverage, and the default
+build's harness with line, branch and user coverage, and runs exactly the tests
 of ``make test`` with the same pass rules: random initial state, assertions on,
 TEST PASSED on the last line, and the run time-out. Each run writes its own data
 file, and the data of every unit and top-level run is merged with
@@ -837,51 +838,57 @@ harness build otherwise takes several times longer.
 6.2 Results per file
 --------------------
 
-The figures below were measured by one complete ``make coverage`` run of a
-clean checkout, in which all 93 unit and top-level runs passed (the 32-lane
-harness build took 8 minutes and 0.94 GB, the minimum build 8 minutes and
-0.72 GB). Line % counts excluded points as missed. The macro model
-``fakeregfile_64x64``, which the two-port RAM wrapper takes for arrays over 4,096
-bits with at most 64 words, was instantiated by neither build nor any test in
-that run, so it had no points and is not listed. The ``ram_asap7`` test has
-since added it, and the four SRAM macro models have since become shells around
-``gv_fakeram_1rw_model``. Coverage has not been measured again since.
+The figures below were measured by the ``make coverage`` run of one complete
+``make ci`` of a clean checkout, in which all 114 unit and top-level runs
+passed and all 117 cover points were hit. Line % counts excluded points as
+missed. The default build's harness collects line and cover points only,
+because toggle points make its runs about three times slower, so the toggle
+figures of the units under ``gv_top`` come from the unit testbenches and the
+minimum build's top-level runs. The four SRAM macro models are shells around
+``gv_fakeram_1rw_model``, which holds their points.
 
-===========================  ===========  ======  ========  ===============  ========
-File                         Line points  Line %  Excluded    Toggle points  Toggle %
-===========================  ===========  ======  ========  ===============  ========
-asap7/fakeram7_2048x39.sv          6 / 6   100.0         0        184 / 184     100.0
-asap7/fakeram7_256x256.sv          6 / 6   100.0         0      1046 / 1046     100.0
-asap7/fakeram7_256x32.sv           6 / 6   100.0         0        150 / 150     100.0
-asap7/fakeram7_64x25.sv            6 / 6   100.0         0        116 / 118      98.3
-asap7/fakeregfile_128x64.sv        6 / 6   100.0         0        356 / 420      84.8
-common/gv_delay.sv                 6 / 6   100.0         0        374 / 374     100.0
-common/gv_ram_1r1w.sv              9 / 9   100.0         0      1406 / 1406     100.0
-common/gv_ram_1rw.sv             12 / 12   100.0         0        662 / 662     100.0
-gv_csr.sv                      129 / 129   100.0         0      3124 / 3334      93.7
-gv_csr_counters.sv               13 / 13   100.0         0      1090 / 1090     100.0
-gv_csr_decode.sv                 42 / 42   100.0         0        362 / 362     100.0
-gv_feat.sv                       35 / 35   100.0         0        969 / 988      98.1
-gv_final.sv                      72 / 72   100.0         0      8034 / 8034     100.0
-gv_lane_rx.sv                    77 / 77   100.0         0      1278 / 1284      99.5
-gv_lane_tables.sv                35 / 35   100.0         0      1768 / 1794      98.6
-gv_link_align.sv                 41 / 41   100.0         0        874 / 874     100.0
-gv_mass_term.sv                  15 / 16    93.8         1        574 / 604      95.0
-gv_menu.sv                       35 / 35   100.0         0    29864 / 29864     100.0
-gv_model_bank.sv                 72 / 72   100.0         0      7919 / 7976      99.3
-gv_pair.sv                       14 / 14   100.0         0        112 / 112     100.0
-gv_pair_mass.sv                  29 / 29   100.0         0        780 / 780     100.0
-gv_rate.sv                       16 / 16   100.0         0        728 / 728     100.0
-gv_readout.sv                    50 / 50   100.0         0      1668 / 1668     100.0
-gv_score.sv                      14 / 21    66.7         7    63780 / 64674      98.6
-gv_sort.sv                       23 / 40    57.5        17    24818 / 25306      98.1
-gv_spy.sv                        59 / 59   100.0         0        752 / 752     100.0
-gv_swap.sv                       35 / 35   100.0         0        428 / 428     100.0
-gv_top.sv                          2 / 2   100.0         0      4002 / 4028      99.4
-gv_tree_lane.sv                  46 / 46   100.0         0      1822 / 1842      98.9
-gv_unpack.sv                     13 / 22    59.1         9      7494 / 7494     100.0
-Total                          924 / 958    96.5        34  166534 / 168376      98.9
-===========================  ===========  ======  ========  ===============  ========
+=============================  ===========  ======  ========  ===============  ========
+File                           Line points  Line %  Excluded    Toggle points  Toggle %
+=============================  ===========  ======  ========  ===============  ========
+asap7/fakeram7_256x32.sv             0 / 0   100.0         0        150 / 150     100.0
+asap7/fakeram7_64x25.sv              0 / 0   100.0         0        116 / 118      98.3
+asap7/fakeregfile_128x64.sv          6 / 6   100.0         0        356 / 420      84.8
+asap7/fakeregfile_64x64.sv           6 / 6   100.0         0        352 / 416      84.6
+asap7/gv_fakeram_1rw_model.sv        6 / 6   100.0         0        150 / 150     100.0
+common/gv_delay.sv                   6 / 6   100.0         0        374 / 374     100.0
+common/gv_ram_1r1w.sv              11 / 11   100.0         0      1406 / 1406     100.0
+common/gv_ram_1rw.sv               14 / 14   100.0         0        678 / 710      95.5
+gv_csr.sv                        129 / 129   100.0         0      3130 / 3340      93.7
+gv_csr_counters.sv                 15 / 15   100.0         0      1090 / 1090     100.0
+gv_csr_decode.sv                   42 / 42   100.0         0        362 / 362     100.0
+gv_feat.sv                         29 / 29   100.0         0        967 / 986      98.1
+gv_final.sv                        72 / 72   100.0         0      8015 / 8040      99.7
+gv_lane_rx.sv                      75 / 75   100.0         0      1274 / 1280      99.5
+gv_lane_tables.sv                  35 / 35   100.0         0      1768 / 1794      98.6
+gv_link_align.sv                     3 / 3   100.0         0        564 / 564     100.0
+gv_link_events.sv                  41 / 41   100.0         0        906 / 906     100.0
+gv_mass_term.sv                    15 / 16    93.8         1        572 / 604      94.7
+gv_menu.sv                           0 / 0   100.0         0      1084 / 1084     100.0
+gv_menu_feat_cut.sv                24 / 24   100.0         0      1584 / 1584     100.0
+gv_menu_score_cut.sv                 9 / 9   100.0         0    11646 / 11646     100.0
+gv_menu_trig.sv                      5 / 5   100.0         0    17160 / 17160     100.0
+gv_model_bank.sv                     9 / 9   100.0         0      5244 / 5376      97.5
+gv_model_bank_tables.sv            40 / 40   100.0         0       996 / 1026      97.1
+gv_model_bank_window.sv            30 / 30   100.0         0      5572 / 5604      99.4
+gv_pair.sv                           0 / 0   100.0         0      1938 / 1938     100.0
+gv_pair_entry.sv                   19 / 19   100.0         0        392 / 408      96.1
+gv_pair_mass.sv                    29 / 29   100.0         0        780 / 780     100.0
+gv_rate.sv                         16 / 16   100.0         0        728 / 728     100.0
+gv_readout.sv                      50 / 50   100.0         0      1670 / 1670     100.0
+gv_score.sv                        14 / 21    66.7         7    63780 / 64674      98.6
+gv_sort.sv                         23 / 40    57.5        17    24818 / 25306      98.1
+gv_spy.sv                          59 / 59   100.0         0        752 / 752     100.0
+gv_swap.sv                         35 / 35   100.0         0        478 / 478     100.0
+gv_top.sv                            2 / 2   100.0         0      3750 / 4068      92.2
+gv_tree_lane.sv                    46 / 46   100.0         0      1822 / 1842      98.9
+gv_unpack.sv                       13 / 22    59.1         9      7494 / 7494     100.0
+Total                            928 / 962    96.5        34  173918 / 176328      98.6
+=============================  ===========  ======  ========  ===============  ========
 
 6.3 Lines that no test reaches
 ------------------------------
@@ -915,22 +922,28 @@ Every other line and branch point of the RTL is reached.
 The ports and registers with bits that did not both rise and fall in the runs of
 6.2 are listed below. Bits of the same signal are summed over its instances and
 parameter sets. The node read addresses are declared at the width of the deepest
-level, so the upper bits of the shallow levels are constant zero. The two low
-APB address bits stay zero because these top-level runs make only word-aligned
-accesses (the register unit test makes the misaligned ones). The reset input
-starts low and rises once, and falls again only in the reset tests.
+level, so the upper bits of the shallow levels are constant zero. The reset
+input starts low and rises once, and falls again only in the reset tests, which
+run in the default build. The other signals are under ``gv_top``, whose toggle
+points come from the minimum build's runs only. That build scores a single class
+and has no pairwise entries, which is the expected cause for the class numbers
+and class enables, some tree base address bits and three DAQ data bits. This
+was not checked bit by bit.
 
-==================  ============================  ================
-Unit                Signal                        Bits not toggled
-==================  ============================  ================
-gv_lane_tables      i_rd_addr[][]                 5 of 48
-gv_model_bank       base_r[][][]                  14 of 192
-gv_model_bank       i_rd_addr[][][]               21 of 192
-gv_model_bank       o_base[][][]                  14 of 192
-gv_top              i_apb_paddr[]                 2 of 20
-gv_top              i_rst_n                       1 of 1
-gv_tree_lane        o_rd_addr[][]                 5 of 48
-==================  ============================  ================
+====================  ============================  ================
+Unit                  Signal                        Bits not toggled
+====================  ============================  ================
+gv_lane_tables        i_rd_addr[][]                 5 of 48
+gv_model_bank         i_rd_addr[][][]               21 of 192
+gv_model_bank         o_base[][][]                  54 of 192
+gv_model_bank         o_class[][][][]               6 of 256
+gv_model_bank_tables  base_r[][]                    13 of 96
+gv_model_bank_tables  o_base[][]                    13 of 96
+gv_model_bank_window  o_host_class_en[]             14 of 32
+gv_top                i_rst_n                       1 of 1
+gv_top                o_daq_tdata[]                 3 of 128
+gv_tree_lane          o_rd_addr[][]                 5 of 48
+====================  ============================  ================
 
 6.5 Cover points
 ----------------
