@@ -532,9 +532,13 @@ def passed(step, marker="TEST PASSED"):
     return step.ok
 
 
-def top_test(netlist, timeout, mutant):
-    out = BUILD / "top"
-    trace = out / "trace"
+TOP_OUT = BUILD / "top"
+TOP_TRACE = TOP_OUT / "trace"
+
+
+def top_trace(timeout):
+    """Trace of the test from the harness on the RTL, checked by the testbench on the RTL."""
+    out, trace = TOP_OUT, TOP_TRACE
     trace.mkdir(parents=True, exist_ok=True)
     steps = []
 
@@ -568,7 +572,8 @@ def top_test(netlist, timeout, mutant):
     step = Step("trace", "top harness run", out / "trace.log")
     measure(step, [str(harness / "Vgv_top")] + top_arguments() +
             [f"+ensdir={ensembles}", f"+trace={trace}", "+verilator+rand+reset+2"], timeout)
-    if not done(step) or not passed(step):
+    passed(step)
+    if not done(step):
         return steps
 
     # The testbench on the RTL, with the same preload
@@ -587,10 +592,21 @@ def top_test(netlist, timeout, mutant):
         return steps
     step = Step("run", "top bench on RTL", rtl / "run.log")
     measure(step, [str(rtl / "obj" / "tb_gls_top"), f"+trace={trace}", "+verilator+rand+reset+2"], timeout)
-    if not done(step) or not passed(step):
-        return steps
+    passed(step)
+    done(step)
+    return steps
 
-    # The testbench on the netlist, or on a copy with one fault
+
+def top_netlist(netlist, timeout, mutant):
+    """The testbench on the netlist, or on a copy with one fault."""
+    out, trace = TOP_OUT, TOP_TRACE
+    steps = []
+
+    def done(step):
+        steps.append(step)
+        report(step)
+        return step.ok
+
     gate = out / ("mutant" if mutant else "netlist")
     gate.mkdir(exist_ok=True)
     step = Step("iverilog", "top netlist", gate / "build.log")
@@ -771,10 +787,15 @@ def main():
     sim_pool.shutdown()
 
     # The whole netlist alone, after every other build has finished
-    if run_top:
-        steps += top_test(opts.top_netlist.resolve(), opts.top_timeout, mutant=False)
-    if run_mutant:
-        steps += top_test(opts.top_netlist.resolve(), opts.top_timeout, mutant=True)
+    # The trace is written once and replayed on the netlist and on its mutant
+    if run_top or run_mutant:
+        trace_steps = top_trace(opts.top_timeout)
+        steps += trace_steps
+        if all(step.ok for step in trace_steps):
+            if run_top:
+                steps += top_netlist(opts.top_netlist.resolve(), opts.top_timeout, mutant=False)
+            if run_mutant:
+                steps += top_netlist(opts.top_netlist.resolve(), opts.top_timeout, mutant=True)
 
     summary = BUILD / "summary.txt"
     with open(summary, "w") as out:
