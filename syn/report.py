@@ -288,7 +288,7 @@ def parse_units(path):
     if not header:
         raise ReportError(f"{path}: header missing")
     missing, late, worst = [], [], []
-    total = None
+    total = constants = None
     value = r"(-?[\d.]+|none|INF|-INF)"
     for number, line in enumerate(lines[1:], 2):
         text = line.strip()
@@ -298,6 +298,8 @@ def parse_units(path):
         end = re.match(r"^drivers (\d+) crossings (\d+)$", text)
         if end and total is None:
             total = (int(end.group(1)), int(end.group(2)))
+        elif fields[0] == "constants" and len(fields) == 2 and fields[1].isdigit() and total is None:
+            constants = int(fields[1])
         elif fields[0] == "missing" and len(fields) == 2 and total is None:
             missing.append(fields[1])
         elif (fields[0] == "late" and len(fields) == 6 and re.fullmatch(value, fields[4])
@@ -311,7 +313,9 @@ def parse_units(path):
         raise ReportError(f"{path}: no driver count, so the search did not finish")
     if total[0] == 0:
         raise ReportError(f"{path}: no path between units found")
-    return float(header.group(1)), missing, late, worst
+    if constants is None:
+        raise ReportError(f"{path}: no constant count")
+    return float(header.group(1)), missing, late, worst, constants
 
 
 def unit_base(group):
@@ -322,9 +326,10 @@ def check_units(path):
     """Print the worst arrival into another unit per unit, and return False
     when a unit is missing or an output arrives after the input delay with no
     stated reason."""
-    delay, missing, late, worst = parse_units(path)
+    delay, missing, late, worst, constants = parse_units(path)
     ok = True
-    print(f"  unit outputs into other units, input delay {delay:.1f} ps:")
+    print(f"  unit outputs into other units, input delay {delay:.1f} ps "
+          f"({constants} driver pins held constant by tie cells left out):")
     for unit in missing:
         print(f"    {unit}: FAIL, no instance in the netlist")
         ok = False

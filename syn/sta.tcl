@@ -126,27 +126,59 @@ sta::redirect_file_end
 # per index (the tree lane, the pair or the bank). The caller asks for this
 # section with GV_UNIT_BUDGETS for the build that make pnr lays out.
 set unit_members {
-  gv_lane_slice        {{^g_lane\[(\d+)\]\.u_tree_lane$} {^u_model_bank/g_lane\[(\d+)\]\.u_tables$}}
-  gv_pair_slice        {{^u_feat/g_pair\.u_pair/g_pair\[(\d+)\]\.u_(?:entry|mass)$}}
+  gv_lane_slice        {{^g_lane\[(\d+)\]\.u_tree_lane$} {^u_model_bank\.g_lane\[(\d+)\]\.u_tables$}}
+  gv_pair_slice        {{^u_feat/g_pair\.u_pair\.g_pair\[(\d+)\]\.u_(?:entry|mass)$}}
   gv_score             {{^u_score$}}
-  gv_menu_feat_cut     {{^u_menu/u_feat_cut$}}
-  gv_menu_score_trig   {{^u_menu/u_(?:score_cut|trig)$}}
+  gv_menu_feat_cut     {{^u_menu\.u_feat_cut$}}
+  gv_menu_score_trig   {{^u_menu\.u_(?:score_cut|trig)$}}
   gv_final             {{^u_final$}}
   gv_feat              {{^u_feat$}}
   gv_sort              {{^u_sort$}}
   gv_unpack            {{^u_unpack$}}
-  gv_lane_rx           {{^u_link_align/g_lane\[(\d+)\]\.u_lane$}}
-  gv_link_events       {{^u_link_align/u_events$}}
+  gv_lane_rx           {{^u_link_align\.g_lane\[(\d+)\]\.u_lane$}}
+  gv_link_events       {{^u_link_align\.u_events$}}
   gv_readout           {{^u_readout$}}
   gv_csr               {{^u_csr$}}
-  gv_model_bank_tables {{^u_model_bank/g_bank\[(\d+)\]\.u_tables$}}
-  gv_model_bank_window {{^u_model_bank/u_window$}}
-  gv_swap              {{^u_model_bank/u_swap$}}
+  gv_model_bank_tables {{^u_model_bank\.g_bank\[(\d+)\]\.u_tables$}}
+  gv_model_bank_window {{^u_model_bank\.u_window$}}
+  gv_swap              {{^u_model_bank\.u_swap$}}
   gv_side_band         {{^u_(?:hold_first|leaf_info)$}}
 }
 
-# Hierarchical instances that hold units but are no unit themselves
-set unit_containers {u_link_align u_model_bank u_menu u_feat u_feat/g_pair.u_pair}
+# Kept instances that hold units but are no unit themselves. The wrappers
+# without a kept module of their own (u_link_align, u_model_bank, u_menu and
+# the pair array) are flattened, so their units sit at the top level or in
+# u_feat under dotted names.
+set unit_containers {u_feat}
+
+# A driver pin that a tie cell drives, directly or through buffers and
+# inverters, carries a constant and has no arrival to budget
+proc constant_pin {pin depth} {
+  set cell [get_cells -quiet -of_objects $pin]
+  if {$cell eq ""} {
+    return 0
+  }
+  set ref [get_property $cell ref_name]
+  if {[string match TIE* $ref]} {
+    return 1
+  }
+  if {$depth == 0 || ![regexp {^(BUF|INV|HB)} $ref]} {
+    return 0
+  }
+  foreach input [get_pins -quiet -of_objects $cell] {
+    if {[get_property $input direction] ne "input"} {
+      continue
+    }
+    set net [get_nets -quiet -of_objects $input]
+    if {$net eq ""} {
+      return 0
+    }
+    foreach driver [sta::net_driver_pins $net] {
+      return [constant_pin $driver [expr {$depth - 1}]]
+    }
+  }
+  return 0
+}
 
 # Instances directly below a path, the top level for an empty path
 proc child_cells {path} {
@@ -218,6 +250,7 @@ if {$budgets} {
     puts "missing $unit"
   }
   set crossings 0
+  set constants [dict create]
   dict for {path group} $unit_paths {
     foreach pin [get_pins -quiet [string map {[ \\[ ] \\]} $path]/*] {
       if {[get_property $pin direction] ne "input"} {
@@ -238,8 +271,12 @@ if {$budgets} {
           continue
         }
         incr crossings
-        if {![dict exists $drivers $driver_name]} {
+        if {![dict exists $drivers $driver_name] && ![dict exists $constants $driver_name]} {
           set arrival_path [sta::vertex_worst_arrival_path [lindex [$driver vertices] 0] max]
+          if {$arrival_path eq "NULL" && [constant_pin $driver 4]} {
+            dict set constants $driver_name 1
+            continue
+          }
           set arrival [expr {$arrival_path eq "NULL" ? "none" : [$arrival_path arrival] * 1e12}]
           dict set drivers $driver_name [list $from $arrival [get_full_name $pin] $driver]
         }
@@ -268,6 +305,7 @@ if {$budgets} {
     lassign $entry arrival driver_name to
     puts "unit $key [expr {$arrival eq "none" ? "none" : [format %.1f $arrival]}] $driver_name $to"
   }
+  puts "constants [dict size $constants]"
   puts "drivers [dict size $drivers] crossings $crossings"
   sta::redirect_file_end
 }
