@@ -51,15 +51,21 @@ two rows. `gv_menu` holds only instances and wiring, so no operator applies to
 any of its lines and it has no row. `gv_menu_score_cut` and `gv_menu_trig` have
 two such lines each and `gv_pair` one, and every one of them now carries a row.
 
-Rows M03, M06, M32, M36, M66 to M68, M70, M83, M98 and M99 have left the table
-because their lines are gone. The marker rules moved from `gv_link_align` into
-`gv_link_events`, the pair deltas from `gv_pair` into `gv_pair_entry`, the bank
-hit and the read data merge of `gv_model_bank` into its parts, and the accept
-gate of `gv_top` into `gv_final`, while the lines of M06, M36 and M83 were
-rewritten when the outputs of the layout units were registered. The equivalence
-proof of M06 and the waiver of M68 left with them. Rows M102 to M111 were drawn
-with seed 8, one draw per file, in the files whose logic changed then.
-`gv_pair_entry` has only one line that an operator applies to.
+Rows M03, M06, M32, M36, M66 to M68, M70, M83, M98 and M99 lost their lines
+when logic moved into new modules for layout. They were re-targeted, not
+removed. Each keeps its id, unit, test and kind of change, now on the line
+where its logic lives: M03, M66 and M67 on the marker rules and M68 on the
+read sequence flag of `gv_link_events`, M06 on the reset of the registered
+read flags of `gv_lane_rx` (its CRC field only), M36 and M83 on the registered
+commit and DRAIN of `gv_swap`, M70 on the accept gate of the decision register
+in `gv_final`, M98 on the bank hit of `gv_model_bank_tables` and M99 on the
+bank read data merge of `gv_model_bank_window`. The bank hit is now written
+with `!=`, so M98 turns it into `==`. The pair valid line of `gv_pair_entry`
+carries M111, and no other line there takes an operator of the list, so M32
+sets the delta-eta key of an invalid pair to all ones instead of 0, against
+the key rule of the interface specification (section 7.1). Rows M102 to M111
+were drawn with seed 8, one draw per file, in the files whose logic changed
+then.
 
 ## 2. Running the rows
 
@@ -102,7 +108,7 @@ top-level harness on four, and no build of a row takes more than 0.6 GB.
 
 ## 3. Top-level rows
 
-Four rows are caught by a top-level test, and each builds the whole 32-lane
+Five rows are caught by a top-level test, and each builds the whole 32-lane
 harness of the default build. The table gives what each runs.
 
 | Row | Unit | Test | Run |
@@ -110,6 +116,7 @@ harness of the default build. The table gives what each runs.
 | M51 | `unpack` | `powerup` | As listed, 100 events |
 | M52 | `unpack` | `powerup` | As listed, 100 events |
 | M69 | `top` | `powerup` | As listed, 100 events |
+| M70 | `top` | `physics` | As listed, 2,500 events |
 | M71 | `top` | `powerup` | As listed, 100 events |
 
 `row_args.txt` gives the arguments that a row puts ahead of those of its test,
@@ -135,6 +142,23 @@ flattens the design unless `--best-effort-hierarchy` is given, and it names
 each kept module after its instance (`gv_spy$gv_csr.g_spy.u_spy`), so the
 instances are selected by type pattern. Left in, the spy and its RAM arrays
 gave 5,344 partitions and about 700 s per row.
+
+Row M68 sets the read sequence flag of `gv_link_events` at reset. The flag
+differs only during reset and in the clock after it, while the read valid is
+low. The unpacker and the sort carry it whatever the valid, and `gv_feat` and
+the spy input stage take it only with the valid, so the block outputs cannot
+differ, and the proof is run on `gv_top`. The units that never see the flag
+(the alignment lanes, tree lanes, model bank, pair unit, delay lines, score,
+menu, final stage, readout, and the rate, counter and decode parts of
+`gv_csr`) are moved by `submod` into one cell, which is cut out with the two
+spy RAMs. The cut leaves no memory, and each net that crosses it is compared
+once. The registers that carry the flag next to its valid are not matched,
+and the sort valid, which also drives the cut, is added to every partition
+that reads it (`amend`), so the proof sees the valid with the flag. The row's
+file lies outside the cut, and the proof reads every RTL file, so any change
+to the RTL runs it again. It takes about 7 min and 1.7 GB. The same proof
+fails on a copy with the sequence check of M66 inverted, which the block
+outputs show.
 
 The RAM wrapper rows M77 and M79 change a generate condition. At every shape
 where the mutated condition differs from the original, the mutant does not
