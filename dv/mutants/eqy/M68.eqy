@@ -3,10 +3,10 @@
 # =============================================================================
 
 # The flag leaves the alignment in the aligned event. The unpacker and the sort
-# carry it on whatever their valid, but gv_feat and the spy input stage take
-# it only with that valid, which reset clears, and the flag is overwritten at
-# the first edge after reset. The proof is run on gv_top, so every reader of
-# the flag is in it and the block ports are compared.
+# register it in every clock, but gv_feat and the spy input stage take it only
+# with the event valid, which reset clears, and the flag is overwritten at the
+# first edge after reset. The proof is run on gv_top, so every reader of the
+# flag is in it and the block ports are compared.
 
 # Units that cannot see the flag are moved into one cell, which is then cut
 # out with the two spy RAMs, so their inputs are proved equal and their

@@ -145,7 +145,7 @@ gave 5,344 partitions and about 700 s per row.
 
 Row M68 sets the read sequence flag of `gv_link_events` at reset. The flag
 differs only during reset and in the clock after it, while the read valid is
-low. The unpacker and the sort carry it whatever the valid, and `gv_feat` and
+low. The unpacker and the sort register it in every clock, but `gv_feat` and
 the spy input stage take it only with the valid, so the block outputs cannot
 differ, and the proof is run on `gv_top`. The units that never see the flag
 (the alignment lanes, tree lanes, model bank, pair unit, delay lines, score,
