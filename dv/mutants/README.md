@@ -88,8 +88,8 @@ The builds of the rows differ from those of `make test` in two ways, to keep
 
 - The generated C++ is compiled at `-O0`, which takes about a fifth of the CPU
   time of the `-O2` harness build and half of the default `-Os` unit build.
-  In the last `make mutants` every killed unit row failed within 16 s of its
-  first seed, so the build is most of a row's time. The top-level tests run
+  In the last run of the test rows every killed unit row failed within 22 s
+  of its first seed, so the build is most of a row's time. The top-level tests run
   about four times slower at `-O0`, which still costs less than the build
   saves. The waived row M22 runs every seed of the tree testbench, five times
   slower at `-O0`, and is built at `-O1`.
@@ -104,7 +104,7 @@ a cold cache then serves them the runtime library, the harness, the reference
 model and every generated file that the fault leaves unchanged. Top-level rows start first, because theirs are the
 longest builds. Rows run `JOBS` at a time, by default three for every four
 cores (six on eight cores). Unit builds compile on two cores and the
-top-level harness on four, and no build of a row takes more than 0.6 GB.
+top-level harness on four, and no process of a row has taken more than 0.7 GB.
 
 ## 3. Top-level rows
 
@@ -205,23 +205,35 @@ checked by a test are never cached and run in every `make mutants`.
 
 ## 5. Results
 
-The last `make mutants` started from an empty compiler cache and ran six rows
-at a time on an eight-core machine that other jobs kept at a load of about 20.
-Its figures are given below, as measured with `/usr/bin/time -v make mutants`
-and a sample of the memory of all its processes every 5 s.
+The table holds 109 rows, of which 99 are checked by a test and 10 by a proof.
+The test rows were last run together with `run.py --id`, two rows at a time,
+on an eight-core machine that other jobs kept at a load of about 11, with a
+compiler cache that already held the builds of the eleven restored rows. Their
+figures are given below, as measured with `/usr/bin/time -v` and a sample of
+the memory of all their processes every 5 s.
 
 | Figure | Value |
 |---|---|
-| Rows | 99 |
-| Killed | 87 |
-| Proved equivalent | 10, all taken from the proof record |
-| Waived survivors | 2 (M22, M68) |
-| Wall time | 8 min 49 s |
-| CPU time, user and system | 41.3 min |
-| Longest row | 175 s (M51) |
-| Largest process | 0.49 GB |
-| All processes at once | 5.2 GB at most |
+| Rows run | 99 |
+| Killed | 97 |
+| Waived survivors | 2 (M22, M107) |
+| Wall time | 24 min 33 s |
+| CPU time, user and system | 58.1 min |
+| Longest row | 515 s (M107, which runs every seed) |
+| Longest killed row | 136 s (M69) |
+| Largest process | 0.66 GB |
+| All processes at once | 2.6 GB at most |
 
-The proof record was written by `run.py --record-proofs`, which proved the ten
-rows in 31 min and 31.5 CPU-minutes with three rows at a time on the same
-machine. M31 took 1,728 s of that, and the others 63 to 276 s each.
+The proof rows were not run with them. The table gives the state of each
+against the proof record.
+
+| Rows | State |
+|---|---|
+| M68, M77, M79 | Inputs match the record. M68 was recorded in 7.8 min on two cores |
+| M14, M15, M24 | Inputs changed since they were recorded (`gv_pkg.sv`, and `gv_csr.sv` for M14 and M15). Proved again in 32 to 51 s each, not recorded |
+| M12 | Inputs changed as for M14. Stopped unproved after 11 min in partition `rule_r` |
+| M31, M50, M60 | Inputs changed since they were recorded. Not run |
+
+The last full `make mutants`, on the table as it stood before the eleven rows
+were restored, took 8 min 49 s from an empty compiler cache with six rows at a
+time.
