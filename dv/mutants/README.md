@@ -51,15 +51,21 @@ two rows. `gv_menu` holds only instances and wiring, so no operator applies to
 any of its lines and it has no row. `gv_menu_score_cut` and `gv_menu_trig` have
 two such lines each and `gv_pair` one, and every one of them now carries a row.
 
-Rows M03, M06, M32, M36, M66 to M68, M70, M83, M98 and M99 have left the table
-because their lines are gone. The marker rules moved from `gv_link_align` into
-`gv_link_events`, the pair deltas from `gv_pair` into `gv_pair_entry`, the bank
-hit and the read data merge of `gv_model_bank` into its parts, and the accept
-gate of `gv_top` into `gv_final`, while the lines of M06, M36 and M83 were
-rewritten when the outputs of the layout units were registered. The equivalence
-proof of M06 and the waiver of M68 left with them. Rows M102 to M111 were drawn
-with seed 8, one draw per file, in the files whose logic changed then.
-`gv_pair_entry` has only one line that an operator applies to.
+Rows M03, M06, M32, M36, M66 to M68, M70, M83, M98 and M99 lost their lines
+when logic moved into new modules for layout. They were re-targeted, not
+removed. Each keeps its id, unit, test and kind of change, now on the line
+where its logic lives: M03, M66 and M67 on the marker rules and M68 on the
+read sequence flag of `gv_link_events`, M06 on the reset of the registered
+read flags of `gv_lane_rx` (its CRC field only), M36 and M83 on the registered
+commit and DRAIN of `gv_swap`, M70 on the accept gate of the decision register
+in `gv_final`, M98 on the bank hit of `gv_model_bank_tables` and M99 on the
+bank read data merge of `gv_model_bank_window`. The bank hit is now written
+with `!=`, so M98 turns it into `==`. The pair valid line of `gv_pair_entry`
+carries M111, and no other line there takes an operator of the list, so M32
+sets the delta-eta key of an invalid pair to all ones instead of 0, against
+the key rule of the interface specification (section 7.1). Rows M102 to M111
+were drawn with seed 8, one draw per file, in the files whose logic changed
+then.
 
 ## 2. Running the rows
 
@@ -82,8 +88,8 @@ The builds of the rows differ from those of `make test` in two ways, to keep
 
 - The generated C++ is compiled at `-O0`, which takes about a fifth of the CPU
   time of the `-O2` harness build and half of the default `-Os` unit build.
-  In the last `make mutants` every killed unit row failed within 16 s of its
-  first seed, so the build is most of a row's time. The top-level tests run
+  In the last run of the test rows every killed unit row failed within 22 s
+  of its first seed, so the build is most of a row's time. The top-level tests run
   about four times slower at `-O0`, which still costs less than the build
   saves. The waived row M22 runs every seed of the tree testbench, five times
   slower at `-O0`, and is built at `-O1`.
@@ -98,11 +104,11 @@ a cold cache then serves them the runtime library, the harness, the reference
 model and every generated file that the fault leaves unchanged. Top-level rows start first, because theirs are the
 longest builds. Rows run `JOBS` at a time, by default three for every four
 cores (six on eight cores). Unit builds compile on two cores and the
-top-level harness on four, and no build of a row takes more than 0.6 GB.
+top-level harness on four, and no process of a row has taken more than 0.7 GB.
 
 ## 3. Top-level rows
 
-Four rows are caught by a top-level test, and each builds the whole 32-lane
+Five rows are caught by a top-level test, and each builds the whole 32-lane
 harness of the default build. The table gives what each runs.
 
 | Row | Unit | Test | Run |
@@ -110,6 +116,7 @@ harness of the default build. The table gives what each runs.
 | M51 | `unpack` | `powerup` | As listed, 100 events |
 | M52 | `unpack` | `powerup` | As listed, 100 events |
 | M69 | `top` | `powerup` | As listed, 100 events |
+| M70 | `top` | `physics` | As listed, 2,500 events |
 | M71 | `top` | `powerup` | As listed, 100 events |
 
 `row_args.txt` gives the arguments that a row puts ahead of those of its test,
@@ -140,6 +147,22 @@ The proof of M12 also matches the write enables of the control registers
 (`wr_en`), so that the run-constant check is proved in a partition of its own.
 Without that cut the check sat in the partition of the 76-bit rule registers,
 whose induction step did not finish within 3,000 s.
+Row M68 sets the read sequence flag of `gv_link_events` at reset. The flag
+differs only during reset and in the clock after it, while the read valid is
+low. The unpacker and the sort register it in every clock, but `gv_feat` and
+the spy input stage take it only with the valid, so the block outputs cannot
+differ, and the proof is run on `gv_top`. The units that never see the flag
+(the alignment lanes, tree lanes, model bank, pair unit, delay lines, score,
+menu, final stage, readout, and the rate, counter and decode parts of
+`gv_csr`) are moved by `submod` into one cell, which is cut out with the two
+spy RAMs. The cut leaves no memory, and each net that crosses it is compared
+once. The registers that carry the flag next to its valid are not matched,
+and the sort valid, which also drives the cut, is added to every partition
+that reads it (`amend`), so the proof sees the valid with the flag. The row's
+file lies outside the cut, and the proof reads every RTL file, so any change
+to the RTL runs it again. It takes about 7 min and 1.7 GB. The same proof
+fails on a copy with the sequence check of M66 inverted, which the block
+outputs show.
 
 The RAM wrapper rows M77 and M79 change a generate condition. At every shape
 where the mutated condition differs from the original, the mutant does not
@@ -186,23 +209,35 @@ checked by a test are never cached and run in every `make mutants`.
 
 ## 5. Results
 
-The last `make mutants` started from an empty compiler cache and ran six rows
-at a time on an eight-core machine that other jobs kept at a load of about 20.
-Its figures are given below, as measured with `/usr/bin/time -v make mutants`
-and a sample of the memory of all its processes every 5 s.
+The table holds 109 rows, of which 99 are checked by a test and 10 by a proof.
+The test rows were last run together with `run.py --id`, two rows at a time,
+on an eight-core machine that other jobs kept at a load of about 11, with a
+compiler cache that already held the builds of the eleven restored rows. Their
+figures are given below, as measured with `/usr/bin/time -v` and a sample of
+the memory of all their processes every 5 s.
 
 | Figure | Value |
 |---|---|
-| Rows | 99 |
-| Killed | 87 |
-| Proved equivalent | 10, all taken from the proof record |
-| Waived survivors | 2 (M22, M68) |
-| Wall time | 8 min 49 s |
-| CPU time, user and system | 41.3 min |
-| Longest row | 175 s (M51) |
-| Largest process | 0.49 GB |
-| All processes at once | 5.2 GB at most |
+| Rows run | 99 |
+| Killed | 97 |
+| Waived survivors | 2 (M22, M107) |
+| Wall time | 24 min 33 s |
+| CPU time, user and system | 58.1 min |
+| Longest row | 515 s (M107, which runs every seed) |
+| Longest killed row | 136 s (M69) |
+| Largest process | 0.66 GB |
+| All processes at once | 2.6 GB at most |
 
-The proof record was written by `run.py --record-proofs`, which proved the ten
-rows in 31 min and 31.5 CPU-minutes with three rows at a time on the same
-machine. M31 took 1,728 s of that, and the others 63 to 276 s each.
+The proof rows were not run with them. The table gives the state of each
+against the proof record.
+
+| Rows | State |
+|---|---|
+| M68, M77, M79 | Inputs match the record. M68 was recorded in 7.8 min on two cores |
+| M14, M15, M24 | Inputs changed since they were recorded (`gv_pkg.sv`, and `gv_csr.sv` for M14 and M15). Proved again in 32 to 51 s each, not recorded |
+| M12 | Inputs changed as for M14. Stopped unproved after 11 min in partition `rule_r` |
+| M31, M50, M60 | Inputs changed since they were recorded. Not run |
+
+The last full `make mutants`, on the table as it stood before the eleven rows
+were restored, took 8 min 49 s from an empty compiler cache with six rows at a
+time.
