@@ -172,26 +172,40 @@ later than the input delay, unless `syn/report.py` lists it with a reason. It
 lists the SWAP_CTRL refusal of `gv_swap` only, an APB path that the interface
 specification makes combinational. The synthesis of the whole block keeps every
 unit instance as a module of its own for this check (`SYNTH_KEEP_MODULES` in
-`syn/config.mk`).
+`syn/config.mk`). In the last `make synth` of the 8-lane build every other unit
+output arrived within 367.6 ps of the 562.8 ps input delay, and the worst whole
+path between two units, from `gv_sort` into the pT product of `gv_pair_mass`,
+had +284.1 ps of setup slack at WC. Hold between units is not budgeted the
+same way: each layout sees its inputs arrive 20 ps after an ideal clock edge,
+while the driving flop in the neighbouring unit sits behind a clock tree of its
+own (see the known issues).
 
-The units below are not laid out whole, because each is more than one layout
-run can route on the build machine. Their cell counts are from `make synth` of
-the 8-lane build, which was run before `gv_menu` and `gv_model_bank` were split
-into parts. The cell counts of the parts are from the flow's synthesis of each
-part alone, with the parameters above given as name and value pairs:
-`make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk SYN_LANES=8
-GV_UNIT=<part> GV_PARAMS="<parameters>" WORK_HOME=$PWD/build/synth/<part> synth`.
+After the clock tree, hold repair runs from `syn/cts_repair.tcl` without the
+flow's cap of 20 % added buffers, because a unit whose inputs go straight into
+flops needs more buffers than that against the 20 ps minimum input delay.
 
-| Unit | Cells | Layout |
+Each unit has these cells per instance in the last `make synth` of the 8-lane
+build.
+
+| Unit | Instances | Cells each |
 |---|---|---|
-| `gv_menu` | 80,807 | Split for layout into two units: `gv_menu_feat_cut` (38,955 cells) and `gv_menu_score_trig`, which joins `gv_menu_score_cut` (19,303) and `gv_menu_trig` (17,704) |
-| `gv_model_bank` own logic with `gv_swap` | 81,931 (247,059 with the lane tables) | Split for layout into two `gv_model_bank_tables` (34,043 cells each), `gv_model_bank_window` (1,524) and `gv_swap` (685). The eight lane tables are laid out in `gv_lane_slice` |
-| `gv_link_align` with eight `gv_lane_rx` | over 66,795 | Each receiver is laid out alone, and the marker rules and open events as `gv_link_events` |
-| `gv_pair` (24 pairs) | 234,295 | Each pair is laid out alone as `gv_pair_slice` |
-
-These cell counts are of the design before the outputs of the units were
-registered, which moved the level copies of the pairwise entries from
-`gv_feat` into `gv_pair_entry` and changed the parts of `gv_model_bank`.
+| `gv_lane_slice` (`gv_tree_lane` 30,565 and `gv_lane_tables` 20,688 with 10 macros) | 8 | 51,253 |
+| `gv_pair_slice` (`gv_pair_entry` 1,254 and `gv_pair_mass` 9,227) | 24 | 10,481 |
+| `gv_csr` with `gv_rate` and `gv_spy` (28 macros) | 1 | 53,504 |
+| `gv_menu_feat_cut` | 1 | 39,016 |
+| `gv_menu_score_trig` (`gv_menu_score_cut` 19,303 and `gv_menu_trig` 17,704) | 1 | 37,007 |
+| `gv_model_bank_tables` | 2 | 34,050 |
+| `gv_sort` | 1 | 27,773 |
+| `gv_final` | 1 | 26,594 |
+| `gv_feat` own logic | 1 | 17,796 |
+| `gv_lane_rx` | 8 | 8,364 |
+| `gv_unpack` | 1 | 7,320 |
+| `gv_score` | 1 | 6,160 |
+| `gv_readout` (2 macros) | 1 | 2,139 |
+| `gv_side_band` (two `gv_delay`, of 3 and 1,025 cells) | 1 | 1,028 |
+| `gv_model_bank_window` | 1 | 1,534 |
+| `gv_swap` | 1 | 766 |
+| `gv_link_events` | 1 | 755 |
 
 ## Measured results
 
@@ -217,7 +231,11 @@ The figures below were measured by the make target named with each.
 | Cells, area and macros, 8-lane build | | 1,016,986 cells, 230,380 um2, 110 macros; synthesis 1 h 57 min and 2.92 GB peak, timing 5 min 28 s and about 4.5 GB, on a machine shared with the 32-lane synthesis, layouts and test runs | `make synth` |
 | Netlist simulation, synthesized units | the netlist passes one top-level test and leaves reset from x with every control output known | The netlists of final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1. Ten unit netlists and the whole 8-lane netlist of `make synth` (1,041,372 cells; Icarus build 11 min and 10.3 GB, run 2.4 min and 3.6 GB) leave reset from x in Icarus with their control outputs known. No top-level test has been run on a netlist | `make gls` |
 | `gv_score` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +530.4 ps at WC and +965.4 ps at BC, hold +32.1 ps at BC and +65.5 ps at WC, TNS 0, 0 DRC violations; 8,504 cells with taps and clock tree, 1,044.4 um2, 47.2 % utilization, 26,398 um of wire; 1 h 42 min and 3.35 GB peak on 4 threads of a heavily loaded machine | `make pnr UNIT=gv_score` |
-| `gv_pair_mass` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +163.5 ps at WC and +791.6 ps at BC, hold +31.2 ps at BC and +65.5 ps at WC, TNS 0, 0 DRC violations; 9,609 cells with taps and clock tree, 1,100.8 um2, 40.4 % utilization, 26,923 um of wire; 1 h 04 min and 4.44 GB peak on 6 threads of a heavily loaded machine | `make pnr UNIT=gv_pair_mass` |
+| `gv_pair_mass` of the 8-lane build at 533 MHz after detailed route, laid out alone before it joined `gv_pair_slice` | no negative setup or hold slack at WC and BC, no router DRC violation | setup +163.5 ps at WC and +791.6 ps at BC, hold +31.2 ps at BC and +65.5 ps at WC, TNS 0, 0 DRC violations; 9,609 cells with taps and clock tree, 1,100.8 um2, 40.4 % utilization, 26,923 um of wire; 1 h 04 min and 4.44 GB peak on 6 threads of a heavily loaded machine | `make pnr UNIT=gv_pair_mass` |
+| `gv_swap` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +165.0 ps at WC and +483.0 ps at BC, hold +21.6 ps at BC and +26.6 ps at WC, TNS 0, 0 DRC violations; 981 cells with taps and clock tree, 105.3 um2, 45.9 % utilization, 2,358 um of wire; 29 min and 1.24 GB peak on 2 threads of a loaded machine | `make pnr UNIT=gv_swap` |
+| `gv_link_events` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +873.8 ps at WC and +1,119.3 ps at BC, hold +27.6 ps at BC and +33.9 ps at WC, TNS 0, 0 DRC violations; 1,103 cells, 148.7 um2, 48.0 % utilization, 2,851 um of wire; 8 min and 1.29 GB peak on 2 threads of a loaded machine | `make pnr UNIT=gv_link_events` |
+| `gv_side_band` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +1,036.7 ps at WC and +1,182.5 ps at BC, hold +29.3 ps at BC and +55.9 ps at WC, TNS 0, 0 DRC violations; 1,855 cells with 412 hold buffers, 416.1 um2, 47.6 % utilization, 2,228 um of wire; 25 min and 1.77 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-79.3 ps left) | `make pnr UNIT=gv_side_band` |
+| `gv_model_bank_window` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +834.8 ps at WC and +1,105.4 ps at BC, hold +24.0 ps at BC and +36.0 ps at WC, TNS 0, 0 DRC violations; 3,061 cells with 610 hold buffers, 355.4 um2, 58.5 % utilization, 9,197 um of wire; 29 min and 3.14 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-64.2 ps left) | `make pnr UNIT=gv_model_bank_window` |
 
 Both builds were synthesized with levels 3 and 4 of the lane tables in macros.
 The 32-lane netlist was made before a SWAP_CTRL write took its wait state, so
