@@ -5,9 +5,10 @@
 The rows of `mutants.tsv` are deliberate test bugs: one-line RTL faults used to
 check that the tests catch them. None of them is ever applied to the product.
 `draw.py` draws the lines with `shuf` from a fixed random source and picks each
-fault from its fixed operator list. Rows are only appended, and a row leaves the
-table only when it does not build or its line is gone. `waivers.txt` lists the
-at most two survivors accepted with a reason.
+fault from its fixed operator list. Rows are only appended. When the logic of a
+row moves to another line or file, the row follows it under its own id with
+the same kind of fault. A row leaves the table only when it does not build.
+`waivers.txt` lists the at most two survivors accepted with a reason.
 
 The table has these columns.
 
@@ -43,7 +44,8 @@ model, and the two rows name the same lines there.
 
 Rows M83 to M90 cover the swap unit and the register block after the arm check
 moved to registered state. They were drawn separately and numbered after the
-others. Row M35 has left the table because that change removed its line.
+others. That change removed the line of row M35, which now inverts the
+not-ahead refusal of the registered arm check.
 
 Rows M91 to M101 were drawn with seed 7, one draw per file, after the menu and
 the model bank were split into parts, for the files that then held fewer than
