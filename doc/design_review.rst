@@ -288,11 +288,11 @@ timed at 533 MHz. Each was shown with the failing case in the first column.
        2.3 ps on 928 endpoints in both builds.
      - high
      - Both RAM wrappers gate the write data of a macro with its write enable,
-       which puts one gate in every such path (design notes section 3.4). The
-       change has not been synthesized or timed.
+       which puts one gate in every such path (design notes section 3.4).
      - RAM unit tests ``ram`` and ``ram_asap7``, tree and spy unit tests and
-       the top-level tests for behaviour. The hold slack is to be shown by
-       ``make synth``, which has not been rerun.
+       the top-level tests for behaviour. ``make synth`` of the 8-lane build
+       gives hold slack of +1.5 ps at BC and +2.6 ps at WC with no failing
+       endpoint.
    * - 22
      - Outputs of one layout unit ran through logic into another with no
        register between, so neither unit's layout timed the whole path. The
@@ -311,7 +311,8 @@ timed at 533 MHz. Each was shown with the failing case in the first column.
        ``readout`` and ``pair``, the proofs ``swap.prove`` and
        ``align.prove`` of ``make formal``, the top-level tests of ``make
        test``, and the arrival check of the unit outputs in ``make synth``
-       on the 8-lane build.
+       on the 8-lane build, where every unit output arrives within 367.6 ps
+       of the 562.8 ps input delay except the listed SWAP_CTRL refusal.
    * - 23
      - ``make pnr`` laid out each unit with 30 % input and output delays, but
        nothing showed that a unit's output reaches the next unit within the
@@ -327,5 +328,7 @@ timed at 533 MHz. Each was shown with the failing case in the first column.
        The missing logic is laid out as ``gv_link_events``,
        ``gv_pair_slice``, ``gv_menu_score_trig`` and ``gv_side_band``, and the
        README maps every module to its unit.
-     - ``make synth`` on the 8-lane build (the arrival check), and ``make
-       pnr`` of the new units. Neither has been run on the current RTL.
+     - ``make synth`` on the 8-lane build (the arrival check). ``make pnr``
+       of ``gv_link_events`` and ``gv_side_band`` meets setup and hold with no
+       router DRC violation. ``gv_pair_slice`` and ``gv_menu_score_trig`` have
+       not been laid out.
