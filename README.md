@@ -233,6 +233,7 @@ The figures below were measured by the make target named with each.
 | `gv_score` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +530.4 ps at WC and +965.4 ps at BC, hold +32.1 ps at BC and +65.5 ps at WC, TNS 0, 0 DRC violations; 8,504 cells with taps and clock tree, 1,044.4 um2, 47.2 % utilization, 26,398 um of wire; 1 h 42 min and 3.35 GB peak on 4 threads of a heavily loaded machine | `make pnr UNIT=gv_score` |
 | `gv_pair_mass` of the 8-lane build at 533 MHz after detailed route, laid out alone before it joined `gv_pair_slice` | no negative setup or hold slack at WC and BC, no router DRC violation | setup +163.5 ps at WC and +791.6 ps at BC, hold +31.2 ps at BC and +65.5 ps at WC, TNS 0, 0 DRC violations; 9,609 cells with taps and clock tree, 1,100.8 um2, 40.4 % utilization, 26,923 um of wire; 1 h 04 min and 4.44 GB peak on 6 threads of a heavily loaded machine | `make pnr UNIT=gv_pair_mass` |
 | `gv_lane_rx` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +471.1 ps at WC and +884.7 ps at BC, hold +45.5 ps at BC and +92.0 ps at WC, TNS 0, 0 DRC violations; 10,096 cells with taps and clock tree, 1,494.4 um2, 44.7 % utilization, 42,316 um of wire; 1 h 30 min and 4.11 GB peak on 2 threads of a loaded machine, with the flow's own hold repair (before `syn/cts_repair.tcl`), which it passed | `make pnr UNIT=gv_lane_rx` |
+| `gv_readout` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +351.7 ps at WC and +553.6 ps at BC, hold +29.1 ps at BC and +64.5 ps at WC, TNS 0, 0 DRC violations; 4,468 cells with 1,411 hold buffers, 461.5 um2 of cells and 561.8 um2 of its 2 macros, 47.3 % utilization, 16,988 um of wire; 31 min and 2.14 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-77.2 ps left) | `make pnr UNIT=gv_readout` |
 | `gv_swap` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +165.0 ps at WC and +483.0 ps at BC, hold +21.6 ps at BC and +26.6 ps at WC, TNS 0, 0 DRC violations; 981 cells with taps and clock tree, 105.3 um2, 45.9 % utilization, 2,358 um of wire; 29 min and 1.24 GB peak on 2 threads of a loaded machine | `make pnr UNIT=gv_swap` |
 | `gv_link_events` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +873.8 ps at WC and +1,119.3 ps at BC, hold +27.6 ps at BC and +33.9 ps at WC, TNS 0, 0 DRC violations; 1,103 cells, 148.7 um2, 48.0 % utilization, 2,851 um of wire; 8 min and 1.29 GB peak on 2 threads of a loaded machine | `make pnr UNIT=gv_link_events` |
 | `gv_side_band` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +1,036.7 ps at WC and +1,182.5 ps at BC, hold +29.3 ps at BC and +55.9 ps at WC, TNS 0, 0 DRC violations; 1,855 cells with 412 hold buffers, 416.1 um2, 47.6 % utilization, 2,228 um of wire; 25 min and 1.77 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-79.3 ps left) | `make pnr UNIT=gv_side_band` |
