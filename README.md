@@ -221,7 +221,7 @@ The figures below were measured by the make target named with each.
 | Line and branch coverage | at least 90% of the RTL's lines and branches, every exclusion with a reason | 924 of 958 points (96.5%), every RTL file at 100% of its reachable points, 34 points excluded (constant functions evaluated only at elaboration, and the mass segment guard that the index cannot reach); toggle 166,534 of 168,376 bits (98.9%) | `make coverage` |
 | Cover points | every point of the test plan hit | 117 of 117 hit | `make coverage` |
 | Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 11 tasks of `make formal` pass in 8 minutes on the shared machine: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue, rule counts (4 rules, W up to 256, 129 s), latency line (LATENCY_MAX 255, LATENCY 57 to 255, 245 s) and lane frame stores (full size, a start word never finds more than three of the four slots taken) proved unbounded | `make formal` |
-| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 99 rows: 87 killed, 10 proved equivalent (8 with eqy, 2 with bounded SymbiYosys miters, all taken from the proof record), 2 waived, in 8 min 49 s and 41.3 CPU-minutes from an empty compiler cache with six rows at a time on a shared machine | `make mutants` |
+| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 110 rows: 98 killed, 10 proved equivalent (8 with eqy, 2 with bounded SymbiYosys miters), 2 waived (M22, M107). In the last `make ci`, 109 rows passed in 29.7 min with six rows at a time on a machine shared with synthesis and layout, the proofs taken from the proof record; row M35 was added after it and killed alone in 39 s | `make mutants` |
 | Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | +111.4 ps, from `i_evt_marker` through the swap arm refusal to `o_apb_pslverr`, a path that the registered refusal has since removed; next +434.4 ps from `i_rst_n` to `o_apb_prdata`; register to register +488.7 ps (`gv_sort` to the pT product of `gv_pair_mass`) | `make synth` |
 | Fast-corner hold slack, 32-lane build, before placement | not negative | -2.3 ps, TNS -2,112.8 ps on 928 endpoints, the data pins of the spy input RAM macros; +2.6 ps at the slow corner | `make synth` |
 | Cells, area and macros, 32-lane build | | 2,291,020 cells, 402,972 um2, 350 macros; 3 h 04 min and 6.2 GB peak for synthesis on a shared machine | `make synth` |
