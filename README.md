@@ -82,6 +82,12 @@ with few cores runs them more slowly but never runs more jobs than cores
 against the wall-clock limits of the tests and proofs (`CI_JOBS` sets the slot
 count).
 
+The last `.ci/run` of a clean clone with an empty home directory passed in
+38 min 53 s of wall time, of which `make ci` took 38 min 30 s and 222 CPU-minutes
+(12,877 s user and 431 s system), on an eight-core machine that synthesis,
+layout and netlist simulation runs kept at a load of 15 to 18 beside it. It has
+not been measured on an idle machine or on two cores (see the known issues).
+
 | Target | What it runs |
 |---|---|
 | `make lint` | The Verible format check, Verilator `-Wall` and slang on the default build and on the build without the pairwise unit, the spy buffer and multi-class scoring, each also with the ASAP7 macro mapping, and a check that the generated mass-squared table package matches its generator |
@@ -218,9 +224,9 @@ The figures below were measured by the make target named with each.
 | Sustained rate, one event every 8 clocks | 200,000 events, none dropped | 200,000 events, none dropped, every decision and record matched | `make test-full` |
 | Mass-squared relative error, both pT above 8 LSB | at most 2^-7 | 2^-9.68 (1.22e-3) worst over 1,039,050 pairs, every code bit-exact to the specification | `make mass` |
 | Fixed-point accept against a float64 evaluation | at least 99.8% of events | 110,500 of 110,500 events agree (100.000%) over eight ensembles, no disagreement | `make agreement` |
-| Line and branch coverage | at least 90% of the RTL's lines and branches, every exclusion with a reason | 924 of 958 points (96.5%), every RTL file at 100% of its reachable points, 34 points excluded (constant functions evaluated only at elaboration, and the mass segment guard that the index cannot reach); toggle 166,534 of 168,376 bits (98.9%) | `make coverage` |
+| Line and branch coverage | at least 90% of the RTL's lines and branches, every exclusion with a reason | 928 of 962 points (96.5%), every RTL file at 100% of its reachable points, 34 points excluded (constant functions evaluated only at elaboration, and the mass segment guard that the index cannot reach); toggle 173,918 of 176,328 bits (98.6%), collected without the default build's top-level runs (test plan, section 6.1) | `make coverage` |
 | Cover points | every point of the test plan hit | 117 of 117 hit | `make coverage` |
-| Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 11 tasks of `make formal` pass in 8 minutes on the shared machine: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue, rule counts (4 rules, W up to 256, 129 s), latency line (LATENCY_MAX 255, LATENCY 57 to 255, 245 s) and lane frame stores (full size, a start word never finds more than three of the four slots taken) proved unbounded | `make formal` |
+| Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 11 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue (111 s), rule counts (4 rules, W up to 256, 230 s), latency line (LATENCY_MAX 255, LATENCY 57 to 255, 384 s) and lane frame stores (full size, a start word never finds more than three of the four slots taken) proved unbounded; times from the last `make ci` on a shared machine | `make formal` |
 | Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 110 rows: 98 killed, 10 proved equivalent (8 with eqy, 2 with bounded SymbiYosys miters), 2 waived (M22, M107). In the last `make ci`, 109 rows passed in 29.7 min with six rows at a time on a machine shared with synthesis and layout, the proofs taken from the proof record; row M35 was added after it and killed alone in 39 s | `make mutants` |
 | Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | +111.4 ps, from `i_evt_marker` through the swap arm refusal to `o_apb_pslverr`, a path that the registered refusal has since removed; next +434.4 ps from `i_rst_n` to `o_apb_prdata`; register to register +488.7 ps (`gv_sort` to the pT product of `gv_pair_mass`) | `make synth` |
 | Fast-corner hold slack, 32-lane build, before placement | not negative | -2.3 ps, TNS -2,112.8 ps on 928 endpoints, the data pins of the spy input RAM macros; +2.6 ps at the slow corner | `make synth` |
