@@ -277,42 +277,55 @@ The builds have these cells per unit, each with the units below it, as
 
 ## Known issues
 
-- 533 MHz is not shown to be met. Setup slack at the slow corner is positive on
-  both builds before placement (`make synth`), but hold at the fast corner
-  misses by 2.3 ps on 928 endpoints (TNS -2,112.8 ps) on both. Each failing path
-  runs from a `stage_r` flop of `gv_spy` straight into a data pin of a
-  `fakeram7_2048x39` macro of the spy input RAM: the macro needs 50.0 ps of hold
-  and the flop gives its output after 47.7 ps with an ideal clock. The RAM
-  wrappers now gate the write data of a macro with its write enable, which puts
-  one gate in each of these paths, but `make synth` has not been run since, so
-  the fix is not timed.
-  The 32-lane timing is of the netlist before the registered swap arm refusal,
-  whose worst setup path (+111.4 ps) ran from `i_evt_marker` to
-  `o_apb_pslverr`.
-- Layout has been run to the end for `gv_score` and `gv_pair_mass` alone
-  (`make pnr UNIT=<unit>`), and both meet setup and hold at both corners with no
-  router DRC violation. `gv_pair_mass` has since been joined with its
-  `gv_pair_entry` in `gv_pair_slice`, which has not been laid out. No other unit
-  and no full `make pnr` has been run to the end, so the release check of routed
-  timing and DRC is not met for the block. The units `gv_link_events`,
-  `gv_pair_slice`, `gv_menu_score_trig` and `gv_side_band` and the parts of
-  `gv_model_bank` have not been laid out.
-- The lane slice (`gv_lane_slice`) is not laid out after two attempts. At 40 %
-  utilization its 13,237 pins need a die perimeter of about 1,271 um against
-  539 um, so pin placement stopped (PPL-0024). At 6 % utilization
-  (`PNR_UTIL_gv_lane_slice` in the Makefile) the power grid could not cover a
-  channel of about 1.8 um between macros that the macro placer left with its
-  2 um halo (PDN-0179). A wider macro halo for this unit has not been tried, so
-  the tree lane and its lane tables have no routed figure.
+- The CI time target is not shown. `.ci/run` should take about 30 minutes on
+  an idle eight-core machine and at most 200 CPU-minutes, so that it also
+  finishes within CI's 120 minutes on two cores. The best measurement, on an
+  eight-core machine loaded by synthesis and layout runs, is 38 min 30 s and
+  222 CPU-minutes for `make ci`. CPU time on a loaded machine is inflated by
+  the competition for caches and memory, but no idle or two-core run has been
+  made, so the target counts as missed. Most of the CPU time is `make coverage`
+  (the two top-level harness builds of 8 to 10 minutes each and 80 top-level
+  runs) and the test rows of `make mutants` (58 CPU-minutes).
+- 533 MHz is shown before placement on the 8-lane build only. Its netlist of
+  the current RTL meets setup (+284.1 ps) and hold (+1.5 ps at BC) at both
+  corners (`make synth`). The 32-lane netlist of the current RTL meets setup
+  (+395.1 ps at WC) and hold (+1.5 ps at BC), but its port to port report had
+  not been written when these figures were taken, so its line in the results
+  table is incomplete.
+- The block is not laid out whole. `gv_score`, `gv_pair_mass` (alone, before
+  it joined `gv_pair_slice`), `gv_lane_rx`, `gv_readout`, `gv_model_bank_window`,
+  `gv_swap`, `gv_side_band` and `gv_link_events` meet setup and hold at both
+  corners after detailed route with no router DRC violation. `gv_pair_slice`,
+  `gv_unpack` (second attempt, with its pins at one track) and `gv_lane_slice`
+  were still running and have no routed figure. `gv_menu_feat_cut`,
+  `gv_menu_score_trig`, `gv_final`, `gv_feat`, `gv_sort`, `gv_csr` and
+  `gv_model_bank_tables` have not been laid out from the current RTL, so the
+  release check of routed timing and DRC is not met for the block.
+- Hold between units is not checked with real clock trees. Each unit is laid
+  out with its inputs arriving 20 ps after an ideal clock edge, while its own
+  flops see the insertion delay of its clock tree, so hold repair puts
+  hundreds of buffers on the inputs that go straight into flops (610 in
+  `gv_model_bank_window`, 1,411 in `gv_readout`). In the assembled block the
+  driving flop sits behind a clock tree as well, so these buffers are sized for
+  a worse case than the block has, and no run times a path from one laid-out
+  unit into another with both trees in place.
+- The lane slice (`gv_lane_slice`) has no routed figure after three attempts.
+  At 40 % utilization its 13,237 pins did not fit the die edge (PPL-0024), and
+  at 6 % the power grid could not cover the 1.8 um channels that the macro
+  placer left between macros with a 2 um halo (PDN-0179). The third attempt,
+  with pins at one track, a 6 um macro halo and 27 % utilization, passed pin
+  placement and the power grid and reached detailed placement after about
+  3 hours on 3 threads of a loaded machine, and was still running.
 - The layout of `gv_final` (26,211 cells after synthesis) was stopped in
   detailed route, 1 h 43 min after its start, with 8,742 router violations
   left after the second iteration, so it has no routed figure.
-- No top-level test has been run on the synthesized 8-lane netlist. Verilator
-  needed 20 to 32 kB per cell on unit netlists (21 to 33 GB predicted for the
-  block), so `make gls` runs unit netlists under their own testbenches. The whole
-  8-lane netlist is checked only by the reset from x in Icarus. The pair, feat, tree,
-  csr, rate and swap netlists are not run (too large, or their testbenches
-  force internal counters that a netlist does not keep).
+- The top-level test on the synthesized 8-lane netlist (`make gls T=top`) has
+  no result yet. Its trace was written and replayed on the RTL, and the Icarus
+  build of the 1,016,876-cell netlist passed in 282 s with 10.1 GB, but the run
+  of about 10,000 clocks had not ended after 45 minutes, and the check of the
+  test against the netlist with one fault (`T=top_mutant`) has not been run.
+  A first build of the netlist was stopped by the out-of-memory killer beside
+  the other runs on the machine.
 - Mutant rows M77 and M79 of the RAM wrappers are closed by bounded SymbiYosys
   miters against the original wrapper, 10 clocks from any RAM contents (6 at the
   two spy shapes of M77), and not by an unbounded proof. At every shape where
@@ -321,19 +334,16 @@ The builds have these cells per unit, each with the units below it, as
   the interface specification (section 16) makes them low while reset is low.
   These paths are timed before placement, and the reset buffer tree will take
   part of their slack in layout.
-- The arrival check of the unit outputs in `make synth` (design notes,
-  section 5) has not been run on a netlist of the current RTL, because `make
-  synth` has not been run since the outputs of the units were registered. The
-  module names of `SYNTH_KEEP_MODULES` were checked against the flow's
-  elaboration of the current RTL, not by a synthesis run.
 - `make mutants` does not run the ten mutant proofs again while their inputs
   are unchanged. It compares the digests of each proof's files, table row and
   Yosys version with `dv/mutants/proved.tsv` and proves a row again only on a
   difference. A change to a file that the proofs read, such as `gv_pkg.sv`,
-  therefore costs a run of the proofs that read it. All ten took 31.5
-  CPU-minutes and 31 minutes with three rows at a time on a loaded machine,
-  29 of them for the pairwise row M31 with its 534 partitions
-  (`dv/mutants/run.py --record-proofs`).
+  therefore costs a run of the proofs that read it. The longest, the pairwise
+  row M31, took 11 minutes on three cores, and M68, whose proof reads every RTL
+  file, about 7.5 minutes on two (`dv/mutants/run.py --record-proofs`).
+- Mutant row M107 is waived. A proof at the level of `gv_model_bank` has to keep
+  the lane RAMs as flops, and a reduced run with two lanes exceeded 3.5 GB in
+  one partition and was stopped.
 - `gv_menu` and `gv_model_bank` are split into parts for layout. The split is
   shown equal to the units before it by the unit and top-level tests and, for
   `gv_menu`, by its equal flop count (751), not by an equivalence proof: an eqy
