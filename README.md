@@ -228,9 +228,9 @@ The figures below were measured by the make target named with each.
 | Cover points | every point of the test plan hit | 117 of 117 hit | `make coverage` |
 | Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 11 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue (111 s), rule counts (4 rules, W up to 256, 230 s), latency line (LATENCY_MAX 255, LATENCY 57 to 255, 384 s) and lane frame stores (full size, a start word never finds more than three of the four slots taken) proved unbounded; times from the last `make ci` on a shared machine | `make formal` |
 | Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 110 rows: 98 killed, 10 proved equivalent (8 with eqy, 2 with bounded SymbiYosys miters), 2 waived (M22, M107). In the last `make ci`, 109 rows passed in 29.7 min with six rows at a time on a machine shared with synthesis and layout, the proofs taken from the proof record; row M35 was added after it and killed alone in 39 s | `make mutants` |
-| Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | +111.4 ps, from `i_evt_marker` through the swap arm refusal to `o_apb_pslverr`, a path that the registered refusal has since removed; next +434.4 ps from `i_rst_n` to `o_apb_prdata`; register to register +488.7 ps (`gv_sort` to the pT product of `gv_pair_mass`) | `make synth` |
-| Fast-corner hold slack, 32-lane build, before placement | not negative | -2.3 ps, TNS -2,112.8 ps on 928 endpoints, the data pins of the spy input RAM macros; +2.6 ps at the slow corner | `make synth` |
-| Cells, area and macros, 32-lane build | | 2,291,020 cells, 402,972 um2, 350 macros; 3 h 04 min and 6.2 GB peak for synthesis on a shared machine | `make synth` |
+| Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | +395.1 ps, register to register from `gv_sort` through the pair entry to the pT product of `gv_pair_mass`; TNS 0 at both corners. The port to port report of this run had not been written when this table was made | `make synth` |
+| Fast-corner hold slack, 32-lane build, before placement | not negative | +1.5 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
+| Cells, area and macros, 32-lane build | | 2,263,720 cells, 400,702 um2, 350 macros; synthesis 3 h 05 min and 6.17 GB peak on a machine shared with the 8-lane synthesis, layouts and test runs | `make synth` |
 | Slow-corner setup slack at 533 MHz, 8-lane build, before placement | not negative | +284.1 ps, register to register from `gv_sort` through the pair entry to the pT product of `gv_pair_mass`; TNS 0. The reset paths to the output ports that interface section 16 requires have +476.8 ps or more. No path runs from an event or lane input to an output port | `make synth` |
 | Fast-corner hold slack, 8-lane build, before placement | not negative | +1.5 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
 | Unit outputs into other units, 8-lane build | not later than the 30 % input delay (562.8 ps), or listed with a reason | Worst arrival 367.6 ps (`gv_menu_feat_cut` into `gv_menu_score_cut`) over 37,026 driver pins. Listed: the SWAP_CTRL refusal of `gv_swap` into `gv_csr` at 719.1 ps, whole-path slack +489.3 ps. 1,997 pins held constant by tie cells are left out | `make synth` |
@@ -245,35 +245,14 @@ The figures below were measured by the make target named with each.
 | `gv_side_band` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +1,036.7 ps at WC and +1,182.5 ps at BC, hold +29.3 ps at BC and +55.9 ps at WC, TNS 0, 0 DRC violations; 1,855 cells with 412 hold buffers, 416.1 um2, 47.6 % utilization, 2,228 um of wire; 25 min and 1.77 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-79.3 ps left) | `make pnr UNIT=gv_side_band` |
 | `gv_model_bank_window` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +834.8 ps at WC and +1,105.4 ps at BC, hold +24.0 ps at BC and +36.0 ps at WC, TNS 0, 0 DRC violations; 3,061 cells with 610 hold buffers, 355.4 um2, 58.5 % utilization, 9,197 um of wire; 29 min and 3.14 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-64.2 ps left) | `make pnr UNIT=gv_model_bank_window` |
 
-Both builds were synthesized with levels 3 and 4 of the lane tables in macros.
-The 32-lane netlist was made before a SWAP_CTRL write took its wait state, so
-it still has the combinational swap arm refusal, and the port to port check of
-`make synth` fails on it. The 8-lane netlist has the registered refusal. Both
-netlists were made before `gv_menu` and `gv_model_bank` were split into parts
-for layout, a split that adds no register stage to any path. The two runs
-shared the machine with each other and with test runs, so their run times
-are longer than on an idle machine.
+Both builds were synthesized from the current RTL, with levels 3 and 4 of the
+lane tables in macros. The two synthesis runs shared the machine with each
+other and with layout and test runs, so their run times are longer than on an
+idle machine.
 
-The builds have these cells per unit, each with the units below it, as
-`make synth` prints them. A unit repeated per lane or per pair is given once.
-
-| Unit | Instances (32 / 8 lanes) | Cells each, 32-lane build | Cells each, 8-lane build |
-|---|---|---|---|
-| `gv_tree_lane` | 32 / 8 | 30,690 | 30,755 |
-| `gv_lane_tables` (10 macros each) | 32 / 8 | 20,677 | 20,641 |
-| `gv_model_bank` with its lane tables and `gv_swap` | 1 / 1 | 746,157 | 247,059 |
-| `gv_swap` | 1 / 1 | 755 | 670 |
-| `gv_feat` with `gv_pair` | 1 / 1 | 279,529 | 277,502 |
-| `gv_pair` | 1 / 1 | 236,322 | 234,295 |
-| `gv_pair_mass` with its two `gv_mass_term` | 24 / 24 | 9,580 | 9,397 |
-| `gv_menu` | 1 / 1 | 80,807 | 80,807 |
-| `gv_csr` with `gv_rate`, `gv_spy` (28 macros) and the counters | 1 / 1 | 52,966 | 52,872 |
-| `gv_sort` | 1 / 1 | 27,773 | 27,773 |
-| `gv_final` | 1 / 1 | 25,949 | 26,368 |
-| `gv_score` | 1 / 1 | 20,438 | 6,139 |
-| `gv_lane_rx` | 8 / 8 | 8,415 | 8,387 |
-| `gv_unpack` | 1 / 1 | 7,311 | 7,319 |
-| `gv_readout` (2 macros) | 1 / 1 | 2,055 | 2,055 |
+The cells of each unit of the 8-lane build are listed in the layout section.
+In the 32-lane build the 32 tree lanes and their lane tables take most of the
+cells, and `gv_score` grows with the number of lanes.
 
 ## Known issues
 
