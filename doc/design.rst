@@ -322,8 +322,8 @@ parameterized model.
 Both wrappers pass write data to a macro through a gate on the write enable, so
 the data pins are held at zero on read and idle clocks. The gate also stands in
 every path from a source flop to a data pin, whose clock-to-Q alone falls short
-of the macro's data hold at the fast corner. Synthesis and timing have not been
-run again since the gate was added.
+of the macro's data hold at the fast corner. With the gate both builds meet
+hold at the fast corner before placement (``make synth``).
 
 3.5 gv_tree_lane
 ----------------
@@ -805,4 +805,11 @@ refusal of ``gv_swap``, which the interface specification (sections 13.2 and
 14.1) makes the register block answer in the completing clock from the swap
 state after the wait-state edge. The report gives the slack of its whole path to
 PSLVERR.
+
+The input and output delays budget setup only. For hold, each unit sees its
+inputs 20 ps after an ideal clock edge while its own flops see the insertion
+delay of its clock tree, so the hold repair after the clock tree buffers every
+input that goes straight into a flop (``syn/cts_repair.tcl``, which lifts the
+flow's cap on added buffers). No run times hold on a path between two
+laid-out units with both clock trees in place.
 
