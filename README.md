@@ -235,7 +235,7 @@ The figures below were measured by the make target named with each.
 | Fast-corner hold slack, 8-lane build, before placement | not negative | +1.5 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
 | Unit outputs into other units, 8-lane build | not later than the 30 % input delay (562.8 ps), or listed with a reason | Worst arrival 367.6 ps (`gv_menu_feat_cut` into `gv_menu_score_cut`) over 37,026 driver pins. Listed: the SWAP_CTRL refusal of `gv_swap` into `gv_csr` at 719.1 ps, whole-path slack +489.3 ps. 1,997 pins held constant by tie cells are left out | `make synth` |
 | Cells, area and macros, 8-lane build | | 1,016,986 cells, 230,380 um2, 110 macros; synthesis 1 h 57 min and 2.92 GB peak, timing 5 min 28 s and about 4.5 GB, on a machine shared with the 32-lane synthesis, layouts and test runs | `make synth` |
-| Netlist simulation, synthesized units | the netlist passes one top-level test and leaves reset from x with every control output known | The netlists of final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1. Ten unit netlists and the whole 8-lane netlist of `make synth` (1,041,372 cells; Icarus build 11 min and 10.3 GB, run 2.4 min and 3.6 GB) leave reset from x in Icarus with their control outputs known. No top-level test has been run on a netlist | `make gls` |
+| Netlist simulation | the netlist passes one top-level test and leaves reset from x with every control output known | Top-level test on the 8-lane netlist of the current RTL (1,016,876 cells): trace written and replayed on the RTL, Icarus build passed in 282 s and 10.1 GB, the run had not ended when this table was made. From earlier netlists: final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1, and ten unit netlists and the whole 8-lane netlist leave reset from x in Icarus with their control outputs known | `make gls` |
 | `gv_score` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +530.4 ps at WC and +965.4 ps at BC, hold +32.1 ps at BC and +65.5 ps at WC, TNS 0, 0 DRC violations; 8,504 cells with taps and clock tree, 1,044.4 um2, 47.2 % utilization, 26,398 um of wire; 1 h 42 min and 3.35 GB peak on 4 threads of a heavily loaded machine | `make pnr UNIT=gv_score` |
 | `gv_pair_mass` of the 8-lane build at 533 MHz after detailed route, laid out alone before it joined `gv_pair_slice` | no negative setup or hold slack at WC and BC, no router DRC violation | setup +163.5 ps at WC and +791.6 ps at BC, hold +31.2 ps at BC and +65.5 ps at WC, TNS 0, 0 DRC violations; 9,609 cells with taps and clock tree, 1,100.8 um2, 40.4 % utilization, 26,923 um of wire; 1 h 04 min and 4.44 GB peak on 6 threads of a heavily loaded machine | `make pnr UNIT=gv_pair_mass` |
 | `gv_lane_rx` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +471.1 ps at WC and +884.7 ps at BC, hold +45.5 ps at BC and +92.0 ps at WC, TNS 0, 0 DRC violations; 10,096 cells with taps and clock tree, 1,494.4 um2, 44.7 % utilization, 42,316 um of wire; 1 h 30 min and 4.11 GB peak on 2 threads of a loaded machine, with the flow's own hold repair (before `syn/cts_repair.tcl`), which it passed | `make pnr UNIT=gv_lane_rx` |
