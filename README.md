@@ -228,7 +228,7 @@ The figures below were measured by the make target named with each.
 | Cover points | every point of the test plan hit | 117 of 117 hit | `make coverage` |
 | Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 11 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue (111 s), rule counts (4 rules, W up to 256, 230 s), latency line (LATENCY_MAX 255, LATENCY 57 to 255, 384 s) and lane frame stores (full size, a start word never finds more than three of the four slots taken) proved unbounded; times from the last `make ci` on a shared machine | `make formal` |
 | Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 110 rows: 98 killed, 10 proved equivalent (8 with eqy, 2 with bounded SymbiYosys miters), 2 waived (M22, M107). In the last `make ci`, 109 rows passed in 29.7 min with six rows at a time on a machine shared with synthesis and layout, the proofs taken from the proof record; row M35 was added after it and killed alone in 39 s | `make mutants` |
-| Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | +395.1 ps, register to register from `gv_sort` through the pair entry to the pT product of `gv_pair_mass`; TNS 0 at both corners. The port to port report of this run had not been written when this table was made | `make synth` |
+| Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | +395.1 ps, register to register from `gv_sort` through the pair entry to the pT product of `gv_pair_mass`; TNS 0. The reset paths to the output ports that interface section 16 requires have +427.1 ps or more. No path runs from an event or lane input to an output port | `make synth` |
 | Fast-corner hold slack, 32-lane build, before placement | not negative | +1.5 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
 | Cells, area and macros, 32-lane build | | 2,263,720 cells, 400,702 um2, 350 macros; synthesis 3 h 05 min and 6.17 GB peak on a machine shared with the 8-lane synthesis, layouts and test runs | `make synth` |
 | Slow-corner setup slack at 533 MHz, 8-lane build, before placement | not negative | +284.1 ps, register to register from `gv_sort` through the pair entry to the pT product of `gv_pair_mass`; TNS 0. The reset paths to the output ports that interface section 16 requires have +476.8 ps or more. No path runs from an event or lane input to an output port | `make synth` |
@@ -265,12 +265,12 @@ cells, and `gv_score` grows with the number of lanes.
   made, so the target counts as missed. Most of the CPU time is `make coverage`
   (the two top-level harness builds of 8 to 10 minutes each and 80 top-level
   runs) and the test rows of `make mutants` (58 CPU-minutes).
-- 533 MHz is shown before placement on the 8-lane build only. Its netlist of
-  the current RTL meets setup (+284.1 ps) and hold (+1.5 ps at BC) at both
-  corners (`make synth`). The 32-lane netlist of the current RTL meets setup
-  (+395.1 ps at WC) and hold (+1.5 ps at BC), but its port to port report had
-  not been written when these figures were taken, so its line in the results
-  table is incomplete.
+- 533 MHz is shown before placement only. The netlists of the current RTL meet
+  setup (+284.1 ps on the 8-lane build, +395.1 ps on the 32-lane build) and
+  hold (+1.5 ps at BC on both) at both corners (`make synth`), but the hold
+  margin of +1.5 ps, from a read address flop of `gv_readout` into its RAM
+  macro, is with an ideal clock, and only the units listed below have been
+  timed after layout.
 - The block is not laid out whole. `gv_score`, `gv_pair_mass` (alone, before
   it joined `gv_pair_slice`), `gv_lane_rx`, `gv_readout`, `gv_model_bank_window`,
   `gv_swap`, `gv_side_band` and `gv_link_events` meet setup and hold at both
