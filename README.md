@@ -92,7 +92,7 @@ not been measured on an idle machine or on two cores (see the known issues).
 |---|---|
 | `make lint` | The Verible format check, Verilator `-Wall` and slang on the default build and on the build without the pairwise unit, the spy buffer and multi-class scoring, each also with the ASAP7 macro mapping, and a check that the generated mass-squared table package matches its generator |
 | `make test` | Unit testbenches and top-level harness tests on fixed seeds, from random initial state, with assertions on. The top-level harness and the tree unit test run the RAM wrappers on the ASAP7 macro models |
-| `make coverage` | The tests of `make test` with Verilator line, toggle and cover-point coverage, merged, with each RTL file's figures. It fails on a test failure, on a cover point with no hit and on a file under 90% of its lines whose unreached lines are not listed with a reason (`dv/coverage/exclusions.txt`) |
+| `make coverage` | The tests of `make test` with Verilator line, toggle and cover-point coverage (line and cover points only in the default build's top-level harness), merged, with each RTL file's figures. It fails on a test failure, on a cover point with no hit and on a file under 90% of its lines whose unreached lines are not listed with a reason (`dv/coverage/exclusions.txt`) |
 | `make elab` | Yosys `read_slang` of both builds, failing on any latch, combinational loop, undriven or multiply driven net, and on any path through logic from an event or lane input to an output port |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt`, each found by its text and applied to a copy. A row closed by a proof is proved again only when an input of the proof has changed since it was recorded in `dv/mutants/proved.tsv` |
 | `make formal` | SymbiYosys proofs of the swap, the APB refusals, the readout FIFO, the menu pending queue, the trigger rule counts, the latency line and the lane frame stores (`dv/formal`, test plan section 4) |
