@@ -794,6 +794,12 @@ gv_csr (8 lanes)                      54,176     16             553             
 gv_top (8 lanes)                      1,041,372  689            10,252          144       pass
 ====================================  =========  =============  ==============  ========  ========
 
+The top-level test (section 5.1) was started on the 8-lane netlist of the
+current RTL (1,016,876 cells). Its trace was written by the harness and passed
+the testbench on the RTL, and the Icarus build of the netlist took 282 s and
+10.1 GB. The run had not ended after 45 minutes, so the test has no result
+yet, and the mutant check (``T=top_mutant``) has not been run.
+
 No unit netlist has failed its testbench or its reset check. The final, menu,
 score, sort and link_align runs predate the change of the RAM models to random
 read data after an idle clock, which none of these units instantiates. The swap
