@@ -221,7 +221,7 @@ The figures below were measured by the make target named with each.
 |---|---|---|---|
 | Natural latency, marker to accept | at most 60 clocks, zero variation | 57 clocks (106.9 ns), variation 0 | `make test` (test `latency_57`) |
 | LATENCY at 255 | exact | 255 clocks, variation 0 | `make test` (test `latency_255`) |
-| Sustained rate, one event every 8 clocks | 200,000 events, none dropped | 200,000 events, none dropped, every decision and record matched | `make test-full` |
+| Sustained rate, one event every 8 clocks | 200,000 events, none dropped | 200,000 events, none dropped, every decision and record matched; the long forms of the eleven shortened traffic tests passed in the same run (12 of 12, 8 min 27 s wall and 24 CPU-minutes) | `make test-full` |
 | Mass-squared relative error, both pT above 8 LSB | at most 2^-7 | 2^-9.68 (1.22e-3) worst over 1,039,050 pairs, every code bit-exact to the specification | `make mass` |
 | Fixed-point accept against a float64 evaluation | at least 99.8% of events | 110,500 of 110,500 events agree (100.000%) over eight ensembles, no disagreement | `make agreement` |
 | Line and branch coverage | at least 90% of the RTL's lines and branches, every exclusion with a reason | 928 of 962 points (96.5%), every RTL file at 100% of its reachable points, 34 points excluded (constant functions evaluated only at elaboration, and the mass segment guard that the index cannot reach); toggle 173,918 of 176,328 bits (98.6%), collected without the default build's top-level runs (test plan, section 6.1) | `make coverage` |
