@@ -295,11 +295,12 @@ def main():
         if not runs:
             print(f"error: no test named '{opts.test}'")
             return 1
-    for run in runs:
-        if opts.plusargs and run.cmd[0].endswith("Vgv_top"):
-            run.cmd[1:1] = opts.plusargs.split()
         needed = {id(run.build) for run in runs}
         builds = [build for build in builds if id(build) in needed]
+    if opts.plusargs:
+        for run in runs:
+            if run.cmd[0].endswith("Vgv_top"):
+                run.cmd[1:1] = opts.plusargs.split()
     if not runs:
         print("error: no tests found")
         return 1
@@ -357,7 +358,6 @@ def main():
     def check(run):
         if not run.build.ok:
             return False, run.build.message, 0.0
-        start = time.monotonic()
         if run.coverage is not None:
             shutil.rmtree(run.coverage, ignore_errors=True)
             run.coverage.mkdir(parents=True)
