@@ -1023,6 +1023,3 @@ Every part of the block is built and has unit and top-level tests. The checks
 below are not run by any target.
 
 * A top-level test on the synthesized netlist (section 5.1).
-* An unbounded proof for the RAM wrapper mutant rows M77 and M79. Their
-  miters in ``make mutants`` compare the original and the mutated wrapper for
-  10 clocks from any RAM contents, and for 6 clocks at the two spy shapes.

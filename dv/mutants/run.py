@@ -28,7 +28,6 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 PROOFS = ROOT / "dv" / "mutants" / "eqy"
-MITERS = ROOT / "dv" / "mutants" / "sby"
 RECORD = ROOT / "dv" / "mutants" / "proved.tsv"
 ROW_ARGS = ROOT / "dv" / "mutants" / "row_args.txt"
 CCACHE_DIR = ROOT / "build" / "ccache"
@@ -141,11 +140,9 @@ def apply_row(source, row):
 
 
 def proof_file(row):
-    """The equivalence proof or miter that closes a row, or None."""
-    for path in (PROOFS / f"{row['id']}.eqy", MITERS / f"{row['id']}.sby"):
-        if path.exists():
-            return path
-    return None
+    """The equivalence proof that closes a row, or None."""
+    path = PROOFS / f"{row['id']}.eqy"
+    return path if path.exists() else None
 
 
 def is_unit_test(name):
@@ -183,12 +180,7 @@ def repository_path(row_id, name):
 
 
 def proof_sources(proof):
-    """Names of the files and folders that a proof reads.
-
-    In an eqy file these are the source files of its script sections. In a
-    SymbiYosys file they are the sources of its [files] section, where a folder
-    stands for every file in it.
-    """
+    """Names of the files that a proof reads: the source files of its script sections."""
     names = []
     section = None
     for line in proof.read_text().splitlines():
@@ -198,10 +190,8 @@ def proof_sources(proof):
         if line.startswith("[") and line.endswith("]"):
             section = line[1:-1].strip()
             continue
-        if proof.suffix == ".eqy" and section in ("gold", "gate", "script"):
+        if section in ("gold", "gate", "script"):
             names += [word for word in line.split() if word.endswith(SOURCE_SUFFIXES)]
-        elif proof.suffix == ".sby" and section == "files":
-            names.append(line.split()[-1])
     if not names:
         raise ProofInputError(f"{proof.name} names no source file")
     return names
@@ -309,34 +299,6 @@ def prove_mutant(copy, proof, timeout):
     return "error", "eqy gave no verdict"
 
 
-def check_miter(copy, proof, timeout):
-    """Run every task of a SymbiYosys miter of the repository's design and the copy's.
-
-    Each task leaves its own work directory with a status file, and every task
-    that the proof lists must pass.
-    """
-    try:
-        listed = subprocess.run(["sby", "--dumptasks", str(proof)], capture_output=True, text=True)
-    except OSError:
-        return "error", "sby did not run"
-    tasks = listed.stdout.split()
-    if listed.returncode != 0 or not tasks:
-        return "error", "sby listed no tasks"
-    code = run_proof(copy, ["sby", "-f", "-j", "2", "--prefix", "sby/miter", str(proof)], timeout)
-    if code is None:
-        return "timeout", "sby timed out"
-    status = {}
-    for task in tasks:
-        path = copy / "sby" / f"miter_{task}" / "status"
-        status[task] = path.read_text().split()[0] if path.exists() and path.read_text().strip() else "MISSING"
-    if all(value == "PASS" for value in status.values()) and code == 0:
-        return "equivalent", f"sby miter, {len(tasks)} tasks"
-    failed = [task for task, value in status.items() if value == "FAIL"]
-    if failed:
-        return "survived", "sby miter failed in " + ", ".join(failed)
-    return "error", "sby gave no verdict: " + ", ".join(f"{t} {v}" for t, v in status.items())
-
-
 # =============================================================================
 # Rows
 # =============================================================================
@@ -405,10 +367,7 @@ def try_mutant(row, timeout, plan):
     if proof is not None:
         if plan.get("error"):
             return "error", plan["error"]
-        if proof.suffix == ".eqy":
-            verdict, note = prove_mutant(copy, proof, timeout)
-        else:
-            verdict, note = check_miter(copy, proof, timeout)
+        verdict, note = prove_mutant(copy, proof, timeout)
         if plan.get("changed"):
             note += ", proved again after a change of " + ", ".join(plan["changed"])
         return verdict, note
@@ -584,8 +543,11 @@ def main():
     equivalent = sum(1 for _, verdict in results if verdict == "equivalent")
     cached = sum(1 for row, verdict in results if verdict == "equivalent" and plans[row["id"]].get("cached"))
     stale = [row["id"] for row, verdict in results if plans[row["id"]].get("changed") and verdict == "equivalent"]
+    survivors = [row["id"] for row, verdict in results if verdict == "survived"]
     print(f"{killed} of {len(results)} mutants killed, {equivalent} proved equivalent "
-          f"({cached} of them proved earlier with the same inputs)")
+          f"({cached} of them proved earlier with the same inputs), {len(survivors)} survived"
+          + (f" ({', '.join(i + (' waived' if i in waived else ' not waived') for i in survivors)})"
+             if survivors else ""))
     if stale:
         print(f"note: proved again because their inputs changed, record not updated: {' '.join(stale)} "
               f"(dv/mutants/run.py --record-proofs updates it)")

@@ -227,7 +227,7 @@ The figures below were measured by the make target named with each.
 | Line and branch coverage | at least 90% of the RTL's lines and branches, every exclusion with a reason | 928 of 962 points (96.5%), every RTL file at 100% of its reachable points, 34 points excluded (constant functions evaluated only at elaboration, and the mass segment guard that the index cannot reach); toggle 173,918 of 176,328 bits (98.6%), collected without the default build's top-level runs (test plan, section 6.1) | `make coverage` |
 | Cover points | every point of the test plan hit | 117 of 117 hit | `make coverage` |
 | Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 11 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue (111 s), rule counts (4 rules, W up to 256, 230 s), latency line (LATENCY_MAX 255, LATENCY 57 to 255, 384 s) and lane frame stores (full size, a start word never finds more than three of the four slots taken) proved unbounded; times from the last `make ci` on a shared machine | `make formal` |
-| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 110 rows: 98 killed, 10 proved equivalent (8 with eqy, 2 with bounded SymbiYosys miters), 2 waived (M22, M107). In the last `make ci`, 109 rows passed in 29.7 min with six rows at a time on a machine shared with synthesis and layout, the proofs taken from the proof record; row M35 was added after it and killed alone in 39 s | `make mutants` |
+| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 110 rows: 98 killed, 10 proved equivalent by unbounded eqy proofs, 2 waived (M22, M107). In the last `make ci`, 109 rows passed in 29.7 min with six rows at a time on a machine shared with synthesis and layout, the proofs taken from the proof record; row M35 was added after it and killed alone in 39 s | `make mutants` |
 | Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | +395.1 ps, register to register from `gv_sort` through the pair entry to the pT product of `gv_pair_mass`; TNS 0. The reset paths to the output ports that interface section 16 requires have +427.1 ps or more. No path runs from an event or lane input to an output port | `make synth` |
 | Fast-corner hold slack, 32-lane build, before placement | not negative | +1.5 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
 | Cells, area and macros, 32-lane build | | 2,263,720 cells, 400,702 um2, 350 macros; synthesis 3 h 05 min and 6.17 GB peak on a machine shared with the 8-lane synthesis, layouts and test runs | `make synth` |
@@ -305,10 +305,6 @@ cells, and `gv_score` grows with the number of lanes.
   test against the netlist with one fault (`T=top_mutant`) has not been run.
   A first build of the netlist was stopped by the out-of-memory killer beside
   the other runs on the machine.
-- Mutant rows M77 and M79 of the RAM wrappers are closed by bounded SymbiYosys
-  miters against the original wrapper, 10 clocks from any RAM contents (6 at the
-  two spy shapes of M77), and not by an unbounded proof. At every shape where
-  their change would take effect, the mutant does not elaborate.
 - Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, because
   the interface specification (section 16) makes them low while reset is low.
   These paths are timed before placement, and the reset buffer tree will take

@@ -69,13 +69,29 @@ the key rule of the interface specification (section 7.1). Rows M102 to M111
 were drawn with seed 8, one draw per file, in the files whose logic changed
 then.
 
+What changed in the table since the rows were drawn, in one place:
+
+- Left the table: M72 only, because it does not build.
+- Came back: M35, whose line the registered arm check removed, on the line
+  that now makes the not-ahead refusal; and the eleven rows listed above whose
+  logic moved into new modules, each under its own id on the line where its
+  logic now lives.
+- Rewritten: M32. Its original fault (the pair valid `&&` made `||`) now
+  lives in `gv_pair_entry`, where row M111 carries exactly that fault, so M32
+  was given the key fault described above rather than a second copy of M111.
+  No other row's fault was changed.
+- Survivors among these: M68 was a waived survivor when its line moved. It
+  came back with its original fault (the flag's reset value set to one) and is
+  now closed by a proof (section 4). M35, M72 and the other moved rows were not
+  survivors when they left.
+
 ## 2. Running the rows
 
 `make mutants` runs `run.py` on the rows of the units listed in
 `ci_units.txt`. Each row is applied to its own copy of the repository under
 `build/mutants/<id>/` and run against its test with
 `run_tests.py --test <test> --stop-on-fail`. A row with a proof file in `eqy/`
-or `sby/` is checked by that proof instead (section 4). `--id` and `--unit`
+is checked by that proof instead (section 4). `--id` and `--unit`
 select rows.
 
 A row is killed when its test fails in simulation: a mismatch, an assertion or
@@ -132,8 +148,9 @@ table read-back expects no error on words of lanes 8 and above.
 
 ## 4. Proofs
 
-A row with a file `eqy/<id>.eqy` is closed by that equivalence proof, and a row
-with a file `sby/<id>.sby` by that SymbiYosys miter. The proofs read the gold
+A row with a file `eqy/<id>.eqy` is closed by that equivalence proof. Each
+proof is unbounded: eqy matches the ports and registers of gold and gate and
+proves each partition by induction over the matched state. The proofs read the gold
 design from the repository and the gate from the row's copy.
 
 The proofs of M12, M14 and M15 leave out the rate and spy units of `gv_csr`.
@@ -169,17 +186,21 @@ outputs show.
 The RAM wrapper rows M77 and M79 change a generate condition. At every shape
 where the mutated condition differs from the original, the mutant does not
 elaborate (a reversed part-select, or two drivers of the read data), or the
-original stops with its fatal error. They are closed by the miters in `sby/`,
-which read the wrappers and the macro models of the repository into library
-`gold` and those of the mutated copy into library `gate`, place both side by
-side on the same inputs through a configuration, and assert that their read
-data agree whenever the wrapper defines it: in the clock after a read of a word
-that was written earlier and, in the two-port wrapper, not written in the same
-clock. Each task is one shape of the ASAP7 mapping that the block or the RAM
-unit tests use. The macro models are read with `FORMAL` defined, which turns
-their random read data after an idle or write clock into a free value. The
-checks are bounded (10 clocks, and 6 for the two spy shapes of M77), because
-an unbounded proof would need the RAM contents of both sides as an invariant.
+original stops with its fatal error. Their proofs take the wrapper at every
+shape of the ASAP7 mapping that the block or the RAM unit tests use and at
+which the mutant elaborates, one instance per shape in `eqy/gv_ram_shapes.sv`:
+for M77 the single-port tree levels 3 to 5 (64, 128 and 256 x 24), the unit
+test's 512 x 48 and the spy's 2048 x 928 and 512 x 384, and for M79 the
+readout's 96 x 128 and the unit test's 128 x 96 and 64 x 128. The macro
+instances are the same in both and are cut out with `expose -evert`, so the
+proof shows that every macro pin is driven alike and takes their read data as
+free inputs shared by gold and gate. M77 takes about 70 s and M79 about 5 s.
+Each proof fails on a copy of its wrapper with a real fault (the single-port
+read row taken from the address instead of its register, or the two-port write
+data without its enable gate), which was run by hand when the proofs were
+written. These two rows were first closed by SymbiYosys miters that were
+bounded at 10 clocks (6 at the two spy shapes) and so did not prove them; the
+miters were replaced by these proofs.
 Row M78 is killed by the second check of the `ram_asap7` test, whose
 single-port array takes two columns of 256x32 macros.
 
@@ -192,7 +213,7 @@ input, one input a line. The inputs are listed below.
 | Input | Digest of |
 |---|---|
 | The proof file | Its text |
-| Each source file that the proof reads | Its text in the repository. Files named in the copy are the repository's, and a folder of a miter stands for every file in it |
+| Each source file that the proof reads | Its text in the repository. Files named in the copy are the repository's |
 | `row` | The row's line of `mutants.tsv`, which with the repository file fixes the mutated file |
 | `yosys` | The output of `yosys -V` |
 
