@@ -272,10 +272,16 @@ PNR_PINS_gv_lane_slice      := 1
 PNR_PINS_gv_menu_feat_cut   := 1
 PNR_PINS_gv_menu_score_trig := 1
 PNR_PINS_gv_unpack          := 1
+PNR_PINS_gv_feat            := 1
+
+# Units whose pins also go on M6 and M7. gv_feat has 14,280 pins, which at one
+# track on M4 and M5 alone would need a die of about 7 % utilization.
+PNR_PIN_LAYERS_gv_feat := 4
 
 # Core utilization in percent where the pins, not the cells, set the die
 PNR_UTIL_gv_lane_slice := 27
 PNR_UTIL_gv_unpack     := 20
+PNR_UTIL_gv_final      := 30
 
 # Macro halo in um, x and y. At 2 um the macro placer left a 1.8 um channel
 # between two lane table macros, narrower than the 5.4 um pitch of the M5 grid.
@@ -285,6 +291,7 @@ PNR_MAKE  = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(abspath syn/config.mk) SYN_LANES=$(PNR_LANES) \
             GV_UNIT=$* GV_PARAMS="$(PNR_PARAMS_$*)" $(if $(PNR_UTIL_$*),GV_UTILIZATION=$(PNR_UTIL_$*)) \
             $(if $(PNR_PINS_$*),GV_PIN_TRACKS=$(PNR_PINS_$*)) $(if $(PNR_HALO_$*),GV_HALO="$(PNR_HALO_$*)") \
+            $(if $(PNR_PIN_LAYERS_$*),GV_PIN_LAYERS=$(PNR_PIN_LAYERS_$*)) \
             WORK_HOME=$(abspath $(PNR_DIR)/$*/flow)
 PNR_BASE  = $(PNR_DIR)/$*/flow/%s/asap7/$*_$(PNR_LANES)/base
 

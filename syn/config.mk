@@ -76,6 +76,7 @@ GV_DENSITY     ?= 0.55
 GV_CORES       ?= 4
 GV_PIN_TRACKS  ?=
 GV_HALO        ?= 2 2
+GV_PIN_LAYERS  ?= 2
 
 export MACRO_PLACE_HALO  = $(GV_HALO)
 export GDS_ALLOW_EMPTY   = fake.*
@@ -84,6 +85,11 @@ export PLACE_DENSITY     = $(GV_DENSITY)
 export NUM_CORES         = $(GV_CORES)
 # Units with more pins than the die edge holds at the default pitch
 export PLACE_PINS_ARGS   = $(if $(GV_PIN_TRACKS),-min_distance $(GV_PIN_TRACKS) -min_distance_in_tracks)
+# Pins on M4 and M5, or with GV_PIN_LAYERS=4 also on M6 and M7
+ifeq ($(GV_PIN_LAYERS),4)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+endif
 # Hold repair aims 20 ps above zero, so routing detours do not undo it
 export HOLD_SLACK_MARGIN = 20
 # Repair after the clock tree runs from syn/cts_repair.tcl, without a buffer cap
