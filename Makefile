@@ -282,6 +282,7 @@ PNR_PIN_LAYERS_gv_feat := 4
 PNR_UTIL_gv_lane_slice := 27
 PNR_UTIL_gv_unpack     := 20
 PNR_UTIL_gv_final      := 30
+PNR_UTIL_gv_feat       := 35
 
 # Macro halo in um, x and y. At 2 um the macro placer left a 1.8 um channel
 # between two lane table macros, narrower than the 5.4 um pitch of the M5 grid.
