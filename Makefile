@@ -274,9 +274,11 @@ PNR_PINS_gv_menu_score_trig := 1
 PNR_PINS_gv_unpack          := 1
 PNR_PINS_gv_feat            := 1
 
-# Units whose pins also go on M6 and M7. gv_feat has 14,280 pins, which at one
-# track on M4 and M5 alone would need a die of about 7 % utilization.
-PNR_PIN_LAYERS_gv_feat := 4
+# Units whose pins also go on M6 and M7: gv_feat has 14,280 pins and the score
+# and trigger part of gv_menu 12,970, more than one track on M4 and M5 holds
+# at the die that their cells need.
+PNR_PIN_LAYERS_gv_feat             := 4
+PNR_PIN_LAYERS_gv_menu_score_trig := 4
 
 # Core utilization in percent where the pins, not the cells, set the die
 PNR_UTIL_gv_lane_slice := 27
