@@ -36,8 +36,12 @@ if {$spef eq ""} {
     set_false_path -from $reset -to [all_registers -data_pins]
   }
 } else {
+  # After route the port delays count from the clock at the unit's own flops,
+  # as in the layout flow after its clock tree (io_budget.tcl)
   read_spef $spef
   set_propagated_clock [all_clocks]
+  source [file join [file dirname [info script]] io_budget.tcl]
+  gv_io_budget
 }
 
 # Constraint check

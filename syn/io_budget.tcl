@@ -1,0 +1,44 @@
+# =============================================================================
+# io_budget.tcl : port delays of a laid-out unit taken from its own clock tree
+# =============================================================================
+
+# Before the clock tree is built, the port delays of syn/constraint.sdc count
+# from the ideal clock edge, as do the unit's own flops. Once the tree is
+# built, the unit's flops see its insertion delay, while a port delay that
+# still counts from the ideal edge stands for a neighbouring flop with no
+# clock tree at all. In the block every unit's flops hang on one balanced
+# clock, so a neighbour launches and captures at about the latency of this
+# unit's own flops. Once the tree is built, every port delay therefore counts
+# from the clock at the register clock pin of this unit that the clock reaches
+# first, and STA takes that pin's clock arrival at each corner. The delay
+# values themselves are those of the SDC. STA keeps one reference pin for the
+# minimum and maximum delay of a port, so the earliest pin serves both. That
+# is the worse case for input hold and output setup, and it leaves input setup
+# and output hold optimistic by at most the unit's own clock skew.
+#
+# Sourced after the clock tree (syn/cts_repair.tcl) and in the routed timing
+# of syn/sta.tcl, with the SDC's clock propagated.
+
+proc gv_io_budget {} {
+  # Register clock pin that the clock reaches first, from the rise edge
+  sta::redirect_string_begin
+  report_clock_latency -clock [get_clocks core_clock]
+  set text [sta::redirect_string_end]
+  if {![regexp -line {^\s*[-0-9.]+\s+network latency (\S+)$} $text -> first]} {
+    error "io_budget: no clock latency of core_clock in: $text"
+  }
+  set pin [get_pins $first]
+
+  set period  [get_property [get_clocks core_clock] period]
+  set in_max  [expr {0.30 * $period}]
+  set in_min  20
+  set out_max [expr {0.30 * $period}]
+  set out_min 20
+  set inputs  [all_inputs -no_clocks]
+  set outputs [all_outputs]
+  set_input_delay  -clock core_clock -max $in_max  -reference_pin $pin $inputs
+  set_input_delay  -clock core_clock -min $in_min  -reference_pin $pin $inputs
+  set_output_delay -clock core_clock -max $out_max -reference_pin $pin $outputs
+  set_output_delay -clock core_clock -min $out_min -reference_pin $pin $outputs
+  puts "io_budget: port delays count from the clock at $first"
+}
