@@ -806,10 +806,21 @@ refusal of ``gv_swap``, which the interface specification (sections 13.2 and
 state after the wait-state edge. The report gives the slack of its whole path to
 PSLVERR.
 
-The input and output delays budget setup only. For hold, each unit sees its
-inputs 20 ps after an ideal clock edge while its own flops see the insertion
-delay of its clock tree, so the hold repair after the clock tree buffers every
-input that goes straight into a flop (``syn/cts_repair.tcl``, which lifts the
-flow's cap on added buffers). No run times hold on a path between two
-laid-out units with both clock trees in place.
+Before the clock tree is built the port delays count from the ideal clock edge,
+as do the unit's own flops. Once a unit's clock tree is built, its flops see the
+insertion delay of the tree (130 to 350 ps in the units laid out), and a port
+delay that still counted from the ideal edge would stand for a neighbouring
+flop with no clock tree at all: every input that goes straight into a flop
+would need a hold delay as long as the tree. In the block every unit hangs on
+one clock, balanced so that the flops of neighbouring units see it at about
+the same latency. So, after the clock tree and in the routed timing, every port
+delay of a laid-out unit counts from the clock at the unit's register clock
+pin that the clock reaches first (``syn/io_budget.tcl``, sourced by
+``syn/cts_repair.tcl`` and ``syn/sta.tcl``). STA takes that pin's clock arrival
+at each corner. This is the worse case for input hold and output setup, and it
+leaves input setup and output hold optimistic by at most the unit's own clock
+skew, because STA keeps one reference pin for both delays of a port. The
+assumption that the block's clock tree meets, that no neighbouring flop sees
+the clock earlier than the first flop of the receiving unit, is not checked by
+any run, since the block is not laid out whole.
 
