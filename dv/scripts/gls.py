@@ -632,7 +632,8 @@ def top_netlist(netlist, timeout, mutant):
     if not done(step):
         return steps
     step = Step("run", "top netlist" + (" mutant" if mutant else ""), gate / "run.log")
-    measure(step, ["vvp", "-n", str(gate / "sim.vvp"), f"+trace={trace}"], timeout)
+    # Line-buffered, so the progress lines of a run of about an hour reach the log
+    measure(step, ["stdbuf", "-oL", "vvp", "-n", str(gate / "sim.vvp"), f"+trace={trace}"], timeout)
     if mutant:
         # The test must catch the fault: a mismatch, not a crash or a time-out
         text = step.log.read_text(errors="replace")
