@@ -181,14 +181,20 @@ unit instance as a module of its own for this check (`SYNTH_KEEP_MODULES` in
 `syn/config.mk`). In the last `make synth` of the 8-lane build every other unit
 output arrived within 367.6 ps of the 562.8 ps input delay, and the worst whole
 path between two units, from `gv_sort` into the pT product of `gv_pair_mass`,
-had +284.1 ps of setup slack at WC. Hold between units is not budgeted the
-same way: each layout sees its inputs arrive 20 ps after an ideal clock edge,
-while the driving flop in the neighbouring unit sits behind a clock tree of its
-own (see the known issues).
+had +284.1 ps of setup slack at WC.
 
-After the clock tree, hold repair runs from `syn/cts_repair.tcl` without the
-flow's cap of 20 % added buffers, because a unit whose inputs go straight into
-flops needs more buffers than that against the 20 ps minimum input delay.
+Once a unit's clock tree is built, its port delays count from the clock at its
+own register clock pin that the clock reaches first (`syn/io_budget.tcl`), in
+the flow after the tree and in the routed timing, because in the block the
+neighbouring flops hang on the same balanced clock. Before that change the
+inputs counted from the ideal edge while the unit's flops sat 130 to 350 ps
+behind it, so every input that goes straight into a flop needed a hold delay as
+long as the tree: the layouts of `gv_sort` and `gv_unpack` stopped in the hold
+repair at the buffer limit with -154.8 ps and -107.7 ps left. The units routed
+before the change were timed again from their routed netlists with the new
+budget (`make pnr-sta-<unit>`), and the figures below are those. After the
+clock tree, repair runs from `syn/cts_repair.tcl` without the flow's cap of 20 %
+added buffers.
 
 Each unit has these cells per instance in the last `make synth` of the 8-lane
 build.
@@ -237,13 +243,13 @@ The figures below were measured by the make target named with each.
 | Cells, area and macros, 8-lane build | | 1,016,986 cells, 230,380 um2, 110 macros; synthesis 1 h 57 min and 2.92 GB peak, timing 5 min 28 s and about 4.5 GB, on a machine shared with the 32-lane synthesis, layouts and test runs | `make synth` |
 | Netlist simulation | the netlist passes one top-level test and leaves reset from x with every control output known | Top-level test on the 8-lane netlist of the current RTL (1,016,876 cells): trace written and replayed on the RTL, Icarus build passed in 282 s and 10.1 GB, the run had not ended when this table was made. From earlier netlists: final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1, and ten unit netlists and the whole 8-lane netlist leave reset from x in Icarus with their control outputs known | `make gls` |
 | `gv_score` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +530.4 ps at WC and +965.4 ps at BC, hold +32.1 ps at BC and +65.5 ps at WC, TNS 0, 0 DRC violations; 8,504 cells with taps and clock tree, 1,044.4 um2, 47.2 % utilization, 26,398 um of wire; 1 h 42 min and 3.35 GB peak on 4 threads of a heavily loaded machine | `make pnr UNIT=gv_score` |
-| `gv_pair_mass` of the 8-lane build at 533 MHz after detailed route, laid out alone before it joined `gv_pair_slice` | no negative setup or hold slack at WC and BC, no router DRC violation | setup +163.5 ps at WC and +791.6 ps at BC, hold +31.2 ps at BC and +65.5 ps at WC, TNS 0, 0 DRC violations; 9,609 cells with taps and clock tree, 1,100.8 um2, 40.4 % utilization, 26,923 um of wire; 1 h 04 min and 4.44 GB peak on 6 threads of a heavily loaded machine | `make pnr UNIT=gv_pair_mass` |
-| `gv_lane_rx` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +471.1 ps at WC and +884.7 ps at BC, hold +45.5 ps at BC and +92.0 ps at WC, TNS 0, 0 DRC violations; 10,096 cells with taps and clock tree, 1,494.4 um2, 44.7 % utilization, 42,316 um of wire; 1 h 30 min and 4.11 GB peak on 2 threads of a loaded machine, with the flow's own hold repair (before `syn/cts_repair.tcl`), which it passed | `make pnr UNIT=gv_lane_rx` |
-| `gv_readout` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +351.7 ps at WC and +553.6 ps at BC, hold +29.1 ps at BC and +64.5 ps at WC, TNS 0, 0 DRC violations; 4,468 cells with 1,411 hold buffers, 461.5 um2 of cells and 561.8 um2 of its 2 macros, 47.3 % utilization, 16,988 um of wire; 31 min and 2.14 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-77.2 ps left) | `make pnr UNIT=gv_readout` |
-| `gv_swap` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +165.0 ps at WC and +483.0 ps at BC, hold +21.6 ps at BC and +26.6 ps at WC, TNS 0, 0 DRC violations; 981 cells with taps and clock tree, 105.3 um2, 45.9 % utilization, 2,358 um of wire; 29 min and 1.24 GB peak on 2 threads of a loaded machine | `make pnr UNIT=gv_swap` |
-| `gv_link_events` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +873.8 ps at WC and +1,119.3 ps at BC, hold +27.6 ps at BC and +33.9 ps at WC, TNS 0, 0 DRC violations; 1,103 cells, 148.7 um2, 48.0 % utilization, 2,851 um of wire; 8 min and 1.29 GB peak on 2 threads of a loaded machine | `make pnr UNIT=gv_link_events` |
-| `gv_side_band` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +1,036.7 ps at WC and +1,182.5 ps at BC, hold +29.3 ps at BC and +55.9 ps at WC, TNS 0, 0 DRC violations; 1,855 cells with 412 hold buffers, 416.1 um2, 47.6 % utilization, 2,228 um of wire; 25 min and 1.77 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-79.3 ps left) | `make pnr UNIT=gv_side_band` |
-| `gv_model_bank_window` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +834.8 ps at WC and +1,105.4 ps at BC, hold +24.0 ps at BC and +36.0 ps at WC, TNS 0, 0 DRC violations; 3,061 cells with 610 hold buffers, 355.4 um2, 58.5 % utilization, 9,197 um of wire; 29 min and 3.14 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-64.2 ps left) | `make pnr UNIT=gv_model_bank_window` |
+| `gv_pair_slice` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +19.5 ps at WC and +709.4 ps at BC, hold +31.2 ps at BC and +65.2 ps at WC, TNS 0, 0 DRC violations; 11,246 cells with taps and clock tree, 1,323.1 um2, 41.1 % utilization, 31,453 um of wire; 40 min and 3.65 GB peak on 2 threads of a loaded machine. Laid out before the budget change, when its routed timing gave +138.7 ps of setup slack at WC: its inputs now arrive later by the insertion delay of its first flop | `make pnr UNIT=gv_pair_slice`, timing again with `make pnr-sta-gv_pair_slice` |
+| `gv_lane_rx` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +383.5 ps at WC and +879.7 ps at BC, hold +46.0 ps at BC and +92.0 ps at WC, TNS 0, 0 DRC violations; 10,096 cells with taps and clock tree, 1,494.4 um2, 44.7 % utilization, 42,316 um of wire; 1 h 30 min and 4.11 GB peak on 2 threads of a loaded machine, with the flow's own hold repair (before `syn/cts_repair.tcl`), which it passed | `make pnr UNIT=gv_lane_rx`, timing again with `make pnr-sta-gv_lane_rx` |
+| `gv_readout` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +351.7 ps at WC and +553.6 ps at BC, hold +29.1 ps at BC and +104.2 ps at WC, TNS 0, 0 DRC violations; 4,468 cells with 1,411 hold buffers, 461.5 um2 of cells and 561.8 um2 of its 2 macros, 47.3 % utilization, 16,988 um of wire; 31 min and 2.14 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-77.2 ps left) | `make pnr UNIT=gv_readout`, timing again with `make pnr-sta-gv_readout` |
+| `gv_swap` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +165.0 ps at WC and +483.0 ps at BC, hold +60.5 ps at BC and +111.4 ps at WC, TNS 0, 0 DRC violations; 981 cells with taps and clock tree, 105.3 um2, 45.9 % utilization, 2,358 um of wire; 29 min and 1.24 GB peak on 2 threads of a loaded machine | `make pnr UNIT=gv_swap`, timing again with `make pnr-sta-gv_swap` |
+| `gv_link_events` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +748.2 ps at WC and +1,060.0 ps at BC, hold +45.0 ps at BC and +90.1 ps at WC, TNS 0, 0 DRC violations; 1,103 cells, 148.7 um2, 48.0 % utilization, 2,851 um of wire; 8 min and 1.29 GB peak on 2 threads of a loaded machine | `make pnr UNIT=gv_link_events`, timing again with `make pnr-sta-gv_link_events` |
+| `gv_side_band` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +1,042.9 ps at WC and +1,190.0 ps at BC, hold +29.3 ps at BC and +57.3 ps at WC, TNS 0, 0 DRC violations; 1,855 cells with 412 hold buffers, 416.1 um2, 47.6 % utilization, 2,228 um of wire; 25 min and 1.77 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-79.3 ps left) | `make pnr UNIT=gv_side_band`, timing again with `make pnr-sta-gv_side_band` |
+| `gv_model_bank_window` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +701.2 ps at WC and +1,040.2 ps at BC, hold +47.0 ps at BC and +93.2 ps at WC, TNS 0, 0 DRC violations; 3,061 cells with 610 hold buffers, 355.4 um2, 58.5 % utilization, 9,197 um of wire; 29 min and 3.14 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-64.2 ps left) | `make pnr UNIT=gv_model_bank_window`, timing again with `make pnr-sta-gv_model_bank_window` |
 
 Both builds were synthesized from the current RTL, with levels 3 and 4 of the
 lane tables in macros. The two synthesis runs shared the machine with each
