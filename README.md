@@ -301,9 +301,15 @@ cells, and `gv_score` grows with the number of lanes.
   with pins at one track, a 6 um macro halo and 27 % utilization, passed pin
   placement and the power grid and reached detailed placement after about
   3 hours on 3 threads of a loaded machine, and was still running.
-- The layout of `gv_final` (26,211 cells after synthesis) was stopped in
-  detailed route, 1 h 43 min after its start, with 8,742 router violations
-  left after the second iteration, so it has no routed figure.
+- `gv_final` (26,594 cells after synthesis) has no routed figure after two
+  attempts. The first, at 40 % utilization, was stopped in detailed route
+  1 h 43 min after its start with 8,742 router violations left after the
+  second iteration. The second, at 30 % utilization (`PNR_UTIL_gv_final`), met
+  hold after the clock tree with 2,641 buffers under the port budget before
+  `syn/io_budget.tcl`, and was stopped by the out-of-memory killer in the
+  first iteration of detailed route after 55 min of routing, at 9.8 GB, with
+  5,264 violations at 90 % of that iteration, beside four other layouts and a
+  netlist simulation on a 23 GB machine.
 - The top-level test on the synthesized 8-lane netlist (`make gls T=top`) has
   no result yet. Its trace was written and replayed on the RTL, and the Icarus
   build of the 1,016,876-cell netlist passed in 282 s with 10.1 GB, but the run
