@@ -833,7 +833,7 @@ bits act when written with 1 and read as 0, RC is a run constant (section 14.3).
 Offset  Name          Access  Reset       Fields
 ======  ============  ======  ==========  ============================================
 0x000   ID            RO      0x47564254  "GVBT"
-0x004   BUILD         RO      build       7:0 TREE_LANES, 8 PAIRWISE, 9 SPY, 10 MULTICLASS, 23:16 natural latency, 31:24 version (1)
+0x004   BUILD         RO      build       7:0 TREE_LANES, 8 PAIRWISE, 9 SPY, 10 MULTICLASS, 23:16 natural latency, 31:28 major version (1), 27:24 minor version (0)
 0x008   CTRL          RW      0           0 RUN_EN, 1 CNT_CLR (W1)
 0x00C   STATUS        RO      0           0 RUN_EN, 1 BUSY, 2 active bank, 3 swap armed, 4 swap drain, 5 the run is enabled and an event has opened in it
 0x010   LATENCY       RW RC   57          7:0 LATENCY, 57 to 255

@@ -13,7 +13,7 @@ package gv_csr_pkg;
   localparam int unsigned WORD_W = 32;
   localparam int unsigned PAGE_W = 8;
   localparam int unsigned INDEX_W = 6;
-  localparam logic [7:0] BUILD_VERSION = 8'd1;
+  localparam logic [7:0] BUILD_VERSION = 8'h10;  // major and minor, 1.0
   localparam logic [3:0] STRB_FULL = 4'hF;
 
   // Register pages, address bits 15:8

@@ -95,7 +95,11 @@
 #define GV_BUILD_NATURAL_LAT_MASK        0x00FF0000u
 #define GV_BUILD_VERSION_SHIFT           24u
 #define GV_BUILD_VERSION_MASK            0xFF000000u
-#define GV_BUILD_VERSION                 1u
+#define GV_BUILD_MAJOR_SHIFT             28u
+#define GV_BUILD_MAJOR_MASK              0xF0000000u
+#define GV_BUILD_MINOR_SHIFT             24u
+#define GV_BUILD_MINOR_MASK              0x0F000000u
+#define GV_BUILD_VERSION                 0x10u
 
 /* CTRL */
 #define GV_CTRL_RUN_EN_SHIFT             0u

@@ -94,7 +94,7 @@ enum Reg : uint32_t {
 };
 
 constexpr uint32_t kIdValue      = 0x47564254;
-constexpr uint32_t kVersion      = 1;
+constexpr uint32_t kVersion      = 0x10;
 constexpr uint32_t kLaneCntStride = 0x20;
 
 enum LaneCounter { kCntAbsent = 0, kCntCrc, kCntTag, kCntSkew, kCntStray, kCntTrunc, kLaneCounters };
