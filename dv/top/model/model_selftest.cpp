@@ -632,7 +632,7 @@ void checkHostWindow(Checker& check) {
   model.hostWrite(14, kRegCtrl, 1, 0xF);
   check.equal("run constant refused while running", model.hostWrite(15, kRegBankSel, 1, 0xF).err, 1);
   check.equal("unmapped read refused", model.hostRead(16, 0x05C).err, 1);
-  check.equal("BUILD", model.hostRead(17, kRegBuild).value, 0x01390302);
+  check.equal("BUILD", model.hostRead(17, kRegBuild).value, 0x10390302);
 }
 
 }  // namespace
