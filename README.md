@@ -13,7 +13,9 @@ The ports, registers and behaviour are specified in the interface
 specification. The unit partition and cycle plan are in the design notes, the
 review findings in the design review record and the tests in the test plan. The
 four documents are in `doc/`. Software sees the block through the C register
-header `sw/include/gv_regs.h`.
+header `sw/include/gv_regs.h`. This is release 1.0: the BUILD register reads
+major version 1, minor version 0, and `CHANGELOG.md` lists what it holds. The
+known issues below are open in this release.
 
 ## Block diagram
 
@@ -251,8 +253,9 @@ The figures below were measured by the make target named with each.
 | `gv_side_band` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +1,042.9 ps at WC and +1,190.0 ps at BC, hold +29.3 ps at BC and +57.3 ps at WC, TNS 0, 0 DRC violations; 1,855 cells with 412 hold buffers, 416.1 um2, 47.6 % utilization, 2,228 um of wire; 25 min and 1.77 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-79.3 ps left) | `make pnr UNIT=gv_side_band`, timing again with `make pnr-sta-gv_side_band` |
 | `gv_model_bank_window` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +701.2 ps at WC and +1,040.2 ps at BC, hold +47.0 ps at BC and +93.2 ps at WC, TNS 0, 0 DRC violations; 3,061 cells with 610 hold buffers, 355.4 um2, 58.5 % utilization, 9,197 um of wire; 29 min and 3.14 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-64.2 ps left) | `make pnr UNIT=gv_model_bank_window`, timing again with `make pnr-sta-gv_model_bank_window` |
 
-Both builds were synthesized from the current RTL, with levels 3 and 4 of the
-lane tables in macros. The two synthesis runs shared the machine with each
+Both builds were synthesized from the RTL as it stood before release 1.0, which
+differs from it only in the version constant that the BUILD register reads,
+with levels 3 and 4 of the lane tables in macros. The two synthesis runs shared the machine with each
 other and with layout and test runs, so their run times are longer than on an
 idle machine.
 
@@ -271,7 +274,7 @@ cells, and `gv_score` grows with the number of lanes.
   made, so the target counts as missed. Most of the CPU time is `make coverage`
   (the two top-level harness builds of 8 to 10 minutes each and 80 top-level
   runs) and the test rows of `make mutants` (58 CPU-minutes).
-- 533 MHz is shown before placement only. The netlists of the current RTL meet
+- 533 MHz is shown before placement only. The netlists of the RTL before the version constant of release 1.0 meet
   setup (+284.1 ps on the 8-lane build, +395.1 ps on the 32-lane build) and
   hold (+1.5 ps at BC on both) at both corners (`make synth`), but the hold
   margin of +1.5 ps, from a read address flop of `gv_readout` into its RAM
