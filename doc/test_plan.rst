@@ -698,7 +698,8 @@ hours, so the testbench preloads the 80 tree-level and leaf macro models of both
 banks from images that the harness collects from its own table writes, and
 writes only the flop tables over APB (1,688 words: levels 0 to 2, the class
 numbers and the model-wide tables of both banks). The configuration then takes
-8,480 clocks. Edges of the traffic part count from its first edge, so a shorter
+10,168 clocks, on the netlist as on the RTL bench, and the whole test 12,100.
+Edges of the traffic part count from its first edge, so a shorter
 configuration moves no expected edge. Nothing that the test observes depends on
 absolute time, because BOUNDARY stays 0.
 

@@ -289,14 +289,16 @@ cells, and `gv_score` grows with the number of lanes.
   `gv_menu_score_trig`, `gv_final`, `gv_feat`, `gv_sort`, `gv_csr` and
   `gv_model_bank_tables` have not been laid out from the current RTL, so the
   release check of routed timing and DRC is not met for the block.
-- Hold between units is not checked with real clock trees. Each unit is laid
-  out with its inputs arriving 20 ps after an ideal clock edge, while its own
-  flops see the insertion delay of its clock tree, so hold repair puts
-  hundreds of buffers on the inputs that go straight into flops (610 in
-  `gv_model_bank_window`, 1,411 in `gv_readout`). In the assembled block the
-  driving flop sits behind a clock tree as well, so these buffers are sized for
-  a worse case than the block has, and no run times a path from one laid-out
-  unit into another with both trees in place.
+- Paths between laid-out units are budgeted, not timed with real clock trees.
+  After its clock tree each unit takes its port delays from the clock at its
+  own first register clock pin (`syn/io_budget.tcl`), which assumes that the
+  block's clock tree gives no neighbouring flop the clock earlier than that.
+  No run checks the assumption, because the block is not laid out whole, and
+  input setup and output hold are optimistic by up to the unit's own clock
+  skew. Units laid out before this budget (`gv_pair_slice`, `gv_lane_rx`,
+  `gv_readout`, `gv_swap`, `gv_side_band`, `gv_link_events`,
+  `gv_model_bank_window`) were repaired for hold against the ideal clock edge,
+  with more buffers than the budget needs, and timed again with it after route.
 - The lane slice (`gv_lane_slice`) has no routed figure after three attempts.
   At 40 % utilization its 13,237 pins did not fit the die edge (PPL-0024), and
   at 6 % the power grid could not cover the 1.8 um channels that the macro
