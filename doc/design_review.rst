@@ -329,6 +329,25 @@ timed at 533 MHz. Each was shown with the failing case in the first column.
        ``gv_pair_slice``, ``gv_menu_score_trig`` and ``gv_side_band``, and the
        README maps every module to its unit.
      - ``make synth`` on the 8-lane build (the arrival check). ``make pnr``
-       of ``gv_link_events`` and ``gv_side_band`` meets setup and hold with no
-       router DRC violation. ``gv_pair_slice`` and ``gv_menu_score_trig`` have
-       not been laid out.
+       of ``gv_link_events``, ``gv_side_band`` and ``gv_pair_slice`` meets
+       setup and hold with no router DRC violation. ``gv_menu_score_trig``
+       has no routed figure (README, known issues).
+   * - 24
+     - Each laid-out unit counted its port delays from the ideal clock edge
+       after its clock tree was built, while its own flops sat 130 to 350 ps
+       behind that edge. Every input that goes straight into a flop then
+       needed a hold delay as long as the tree: the hold repair of
+       ``gv_sort`` and ``gv_unpack`` stopped at the buffer limit with
+       -154.8 ps and -107.7 ps left, and the units that passed carried
+       hundreds to thousands of hold buffers on their inputs. A neighbouring
+       flop in the block sits behind the same clock, so the budget was worse
+       than the block for hold and better than it for input setup.
+     - low
+     - After the clock tree, in the flow and in the routed timing, every port
+       delay counts from the clock at the unit's first register clock pin
+       (``syn/io_budget.tcl``, design notes, section 5). The assumption that
+       no neighbouring flop gets the clock earlier is listed in the README.
+     - ``make pnr UNIT=gv_sort`` with the budget met hold after the clock
+       tree with 8,135 buffers (it did not finish route). The seven units
+       routed before the change, timed again with ``make pnr-sta-<unit>``,
+       meet setup and hold at both corners.

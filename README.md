@@ -280,15 +280,38 @@ cells, and `gv_score` grows with the number of lanes.
   margin of +1.5 ps, from a read address flop of `gv_readout` into its RAM
   macro, is with an ideal clock, and only the units listed below have been
   timed after layout.
-- The block is not laid out whole. `gv_score`, `gv_pair_mass` (alone, before
-  it joined `gv_pair_slice`), `gv_lane_rx`, `gv_readout`, `gv_model_bank_window`,
-  `gv_swap`, `gv_side_band` and `gv_link_events` meet setup and hold at both
-  corners after detailed route with no router DRC violation. `gv_pair_slice`,
-  `gv_unpack` (second attempt, with its pins at one track) and `gv_lane_slice`
-  were still running and have no routed figure. `gv_menu_feat_cut`,
-  `gv_menu_score_trig`, `gv_final`, `gv_feat`, `gv_sort`, `gv_csr` and
-  `gv_model_bank_tables` have not been laid out from the current RTL, so the
-  release check of routed timing and DRC is not met for the block.
+- The block is not laid out whole, so the release check of routed timing and
+  DRC is not met for it. `gv_pair_slice`, `gv_lane_rx`, `gv_readout`,
+  `gv_model_bank_window`, `gv_swap`, `gv_side_band`, `gv_link_events` and
+  `gv_score` (before the port budget of `syn/io_budget.tcl`) meet setup and
+  hold at both corners after detailed route with no router DRC violation. The
+  other units have no routed figure:
+  - `gv_lane_slice` and `gv_final`: two or more attempts each, listed below.
+  - `gv_feat` (17,796 cells): the first two runs stopped at pin placement
+    (PPL-0024, 14,280 pins; the second was 16 positions short at one track on
+    four layers), and the third, at 35 % utilization, met hold after the clock
+    tree with 11,469 buffers under the earlier port budget and was stopped by
+    the out-of-memory killer in the first iteration of detailed route at
+    9.4 GB, with 4,102 violations at 60 % of it, beside other runs.
+  - `gv_sort` (27,773 cells): the first run stopped in the hold repair after
+    the clock tree at the buffer limit (33,725 buffers, -154.8 ps left), against
+    inputs counted from the ideal clock edge while the tree put its flops
+    291 to 354 ps behind it. The second, with `syn/io_budget.tcl`, met hold
+    with 8,135 buffers and finished global route, and stopped at the start of
+    detailed route when the disk of the machine filled.
+  - `gv_unpack` (7,320 cells): its first run stopped at pin placement, the
+    second was stopped at the end of a session, and the third stopped in the
+    hold repair at the buffer limit (15,712 buffers, -107.7 ps left), with
+    inputs counted from the ideal clock edge.
+  - `gv_menu_feat_cut` (39,016 cells): one run, which met hold after the clock
+    tree with 1,833 buffers and finished global route, and stopped at the start
+    of detailed route when the disk filled.
+  - `gv_menu_score_trig` (37,007 cells): the first run stopped at pin placement
+    (12,970 pins on two layers), and the second, with its pins on four layers,
+    was stopped after detailed placement to leave memory to the others.
+  - `gv_csr` (53,504 cells, 28 macros) was stopped in global placement to
+    leave memory to the others, and `gv_model_bank_tables` (34,050 cells) has
+    not been laid out from the current RTL.
 - Paths between laid-out units are budgeted, not timed with real clock trees.
   After its clock tree each unit takes its port delays from the clock at its
   own first register clock pin (`syn/io_budget.tcl`), which assumes that the
@@ -305,7 +328,8 @@ cells, and `gv_score` grows with the number of lanes.
   placer left between macros with a 2 um halo (PDN-0179). The third attempt,
   with pins at one track, a 6 um macro halo and 27 % utilization, passed pin
   placement and the power grid and reached detailed placement after about
-  3 hours on 3 threads of a loaded machine, and was still running.
+  3 hours on 3 threads of a loaded machine, and was stopped there at the end
+  of that session. No fourth attempt was made.
 - `gv_final` (26,594 cells after synthesis) has no routed figure after two
   attempts. The first, at 40 % utilization, was stopped in detailed route
   1 h 43 min after its start with 8,742 router violations left after the
