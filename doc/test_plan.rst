@@ -795,11 +795,21 @@ gv_csr (8 lanes)                      54,176     16             553             
 gv_top (8 lanes)                      1,041,372  689            10,252          144       pass
 ====================================  =========  =============  ==============  ========  ========
 
-The top-level test (section 5.1) was started on the 8-lane netlist of the
-current RTL (1,016,876 cells). Its trace was written by the harness and passed
-the testbench on the RTL, and the Icarus build of the netlist took 282 s and
-10.1 GB. The run had not ended after 45 minutes, so the test has no result
-yet, and the mutant check (``T=top_mutant``) has not been run.
+The top-level test (section 5.1) ran on the 8-lane netlist of the RTL before
+the version constant of release 1.0 (1,016,876 cells) and failed. Its trace
+was written by the harness and passed the testbench on the RTL. The Icarus
+build took 244 to 282 s and 10.1 GB, and the run 1 h 02 min and 3.6 GB on a
+loaded machine. Every APB response of the 10,168-clock configuration matched
+the model, as did every decision up to the first record, and the test stopped
+at edge 10,249 on the first DAQ record (event 0): 11 of the 16 hex digits of
+its 64 raw trigger bits held unknown bits where the model expects known
+values. The decision of that event was known and right, because it was
+vetoed. So some state that the RTL never lets reach an output starts as x in
+the netlist and reaches the trigger bits through the gates, either as a real
+dependence on uninitialized state that the random start of the RTL run hides,
+or as gate-level x pessimism. The state has not been found. The run of the
+same test on the netlist with the fault of ``T=top_mutant`` stopped at the
+same record, so it does not show that the test catches that fault.
 
 No unit netlist has failed its testbench or its reset check. The final, menu,
 score, sort and link_align runs predate the change of the RAM models to random
@@ -1021,6 +1031,7 @@ gv_cover_menu                     ``c_score_ge_pass``, ``_fail``, ``c_score_lt_p
 ==============
 
 Every part of the block is built and has unit and top-level tests. The checks
-below are not run by any target.
+below are not run by any target, or are run and not met.
 
-* A top-level test on the synthesized netlist (section 5.1).
+* A passing top-level test on the synthesized netlist: ``make gls T=top`` runs
+  it and fails (section 5.3).

@@ -16,3 +16,8 @@ First release. BUILD reads major version 1, minor version 0.
 - Every output of a layout unit that enters another unit leaves on a register.
   STRAY and TRUNC step at the second edge after their word, and a table window
   access takes four wait states.
+
+Open at this release, as the README's known issues give them: the block is
+laid out unit by unit and not every unit has a routed figure, the top-level
+test on the synthesized netlist has not passed, and the CI time targets are
+not shown.

@@ -243,7 +243,7 @@ The figures below were measured by the make target named with each.
 | Fast-corner hold slack, 8-lane build, before placement | not negative | +1.5 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
 | Unit outputs into other units, 8-lane build | not later than the 30 % input delay (562.8 ps), or listed with a reason | Worst arrival 367.6 ps (`gv_menu_feat_cut` into `gv_menu_score_cut`) over 37,026 driver pins. Listed: the SWAP_CTRL refusal of `gv_swap` into `gv_csr` at 719.1 ps, whole-path slack +489.3 ps. 1,997 pins held constant by tie cells are left out | `make synth` |
 | Cells, area and macros, 8-lane build | | 1,016,986 cells, 230,380 um2, 110 macros; synthesis 1 h 57 min and 2.92 GB peak, timing 5 min 28 s and about 4.5 GB, on a machine shared with the 32-lane synthesis, layouts and test runs | `make synth` |
-| Netlist simulation | the netlist passes one top-level test and leaves reset from x with every control output known | Top-level test on the 8-lane netlist of the current RTL (1,016,876 cells): trace written and replayed on the RTL, Icarus build passed in 282 s and 10.1 GB, the run had not ended when this table was made. From earlier netlists: final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1, and ten unit netlists and the whole 8-lane netlist leave reset from x in Icarus with their control outputs known | `make gls` |
+| Netlist simulation | the netlist passes one top-level test and leaves reset from x with every control output known | Top-level test on the 8-lane netlist of the RTL before the version constant (1,016,876 cells) in Icarus: fails. Every APB response of the configuration (10,168 clocks) and every decision up to the first record matched the model, and the first DAQ record had unknown bits in 11 of the 16 hex digits of its 64 raw trigger bits (edge 10,249). Build 244 to 282 s and 10.1 GB, run 1 h 02 min and 3.6 GB on a loaded machine. The check with one fault (`T=top_mutant`) stopped at the same record, so it does not show that the test catches the fault. From earlier netlists: final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1, and ten unit netlists and the whole 8-lane netlist leave reset from x in Icarus with their control outputs known | `make gls` |
 | `gv_score` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +530.4 ps at WC and +965.4 ps at BC, hold +32.1 ps at BC and +65.5 ps at WC, TNS 0, 0 DRC violations; 8,504 cells with taps and clock tree, 1,044.4 um2, 47.2 % utilization, 26,398 um of wire; 1 h 42 min and 3.35 GB peak on 4 threads of a heavily loaded machine | `make pnr UNIT=gv_score` |
 | `gv_pair_slice` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +19.5 ps at WC and +709.4 ps at BC, hold +31.2 ps at BC and +65.2 ps at WC, TNS 0, 0 DRC violations; 11,246 cells with taps and clock tree, 1,323.1 um2, 41.1 % utilization, 31,453 um of wire; 40 min and 3.65 GB peak on 2 threads of a loaded machine. Laid out before the budget change, when its routed timing gave +138.7 ps of setup slack at WC: its inputs now arrive later by the insertion delay of its first flop | `make pnr UNIT=gv_pair_slice`, timing again with `make pnr-sta-gv_pair_slice` |
 | `gv_lane_rx` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +383.5 ps at WC and +879.7 ps at BC, hold +46.0 ps at BC and +92.0 ps at WC, TNS 0, 0 DRC violations; 10,096 cells with taps and clock tree, 1,494.4 um2, 44.7 % utilization, 42,316 um of wire; 1 h 30 min and 4.11 GB peak on 2 threads of a loaded machine, with the flow's own hold repair (before `syn/cts_repair.tcl`), which it passed | `make pnr UNIT=gv_lane_rx`, timing again with `make pnr-sta-gv_lane_rx` |
@@ -299,10 +299,10 @@ cells, and `gv_score` grows with the number of lanes.
     291 to 354 ps behind it. The second, with `syn/io_budget.tcl`, met hold
     with 8,135 buffers and finished global route, and stopped at the start of
     detailed route when the disk of the machine filled.
-  - `gv_unpack` (7,320 cells): its first run stopped at pin placement, the
-    second was stopped at the end of a session, and the third stopped in the
-    hold repair at the buffer limit (15,712 buffers, -107.7 ps left), with
-    inputs counted from the ideal clock edge.
+  - `gv_unpack` (7,320 cells): its first run stopped at pin placement, and
+    the second and third stopped in the hold repair after the clock tree at
+    the buffer limit (15,712 buffers, -107.7 ps left), with inputs counted
+    from the ideal clock edge.
   - `gv_menu_feat_cut` (39,016 cells): one run, which met hold after the clock
     tree with 1,833 buffers and finished global route, and stopped at the start
     of detailed route when the disk filled.
@@ -328,8 +328,8 @@ cells, and `gv_score` grows with the number of lanes.
   placer left between macros with a 2 um halo (PDN-0179). The third attempt,
   with pins at one track, a 6 um macro halo and 27 % utilization, passed pin
   placement and the power grid and reached detailed placement after about
-  3 hours on 3 threads of a loaded machine, and was stopped there at the end
-  of that session. No fourth attempt was made.
+  3 hours on 3 threads of a loaded machine, and was stopped there. No fourth
+  attempt was made.
 - `gv_final` (26,594 cells after synthesis) has no routed figure after two
   attempts. The first, at 40 % utilization, was stopped in detailed route
   1 h 43 min after its start with 8,742 router violations left after the
@@ -339,13 +339,21 @@ cells, and `gv_score` grows with the number of lanes.
   first iteration of detailed route after 55 min of routing, at 9.8 GB, with
   5,264 violations at 90 % of that iteration, beside four other layouts and a
   netlist simulation on a 23 GB machine.
-- The top-level test on the synthesized 8-lane netlist (`make gls T=top`) has
-  no result yet. Its trace was written and replayed on the RTL, and the Icarus
-  build of the 1,016,876-cell netlist passed in 282 s with 10.1 GB, but the run
-  of about 10,000 clocks had not ended after 45 minutes, and the check of the
-  test against the netlist with one fault (`T=top_mutant`) has not been run.
-  A first build of the netlist was stopped by the out-of-memory killer beside
-  the other runs on the machine.
+- The top-level test on the synthesized 8-lane netlist (`make gls T=top`)
+  fails after two attempts. The first run had not
+  ended after 45 minutes on a loaded machine and was stopped. The second ran
+  the whole configuration over APB with every response as the model expects
+  and every decision up to the first record, and then stopped at the first DAQ
+  record (event 0, edge 10,249), whose 64 raw trigger bits held unknown bits
+  in 11 of their 16 hex digits where the model expects known values; the
+  decision of that event was known and right, because the event was vetoed. The same testbench passes on
+  the RTL in Verilator from random initial state, so some state that the RTL
+  never lets reach an output is x in the netlist and reaches the trigger bits
+  through the gates, either as a real dependence on uninitialized state that
+  random values hide, or as gate-level x pessimism. Which state it is has not
+  been found. The check with the netlist fault (`T=top_mutant`, an
+  inverter on the D pin of `line_accept_r[2]` in `gv_final`) stopped at the
+  same record, so it does not show that the test catches a decision fault.
 - Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, because
   the interface specification (section 16) makes them low while reset is low.
   These paths are timed before placement, and the reset buffer tree will take
