@@ -243,6 +243,8 @@ Row M35 was restored after that run and was run alone with `run.py --id M35`,
 which killed it in 39 s.
 
 The proofs of the ten proof rows were last run when their inputs changed:
-M12, M14, M15, M24, M31, M50 and M60 after the outputs of the layout units were
-registered (M31, the longest, in 11 min on three cores), M68 when it was
-restored (about 7.5 min on two cores), and M77 and M79 before.
+M24, M31, M50 and M60 after the outputs of the layout units were registered
+(M31, the longest, in 11 min on three cores), M77 and M79 when their eqy
+proofs replaced the bounded miters (about 70 s and 5 s), and M12, M14, M15 and
+M68 after the version constant that the BUILD register reads changed for
+release 1.0 (M68 in 515 s, the others in about a minute each).
