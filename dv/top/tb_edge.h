@@ -1248,7 +1248,7 @@ int testEdgeApbMap(Bench& bench) {
   const gv::BuildConfig& config = bench.model().config();
   const uint32_t build = uint32_t(config.tree_lanes) | (uint32_t(config.pairwise_en) << 8) |
                          (uint32_t(config.spy_en) << 9) | (uint32_t(config.multiclass_en) << 10) |
-                         (uint32_t(gv::kNaturalLatency) << 16) | (1u << 24);
+                         (uint32_t(gv::kNaturalLatency) << 16) | (0x10u << 24);
   expectCount(bench, gv::kRegBuild, build, "BUILD");
   const uint32_t class_word = gv::kTableBase + 4 * gv::kClassWord;
   const uint32_t base_one = gv::kTableBase + 4 * (gv::kBaseScore0 + 1);

@@ -135,7 +135,7 @@ module tb_csr;
   longint        m_spy_last_open;
 
   function automatic bit [31:0] build_word();
-    return {8'd1, 8'd57, 5'd0, MULTICLASS_EN, SPY_EN, PAIRWISE_EN, 8'(TREE_LANES)};
+    return {8'h10, 8'd57, 5'd0, MULTICLASS_EN, SPY_EN, PAIRWISE_EN, 8'(TREE_LANES)};
   endfunction
 
   function automatic void model_reset();
@@ -1336,9 +1336,9 @@ module tb_csr;
     reset_for(4);
     rd_expect(20'h000, 32'h4756_4254);
     if (TREE_LANES == 32 && PAIRWISE_EN && SPY_EN && MULTICLASS_EN)
-      rd_expect(20'h004, 32'h0139_0720);
+      rd_expect(20'h004, 32'h1039_0720);
     if (TREE_LANES == 8 && !PAIRWISE_EN && !SPY_EN && !MULTICLASS_EN)
-      rd_expect(20'h004, 32'h0139_0008);
+      rd_expect(20'h004, 32'h1039_0008);
     test_reset_values();
     test_read_write();
     test_refusals();
