@@ -85,10 +85,10 @@ against the wall-clock limits of the tests and proofs (`CI_JOBS` sets the slot
 count).
 
 The last `.ci/run` of a clean clone with an empty home directory passed in
-38 min 53 s of wall time, of which `make ci` took 38 min 30 s and 222 CPU-minutes
-(12,877 s user and 431 s system), on an eight-core machine that synthesis,
-layout and netlist simulation runs kept at a load of 15 to 18 beside it. It has
-not been measured on an idle machine or on two cores (see the known issues).
+33 min 02 s of wall time and 214 CPU-minutes (12,438 s user and 430 s system),
+on an eight-core machine that two layout runs at low priority and a netlist
+simulation shared with it. It has not been measured on an idle machine or on
+two cores (see the known issues).
 
 | Target | What it runs |
 |---|---|
@@ -234,8 +234,8 @@ The figures below were measured by the make target named with each.
 | Fixed-point accept against a float64 evaluation | at least 99.8% of events | 110,500 of 110,500 events agree (100.000%) over eight ensembles, no disagreement | `make agreement` |
 | Line and branch coverage | at least 90% of the RTL's lines and branches, every exclusion with a reason | 928 of 962 points (96.5%), every RTL file at 100% of its reachable points, 34 points excluded (constant functions evaluated only at elaboration, and the mass segment guard that the index cannot reach); toggle 173,918 of 176,328 bits (98.6%), collected without the default build's top-level runs (test plan, section 6.1) | `make coverage` |
 | Cover points | every point of the test plan hit | 117 of 117 hit | `make coverage` |
-| Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 11 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue (111 s), rule counts (4 rules, W up to 256, 230 s), latency line (LATENCY_MAX 255, LATENCY 57 to 255, 384 s) and lane frame stores (full size, a start word never finds more than three of the four slots taken) proved unbounded; times from the last `make ci` on a shared machine | `make formal` |
-| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 110 rows: 98 killed, 10 proved equivalent by unbounded eqy proofs, 2 waived (M22, M107). In the last `make ci`, 109 rows passed in 29.7 min with six rows at a time on a machine shared with synthesis and layout, the proofs taken from the proof record; row M35 was added after it and killed alone in 39 s | `make mutants` |
+| Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 11 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue (40 s), rule counts (4 rules, W up to 256, 151 s), latency line (LATENCY_MAX 255, LATENCY 57 to 255, 263 s) and lane frame stores (full size, a start word never finds more than three of the four slots taken) proved unbounded; times from the last `make ci` on a shared machine | `make formal` |
+| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 110 rows: 98 killed, 10 proved equivalent by unbounded eqy proofs, 2 waived (M22, M107). In the last `make ci` all 110 rows passed in 25.9 min with six rows at a time, printed as 98 of 110 killed, 10 proved equivalent and 2 survived, both waived, the proofs taken from the proof record | `make mutants` |
 | Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | +395.1 ps, register to register from `gv_sort` through the pair entry to the pT product of `gv_pair_mass`; TNS 0. The reset paths to the output ports that interface section 16 requires have +427.1 ps or more. No path runs from an event or lane input to an output port | `make synth` |
 | Fast-corner hold slack, 32-lane build, before placement | not negative | +1.5 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
 | Cells, area and macros, 32-lane build | | 2,263,720 cells, 400,702 um2, 350 macros; synthesis 3 h 05 min and 6.17 GB peak on a machine shared with the 8-lane synthesis, layouts and test runs | `make synth` |
@@ -268,12 +268,12 @@ cells, and `gv_score` grows with the number of lanes.
 - The CI time target is not shown. `.ci/run` should take about 30 minutes on
   an idle eight-core machine and at most 200 CPU-minutes, so that it also
   finishes within CI's 120 minutes on two cores. The best measurement, on an
-  eight-core machine loaded by synthesis and layout runs, is 38 min 30 s and
-  222 CPU-minutes for `make ci`. CPU time on a loaded machine is inflated by
-  the competition for caches and memory, but no idle or two-core run has been
-  made, so the target counts as missed. Most of the CPU time is `make coverage`
-  (the two top-level harness builds of 8 to 10 minutes each and 80 top-level
-  runs) and the test rows of `make mutants` (58 CPU-minutes).
+  eight-core machine shared with two layout runs and a netlist simulation, is
+  33 min 02 s and 214 CPU-minutes for `.ci/run`. CPU time on a loaded machine
+  is inflated by the competition for caches and memory, but no idle or
+  two-core run has been made, so the target counts as missed. Most of the CPU
+  time is `make coverage` (the two top-level harness builds of 8 to 10 minutes
+  each and 80 top-level runs) and the test rows of `make mutants`.
 - 533 MHz is shown before placement only. The netlists of the RTL before the version constant of release 1.0 meet
   setup (+284.1 ps on the 8-lane build, +395.1 ps on the 32-lane build) and
   hold (+1.5 ps at BC on both) at both corners (`make synth`), but the hold

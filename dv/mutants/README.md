@@ -233,14 +233,12 @@ checked by a test are never cached and run in every `make mutants`.
 ## 5. Results
 
 The table holds 110 rows, of which 100 are checked by a test and 10 by a proof.
-In the last complete `make mutants`, run inside `make ci` on an eight-core
-machine that synthesis and layout runs kept busy, the 109 rows then in the
-table passed in 29.7 minutes: 97 killed by their tests, the 10 proof rows
+In the last complete `make mutants`, run inside `make ci` by `.ci/run` on an
+eight-core machine shared with two layout runs and a netlist simulation, all
+110 rows passed in 25.9 minutes: 98 killed by their tests, the 10 proof rows
 proved (each taken from the proof record, its inputs unchanged), and the two
-waived rows M22 and M107 survived. The longest row was M107 (527 s, every seed
-of the tree testbench), and the longest killed row M51 (191 s, `powerup`).
-Row M35 was restored after that run and was run alone with `run.py --id M35`,
-which killed it in 39 s.
+waived rows M22 and M107 survived. The run prints these counts and names each
+survivor with its waiver.
 
 The proofs of the ten proof rows were last run when their inputs changed:
 M24, M31, M50 and M60 after the outputs of the layout units were registered
