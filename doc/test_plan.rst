@@ -807,7 +807,12 @@ values. The decision of that event was known and right, because it was
 vetoed. So some state that the RTL never lets reach an output starts as x in
 the netlist and reaches the trigger bits through the gates, either as a real
 dependence on uninitialized state that the random start of the RTL run hides,
-or as gate-level x pessimism. The state has not been found. The run of the
+or as gate-level x pessimism. A second run with every net of ``gv_top``
+dumped from the end of the configuration showed where it enters: one bit of
+the class-1 sum of tree lane 3 (bit 7) and one of tree lane 5 (bit 17) stay x
+through event 0, while every other bit of the eight lane sums becomes known,
+and the class-1 score, three score cuts and the trigger bits follow. The logic
+inside the two lanes that holds those bits x has not been traced. The run of the
 same test on the netlist with the fault of ``T=top_mutant`` stopped at the
 same record, so it does not show that the test catches that fault.
 

@@ -350,8 +350,13 @@ cells, and `gv_score` grows with the number of lanes.
   the RTL in Verilator from random initial state, so some state that the RTL
   never lets reach an output is x in the netlist and reaches the trigger bits
   through the gates, either as a real dependence on uninitialized state that
-  random values hide, or as gate-level x pessimism. Which state it is has not
-  been found. The check with the netlist fault (`T=top_mutant`, an
+  random values hide, or as gate-level x pessimism. A second run with every
+  net between the units dumped from the end of the configuration narrowed it
+  down: one bit of the class-1 sum of tree lane 3 (bit 7) and one of tree lane
+  5 (bit 17) stay x through event 0, while every other bit of the eight lane
+  sums becomes known, and from them the class-1 score, three score cuts and
+  the trigger bits turn x. The logic inside the two lanes that holds those
+  bits x has not been traced. The check with the netlist fault (`T=top_mutant`, an
   inverter on the D pin of `line_accept_r[2]` in `gv_final`) stopped at the
   same record, so it does not show that the test catches a decision fault.
 - Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, because
