@@ -244,7 +244,7 @@ The figures below were measured by the make target named with each.
 | Unit outputs into other units, 8-lane build | not later than the 30 % input delay (562.8 ps), or listed with a reason | Worst arrival 367.6 ps (`gv_menu_feat_cut` into `gv_menu_score_cut`) over 37,026 driver pins. Listed: the SWAP_CTRL refusal of `gv_swap` into `gv_csr` at 719.1 ps, whole-path slack +489.3 ps. 1,997 pins held constant by tie cells are left out | `make synth` |
 | Cells, area and macros, 8-lane build | | 1,016,986 cells, 230,380 um2, 110 macros; synthesis 1 h 57 min and 2.92 GB peak, timing 5 min 28 s and about 4.5 GB, on a machine shared with the 32-lane synthesis, layouts and test runs | `make synth` |
 | Netlist simulation | the netlist passes one top-level test and leaves reset from x with every control output known | Top-level test on the 8-lane netlist of the RTL before the version constant (1,016,876 cells) in Icarus: fails. Every APB response of the configuration (10,168 clocks) and every decision up to the first record matched the model, and the first DAQ record had unknown bits in 11 of the 16 hex digits of its 64 raw trigger bits (edge 10,249). Build 244 to 282 s and 10.1 GB, run 1 h 02 min and 3.6 GB on a loaded machine. The check with one fault (`T=top_mutant`) stopped at the same record, so it does not show that the test catches the fault. From earlier netlists: final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1, and ten unit netlists and the whole 8-lane netlist leave reset from x in Icarus with their control outputs known | `make gls` |
-| `gv_score` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +530.4 ps at WC and +965.4 ps at BC, hold +32.1 ps at BC and +65.5 ps at WC, TNS 0, 0 DRC violations; 8,504 cells with taps and clock tree, 1,044.4 um2, 47.2 % utilization, 26,398 um of wire; 1 h 42 min and 3.35 GB peak on 4 threads of a heavily loaded machine | `make pnr UNIT=gv_score` |
+| `gv_score` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +432.7 ps at WC and +910.6 ps at BC, hold +24.2 ps at BC and +33.1 ps at WC, TNS 0, 0 DRC violations; 7,910 cells with taps and clock tree, 1,001.1 um2, 45.3 % utilization, 25,243 um of wire; 1 h 15 min and 2.83 GB peak on 2 threads at low priority on a loaded machine, laid out with the port budget of `syn/io_budget.tcl` | `make pnr UNIT=gv_score` |
 | `gv_pair_slice` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +19.5 ps at WC and +709.4 ps at BC, hold +31.2 ps at BC and +65.2 ps at WC, TNS 0, 0 DRC violations; 11,246 cells with taps and clock tree, 1,323.1 um2, 41.1 % utilization, 31,453 um of wire; 40 min and 3.65 GB peak on 2 threads of a loaded machine. Laid out before the budget change, when its routed timing gave +138.7 ps of setup slack at WC: its inputs now arrive later by the insertion delay of its first flop | `make pnr UNIT=gv_pair_slice`, timing again with `make pnr-sta-gv_pair_slice` |
 | `gv_lane_rx` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +383.5 ps at WC and +879.7 ps at BC, hold +46.0 ps at BC and +92.0 ps at WC, TNS 0, 0 DRC violations; 10,096 cells with taps and clock tree, 1,494.4 um2, 44.7 % utilization, 42,316 um of wire; 1 h 30 min and 4.11 GB peak on 2 threads of a loaded machine, with the flow's own hold repair (before `syn/cts_repair.tcl`), which it passed | `make pnr UNIT=gv_lane_rx`, timing again with `make pnr-sta-gv_lane_rx` |
 | `gv_readout` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +351.7 ps at WC and +553.6 ps at BC, hold +29.1 ps at BC and +104.2 ps at WC, TNS 0, 0 DRC violations; 4,468 cells with 1,411 hold buffers, 461.5 um2 of cells and 561.8 um2 of its 2 macros, 47.3 % utilization, 16,988 um of wire; 31 min and 2.14 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-77.2 ps left) | `make pnr UNIT=gv_readout`, timing again with `make pnr-sta-gv_readout` |
@@ -283,8 +283,7 @@ cells, and `gv_score` grows with the number of lanes.
 - The block is not laid out whole, so the release check of routed timing and
   DRC is not met for it. `gv_pair_slice`, `gv_lane_rx`, `gv_readout`,
   `gv_model_bank_window`, `gv_swap`, `gv_side_band`, `gv_link_events` and
-  `gv_score` (before the port budget of `syn/io_budget.tcl`) meet setup and
-  hold at both corners after detailed route with no router DRC violation. The
+  `gv_score` meet setup and hold at both corners after detailed route with no router DRC violation. The
   other units have no routed figure:
   - `gv_lane_slice` and `gv_final`: two or more attempts each, listed below.
   - `gv_feat` (17,796 cells): the first two runs stopped at pin placement
@@ -302,7 +301,9 @@ cells, and `gv_score` grows with the number of lanes.
   - `gv_unpack` (7,320 cells): its first run stopped at pin placement, and
     the second and third stopped in the hold repair after the clock tree at
     the buffer limit (15,712 buffers, -107.7 ps left), with inputs counted
-    from the ideal clock edge.
+    from the ideal clock edge. A fourth, with `syn/io_budget.tcl`, met hold
+    after the clock tree with 3,391 buffers and was still in global route
+    when these figures were written.
   - `gv_menu_feat_cut` (39,016 cells): one run, which met hold after the clock
     tree with 1,833 buffers and finished global route, and stopped at the start
     of detailed route when the disk filled.
