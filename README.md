@@ -283,7 +283,8 @@ cells, and `gv_score` grows with the number of lanes.
 - The block is not laid out whole, so the release check of routed timing and
   DRC is not met for it. `gv_pair_slice`, `gv_lane_rx`, `gv_readout`,
   `gv_model_bank_window`, `gv_swap`, `gv_side_band`, `gv_link_events` and
-  `gv_score` meet setup and hold at both corners after detailed route with no router DRC violation. The
+  `gv_score` meet setup and hold at both corners after detailed route with
+  no router DRC violation. The
   other units have no routed figure:
   - `gv_lane_slice` and `gv_final`: two or more attempts each, listed below.
   - `gv_feat` (17,796 cells): the first two runs stopped at pin placement
