@@ -169,8 +169,14 @@ module gv_tree_lane
     end
   end
 
+  // Unlike the other data registers, the sums are reset. Tree 0 of each event
+  // drops the old sum through a select, but synthesis merges that select into
+  // the adder's gates, where an x in the old sum does not cancel; without the
+  // reset, a netlist started from x would keep x in the sums for good.
   always_ff @(posedge i_clk) begin
-    if (leaf_en_r && (leaf_tree_r != LAST_TREE)) begin
+    if (!i_rst_n) begin
+      sum_r <= '0;
+    end else if (leaf_en_r && (leaf_tree_r != LAST_TREE)) begin
       sum_r <= sum_nxt;
     end
   end
