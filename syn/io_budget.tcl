@@ -11,13 +11,45 @@
 # unit's own flops. Once the tree is built, every port delay therefore counts
 # from the clock at the register clock pin of this unit that the clock reaches
 # first, and STA takes that pin's clock arrival at each corner. The delay
-# values themselves are those of the SDC. STA keeps one reference pin for the
+# values themselves are read from the variables of syn/constraint.sdc, so the
+# two files cannot disagree. STA keeps one reference pin for the
 # minimum and maximum delay of a port, so the earliest pin serves both. That
 # is the worse case for input hold and output setup, and it leaves input setup
 # and output hold optimistic by at most the unit's own clock skew.
 #
 # Sourced after the clock tree (syn/cts_repair.tcl) and in the routed timing
 # of syn/sta.tcl, with the SDC's clock propagated.
+
+set gv_io_budget_sdc [file join [file dirname [file normalize [info script]]] constraint.sdc]
+
+# The clock period and port delay variables of the SDC, evaluated in a
+# namespace of their own. A missing variable or a period other than the
+# clock's is an error.
+proc gv_io_budget_values {} {
+  namespace eval ::gv_sdc {
+    variable clk_period
+    variable in_max
+    variable in_min
+    variable out_max
+    variable out_min
+  }
+  set f [open $::gv_io_budget_sdc]
+  foreach line [split [read $f] "\n"] {
+    if {[regexp {^\s*set\s+(clk_period|in_max|in_min|out_max|out_min)\s} $line]} {
+      namespace eval ::gv_sdc $line
+    }
+  }
+  close $f
+  foreach name {clk_period in_max in_min out_max out_min} {
+    if {![info exists ::gv_sdc::$name]} {
+      error "io_budget: no $name in $::gv_io_budget_sdc"
+    }
+  }
+  set period [get_property [get_clocks core_clock] period]
+  if {abs($period - $::gv_sdc::clk_period) > 0.001} {
+    error "io_budget: clock period $period is not the SDC's $::gv_sdc::clk_period"
+  }
+}
 
 proc gv_io_budget {} {
   # Register clock pin that the clock reaches first, from the rise edge
@@ -29,11 +61,11 @@ proc gv_io_budget {} {
   }
   set pin [get_pins $first]
 
-  set period  [get_property [get_clocks core_clock] period]
-  set in_max  [expr {0.30 * $period}]
-  set in_min  20
-  set out_max [expr {0.30 * $period}]
-  set out_min 20
+  gv_io_budget_values
+  set in_max  $::gv_sdc::in_max
+  set in_min  $::gv_sdc::in_min
+  set out_max $::gv_sdc::out_max
+  set out_min $::gv_sdc::out_min
   set inputs  [all_inputs -no_clocks]
   set outputs [all_outputs]
   set_input_delay  -clock core_clock -max $in_max  -reference_pin $pin $inputs
