@@ -80,6 +80,12 @@ What changed in the table since the rows were drawn, in one place:
   lives in `gv_pair_entry`, where row M111 carries exactly that fault, so M32
   was given the key fault described above rather than a second copy of M111.
   No other row's fault was changed.
+- Text only: the line of M19 (the hold of the class sums of `gv_tree_lane`)
+  became the `else` branch of the new reset of the sums, so its old and new
+  text now start with `end else`; the fault is the same. The reset itself has
+  no row: the RTL drops the old sum at tree 0 of every event and nothing reads
+  a sum before that, so a row removing the reset would survive every test of
+  the RTL. Only the netlist test (`make gls T=top`) depends on it.
 - Survivors among these: M68 was a waived survivor when its line moved. It
   came back with its original fault (the flag's reset value set to one) and is
   now closed by a proof (section 4). M35, M72 and the other moved rows were not
