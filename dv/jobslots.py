@@ -4,6 +4,7 @@
 
 import os
 import re
+import select
 import stat
 import threading
 
@@ -19,7 +20,14 @@ class JobSlots:
     the runners and proofs of one make share the cores that its -j names.
     Without a jobserver in MAKEFLAGS (a runner started by hand, or make -j with
     no number) every slot is free and the runner's own job count is the limit.
+
+    A job that waits for a token also takes the own slot as soon as another
+    job gives it back. A wait that only read the jobserver would leave the own
+    slot unused while every token is out, so with two cores one would idle.
     """
+
+    # Seconds between looks at the own slot while waiting for a token
+    POLL = 0.2
 
     def __init__(self):
         self.lock = threading.Lock()
@@ -34,7 +42,8 @@ class JobSlots:
             # Read and write on one descriptor, so the open never waits on a peer
             path = auth[len("fifo:"):]
             if os.path.exists(path) and stat.S_ISFIFO(os.stat(path).st_mode):
-                self.fd = os.open(path, os.O_RDWR)
+                # This descriptor is the runner's own, so it may be non-blocking
+                self.fd = os.open(path, os.O_RDWR | os.O_NONBLOCK)
                 self.write_fd = self.fd
         else:
             # A pipe is inherited only by recipes that make marks as recursive
@@ -51,13 +60,23 @@ class JobSlots:
         return self.fd is not None
 
     def acquire(self):
-        with self.lock:
-            if not self.own_taken:
-                self.own_taken = True
-                return OWN
-        if self.fd is None:
-            return FREE
-        return os.read(self.fd, 1)
+        while True:
+            with self.lock:
+                if not self.own_taken:
+                    self.own_taken = True
+                    return OWN
+            if self.fd is None:
+                return FREE
+            readable, _, _ = select.select([self.fd], [], [], self.POLL)
+            if not readable:
+                continue
+            try:
+                token = os.read(self.fd, 1)
+            except BlockingIOError:
+                # Another job took the token first
+                continue
+            if token:
+                return token
 
     def release(self, slot):
         if slot == OWN:

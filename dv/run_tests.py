@@ -270,7 +270,7 @@ def main():
         parser.error("--coverage sets its own optimization levels")
     started = time.monotonic()
 
-    jobs = int(os.environ.get("JOBS", str(os.cpu_count() or 2)))
+    jobs = int(os.environ.get("JOBS", str(len(os.sched_getaffinity(0)))))
     timeout = float(os.environ.get("TEST_TIMEOUT", "900"))
     known = set(read_list(ROOT / "dv" / "known_failures.txt"))
 

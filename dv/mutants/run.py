@@ -434,8 +434,9 @@ def schedule(rows, plans):
 # =============================================================================
 
 def default_jobs():
-    """Rows at a time: unit builds compile on two cores, so 3 rows for every 4 cores."""
-    return max(2, (os.cpu_count() or 2) * 3 // 4)
+    """Rows at a time: unit builds compile on two cores, so 3 rows for every 4
+    cores that this process may run on."""
+    return max(2, len(os.sched_getaffinity(0)) * 3 // 4)
 
 
 def main():
