@@ -24,6 +24,8 @@ class JobSlots:
     A job that waits for a token also takes the own slot as soon as another
     job gives it back. A wait that only read the jobserver would leave the own
     slot unused while every token is out, so with two cores one would idle.
+    With a pipe jobserver that make leaves blocking, a job that loses a token
+    to another process between the poll and the read waits in the read.
     """
 
     # Seconds between looks at the own slot while waiting for a token
@@ -84,3 +86,10 @@ class JobSlots:
                 self.own_taken = False
         elif slot != FREE:
             os.write(self.write_fd, slot)
+
+
+def usable_cores():
+    """Cores that this process may run on, where the platform tells."""
+    if hasattr(os, "sched_getaffinity"):
+        return len(os.sched_getaffinity(0))
+    return os.cpu_count() or 2

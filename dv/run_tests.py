@@ -15,7 +15,7 @@ import time
 from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
-from jobslots import JobSlots
+from jobslots import JobSlots, usable_cores
 
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "test"
@@ -270,7 +270,7 @@ def main():
         parser.error("--coverage sets its own optimization levels")
     started = time.monotonic()
 
-    jobs = int(os.environ.get("JOBS", str(len(os.sched_getaffinity(0)))))
+    jobs = int(os.environ.get("JOBS", str(usable_cores())))
     timeout = float(os.environ.get("TEST_TIMEOUT", "900"))
     known = set(read_list(ROOT / "dv" / "known_failures.txt"))
 

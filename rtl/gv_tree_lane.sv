@@ -171,8 +171,8 @@ module gv_tree_lane
 
   // Unlike the other data registers, the sums are reset. Tree 0 of each event
   // drops the old sum through a select, but synthesis merges that select into
-  // the adder's gates, where an x in the old sum does not cancel; without the
-  // reset, a netlist started from x would keep x in the sums for good.
+  // the adder's gates, where an x in the old sum does not cancel. Without the
+  // reset, a netlist simulation started from x keeps x in the sums.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sum_r <= '0;

@@ -41,7 +41,7 @@ CXX_OPT = "-O0"
 CXX_OPT_ROW = {"M22": "-O1"}
 
 sys.path.insert(0, str(ROOT / "dv"))
-from jobslots import JobSlots  # noqa: E402
+from jobslots import JobSlots, usable_cores  # noqa: E402
 from run_tests import read_list  # noqa: E402
 
 
@@ -436,7 +436,7 @@ def schedule(rows, plans):
 def default_jobs():
     """Rows at a time: unit builds compile on two cores, so 3 rows for every 4
     cores that this process may run on."""
-    return max(2, len(os.sched_getaffinity(0)) * 3 // 4)
+    return max(2, usable_cores() * 3 // 4)
 
 
 def main():
