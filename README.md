@@ -183,7 +183,7 @@ unit instance as a module of its own for this check (`SYNTH_KEEP_MODULES` in
 `syn/config.mk`). In the last `make synth` of the 8-lane build every other unit
 output arrived within 367.6 ps of the 562.8 ps input delay, and the worst whole
 path between two units, from `gv_sort` into the pT product of `gv_pair_mass`,
-had +284.1 ps of setup slack at WC.
+had +477.5 ps of setup slack at WC.
 
 Once a unit's clock tree is built, its port delays count from the clock at its
 own register clock pin that the clock reaches first (`syn/io_budget.tcl`), in
@@ -203,15 +203,15 @@ build.
 
 | Unit | Instances | Cells each |
 |---|---|---|
-| `gv_lane_slice` (`gv_tree_lane` 30,565 and `gv_lane_tables` 20,688 with 10 macros) | 8 | 51,253 |
+| `gv_lane_slice` (`gv_tree_lane` 30,570 and `gv_lane_tables` 20,688 with 10 macros) | 8 | 51,258 |
 | `gv_pair_slice` (`gv_pair_entry` 1,254 and `gv_pair_mass` 9,227) | 24 | 10,481 |
-| `gv_csr` with `gv_rate` and `gv_spy` (28 macros) | 1 | 53,504 |
+| `gv_csr` with `gv_rate` and `gv_spy` (28 macros) | 1 | 53,377 |
 | `gv_menu_feat_cut` | 1 | 39,016 |
 | `gv_menu_score_trig` (`gv_menu_score_cut` 19,303 and `gv_menu_trig` 17,704) | 1 | 37,007 |
 | `gv_model_bank_tables` | 2 | 34,050 |
 | `gv_sort` | 1 | 27,773 |
 | `gv_final` | 1 | 26,594 |
-| `gv_feat` own logic | 1 | 17,796 |
+| `gv_feat` own logic | 1 | 19,608 |
 | `gv_lane_rx` | 8 | 8,364 |
 | `gv_unpack` | 1 | 7,320 |
 | `gv_score` | 1 | 6,160 |
@@ -239,10 +239,10 @@ The figures below were measured by the make target named with each.
 | Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | +395.1 ps, register to register from `gv_sort` through the pair entry to the pT product of `gv_pair_mass`; TNS 0. The reset paths to the output ports that interface section 16 requires have +427.1 ps or more. No path runs from an event or lane input to an output port | `make synth` |
 | Fast-corner hold slack, 32-lane build, before placement | not negative | +1.5 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
 | Cells, area and macros, 32-lane build | | 2,263,720 cells, 400,702 um2, 350 macros; synthesis 3 h 05 min and 6.17 GB peak on a machine shared with the 8-lane synthesis, layouts and test runs | `make synth` |
-| Slow-corner setup slack at 533 MHz, 8-lane build, before placement | not negative | +284.1 ps, register to register from `gv_sort` through the pair entry to the pT product of `gv_pair_mass`; TNS 0. The reset paths to the output ports that interface section 16 requires have +476.8 ps or more. No path runs from an event or lane input to an output port | `make synth` |
+| Slow-corner setup slack at 533 MHz, 8-lane build, before placement | not negative | +420.7 ps, from the reset input to `o_apb_prdata` (interface section 16); register to register +477.5 ps, from `gv_sort` through the pair entry to the pT product of `gv_pair_mass`; TNS 0. No path runs from an event or lane input to an output port | `make synth` |
 | Fast-corner hold slack, 8-lane build, before placement | not negative | +1.5 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
-| Unit outputs into other units, 8-lane build | not later than the 30 % input delay (562.8 ps), or listed with a reason | Worst arrival 367.6 ps (`gv_menu_feat_cut` into `gv_menu_score_cut`) over 37,026 driver pins. Listed: the SWAP_CTRL refusal of `gv_swap` into `gv_csr` at 719.1 ps, whole-path slack +489.3 ps. 1,997 pins held constant by tie cells are left out | `make synth` |
-| Cells, area and macros, 8-lane build | | 1,016,986 cells, 230,380 um2, 110 macros; synthesis 1 h 57 min and 2.92 GB peak, timing 5 min 28 s and about 4.5 GB, on a machine shared with the 32-lane synthesis, layouts and test runs | `make synth` |
+| Unit outputs into other units, 8-lane build | not later than the 30 % input delay (562.8 ps), or listed with a reason | Worst arrival 367.6 ps (`gv_menu_feat_cut` into `gv_menu_score_cut`) over 37,026 driver pins. Listed: the SWAP_CTRL refusal of `gv_swap` into `gv_csr` at 726.3 ps, whole-path slack +510.9 ps. 1,997 pins held constant by tie cells are left out | `make synth` |
+| Cells, area and macros, 8-lane build | | 1,016,855 cells, 230,456 um2, 110 macros; synthesis 57 min 51 s and 2.92 GB peak, timing about 3 min, on a machine shared with three layouts and a CI run | `make synth` |
 | Netlist simulation | the netlist passes one top-level test and leaves reset from x with every control output known | Top-level test on the 8-lane netlist of the RTL before the version constant (1,016,876 cells) in Icarus: fails. Every APB response of the configuration (10,168 clocks) and every decision up to the first record matched the model, and the first DAQ record had unknown bits in 11 of the 16 hex digits of its 64 raw trigger bits (edge 10,249). Build 244 to 282 s and 10.1 GB, run 1 h 02 min and 3.6 GB on a loaded machine. The check with one fault (`T=top_mutant`) stopped at the same record, so it does not show that the test catches the fault. From earlier netlists: final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1, and ten unit netlists and the whole 8-lane netlist leave reset from x in Icarus with their control outputs known | `make gls` |
 | `gv_score` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +432.7 ps at WC and +910.6 ps at BC, hold +24.2 ps at BC and +33.1 ps at WC, TNS 0, 0 DRC violations; 7,910 cells with taps and clock tree, 1,001.1 um2, 45.3 % utilization, 25,243 um of wire; 1 h 15 min and 2.83 GB peak on 2 threads at low priority on a loaded machine, laid out with the port budget of `syn/io_budget.tcl` | `make pnr UNIT=gv_score` |
 | `gv_pair_slice` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +19.5 ps at WC and +709.4 ps at BC, hold +31.2 ps at BC and +65.2 ps at WC, TNS 0, 0 DRC violations; 11,246 cells with taps and clock tree, 1,323.1 um2, 41.1 % utilization, 31,453 um of wire; 40 min and 3.65 GB peak on 2 threads of a loaded machine. Laid out before the budget change, when its routed timing gave +138.7 ps of setup slack at WC: its inputs now arrive later by the insertion delay of its first flop | `make pnr UNIT=gv_pair_slice`, timing again with `make pnr-sta-gv_pair_slice` |
@@ -253,11 +253,11 @@ The figures below were measured by the make target named with each.
 | `gv_side_band` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +1,042.9 ps at WC and +1,190.0 ps at BC, hold +29.3 ps at BC and +57.3 ps at WC, TNS 0, 0 DRC violations; 1,855 cells with 412 hold buffers, 416.1 um2, 47.6 % utilization, 2,228 um of wire; 25 min and 1.77 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-79.3 ps left) | `make pnr UNIT=gv_side_band`, timing again with `make pnr-sta-gv_side_band` |
 | `gv_model_bank_window` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +701.2 ps at WC and +1,040.2 ps at BC, hold +47.0 ps at BC and +93.2 ps at WC, TNS 0, 0 DRC violations; 3,061 cells with 610 hold buffers, 355.4 um2, 58.5 % utilization, 9,197 um of wire; 29 min and 3.14 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-64.2 ps left) | `make pnr UNIT=gv_model_bank_window`, timing again with `make pnr-sta-gv_model_bank_window` |
 
-Both builds were synthesized from the RTL as it stood before release 1.0, which
-differs from it only in the version constant that the BUILD register reads,
-with levels 3 and 4 of the lane tables in macros. The two synthesis runs shared the machine with each
-other and with layout and test runs, so their run times are longer than on an
-idle machine.
+The 8-lane build was synthesized from the RTL as it stands. The 32-lane build
+was synthesized from the RTL before release 1.0, which differs from it in the
+version constant that the BUILD register reads and in the reset of the class
+sums of `gv_tree_lane`. Both synthesis runs shared the machine with other runs,
+so their run times are longer than on an idle machine.
 
 The cells of each unit of the 8-lane build are listed in the layout section.
 In the 32-lane build the 32 tree lanes and their lane tables take most of the
@@ -274,9 +274,10 @@ cells, and `gv_score` grows with the number of lanes.
   two-core run has been made, so the target counts as missed. Most of the CPU
   time is `make coverage` (the two top-level harness builds of 8 to 10 minutes
   each and 80 top-level runs) and the test rows of `make mutants`.
-- 533 MHz is shown before placement only. The netlists of the RTL before the version constant of release 1.0 meet
-  setup (+284.1 ps on the 8-lane build, +395.1 ps on the 32-lane build) and
-  hold (+1.5 ps at BC on both) at both corners (`make synth`), but the hold
+- 533 MHz is shown before placement only. The 8-lane netlist of the RTL as it
+  stands and the 32-lane netlist of the RTL before release 1.0 meet setup
+  (+420.7 ps and +395.1 ps) and hold (+1.5 ps at BC on both) at both corners
+  (`make synth`), but the hold
   margin of +1.5 ps, from a read address flop of `gv_readout` into its RAM
   macro, is with an ideal clock, and only the units listed below have been
   timed after layout.
