@@ -35,10 +35,10 @@ CCACHE_DIR = ROOT / "build" / "ccache"
 # Mutant builds compile the generated C++ without optimization. A killed row
 # fails within seconds of its first seed, so its build is most of its time, and
 # even the top-level rows, whose tests run four times slower at -O0, spend less
-# in all. M22 is waived and so runs every seed of the tree testbench, five
-# times slower at -O0, and is built at -O1.
+# in all. M22 and M107 are waived and so run every seed of the tree
+# testbench, five times slower at -O0, and are built at -O1.
 CXX_OPT = "-O0"
-CXX_OPT_ROW = {"M22": "-O1"}
+CXX_OPT_ROW = {"M22": "-O1", "M107": "-O1"}
 
 sys.path.insert(0, str(ROOT / "dv"))
 from jobslots import JobSlots, usable_cores  # noqa: E402
