@@ -84,11 +84,14 @@ with few cores runs them more slowly but never runs more jobs than cores
 against the wall-clock limits of the tests and proofs (`CI_JOBS` sets the slot
 count).
 
-The last `.ci/run` of a clean clone with an empty home directory passed in
-33 min 02 s of wall time and 214 CPU-minutes (12,438 s user and 430 s system),
-on an eight-core machine that two layout runs at low priority and a netlist
-simulation shared with it. It has not been measured on an idle machine or on
-two cores (see the known issues).
+`.ci/run` of a clean clone with an empty home directory, held to two cores of
+an eight-core machine (`taskset -c 0,1`) while the other six ran layouts and
+netlist simulations, passed in 1 h 41 min 29 s of wall time and 198.7
+CPU-minutes (11,484 s user and 440 s system), within CI's 120 minutes and
+under the budget of 200 CPU-minutes. That run was of the commit before the
+waived mutant row M107 moved to `-O1`, which took its row from 429 s to 108 s.
+The last CI run of the previous main, on eight cores with nothing else
+running, took 25 min 20 s.
 
 | Target | What it runs |
 |---|---|
@@ -234,8 +237,8 @@ The figures below were measured by the make target named with each.
 | Fixed-point accept against a float64 evaluation | at least 99.8% of events | 110,500 of 110,500 events agree (100.000%) over eight ensembles, no disagreement | `make agreement` |
 | Line and branch coverage | at least 90% of the RTL's lines and branches, every exclusion with a reason | 928 of 962 points (96.5%), every RTL file at 100% of its reachable points, 34 points excluded (constant functions evaluated only at elaboration, and the mass segment guard that the index cannot reach); toggle 173,918 of 176,328 bits (98.6%), collected without the default build's top-level runs (test plan, section 6.1) | `make coverage` |
 | Cover points | every point of the test plan hit | 117 of 117 hit | `make coverage` |
-| Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 11 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue (40 s), rule counts (4 rules, W up to 256, 151 s), latency line (LATENCY_MAX 255, LATENCY 57 to 255, 263 s) and lane frame stores (full size, a start word never finds more than three of the four slots taken) proved unbounded; times from the last `make ci` on a shared machine | `make formal` |
-| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 110 rows: 98 killed, 10 proved equivalent by unbounded eqy proofs, 2 waived (M22, M107). In the last `make ci` all 110 rows passed in 25.9 min with six rows at a time, printed as 98 of 110 killed, 10 proved equivalent and 2 survived, both waived, the proofs taken from the proof record | `make mutants` |
+| Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 11 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue (31 s), rule counts (4 rules, W up to 256, 92 s), latency line (LATENCY_MAX 255, LATENCY 57 to 255, 217 s) and lane frame stores (full size, a start word never finds more than three of the four slots taken) proved unbounded; times from the last `make ci` on two cores | `make formal` |
+| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 110 rows: 98 killed, 10 proved equivalent by unbounded eqy proofs, 2 waived (M22, M107). In the last `make ci` all 110 rows passed in 53.6 min on two cores, beside the other checks, printed as 98 of 110 killed, 10 proved equivalent and 2 survived, both waived, the proofs taken from the proof record | `make mutants` |
 | Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | +395.1 ps, register to register from `gv_sort` through the pair entry to the pT product of `gv_pair_mass`; TNS 0. The reset paths to the output ports that interface section 16 requires have +427.1 ps or more. No path runs from an event or lane input to an output port | `make synth` |
 | Fast-corner hold slack, 32-lane build, before placement | not negative | +1.5 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
 | Cells, area and macros, 32-lane build | | 2,263,720 cells, 400,702 um2, 350 macros; synthesis 3 h 05 min and 6.17 GB peak on a machine shared with the 8-lane synthesis, layouts and test runs | `make synth` |
@@ -265,15 +268,11 @@ cells, and `gv_score` grows with the number of lanes.
 
 ## Known issues
 
-- The CI time target is not shown. `.ci/run` should take about 30 minutes on
-  an idle eight-core machine and at most 200 CPU-minutes, so that it also
-  finishes within CI's 120 minutes on two cores. The best measurement, on an
-  eight-core machine shared with two layout runs and a netlist simulation, is
-  33 min 02 s and 214 CPU-minutes for `.ci/run`. CPU time on a loaded machine
-  is inflated by the competition for caches and memory, but no idle or
-  two-core run has been made, so the target counts as missed. Most of the CPU
-  time is `make coverage` (the two top-level harness builds of 8 to 10 minutes
-  each and 80 top-level runs) and the test rows of `make mutants`.
+- The CI budget has little margin. The two-core run above used 198.7 of the
+  200 CPU-minutes and 101 of the 120 minutes. Most of the CPU time is
+  `make coverage` (89 CPU-minutes of test runs, the agreement run the longest
+  at 253 s, and two top-level harness builds of 12 to 14 minutes on shared
+  cores) and the test rows of `make mutants` (54 minutes).
 - 533 MHz is shown before placement only. The 8-lane netlist of the RTL as it
   stands and the 32-lane netlist of the RTL before release 1.0 meet setup
   (+420.7 ps and +395.1 ps) and hold (+1.5 ps at BC on both) at both corners

@@ -239,9 +239,9 @@ checked by a test are never cached and run in every `make mutants`.
 ## 5. Results
 
 The table holds 110 rows, of which 100 are checked by a test and 10 by a proof.
-In the last complete `make mutants`, run inside `make ci` by `.ci/run` on an
-eight-core machine shared with two layout runs and a netlist simulation, all
-110 rows passed in 25.9 minutes: 98 killed by their tests, the 10 proof rows
+In the last complete `make mutants`, run inside `make ci` by `.ci/run` on two
+cores beside the other checks, all 110 rows passed in 53.6 minutes: 98 killed
+by their tests, the 10 proof rows
 proved (each taken from the proof record, its inputs unchanged), and the two
 waived rows M22 and M107 survived. The run prints these counts and names each
 survivor with its waiver.
