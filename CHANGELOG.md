@@ -1,5 +1,13 @@
 # Change log
 
+## Since 1.0
+
+- The class sums of `gv_tree_lane` are reset. Behaviour at the ports is
+  unchanged. A netlist simulation started from x no longer keeps x in them.
+- The port budget after the clock tree takes its delays from the SDC.
+- The test and mutant runners take their own job slot back while they wait
+  for a jobserver token, so a two-core CI run keeps both cores busy.
+
 ## 1.0
 
 First release. BUILD reads major version 1, minor version 0.
