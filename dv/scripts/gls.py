@@ -635,10 +635,25 @@ def top_netlist(netlist, timeout, mutant):
     # Line-buffered, so the progress lines of a run of about an hour reach the log
     measure(step, ["stdbuf", "-oL", "vvp", "-n", str(gate / "sim.vvp"), f"+trace={trace}"], timeout)
     if mutant:
-        # The test must catch the fault: a mismatch, not a crash or a time-out
+        # The test must catch the fault: a mismatch, not a crash or a time-out,
+        # and before the first mismatch of the netlist without the fault
         text = step.log.read_text(errors="replace")
-        step.ok = step.ok and "TEST FAILED" in text and "MISMATCH" in text
-        step.detail = step.detail or ("the fault was caught" if step.ok else "the fault was not caught")
+        caught = MISMATCH_EDGE.search(text)
+        clean_log = out / "netlist" / "run.log"
+        clean = clean_log.read_text(errors="replace") if clean_log.exists() else ""
+        clean_edge = MISMATCH_EDGE.search(clean)
+        if not (step.ok and caught and "TEST FAILED" in text):
+            step.ok = False
+            step.detail = step.detail or "the fault was not caught"
+        elif not clean or (not clean_edge and "TEST PASSED" not in clean):
+            step.ok = False
+            step.detail = "no finished run of the netlist without the fault (T=top) to compare with"
+        elif clean_edge and int(caught.group(1)) >= int(clean_edge.group(1)):
+            step.ok = False
+            step.detail = (f"inconclusive: the first mismatch (edge {caught.group(1)}) is not earlier than "
+                           f"that of the netlist without the fault (edge {clean_edge.group(1)})")
+        else:
+            step.detail = f"the fault was caught at edge {caught.group(1)}"
     else:
         passed(step)
     done(step)
@@ -649,6 +664,7 @@ def top_netlist(netlist, timeout, mutant):
 # latency line entry 2 in gv_final is inverted, so every event that passes
 # through that entry leaves with the wrong accept
 MUTANT = ("gv_final", "line_accept_r[2]", "D")
+MISMATCH_EDGE = re.compile(r"MISMATCH at edge (\d+)")
 PIN_LINE = re.compile(r"^(\s*\.(\w+)\()(.*)(\),?\s*)$")
 
 
