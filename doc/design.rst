@@ -350,8 +350,8 @@ The class sums are the one data register of the lane with a reset. Tree 0 of
 each event drops the old sum through a select, so the RTL never needs the
 reset, but synthesis merges that select into the gates of the adder, where an
 x in the old sum does not cancel. A netlist simulation started from x kept two
-bits of the 8-lane build's class-1 sums x for good without it (design review
-record).
+bits of the 8-lane build's class-1 sums x through the first event without it
+(design review record, row 25).
 
 3.6 gv_score, gv_menu, gv_final
 -------------------------------

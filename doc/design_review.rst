@@ -351,3 +351,31 @@ timed at 533 MHz. Each was shown with the failing case in the first column.
        tree with 8,135 buffers (it did not finish route). The seven units
        routed before the change, timed again with ``make pnr-sta-<unit>``,
        meet setup and hold at both corners.
+   * - 25
+     - The top-level test on the 8-lane netlist, started from x, stopped at
+       the first DAQ record with x in the raw trigger bits. Bit 7 of the
+       class-1 sum of tree lane 3 and bit 17 of tree lane 5 stayed x. The
+       next-state gates of bit 7 compute (s AND t0) OR NOT(s OR h) of the old
+       bit s, which is 1 for any known s when tree 0 starts a sum, but x for
+       an x. The RTL drops the old sum at tree 0, so only a netlist
+       simulation from x shows it.
+     - low
+     - The class sums of ``gv_tree_lane`` are reset (design notes, section
+       3.5).
+     - ``make gls T=top`` on the netlist of ``make synth`` after the change
+       matches the first record and stops later, at the second, on a
+       different x (test plan, section 5.3; README, known issues).
+   * - 26
+     - The same test on the netlist with reset class sums stopped at the
+       second DAQ record with x in four hex digits of the prescaled bits. 27
+       of the 1,024 prescale counter bits of ``gv_final`` were x before the
+       first event, although they are reset. Until the first event arrives,
+       the bank and run-start fields of the event information are x, because
+       the side-band delay line and the stage registers of ``gv_score`` and
+       ``gv_menu_score_cut`` reset only its valid bit, and the counters' hold
+       select is merged into next-state gates where those x fields do not
+       cancel.
+     - low
+     - Not made. Resetting the event information on its way to ``gv_final``
+       is the likely fix (README, known issues).
+     - ``make gls T=top`` (test plan, section 5.3).

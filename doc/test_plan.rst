@@ -795,26 +795,43 @@ gv_csr (8 lanes)                      54,176     16             553             
 gv_top (8 lanes)                      1,041,372  689            10,252          144       pass
 ====================================  =========  =============  ==============  ========  ========
 
-The top-level test (section 5.1) ran on the 8-lane netlist of the RTL before
-the version constant of release 1.0 (1,016,876 cells) and failed. Its trace
-was written by the harness and passed the testbench on the RTL. The Icarus
-build took 244 to 282 s and 10.1 GB, and the run 1 h 02 min and 3.6 GB on a
-loaded machine. Every APB response of the 10,168-clock configuration matched
-the model, as did every decision up to the first record, and the test stopped
-at edge 10,249 on the first DAQ record (event 0): 11 of the 16 hex digits of
-its 64 raw trigger bits held unknown bits where the model expects known
-values. The decision of that event was known and right, because it was
-vetoed. So some state that the RTL never lets reach an output starts as x in
-the netlist and reaches the trigger bits through the gates, either as a real
-dependence on uninitialized state that the random start of the RTL run hides,
-or as gate-level x pessimism. A second run with every net of ``gv_top``
-dumped from the end of the configuration showed where it enters: one bit of
-the class-1 sum of tree lane 3 (bit 7) and one of tree lane 5 (bit 17) stay x
-through event 0, while every other bit of the eight lane sums becomes known,
-and the class-1 score, three score cuts and the trigger bits follow. The logic
-inside the two lanes that holds those bits x has not been traced. The run of the
-same test on the netlist with the fault of ``T=top_mutant`` stopped at the
-same record, so it does not show that the test catches that fault.
+The top-level test (section 5.1) has run three times on the 8-lane netlist
+and has not passed. The first run, on a loaded machine, was stopped after 45
+minutes. The second, on the netlist of the RTL before the version constant of
+release 1.0 (1,016,876 cells), matched every APB response of the 10,168-clock
+configuration and every decision up to the first record, and stopped at edge
+10,249 on the first DAQ record (event 0), whose raw trigger bits held x in 11
+of their 16 hex digits. A run with every net of ``gv_top`` dumped from the end
+of the configuration found bit 7 of the class-1 sum of tree lane 3 and bit 17
+of tree lane 5 x through event 0. In the netlist of lane 3, the next value of
+bit 7 is (s AND t0) OR NOT(s OR h) of the old bit s, where t0 marks tree 0 and
+h a hold. That is 1 for any known s at tree 0, but x for an x. The class sums
+are now reset (design review record, row 25).
+
+The third run, on the netlist of the RTL as it stands (1,016,745 cells),
+matched the configuration, every decision up to edge 10,260 and the whole
+first record, and stopped at edge 10,260 on beat 1 of the second record (event
+1), whose 64 prescaled bits held x in 4 of their 16 hex digits. The Icarus
+build took 255 s and 10.1 GB, and the run 52 min 41 s and 3.6 GB, beside
+layouts and a CI run. A second run of the same netlist dumped ``gv_top``'s own
+nets, ``gv_final`` and ``gv_readout`` from the end of the configuration. In
+``gv_final``, 27 of the 1,024 prescale counter bits (``fire_pos_r``) were
+already x before the first event, although they are reset, and every cell
+input in the fan-in of the failing counter bits was known at event 1 except
+those counters. Before the first event reaches ``gv_final``, the bank and
+run-start fields of its event input are x, because the side-band delay line
+and the stage registers of ``gv_score`` and ``gv_menu_score_cut`` reset only the
+valid bit of the event information. The counters hold while that bit is low,
+but synthesis merged the hold select into the next-state gates, where the x
+fields do not cancel. Resetting the event information on its way to
+``gv_final`` is the likely fix. It has not been made or synthesized.
+
+The check with the fault of ``T=top_mutant`` ran on the same netlist (build
+179 s and 10.1 GB, run 51 min 10 s and 3.5 GB) and stopped at the same
+mismatch. Entry 2 of the latency line is first written by the third event,
+whose decision comes after edge 10,260, so the check does not show that the
+test catches a decision fault. ``make gls`` counts the fault as caught only
+when its first mismatch comes before that of the netlist without it.
 
 No unit netlist has failed its testbench or its reset check. The final, menu,
 score, sort and link_align runs predate the change of the RAM models to random

@@ -246,7 +246,7 @@ The figures below were measured by the make target named with each.
 | Fast-corner hold slack, 8-lane build, before placement | not negative | +1.5 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
 | Unit outputs into other units, 8-lane build | not later than the 30 % input delay (562.8 ps), or listed with a reason | Worst arrival 367.6 ps (`gv_menu_feat_cut` into `gv_menu_score_cut`) over 37,026 driver pins. Listed: the SWAP_CTRL refusal of `gv_swap` into `gv_csr` at 726.3 ps, whole-path slack +510.9 ps. 1,997 pins held constant by tie cells are left out | `make synth` |
 | Cells, area and macros, 8-lane build | | 1,016,855 cells, 230,456 um2, 110 macros; synthesis 57 min 51 s and 2.92 GB peak, timing about 3 min, on a machine shared with three layouts and a CI run | `make synth` |
-| Netlist simulation | the netlist passes one top-level test and leaves reset from x with every control output known | Top-level test on the 8-lane netlist of the RTL before the version constant (1,016,876 cells) in Icarus: fails. Every APB response of the configuration (10,168 clocks) and every decision up to the first record matched the model, and the first DAQ record had unknown bits in 11 of the 16 hex digits of its 64 raw trigger bits (edge 10,249). Build 244 to 282 s and 10.1 GB, run 1 h 02 min and 3.6 GB on a loaded machine. The check with one fault (`T=top_mutant`) stopped at the same record, so it does not show that the test catches the fault. From earlier netlists: final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1, and ten unit netlists and the whole 8-lane netlist leave reset from x in Icarus with their control outputs known | `make gls` |
+| Netlist simulation | the netlist passes one top-level test and leaves reset from x with every control output known | Top-level test on the 8-lane netlist of the RTL as it stands (1,016,745 cells) in Icarus: fails at edge 10,260. Every APB response of the configuration (10,168 clocks), every decision up to that edge and the whole first DAQ record matched the model, and beat 1 of the second record (event 1) had unknown bits in 4 of the 16 hex digits of its 64 prescaled trigger bits. Build 255 s and 10.1 GB, run 52 min 41 s and 3.6 GB on a machine shared with layouts and a CI run. The check with one fault (`T=top_mutant`) stopped at the same mismatch, so it does not show that the test catches the fault. From earlier netlists: final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1, and ten unit netlists and the whole 8-lane netlist leave reset from x in Icarus with their control outputs known | `make gls` |
 | `gv_score` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +432.7 ps at WC and +910.6 ps at BC, hold +24.2 ps at BC and +33.1 ps at WC, TNS 0, 0 DRC violations; 7,910 cells with taps and clock tree, 1,001.1 um2, 45.3 % utilization, 25,243 um of wire; 1 h 15 min and 2.83 GB peak on 2 threads at low priority on a loaded machine, laid out with the port budget of `syn/io_budget.tcl` | `make pnr UNIT=gv_score` |
 | `gv_pair_slice` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +19.5 ps at WC and +709.4 ps at BC, hold +31.2 ps at BC and +65.2 ps at WC, TNS 0, 0 DRC violations; 11,246 cells with taps and clock tree, 1,323.1 um2, 41.1 % utilization, 31,453 um of wire; 40 min and 3.65 GB peak on 2 threads of a loaded machine. Laid out before the budget change, when its routed timing gave +138.7 ps of setup slack at WC: its inputs now arrive later by the insertion delay of its first flop | `make pnr UNIT=gv_pair_slice`, timing again with `make pnr-sta-gv_pair_slice` |
 | `gv_lane_rx` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +383.5 ps at WC and +879.7 ps at BC, hold +46.0 ps at BC and +92.0 ps at WC, TNS 0, 0 DRC violations; 10,096 cells with taps and clock tree, 1,494.4 um2, 44.7 % utilization, 42,316 um of wire; 1 h 30 min and 4.11 GB peak on 2 threads of a loaded machine, with the flow's own hold repair (before `syn/cts_repair.tcl`), which it passed | `make pnr UNIT=gv_lane_rx`, timing again with `make pnr-sta-gv_lane_rx` |
@@ -342,25 +342,27 @@ cells, and `gv_score` grows with the number of lanes.
   5,264 violations at 90 % of that iteration, beside four other layouts and a
   netlist simulation on a 23 GB machine.
 - The top-level test on the synthesized 8-lane netlist (`make gls T=top`)
-  fails after two attempts. The first run had not
-  ended after 45 minutes on a loaded machine and was stopped. The second ran
-  the whole configuration over APB with every response as the model expects
-  and every decision up to the first record, and then stopped at the first DAQ
-  record (event 0, edge 10,249), whose 64 raw trigger bits held unknown bits
-  in 11 of their 16 hex digits where the model expects known values; the
-  decision of that event was known and right, because the event was vetoed. The same testbench passes on
-  the RTL in Verilator from random initial state, so some state that the RTL
-  never lets reach an output is x in the netlist and reaches the trigger bits
-  through the gates, either as a real dependence on uninitialized state that
-  random values hide, or as gate-level x pessimism. A second run with every
-  net between the units dumped from the end of the configuration narrowed it
-  down: one bit of the class-1 sum of tree lane 3 (bit 7) and one of tree lane
-  5 (bit 17) stay x through event 0, while every other bit of the eight lane
-  sums becomes known, and from them the class-1 score, three score cuts and
-  the trigger bits turn x. The logic inside the two lanes that holds those
-  bits x has not been traced. The check with the netlist fault (`T=top_mutant`, an
+  fails after three attempts. The first was stopped after 45 minutes. The
+  second stopped at the first DAQ record, because two bits of the class sums
+  of tree lanes 3 and 5 stayed x (design review record, row 25), and the class
+  sums are now reset. The third, on the netlist of the RTL as it stands,
+  matched the configuration, every decision up to edge 10,260 and the whole
+  first record, and stopped at beat 1 of the second record, whose prescaled
+  bits held x in four hex digits. A dump of `gv_final` from the end of the
+  configuration showed the cause. 27 of its 1,024 prescale counter bits
+  (`fire_pos_r`) were x before the first event, although they are reset. Until
+  the first event reaches `gv_final`, the bank and run-start fields of its
+  event input are x, because the side-band delay line and the stage registers
+  of `gv_score` and `gv_menu_score_cut` reset only the valid bit of the event
+  information. The counters hold while that bit is low, but synthesis merged
+  the hold select into the next-state gates, where the x fields do not cancel.
+  Resetting the event information on its way to `gv_final` is the likely fix.
+  It has not been made or synthesized, and other registers may show the same
+  pattern once it is. The check with the netlist fault (`T=top_mutant`, an
   inverter on the D pin of `line_accept_r[2]` in `gv_final`) stopped at the
-  same record, so it does not show that the test catches a decision fault.
+  same mismatch, because entry 2 carries the third event, whose decision comes
+  after that edge, so it does not show that the test catches a decision fault.
+  `make gls` reports such a check as inconclusive.
 - Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, because
   the interface specification (section 16) makes them low while reset is low.
   These paths are timed before placement, and the reset buffer tree will take
