@@ -298,20 +298,29 @@ cells, and `gv_score` grows with the number of lanes.
     inputs counted from the ideal clock edge while the tree put its flops
     291 to 354 ps behind it. The second, with `syn/io_budget.tcl`, met hold
     with 8,135 buffers and finished global route, and stopped at the start of
-    detailed route when the disk of the machine filled.
+    detailed route when the disk of the machine filled. The third, the same
+    way, met hold with 8,135 buffers and was stopped in the first pass of
+    detailed route after 47 minutes there, at 12.5 GB, so that the netlist
+    test could run beside it.
   - `gv_unpack` (7,320 cells): its first run stopped at pin placement, and
     the second and third stopped in the hold repair after the clock tree at
     the buffer limit (15,712 buffers, -107.7 ps left), with inputs counted
-    from the ideal clock edge. A fourth, with `syn/io_budget.tcl`, met hold
-    after the clock tree with 3,391 buffers and was still in global route
-    when these figures were written.
-  - `gv_menu_feat_cut` (39,016 cells): one run, which met hold after the clock
+    from the ideal clock edge. The fourth, with `syn/io_budget.tcl`, met hold
+    after the clock tree with 3,391 buffers and was stopped in global route.
+    The fifth met hold the same way and reached the second optimization pass
+    of detailed route with 285 violations after 1 h 40 min, where the
+    out-of-memory killer stopped it at 7.2 GB beside two other layouts, a
+    netlist simulation and a CI run.
+  - `gv_menu_feat_cut` (39,016 cells): the first run met hold after the clock
     tree with 1,833 buffers and finished global route, and stopped at the start
-    of detailed route when the disk filled.
+    of detailed route when the disk filled. The second, with
+    `syn/io_budget.tcl`, needed no hold buffers after the clock tree and was
+    stopped at 10 % of the first pass of detailed route, at 8.0 GB, to leave
+    memory to the netlist test.
   - `gv_menu_score_trig` (37,007 cells): the first run stopped at pin placement
     (12,970 pins on two layers), and the second, with its pins on four layers,
     was stopped after detailed placement to leave memory to the others.
-  - `gv_csr` (53,504 cells, 28 macros) was stopped in global placement to
+  - `gv_csr` (53,377 cells, 28 macros) was stopped in global placement to
     leave memory to the others, and `gv_model_bank_tables` (34,050 cells) has
     not been laid out from the current RTL.
 - Paths between laid-out units are budgeted, not timed with real clock trees.
