@@ -91,7 +91,9 @@ CPU-minutes (11,484 s user and 440 s system), within CI's 120 minutes and
 under the budget of 200 CPU-minutes. That run was of the commit before the
 waived mutant row M107 moved to `-O1`, which took its row from 429 s to 108 s.
 The last CI run of the previous main, on eight cores with nothing else
-running, took 25 min 20 s.
+running, took 25 min 20 s. `.ci/run` of the final commit, held to six cores
+beside one layout, passed in 36 min 35 s and 209.7 CPU-minutes, since CPU time
+grows when more jobs share the cores.
 
 | Target | What it runs |
 |---|---|
@@ -255,6 +257,7 @@ The figures below were measured by the make target named with each.
 | `gv_link_events` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +748.2 ps at WC and +1,060.0 ps at BC, hold +45.0 ps at BC and +90.1 ps at WC, TNS 0, 0 DRC violations; 1,103 cells, 148.7 um2, 48.0 % utilization, 2,851 um of wire; 8 min and 1.29 GB peak on 2 threads of a loaded machine | `make pnr UNIT=gv_link_events`, timing again with `make pnr-sta-gv_link_events` |
 | `gv_side_band` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +1,042.9 ps at WC and +1,190.0 ps at BC, hold +29.3 ps at BC and +57.3 ps at WC, TNS 0, 0 DRC violations; 1,855 cells with 412 hold buffers, 416.1 um2, 47.6 % utilization, 2,228 um of wire; 25 min and 1.77 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-79.3 ps left) | `make pnr UNIT=gv_side_band`, timing again with `make pnr-sta-gv_side_band` |
 | `gv_model_bank_window` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +701.2 ps at WC and +1,040.2 ps at BC, hold +47.0 ps at BC and +93.2 ps at WC, TNS 0, 0 DRC violations; 3,061 cells with 610 hold buffers, 355.4 um2, 58.5 % utilization, 9,197 um of wire; 29 min and 3.14 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-64.2 ps left) | `make pnr UNIT=gv_model_bank_window`, timing again with `make pnr-sta-gv_model_bank_window` |
+| `gv_unpack` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +729.9 ps at WC and +1,039.6 ps at BC, hold +20.4 ps at BC and +27.9 ps at WC, TNS 0, 0 DRC violations; 19,146 cells with taps, clock tree and 3,391 hold buffers, 2,507.3 um2, 31.3 % utilization, 184,381 um of wire; 1 h 39 min and 7.28 GB peak on 2 threads at low priority beside a CI run, laid out with the port budget of `syn/io_budget.tcl`. The sixth attempt; the earlier ones are in the known issues | `make pnr UNIT=gv_unpack` |
 
 The 8-lane build was synthesized from the RTL as it stands. The 32-lane build
 was synthesized from the RTL before release 1.0, which differs from it in the
@@ -282,8 +285,8 @@ cells, and `gv_score` grows with the number of lanes.
   timed after layout.
 - The block is not laid out whole, so the release check of routed timing and
   DRC is not met for it. `gv_pair_slice`, `gv_lane_rx`, `gv_readout`,
-  `gv_model_bank_window`, `gv_swap`, `gv_side_band`, `gv_link_events` and
-  `gv_score` meet setup and hold at both corners after detailed route with
+  `gv_model_bank_window`, `gv_swap`, `gv_side_band`, `gv_link_events`,
+  `gv_unpack` and `gv_score` meet setup and hold at both corners after detailed route with
   no router DRC violation. The
   other units have no routed figure:
   - `gv_lane_slice` and `gv_final`: two or more attempts each, listed below.
@@ -302,7 +305,8 @@ cells, and `gv_score` grows with the number of lanes.
     way, met hold with 8,135 buffers and was stopped in the first pass of
     detailed route after 47 minutes there, at 12.5 GB, so that the netlist
     test could run beside it.
-  - `gv_unpack` (7,320 cells): its first run stopped at pin placement, and
+  - `gv_unpack` (7,320 cells) has a routed figure from its sixth run (results).
+    Its first run stopped at pin placement, and
     the second and third stopped in the hold repair after the clock tree at
     the buffer limit (15,712 buffers, -107.7 ps left), with inputs counted
     from the ideal clock edge. The fourth, with `syn/io_budget.tcl`, met hold
