@@ -290,7 +290,7 @@ cells, and `gv_score` grows with the number of lanes.
   no router DRC violation. The
   other units have no routed figure:
   - `gv_lane_slice` and `gv_final`: two or more attempts each, listed below.
-  - `gv_feat` (17,796 cells): the first two runs stopped at pin placement
+  - `gv_feat` (19,608 cells): the first two runs stopped at pin placement
     (PPL-0024, 14,280 pins; the second was 16 positions short at one track on
     four layers), and the third, at 35 % utilization, met hold after the clock
     tree with 11,469 buffers under the earlier port budget and was stopped by
