@@ -27,21 +27,18 @@ set ::gv_io_budget_sdc [file join [file dirname [file normalize [info script]]] 
 # namespace of their own. A missing variable or a period other than the
 # clock's is an error.
 proc gv_io_budget_values {} {
-  namespace eval ::gv_sdc {
-    variable clk_period
-    variable in_max
-    variable in_min
-    variable out_max
-    variable out_min
+  set names {clk_period in_max in_min out_max out_min}
+  foreach name $names {
+    namespace eval ::gv_sdc [list variable $name]
   }
   set f [open $::gv_io_budget_sdc]
   foreach line [split [read $f] "\n"] {
-    if {[regexp {^\s*set\s+(clk_period|in_max|in_min|out_max|out_min)\s} $line]} {
+    if {[regexp {^\s*set\s+(\w+)\s} $line -> name] && $name in $names} {
       namespace eval ::gv_sdc $line
     }
   }
   close $f
-  foreach name {clk_period in_max in_min out_max out_min} {
+  foreach name $names {
     if {![info exists ::gv_sdc::$name]} {
       error "io_budget: no $name in $::gv_io_budget_sdc"
     }
@@ -63,15 +60,11 @@ proc gv_io_budget {} {
   set pin [get_pins $first]
 
   gv_io_budget_values
-  set in_max  $::gv_sdc::in_max
-  set in_min  $::gv_sdc::in_min
-  set out_max $::gv_sdc::out_max
-  set out_min $::gv_sdc::out_min
   set inputs  [all_inputs -no_clocks]
   set outputs [all_outputs]
-  set_input_delay  -clock core_clock -max $in_max  -reference_pin $pin $inputs
-  set_input_delay  -clock core_clock -min $in_min  -reference_pin $pin $inputs
-  set_output_delay -clock core_clock -max $out_max -reference_pin $pin $outputs
-  set_output_delay -clock core_clock -min $out_min -reference_pin $pin $outputs
+  set_input_delay  -clock core_clock -max $::gv_sdc::in_max  -reference_pin $pin $inputs
+  set_input_delay  -clock core_clock -min $::gv_sdc::in_min  -reference_pin $pin $inputs
+  set_output_delay -clock core_clock -max $::gv_sdc::out_max -reference_pin $pin $outputs
+  set_output_delay -clock core_clock -min $::gv_sdc::out_min -reference_pin $pin $outputs
   puts "io_budget: port delays count from the clock at $first"
 }
