@@ -35,10 +35,11 @@ CCACHE_DIR = ROOT / "build" / "ccache"
 # Mutant builds compile the generated C++ without optimization. A killed row
 # fails within seconds of its first seed, so its build is most of its time, and
 # even the top-level rows, whose tests run four times slower at -O0, spend less
-# in all. M22 and M107 are waived and so run every seed of the tree
-# testbench, five times slower at -O0, and are built at -O1.
+# in all. A waived row survives, so it runs every seed of its testbench and is
+# built at -O1. Both waived rows run the tree testbench, five times slower at
+# -O0.
 CXX_OPT = "-O0"
-CXX_OPT_ROW = {"M22": "-O1", "M107": "-O1"}
+CXX_OPT_WAIVED = "-O1"
 
 sys.path.insert(0, str(ROOT / "dv"))
 from jobslots import JobSlots, usable_cores  # noqa: E402
@@ -373,7 +374,7 @@ def try_mutant(row, timeout, plan):
         return verdict, note
 
     cmd = [sys.executable, str(copy / "dv" / "run_tests.py"), "--test", row["test"],
-           "--stop-on-fail", f"--cxx-opt={CXX_OPT_ROW.get(row['id'], CXX_OPT)}"]
+           "--stop-on-fail", f"--cxx-opt={plan.get('cxx_opt', CXX_OPT)}"]
     if plan.get("args"):
         cmd.append(f"--plusargs={plan['args']}")
     result = subprocess.run(cmd, cwd=copy, env=test_env(timeout), capture_output=True, text=True)
@@ -479,8 +480,10 @@ def main():
     if not shutil.which("ccache"):
         print("note: ccache not found, so every row compiles its build in full")
 
-    # Rows that shorten their top-level test
+    # Rows that shorten their top-level test, and waived rows built at -O1
     plans = {row["id"]: {} for row in rows}
+    for row_id in waived & plans.keys():
+        plans[row_id]["cxx_opt"] = CXX_OPT_WAIVED
     for line in read_list(ROW_ARGS):
         row_id, _, args = line.partition(" ")
         if row_id in plans:

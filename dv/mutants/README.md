@@ -115,8 +115,9 @@ The builds of the rows differ from those of `make test` in two ways, to keep
   In the last run of the test rows every killed unit row failed within 22 s
   of its first seed, so the build is most of a row's time. The top-level tests run
   about four times slower at `-O0`, which still costs less than the build
-  saves. The waived rows M22 and M107 run every seed of the tree testbench,
-  five times slower at `-O0`, and are built at `-O1`.
+  saves. A waived row runs every seed of its testbench, so every row named in
+  `waivers.txt` is built at `-O1`. Both, M22 and M107, run the tree testbench,
+  five times slower at `-O0`.
 - Every compile goes through ccache, with its cache in `build/ccache` and the
   repository as its base folder, so that the copies share their hits. `.ci/run`
   installs ccache. Without it on the path the rows still run, with a note that
