@@ -112,10 +112,15 @@ def measure(step, cmd, timeout, cwd=ROOT, env=None):
     return step.ok
 
 
+# The simulator's own closing lines: Verilator's report, and the line that
+# Icarus prints for every $finish
+SIM_TRAILER = re.compile(r"^(- |\S+:\d+: \$finish called at )")
+
+
 def last_line(log):
-    """Last line of a log before Verilator's own closing report."""
+    """Last line of a log before the simulator's own closing lines."""
     lines = [line for line in log.read_text(errors="replace").splitlines()
-             if line.strip() and not line.startswith("- ")]
+             if line.strip() and not SIM_TRAILER.match(line)]
     return lines[-1] if lines else ""
 
 
@@ -642,10 +647,11 @@ def top_netlist(netlist, timeout, mutant):
         clean_log = out / "netlist" / "run.log"
         clean = clean_log.read_text(errors="replace") if clean_log.exists() else ""
         clean_edge = MISMATCH_EDGE.search(clean)
+        clean_passed = clean_log.exists() and "TEST PASSED" in last_line(clean_log)
         if not (step.ok and caught and "TEST FAILED" in text):
             step.ok = False
             step.detail = step.detail or "the fault was not caught"
-        elif not clean or (not clean_edge and "TEST PASSED" not in clean):
+        elif not clean_edge and not clean_passed:
             step.ok = False
             step.detail = "no finished run of the netlist without the fault (T=top) to compare with"
         elif clean_edge and int(caught.group(1)) >= int(clean_edge.group(1)):
