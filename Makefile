@@ -12,6 +12,9 @@ PYTHON    := python3
 VERIBLE   := verible-verilog-format
 
 BUILD_DIR := build
+
+# The test and mutant runners put their builds under the same folder
+export GV_BUILD_DIR := $(abspath $(BUILD_DIR))
 RTL_F     := rtl/gv.f
 ASAP7_F   := rtl/gv_asap7.f
 TOP       := gv_top

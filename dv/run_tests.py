@@ -18,8 +18,9 @@ from pathlib import Path
 from jobslots import JobSlots, usable_cores
 
 ROOT = Path(__file__).resolve().parent.parent
-BUILD = ROOT / "build" / "test"
-COVER_BUILD = ROOT / "build" / "coverage"
+BUILD_ROOT = Path(os.environ.get("GV_BUILD_DIR", ROOT / "build"))
+BUILD = BUILD_ROOT / "test"
+COVER_BUILD = BUILD_ROOT / "coverage"
 RTL_F = "rtl/gv.f"
 ASAP7_F = "rtl/gv_asap7.f"
 WAIVERS = "rtl/lint/verilator.vlt"
@@ -109,7 +110,7 @@ def build_env():
         return None
     env = dict(os.environ)
     env.setdefault("OBJCACHE", "ccache")
-    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    env.setdefault("CCACHE_DIR", str(BUILD_ROOT / "ccache"))
     env.setdefault("CCACHE_BASEDIR", str(ROOT))
     return env
 
@@ -231,7 +232,7 @@ def agreement_test(builds, runs, scale, coverage):
     build = next((b for b in builds if b.name == "top_default"), None)
     if build is None:
         raise SystemExit("error: the agreement test needs the default top-level build")
-    out = ROOT / "build" / ("coverage" if coverage else "agreement") / scale
+    out = BUILD_ROOT / ("coverage" if coverage else "agreement") / scale
     run = Run("agreement", "agreement",
               [sys.executable, "dv/scripts/agreement.py", "--harness", str(build.dir / "Vgv_top"),
                "--scale", scale, "--out", str(out)], build)
@@ -310,12 +311,12 @@ def main():
     if top_runs:
         selection = ROOT / "dv" / "top" / listing
         if opts.test and all(run.cmd[0].endswith("Vgv_top") for run in top_runs):
-            selection = ROOT / "build" / "top" / "selected_tests.txt"
+            selection = BUILD_ROOT / "top" / "selected_tests.txt"
             selection.parent.mkdir(parents=True, exist_ok=True)
             selection.write_text("".join(f"{run.test} {run.build.name[4:]} {' '.join(run.cmd[1:])}\n"
                                          for run in top_runs))
         prepare = subprocess.run([sys.executable, str(ROOT / "dv" / "top" / "prepare.py"),
-                                  "--out", str(ROOT / "build" / "top" / "ensembles"),
+                                  "--out", str(BUILD_ROOT / "top" / "ensembles"),
                                   str(selection)],
                                  cwd=ROOT, capture_output=True, text=True)
         if prepare.returncode != 0:

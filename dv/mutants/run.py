@@ -26,11 +26,11 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-WORK = ROOT / "build" / "mutants"
+WORK = Path(os.environ.get("GV_BUILD_DIR", ROOT / "build")) / "mutants"
 PROOFS = ROOT / "dv" / "mutants" / "eqy"
 RECORD = ROOT / "dv" / "mutants" / "proved.tsv"
 ROW_ARGS = ROOT / "dv" / "mutants" / "row_args.txt"
-CCACHE_DIR = ROOT / "build" / "ccache"
+CCACHE_DIR = Path(os.environ.get("GV_BUILD_DIR", ROOT / "build")) / "ccache"
 
 # Mutant builds compile the generated C++ without optimization. A killed row
 # fails within seconds of its first seed, so its build is most of its time, and
