@@ -215,7 +215,8 @@ def top_tests(builds, runs, listing, coverage, cxx_opt=None):
             harness[build_name] = Build(f"top_{build_name}", out, cmd)
             builds.append(harness[build_name])
         build = harness[build_name]
-        run = Run(name, name, [str(build.dir / "Vgv_top")] + args + ["+verilator+rand+reset+2"], build)
+        run = Run(name, name, [str(build.dir / "Vgv_top")] + args +
+                  ["+verilator+rand+reset+2", f"+ensdir={BUILD_ROOT / 'top' / 'ensembles'}"], build)
         if coverage:
             set_coverage_dir(run, build_root / "data" / name)
         runs.append(run)

@@ -103,7 +103,22 @@ module gv_feat
     end
   end
 
-  assign o_start_bank = info_r.bank;
+  // Bank and run start select state in the tree lanes and further down, so
+  // they are reset
+  logic bank_r;
+  logic run_first_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_r      <= 1'b0;
+      run_first_r <= 1'b0;
+    end else if (i_info.valid) begin
+      bank_r      <= i_info.bank;
+      run_first_r <= i_info.run_first;
+    end
+  end
+
+  assign o_start_bank = bank_r;
 
   // ===========================================================================
   // Saturating sums
@@ -170,6 +185,19 @@ module gv_feat
 
   assign base_nxt = {dir_r, pt_lepton_r, ht_lead_r, raw_r};
 
+  logic out_bank_r;
+  logic out_run_first_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_bank_r      <= 1'b0;
+      out_run_first_r <= 1'b0;
+    end else if (copy_load[0]) begin
+      out_bank_r      <= bank_r;
+      out_run_first_r <= run_first_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (copy_load[0]) begin
       copy_r[0]  <= base_nxt;
@@ -185,8 +213,10 @@ module gv_feat
   end
 
   always_comb begin
-    o_info       = out_info_r;
-    o_info.valid = info_valid_r;
+    o_info           = out_info_r;
+    o_info.valid     = info_valid_r;
+    o_info.bank      = out_bank_r;
+    o_info.run_first = out_run_first_r;
   end
 
   // ===========================================================================

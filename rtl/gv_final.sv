@@ -147,9 +147,13 @@ module gv_final
     end
   end
 
-  // The bit that leaves rule r's window is W - 1 back after the shift
+  // The bit that leaves rule r's window is W - 1 back after the shift. Both
+  // bits are reset, because the counts read them under the reset step strobe.
   always_ff @(posedge i_clk) begin
-    if (rule_shift_r) begin
+    if (!i_rst_n) begin
+      rule_enter_r <= 1'b0;
+      rule_leave_r <= '0;
+    end else if (rule_shift_r) begin
       rule_enter_r <= history_r[0];
       for (int r = 0; r < N_RULES; r++) begin
         rule_leave_r[r] <= history_r[rule_full[r][HISTORY_IDX_W-1:0]];

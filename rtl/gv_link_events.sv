@@ -195,16 +195,26 @@ module gv_link_events
   end
 
   // The bank of a marker comes registered from the swap unit one edge later,
-  // and is needed only at the read.
+  // and is needed only at the read. Tag, bank and run start select state in
+  // the lanes and further down, so they are reset.
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < OPEN_EVENTS; k++) begin
-      if (ev_alloc[k]) begin
-        ev_tag_r[k]     <= i_evt_tag;
-        ev_seq_err_r[k] <= seq_err;
-        ev_first_r[k]   <= run_first_r;
-      end
-      if (ev_alloc_r[k]) begin
-        ev_bank_r[k] <= i_evt_bank;
+      if (ev_alloc[k]) ev_seq_err_r[k] <= seq_err;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_tag_r   <= '0;
+      ev_bank_r  <= '0;
+      ev_first_r <= '0;
+    end else begin
+      for (int k = 0; k < OPEN_EVENTS; k++) begin
+        if (ev_alloc[k]) begin
+          ev_tag_r[k]   <= i_evt_tag;
+          ev_first_r[k] <= run_first_r;
+        end
+        if (ev_alloc_r[k]) ev_bank_r[k] <= i_evt_bank;
       end
     end
   end

@@ -38,14 +38,22 @@ module gv_menu_score_cut
   // ===========================================================================
 
   logic      info_valid_r;
+  logic      info_bank_r;
+  logic      info_run_first_r;
   evt_info_t info_r;
   scores_t   scores_r;
 
+  // Valid, bank and run start select the prescale and rule state of the final
+  // unit, so they are reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      info_valid_r <= 1'b0;
+      info_valid_r     <= 1'b0;
+      info_bank_r      <= 1'b0;
+      info_run_first_r <= 1'b0;
     end else begin
-      info_valid_r <= i_info.valid;
+      info_valid_r     <= i_info.valid;
+      info_bank_r      <= i_info.bank;
+      info_run_first_r <= i_info.run_first;
     end
   end
 
@@ -55,8 +63,10 @@ module gv_menu_score_cut
   end
 
   always_comb begin
-    o_info       = info_r;
-    o_info.valid = info_valid_r;
+    o_info           = info_r;
+    o_info.valid     = info_valid_r;
+    o_info.bank      = info_bank_r;
+    o_info.run_first = info_run_first_r;
   end
 
   assign o_scores = scores_r;

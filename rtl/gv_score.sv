@@ -191,16 +191,29 @@ module gv_score
 
   logic      mid_valid_r;
   logic      out_valid_r;
+  logic      mid_bank_r;
+  logic      out_bank_r;
+  logic      mid_run_first_r;
+  logic      out_run_first_r;
   evt_info_t mid_info_r;
   evt_info_t out_info_r;
 
+  // Valid, bank and run start select state further down, so they are reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mid_valid_r <= 1'b0;
-      out_valid_r <= 1'b0;
+      mid_valid_r     <= 1'b0;
+      out_valid_r     <= 1'b0;
+      mid_bank_r      <= 1'b0;
+      out_bank_r      <= 1'b0;
+      mid_run_first_r <= 1'b0;
+      out_run_first_r <= 1'b0;
     end else begin
-      mid_valid_r <= i_info.valid;
-      out_valid_r <= mid_valid_r;
+      mid_valid_r     <= i_info.valid;
+      out_valid_r     <= mid_valid_r;
+      mid_bank_r      <= i_info.bank;
+      out_bank_r      <= mid_bank_r;
+      mid_run_first_r <= i_info.run_first;
+      out_run_first_r <= mid_run_first_r;
     end
   end
 
@@ -210,8 +223,10 @@ module gv_score
   end
 
   always_comb begin
-    o_info       = out_info_r;
-    o_info.valid = out_valid_r;
+    o_info           = out_info_r;
+    o_info.valid     = out_valid_r;
+    o_info.bank      = out_bank_r;
+    o_info.run_first = out_run_first_r;
   end
 
   // ===========================================================================

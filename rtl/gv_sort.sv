@@ -85,17 +85,24 @@ module gv_sort
   // ===========================================================================
 
   logic      [STAGES-1:0]                             valid_r;
+  logic      [STAGES-1:0]                             bank_r;
+  logic      [STAGES-1:0]                             run_first_r;
   evt_info_t [STAGES-1:0]                             info_r;
   obj_t      [       1:0][   N_SUMS-1:0]              sums_r;
   obj_t      [       1:0][SORT_OBJS-1:0]              obj_r;
   logic      [       1:0][   GROUPS-1:0][COUNT_W-1:0] count_r;
   logic      [GROUPS-1:0][  COUNT_W-1:0]              count_nxt;
 
+  // Valid, bank and run start select state further down, so they are reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= '0;
+      valid_r     <= '0;
+      bank_r      <= '0;
+      run_first_r <= '0;
     end else begin
-      valid_r <= {valid_r[STAGES-2:0], i_info.valid};
+      valid_r     <= {valid_r[STAGES-2:0], i_info.valid};
+      bank_r      <= {bank_r[STAGES-2:0], i_info.bank};
+      run_first_r <= {run_first_r[STAGES-2:0], i_info.run_first};
     end
   end
 
@@ -231,8 +238,10 @@ module gv_sort
   assign o_sorted = sorted_r;
 
   always_comb begin
-    o_info       = info_r[STAGES-1];
-    o_info.valid = valid_r[STAGES-1];
+    o_info           = info_r[STAGES-1];
+    o_info.valid     = valid_r[STAGES-1];
+    o_info.bank      = bank_r[STAGES-1];
+    o_info.run_first = run_first_r[STAGES-1];
   end
 
   // ===========================================================================

@@ -312,6 +312,9 @@ module gv_top
   logic      hold_first_data;
   logic      leaf_valid;
   evt_info_t leaf_data;
+  logic      leaf_ctrl_valid;
+  logic      leaf_bank;
+  logic      leaf_run_first;
 
   gv_delay #(
     .WIDTH(1),
@@ -337,9 +340,26 @@ module gv_top
     .o_data (leaf_data)
   );
 
+  // The bank and run-start bits select and clear state in the score, menu
+  // and final units, so they are reset with the valid bit.
+  gv_delay #(
+    .WIDTH     (2),
+    .DEPTH     (LEAF_AT - FEAT_AT),
+    .RESET_DATA(1'b1)
+  ) u_leaf_ctrl (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(hold_first),
+    .i_data ({feat_info.bank, feat_info.run_first}),
+    .o_valid(leaf_ctrl_valid),
+    .o_data ({leaf_bank, leaf_run_first})
+  );
+
   always_comb begin
-    leaf_info       = leaf_data;
-    leaf_info.valid = leaf_valid;
+    leaf_info           = leaf_data;
+    leaf_info.valid     = leaf_valid;
+    leaf_info.bank      = leaf_bank;
+    leaf_info.run_first = leaf_run_first;
   end
 
   // ===========================================================================
@@ -421,7 +441,7 @@ module gv_top
 
   // Open-event side outputs used by later units
   logic unused_open;
-  assign unused_open = ^{open_first, open_seq_ok, hold_first_data};
+  assign unused_open = ^{open_first, open_seq_ok, hold_first_data, leaf_ctrl_valid};
 
   // ===========================================================================
   // Assertions
@@ -440,6 +460,46 @@ module gv_top
 
   a_lanes_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (&lane_valid) || !(|lane_valid));
+
+  // Every copy of the marker rule opens the same events in the same clock
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_marker_copy
+    a_marker_copy_lane :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_link_align.g_lane[lane].u_lane.ev_alloc == u_link_align.u_events.ev_alloc);
+  end
+
+  a_marker_copy_swap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_model_bank.u_swap.marker_open == u_link_align.u_events.marker_open);
+
+  // Bank and run start keep their reset value at every stage until the first
+  // event after reset
+  logic opened_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      opened_r <= 1'b0;
+    end else if (open) begin
+      opened_r <= 1'b1;
+    end
+  end
+
+  a_side_band_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !opened_r |-> !(|{
+    unpack_info.bank,
+    unpack_info.run_first,
+    sort_info.bank,
+    sort_info.run_first,
+    tree_start_bank,
+    feat_info.bank,
+    feat_info.run_first,
+    leaf_info.bank,
+    leaf_info.run_first,
+    score_info.bank,
+    score_info.run_first,
+    menu_info.bank,
+    menu_info.run_first
+  }));
 `endif
 
 endmodule

@@ -54,14 +54,21 @@ module gv_unpack
   // ===========================================================================
 
   logic          info_valid_r;
+  logic          info_bank_r;
+  logic          info_run_first_r;
   evt_info_t     info_r;
   unpacked_evt_t obj_r;
 
+  // Valid, bank and run start select state further down, so they are reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      info_valid_r <= 1'b0;
+      info_valid_r     <= 1'b0;
+      info_bank_r      <= 1'b0;
+      info_run_first_r <= 1'b0;
     end else begin
-      info_valid_r <= i_evt.info.valid;
+      info_valid_r     <= i_evt.info.valid;
+      info_bank_r      <= i_evt.info.bank;
+      info_run_first_r <= i_evt.info.run_first;
     end
   end
 
@@ -75,8 +82,10 @@ module gv_unpack
   end
 
   always_comb begin
-    o_info       = info_r;
-    o_info.valid = info_valid_r;
+    o_info           = info_r;
+    o_info.valid     = info_valid_r;
+    o_info.bank      = info_bank_r;
+    o_info.run_first = info_run_first_r;
   end
 
   assign o_obj = obj_r;

@@ -13,9 +13,13 @@ module gv_side_band
   output evt_info_t o_info
 );
 
-  // The same two lines as in gv_top, from the tree start to the lane results
-  logic hold_first;
-  logic unused_data;
+  // The same three lines as in gv_top, from the tree start to the lane results
+  logic      hold_first;
+  logic      unused_data;
+  logic      ctrl_valid;
+  logic      bank;
+  logic      run_first;
+  evt_info_t info;
 
   gv_delay #(
     .WIDTH(1),
@@ -38,7 +42,29 @@ module gv_side_band
     .i_valid(hold_first),
     .i_data (i_info),
     .o_valid(o_valid),
-    .o_data (o_info)
+    .o_data (info)
   );
+
+  gv_delay #(
+    .WIDTH     (2),
+    .DEPTH     (LEAF_AT - FEAT_AT),
+    .RESET_DATA(1'b1)
+  ) u_leaf_ctrl (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(hold_first),
+    .i_data ({i_info.bank, i_info.run_first}),
+    .o_valid(ctrl_valid),
+    .o_data ({bank, run_first})
+  );
+
+  always_comb begin
+    o_info           = info;
+    o_info.bank      = bank;
+    o_info.run_first = run_first;
+  end
+
+  logic unused_ctrl;
+  assign unused_ctrl = ctrl_valid;
 
 endmodule

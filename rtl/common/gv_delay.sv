@@ -3,8 +3,9 @@
 // =============================================================================
 
 module gv_delay #(
-  parameter int unsigned WIDTH = 8,
-  parameter int unsigned DEPTH = 1
+  parameter int unsigned WIDTH      = 8,
+  parameter int unsigned DEPTH      = 1,
+  parameter bit          RESET_DATA = 1'b0
 ) (
   input  logic             i_clk,
   input  logic             i_rst_n,
@@ -41,11 +42,24 @@ module gv_delay #(
       end
     end
 
-    // Data stages, not reset
-    always_ff @(posedge i_clk) begin
-      data_r[0] <= i_data;
-      for (int s = 1; s < DEPTH; s++) begin
-        data_r[s] <= data_r[s-1];
+    // Data stages, reset only where the data selects state downstream
+    if (RESET_DATA) begin : g_data_reset
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          data_r <= '0;
+        end else begin
+          data_r[0] <= i_data;
+          for (int s = 1; s < DEPTH; s++) begin
+            data_r[s] <= data_r[s-1];
+          end
+        end
+      end
+    end else begin : g_data
+      always_ff @(posedge i_clk) begin
+        data_r[0] <= i_data;
+        for (int s = 1; s < DEPTH; s++) begin
+          data_r[s] <= data_r[s-1];
+        end
       end
     end
 
