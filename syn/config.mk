@@ -23,8 +23,11 @@ export VERILOG_DEFINES    = -D GV_ASAP7
 export VERILOG_TOP_PARAMS = $(GV_PARAMS)
 export SDC_FILE           = $(GV_ROOT)/syn/constraint.sdc
 
-# Frontend and mapping
+# Frontend and mapping. Every synchronous reset is mapped as its own gate in
+# front of the flop (syn/cells_dff.v), so that the reset clears the flop in a
+# netlist simulation started from x.
 export SYNTH_HDL_FRONTEND = slang
+export DFF_MAP_FILE       = $(GV_ROOT)/syn/cells_dff.v
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 # Units above the flow's minimum keep size stay separate, so cells are reported per unit
@@ -51,11 +54,11 @@ export SYNTH_KEEP_MODULES = \
   gv_model_bank_tables$$gv_top.u_model_bank.g_bank[0].u_tables \
   gv_model_bank_tables$$gv_top.u_model_bank.g_bank[1].u_tables \
   gv_model_bank_window$$gv_top.u_model_bank.u_window gv_swap$$gv_top.u_model_bank.u_swap \
-  gv_delay$$gv_top.u_hold_first gv_delay$$gv_top.u_leaf_info
+  gv_delay$$gv_top.u_hold_first gv_delay$$gv_top.u_leaf_info gv_delay$$gv_top.u_leaf_ctrl
 endif
 
 # Macros instantiated by the RAM wrappers, one platform shape per name
-GV_MACROS = fakeram7_64x25 fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64
+GV_MACROS = fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64
 
 export ADDITIONAL_LEFS = $(foreach m,$(GV_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(GV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)

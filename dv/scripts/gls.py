@@ -15,7 +15,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
-BUILD = ROOT / "build" / "gls"
+BUILD = Path(os.environ.get("GV_BUILD_DIR", ROOT / "build")) / "gls"
 RTL_F = ROOT / "rtl" / "gv.f"
 ASAP7_F = ROOT / "rtl" / "gv_asap7.f"
 CONFIG = ROOT / "syn" / "config.mk"
@@ -602,8 +602,8 @@ def top_trace(timeout):
     return steps
 
 
-def top_netlist(netlist, timeout, mutant):
-    """The testbench on the netlist, or on a copy with one fault."""
+def top_netlist(netlist, timeout, mutant=None, clean_log=None):
+    """The testbench on the netlist, or on a copy with the fault of one MUTANTS entry."""
     out, trace = TOP_OUT, TOP_TRACE
     steps = []
 
@@ -612,7 +612,7 @@ def top_netlist(netlist, timeout, mutant):
         report(step)
         return step.ok
 
-    gate = out / ("mutant" if mutant else "netlist")
+    gate = out / (mutant or "netlist")
     gate.mkdir(exist_ok=True)
     step = Step("iverilog", "top netlist", gate / "build.log")
     if not netlist.exists():
@@ -620,7 +620,7 @@ def top_netlist(netlist, timeout, mutant):
         done(step)
         return steps
     if mutant:
-        netlist = apply_mutant(netlist, gate / "gv_top_mutant.v")
+        netlist = apply_mutant(netlist, gate / "gv_top_mutant.v", MUTANTS[mutant])
     count = preload_include(netlist_macros(netlist, "gv_top"), gate / "preload.svh")
     cells = count_cells(netlist)
     step.name = f"top netlist ({cells} cells, {count} macros)"
@@ -636,7 +636,7 @@ def top_netlist(netlist, timeout, mutant):
     measure(step, cmd, timeout)
     if not done(step):
         return steps
-    step = Step("run", "top netlist" + (" mutant" if mutant else ""), gate / "run.log")
+    step = Step("run", f"top netlist {mutant}" if mutant else "top netlist", gate / "run.log")
     # Line-buffered, so the progress lines of a run of about an hour reach the log
     measure(step, ["stdbuf", "-oL", "vvp", "-n", str(gate / "sim.vvp"), f"+trace={trace}"], timeout)
     if mutant:
@@ -644,14 +644,17 @@ def top_netlist(netlist, timeout, mutant):
         # and before the first mismatch of the netlist without the fault
         text = step.log.read_text(errors="replace")
         caught = MISMATCH_EDGE.search(text)
-        clean_log = out / "netlist" / "run.log"
+        clean_log = clean_log or out / "netlist" / "run.log"
+        if step.ok and caught:
+            wait_for_clean(clean_log, int(caught.group(1)), timeout)
         clean = clean_log.read_text(errors="replace") if clean_log.exists() else ""
         clean_edge = MISMATCH_EDGE.search(clean)
         clean_passed = clean_log.exists() and "TEST PASSED" in last_line(clean_log)
+        clean_beyond = not clean_edge and clean_progress(clean) > int(caught.group(1)) if caught else False
         if not (step.ok and caught and "TEST FAILED" in text):
             step.ok = False
             step.detail = step.detail or "the fault was not caught"
-        elif not clean_edge and not clean_passed:
+        elif not clean_edge and not clean_passed and not clean_beyond:
             step.ok = False
             step.detail = "no finished run of the netlist without the fault (T=top) to compare with"
         elif clean_edge and int(caught.group(1)) >= int(clean_edge.group(1)):
@@ -666,17 +669,40 @@ def top_netlist(netlist, timeout, mutant):
     return steps
 
 
-# The fault of T=top_mutant: the D pin of the flop that holds the accept of
-# latency line entry 2 in gv_final is inverted, so every event that passes
-# through that entry leaves with the wrong accept
-MUTANT = ("gv_final", "line_accept_r[2]", "D")
+# The faults of T=top_mutant and T=top_mutant_raw, one inverted flop D pin each
+#   top_mutant      accept of latency line entry 0 in gv_final, which the first
+#                   event passes through
+#   top_mutant_raw  trigger bit 5 in gv_menu_trig, which the first DAQ record
+#                   carries (raw_r, named after its output port o_raw in the
+#                   netlist)
+MUTANTS = {
+    "top_mutant": ("gv_final", "line_accept_r[0]", "D"),
+    "top_mutant_raw": ("gv_menu_trig", "o_raw[5]", "D"),
+}
 MISMATCH_EDGE = re.compile(r"MISMATCH at edge (\d+)")
+PROGRESS_EDGE = re.compile(r"^edge (\d+)$", re.M)
 PIN_LINE = re.compile(r"^(\s*\.(\w+)\()(.*)(\),?\s*)$")
 
 
-def apply_mutant(netlist, path):
-    """Copy of the netlist with the pin of MUTANT driven through an inverter."""
-    module_prefix, instance_prefix, pin = MUTANT
+def clean_progress(text):
+    """Last progress edge that a netlist run has printed."""
+    found = PROGRESS_EDGE.findall(text)
+    return int(found[-1]) if found else 0
+
+
+def wait_for_clean(clean_log, edge, timeout):
+    """Wait until a run without the fault beside this one has passed edge or ended."""
+    deadline = time.monotonic() + timeout
+    while time.monotonic() < deadline and clean_log.exists():
+        text = clean_log.read_text(errors="replace")
+        if "TEST PASSED" in text or "TEST FAILED" in text or clean_progress(text) > edge:
+            return
+        time.sleep(60)
+
+
+def apply_mutant(netlist, path, mutant):
+    """Copy of the netlist with the pin of one MUTANTS entry driven through an inverter."""
+    module_prefix, instance_prefix, pin = mutant
     inside = found = False
     changed = 0
     with open(netlist) as text, open(path, "w") as out:
@@ -725,6 +751,8 @@ def main():
                         / "gv_top_8" / "base" / "1_2_yosys.v",
                         help="8-lane netlist of make synth for the top-level test")
     parser.add_argument("--top-timeout", type=float, default=14400.0)
+    parser.add_argument("--clean-log", type=Path,
+                        help="run log of the netlist without the fault, when it runs in another build folder")
     opts = parser.parse_args()
 
     if not (FLOW_HOME / "Makefile").exists():
@@ -748,9 +776,9 @@ def main():
         resets.append((variants[key], checks))
 
     # The top-level test runs by default, the check of its mutant on request
-    top_names = {"top", "top_mutant"}
+    top_names = {"top"} | set(MUTANTS)
     run_top = not opts.test or "top" in opts.test
-    run_mutant = bool(opts.test) and "top_mutant" in opts.test
+    run_mutants = [name for name in MUTANTS if opts.test and name in opts.test]
     if opts.test:
         unknown = set(opts.test) - set(tests) - {v.module for v, _ in resets} - top_names
         if unknown:
@@ -811,14 +839,15 @@ def main():
 
     # The whole netlist alone, after every other build has finished
     # The trace is written once and replayed on the netlist and on its mutant
-    if run_top or run_mutant:
+    if run_top or run_mutants:
         trace_steps = top_trace(opts.top_timeout)
         steps += trace_steps
         if all(step.ok for step in trace_steps):
             if run_top:
-                steps += top_netlist(opts.top_netlist.resolve(), opts.top_timeout, mutant=False)
-            if run_mutant:
-                steps += top_netlist(opts.top_netlist.resolve(), opts.top_timeout, mutant=True)
+                steps += top_netlist(opts.top_netlist.resolve(), opts.top_timeout)
+            for name in run_mutants:
+                steps += top_netlist(opts.top_netlist.resolve(), opts.top_timeout, mutant=name,
+                                     clean_log=opts.clean_log)
 
     summary = BUILD / "summary.txt"
     with open(summary, "w") as out:
