@@ -156,7 +156,9 @@ mutants:
 # Each proof is a SymbiYosys task, named <job>.<task> after its directory under
 # dv/formal and its task in <job>.sby. Any status other than PASS fails the
 # target.
-FORMAL_DIR  := $(BUILD_DIR)/formal
+# The .sby files name their package copies under build/formal, so the proofs
+# keep that folder whatever BUILD_DIR is.
+FORMAL_DIR  := build/formal
 FORMAL_JOBS := swap.prove swap.cover apb.prove apb.cover rules.prove latency.prove readout.prove readout.cover menu.prove align.prove align.cover
 SBY         := sby
 
@@ -185,6 +187,29 @@ formal-job-%:
 
 # Package constants of a task, from FORMAL_PKG_<job>.<task> or FORMAL_PKG_<job>
 formal-job-%: FORMAL_PKG = $(or $(FORMAL_PKG_$*),$(FORMAL_PKG_$(word 1,$(subst ., ,$*))))
+
+# The node compare is checked by simulation over every weight pair instead,
+# because no solver decides its products against the plain sum within minutes
+NODE_SWEEP_DIR  := $(FORMAL_DIR)/node
+NODE_SWEEP_SEED := 1
+
+.PHONY: formal-node
+
+formal: formal-node
+
+formal-node:
+	@mkdir -p $(NODE_SWEEP_DIR)
+	@echo "== formal node sweep: log in $(NODE_SWEEP_DIR)/sweep.log"
+	$(VERILATOR) --assert --x-assign unique --x-initial unique -Wno-lint -Wno-style --binary \
+	  --timing --timescale 1ns/1ps -j 2 -MAKEFLAGS OPT_FAST=-O2 $(WAIVERS) rtl/gv_pkg.sv \
+	  rtl/gv_tree_node.sv dv/formal/node/tb_tree_node.sv --top-module tb_tree_node \
+	  -Mdir $(NODE_SWEEP_DIR)/obj -o tb_tree_node > $(NODE_SWEEP_DIR)/build.log 2>&1 || \
+	  { tail -n 20 $(NODE_SWEEP_DIR)/build.log; exit 1; }
+	timeout 600 $(NODE_SWEEP_DIR)/obj/tb_tree_node +verilator+rand+reset+2 \
+	  +verilator+seed+$(NODE_SWEEP_SEED) +seed=$(NODE_SWEEP_SEED) > $(NODE_SWEEP_DIR)/sweep.log 2>&1 || true
+	@grep -v '^- ' $(NODE_SWEEP_DIR)/sweep.log | tail -n 1 | grep -q 'TEST PASSED' || \
+	  { tail -n 8 $(NODE_SWEEP_DIR)/sweep.log; echo "error: the node sweep failed"; exit 1; }
+	@echo "formal node sweep: PASS"
 
 # =============================================================================
 # Elaboration
@@ -338,8 +363,8 @@ pnr-sta-%:
 # syn/config.mk and run under their own testbenches in Verilator, and the
 # netlists of dv/gls/reset.txt are reset from x in Icarus. The top-level test
 # runs the 8-lane netlist that make synth writes in Icarus, T=top runs it
-# alone, and T=top_mutant runs it on a copy with one fault. Run and build
-# figures go to build/gls/summary.txt.
+# alone, and T=top_mutant and T=top_mutant_raw run it on a copy with one
+# fault each. Run and build figures go to $(BUILD_DIR)/gls/summary.txt.
 GLS_TOP_NETLIST := $(SYN_DIR)/lanes_8/flow/results/asap7/gv_top_8/base/1_2_yosys.v
 
 gls:

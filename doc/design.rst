@@ -92,12 +92,15 @@ gv_pair stages 1 to 4                     30 to 33
 gv_feat tree start pulse                  33
 gv_feat copy 0 holds the event            34 to 41
 gv_feat copy k holds the event            34+2k to 41+2k
-Tree t level k compare                    34+t+2k
-Lane result (gv_tree_lane output)         52
-gv_score output                           54
-gv_menu output (raw bits)                 55
-gv_final decision and record              56
-o_dec_valid (natural latency)             57
+Tree t level k node read address          33+t+2k
+Tree t level k select                     34+t+2k
+Tree t level k combine                    35+t+2k
+Tree t leaf row read address              44+t
+Lane result (gv_tree_lane output)         53
+gv_score output                           55
+gv_menu output (raw bits)                 56
+gv_final decision and record              57
+o_dec_valid (natural latency)             58
 ========================================  ==========
 
 The aligned read is stable at edge T+25 and is registered by gv_unpack at that
@@ -105,13 +108,29 @@ edge. It is driven through the slot select from registers present at T+25,
 which already merge the check of a trailer sampled at T+23, so that trailer
 still counts.
 
-Level 0 to 2 nodes are read from flops and levels 3 to 5 and the leaf rows from
-RAM, each with the address registered in one clock and the data registered in the
-next. A level-k compare at edge c uses the node data and the copy-k feature
-present at c and registers the next address at c, so the next level's node data
-is present at c+2. The level-k read address of tree t is present at 33+t+2k
-and its data at 34+t+2k. For level 0 the address at 33 may come straight from
-the start pulse.
+The root of tree t is read from address t. The node tables of levels 1 to 5
+hold sibling pairs, and the pair of level k is read from the address of its
+parent, (t << (k-1)) | n. Every read has its address present at one edge and
+its data at the next. The select of level k at edge c takes the node data
+present at c (the root, or the child that level k-1's direction picks from the
+pair), selects both feature entries from copy k, and loads the node's stage
+register. The combine at c+1 registers the direction. In the same clock the
+pair of level k+1 is read from the node address that the select registered, so
+it is present when level k+1 selects at c+2. The leaf row of tree t is read
+at 44+t from address (t << 5) | n and chosen by level 5's combine. For level 0
+the address at 33 may come straight from the start pulse.
+
+Every edge after the tree lanes is one constant of ``gv_pkg``: LEAF_AT (53),
+SCORE_AT (55), MENU_AT and RATE_AT (56), FINAL_AT (57) and NATURAL_LATENCY
+(58). The event side band of ``gv_top`` is delayed by LEAF_AT - FEAT_AT from
+the feature hold, ``gv_spy`` waits FINAL_AT - READ_AT from the aligned read for
+the record, the feature cuts of ``gv_menu`` wait SCORE_AT - FEAT_AT, and
+``gv_final`` places the decision LATENCY - FINAL_AT after the record. The reset
+value and the smallest write of LATENCY and the natural latency in BUILD are
+NATURAL_LATENCY. Assertions in ``gv_top`` check each of these edges against
+the open strobe and that every lane result reaches ``gv_score`` in the clock of
+its event's side band. An assertion in ``gv_spy`` checks that every record
+written into an entry carries the tag and bank of the entry's input half.
 
 3. Unit interfaces
 ==================
@@ -251,8 +270,12 @@ Invalid objects leave gv_unpack with every field zero.
      input  logic [TREE_LANES-1:0][LEVELS-1:0]                 i_rd_en,
      input  logic [TREE_LANES-1:0][LEVELS-1:0]                 i_rd_bank,
      input  logic [TREE_LANES-1:0][LEVELS-1:0][NODE_ADDR_W-1:0] i_rd_addr,
-     output node_t [TREE_LANES-1:0][LEVELS-1:0]                o_rd_node,    // the clock after i_rd_en
-     output leaf_row_t [TREE_LANES-1:0]                        o_rd_leaf,    // with level 5
+     input  logic [TREE_LANES-1:0]                             i_leaf_rd_en,
+     input  logic [TREE_LANES-1:0]                             i_leaf_rd_bank,
+     input  logic [TREE_LANES-1:0][NODE_ADDR_W-1:0]            i_leaf_rd_addr,
+     output node_t [TREE_LANES-1:0]                            o_rd_root,    // the clock after i_rd_en[0]
+     output node_pair_t [TREE_LANES-1:0][LEVELS-1:1]           o_rd_pair,    // the clock after i_rd_en[k]
+     output leaf_row_t [TREE_LANES-1:0]                        o_rd_leaf,    // the clock after i_leaf_rd_en
      output logic [TREE_LANES-1:0][1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] o_class,
      output logic [1:0][N_CLASS-1:0][SCORE_W-1:0]              o_base,
      output cut_t [1:0][N_CUTS-1:0]                            o_cut,
@@ -260,11 +283,15 @@ Invalid objects leave gv_unpack with every field zero.
      output logic [1:0][N_TRIG-1:0][PRESCALE_W-1:0]            o_prescale
    );
 
-The level-k address is ``{tree, path[k-1:0]}`` right-aligned in NODE_ADDR_W
-bits. A read of level 5 also returns the leaf row of the same address. The host
-window serves only the inactive bank, so a host access and a tree read never meet
-on one RAM. The per-bank outputs are indexed by bank and selected by each
-consumer with the event's bank bit. The swap logic lives in gv_model_bank.
+Level 0 holds one root per tree, read at address t. Levels 1 to 5 hold sibling
+pairs. The pair of level k at address (t << (k-1)) | n holds nodes 2n (left)
+and 2n + 1 (right) of tree t, so it is addressed by the parent n of level k-1.
+The leaf row of level-5 node n is read at (t << 5) | n. Every read returns its
+data in the clock after its enable, and the data are undefined in any other
+clock. The host window serves only the inactive bank, so a host access and a
+tree read never meet on one RAM. The per-bank outputs are indexed by bank and
+selected by each consumer with the event's bank bit. The swap logic lives in
+gv_model_bank.
 
 Besides ``gv_swap`` and the lane tables, ``gv_model_bank`` holds the parts
 below, so that each fits one layout run.
@@ -289,41 +316,163 @@ the banks and the lanes merge by OR into the response register of the window.
 That register makes a table access one clock longer than it was (four wait
 states). ``gv_model_bank`` itself holds instances and wiring only.
 
-Each lane keeps its tables as listed below. The RAM wrapper takes a platform
-macro whenever one of its shapes divides the array (2048 words, then 256, then
-64), whatever the array's size, so levels 3 and 4 are macros although each
-holds less than 4,096 bits. Levels 0 to 2 and the class numbers are flops.
+The window decodes the table word address of ``tbl_req_t`` (the byte address
+divided by 4) as listed below. Every other word is refused with the error bit
+of the response, and no table sees it.
 
-============  ==========  =============================  ==================
-Table         Per bank    Storage                        Macros per lane
-============  ==========  =============================  ==================
-Levels 0-2    56 x 24     flops                          0
-Level 3       64 x 24     ``fakeram7_64x25``             2
-Level 4       128 x 24    ``fakeram7_64x25``, two rows   4
-Level 5       256 x 24    ``fakeram7_256x32``            2
-Leaf rows     256 x 32    ``fakeram7_256x32``            2
-Classes       8 x 2       flops                          0
-============  ==========  =============================  ==================
+=====================================  =========================================
+Word                                   Decode
+=====================================  =========================================
+TBL_LANE0 + 2048 l + 128 t + 2 h + w   Node of heap index h (0 to 62) of tree
+                                       t, level k and node n from h + 1 = 2^k
+                                       + n, lane address (t << k) | n, word w
+                                       (0 split, 1 threshold) in
+                                       ``i_host_node_word``
+TBL_LANE0 + 2048 l + 1024 + 32 t + n   Leaf row, lane address (t << 5) | n
+TBL_LANE0 + 2048 l + 1280              Class word
+TBL_GLOBAL0 to TBL_LANE0 - 1           Model-wide word by ``tbl_global``
+=====================================  =========================================
 
-With 24 ``fakeram7_2048x39`` and 4 ``fakeram7_256x256`` macros in the spy
-buffer and 2 ``fakeregfile_128x64`` in the readout FIFO, the 32-lane build has
-350 macros and the 8-lane build 110.
+Lanes at or above TREE_LANES, heap index 63 and offsets 1281 to 2047 are
+refused, as are the words below TBL_GLOBAL0. A request in clock c reaches its
+lane as a one-clock enable in clock c+1, and the response is present three
+clocks after the request for every access, refused or not. The lane's copy of
+the request holds through clock c+2, where a node write of a RAM level writes
+its merged pair, and the register block sends the next request no earlier than
+the clock after the response, so the merge is complete before both.
+Assertions in the window check that requests are at least two clocks apart,
+that a lane never sees requests in two consecutive clocks and keeps its copy
+through the next clock, and that a lane's read data is zero except in the clock
+after its read. Assertions in ``gv_model_bank`` check that no tree read of a
+level or of the leaf rows addresses the host's bank in the request clock or
+the merge clock.
+
+Each ``gv_lane_tables`` serves one lane, with the ports below.
+
+.. code-block:: systemverilog
+
+   module gv_lane_tables #(
+     parameter bit MULTICLASS_EN = 1'b1
+   ) (
+     input  logic                                        i_clk,
+     input  logic                                        i_rst_n,
+     input  logic [LEVELS-1:0]                           i_rd_en,
+     input  logic [LEVELS-1:0]                           i_rd_bank,
+     input  logic [LEVELS-1:0][NODE_ADDR_W-1:0]          i_rd_addr,
+     input  logic                                        i_leaf_rd_en,
+     input  logic                                        i_leaf_rd_bank,
+     input  logic [NODE_ADDR_W-1:0]                      i_leaf_rd_addr,
+     output node_t                                       o_rd_root,        // the clock after i_rd_en[0]
+     output node_pair_t [LEVELS-1:1]                     o_rd_pair,        // the clock after i_rd_en[k]
+     output leaf_row_t                                   o_rd_leaf,        // the clock after i_leaf_rd_en
+     output logic [1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] o_class,
+     input  logic [LEVELS-1:0]                           i_host_node_en,   // one-hot level, one clock
+     input  logic                                        i_host_leaf_en,
+     input  logic                                        i_host_class_en,
+     input  logic                                        i_host_write,
+     input  logic                                        i_host_bank,
+     input  logic [NODE_ADDR_W-1:0]                      i_host_addr,      // node (t << k) | n, leaf row (t << 5) | n
+     input  logic                                        i_host_node_word, // NODE_WORD_SPLIT or NODE_WORD_THR
+     input  logic [31:0]                                 i_host_wdata,
+     output logic [31:0]                                 o_host_rdata      // the clock after a read, else zero
+   );
+
+Each lane keeps the tables listed below in each bank. A node is 56 bits and a
+sibling pair 112.
+
+=============  ==========  ==========================================  ========
+Table          Per bank    Storage                                     Macros
+                                                                       per lane
+=============  ==========  ==========================================  ========
+Level 0 roots  8 x 56      flops                                       0
+Level 1 pairs  8 x 112     flops                                       0
+Level 2 pairs  16 x 112    flops                                       0
+Level 3 pairs  32 x 112    four ``fakeram7_64x28``, top address bit    8
+                           tied low
+Level 4 pairs  64 x 112    four ``fakeram7_64x28``                     8
+Level 5 pairs  128 x 112   two ``fakeram7_128x64``                     4
+Leaf rows      256 x 32    one ``fakeram7_256x32``                     2
+Classes        8 x 2       flops                                       0
+=============  ==========  ==========================================  ========
+
+The flop levels hold 3,136 bits per bank, so a lane keeps 6,272 node bits and
+32 class bits in flops. With the tree read registers of levels 0 to 2 (280
+bits) and the host request and read data registers, one ``gv_lane_tables``
+elaborates to 6,669 flops in Yosys, before synthesis. Level 3 uses half of each
+64-word macro rather than 3,584 flops per lane and bank.
+
+The RAM wrapper takes its macro from a table of the platform shapes that it
+can instantiate: ``fakeram7_2048x39``, ``256x256``, ``256x32``, ``128x64``,
+``64x28`` and ``64x25``. Each is a one-port macro without a write mask. The
+macro depth is the largest shape depth that divides the array's depth, or else
+the smallest one that holds it, with the address bits above the array tied
+low. Of the shapes of that depth, the widest one that is no wider than the
+array's word is taken, or else the narrowest. The word is split across columns
+of macros and the depth across rows. No array of the block takes
+``fakeram7_64x25`` under this rule.
+
+The macros of both builds are counted below. The spy buffer and the readout
+FIFO are the same in both.
+
+======================  ==================  =========  ========
+Macro                   Use                 32 lanes   8 lanes
+======================  ==================  =========  ========
+``fakeram7_64x28``      Levels 3 and 4      512        128
+``fakeram7_128x64``     Level 5             128        32
+``fakeram7_256x32``     Leaf rows           64         16
+``fakeram7_2048x39``    Spy inputs          24         24
+``fakeram7_256x256``    Spy records         4          4
+``fakeregfile_128x64``  Readout FIFO        2          2
+Total                                       734        206
+======================  ==================  =========  ========
+
+The node flops of the lane tables are 200,704 bits in the 32-lane build and
+50,176 bits in the 8-lane build. These counts are those of the RTL and the
+wrapper rule. Synthesis of the pair tables has not been run.
+
+A host write changes one 32-bit word of a node, merged into the stored node
+with ``node_merge`` of ``gv_pkg``. A flop level reads, merges and writes the
+node in the request clock. A RAM level stores both nodes of a pair in one word
+and its macros have no write mask, so the write takes the two clocks listed
+below for a request in clock c. The window never gives a lane requests in two
+consecutive clocks, so clock c+1 is free for the write.
+
+=====  ================================================================
+Clock  Host bank's RAM of the addressed level
+=====  ================================================================
+c      Read of the pair at ``i_host_addr >> 1``
+c+1    Write of that pair with the addressed node's word replaced
+c+2    Free for the next request
+=====  ================================================================
+
+The lane registers the request's bank, address, word select and data in clock
+c, so the merge does not rely on the window holding them. A reset in clock c+1
+does not stop the write, because its enable was registered in clock c. Every
+host read returns its word in clock c+1 (``node_word`` of the addressed node
+for a node read), and ``o_host_rdata`` is zero in every clock that does not
+follow a read. Assertions check that no host request follows another in the
+next clock, that a tree read never meets a host read or a merge write on one
+RAM, and that a tree read of a flop level never meets a host write to its
+bank.
 
 The macros define their read data only in the clock after a read. In
 simulation the macro models and the wrappers' flop arrays return random data
 after every clock without a read (and, in the two-port wrapper, after a read of
 the word being written), so a reader that relied on held data would fail its
-tests. The top-level harness and the tree unit test run the ASAP7 mapping with
-the macro models; the other unit tests run the flop arrays. The macro models are
-for simulation only and stay out of the synthesis file list. The four SRAM
+tests. The top-level harness, the tree unit test and ``ram_asap7`` run the
+ASAP7 mapping with the macro models; the other unit tests run the flop arrays. The macro models are
+for simulation only and stay out of the synthesis file list. The six SRAM
 models are shells with the platform's module and port names around one
 parameterized model.
 
 Both wrappers pass write data to a macro through a gate on the write enable, so
 the data pins are held at zero on read and idle clocks. The gate also stands in
 every path from a source flop to a data pin, whose clock-to-Q alone falls short
-of the macro's data hold at the fast corner. With the gate both builds meet
-hold at the fast corner before placement (``make synth``).
+of the macro's data hold at the fast corner. With the gate both builds met
+hold at the fast corner before placement (``make synth``) with the node tables
+of release 1.0. The write data of a merge come from the macro's own read data
+through the merge select, so they start after the macro's clock-to-output
+delay. This path has not been synthesized.
 
 3.5 gv_tree_lane
 ----------------
@@ -333,18 +482,106 @@ hold at the fast corner before placement (``make synth``).
    module gv_tree_lane (
      input  logic                                            i_clk,
      input  logic                                            i_rst_n,
-     input  logic                                            i_start,      // present at 33
+     input  logic                                            i_start,        // present at 33
      input  logic                                            i_start_bank,
      input  feat_vec_t [LEVELS-1:0]                          i_feat,
      output logic [LEVELS-1:0]                               o_rd_en,
      output logic [LEVELS-1:0]                               o_rd_bank,
-     output logic [LEVELS-1:0][NODE_ADDR_W-1:0]              o_rd_addr,
-     input  node_t [LEVELS-1:0]                              i_rd_node,
-     input  leaf_row_t                                       i_rd_leaf,
+     output logic [LEVELS-1:0][NODE_ADDR_W-1:0]              o_rd_addr,      // root t, pair (t << (k-1)) | n
+     output logic                                            o_leaf_rd_en,
+     output logic                                            o_leaf_rd_bank,
+     output logic [NODE_ADDR_W-1:0]                          o_leaf_rd_addr, // (t << 5) | n
+     input  node_t                                           i_rd_root,      // the clock after o_rd_en[0]
+     input  node_pair_t [LEVELS-1:1]                         i_rd_pair,      // the clock after o_rd_en[k]
+     input  leaf_row_t                                       i_rd_leaf,      // the clock after o_leaf_rd_en
      input  logic [1:0][TREES_PER_LANE-1:0][CLASS_W-1:0]     i_class,
-     output logic                                            o_valid,      // present at 52
+     output logic                                            o_valid,        // present at 53
      output lane_sum_t                                       o_sum
    );
+
+The lane starts one tree per clock from ``i_start`` and walks each tree through
+six levels of two stages, select and combine, so tree t's leaf is registered at
+46+t. Each level has one ``gv_tree_node``, which holds the node's stage
+register and its compare. A node read cannot be followed by a two-feature
+multiply and add in the same stage at 533 MHz, so the node tables of levels 1
+to 5 hold sibling pairs. The pair of level k+1 is addressed by the node of
+level k, which is known once level k has selected it. The lane reads the pair
+during level k's combine, and the pair is ready when level k+1 selects. The
+leaf rows work the same way, read in level 5's select clock and chosen by its
+direction. Every output to the tables is a register, or two registers side by
+side in the leaf address, except the level-0 read of tree 0, which comes from
+the start pulse through a select.
+
+The stages of level k of tree t are listed below.
+
+=======  ============  ==========================================================
+Stage    Present at    Work
+=======  ============  ==========================================================
+Read     33+t+2k       Root or pair address, bank and enable to the tables
+Select   34+t+2k       Child from the pair by level k-1's direction, entries fa
+                       and fb of feature copy k (two 128-to-1 selects of 17
+                       bits), default decision, load of the node's stage register
+Combine  35+t+2k       Product rows, carry-save tree, sign of the sum less the
+                       threshold, default select, direction register (level 5
+                       loads the leaf register instead)
+=======  ============  ==========================================================
+
+The registers of one level are listed below.
+
+=================  ==========  ==================================================
+Register           Bits        Contents
+=================  ==========  ==================================================
+select_en_r        1 (reset)   The node data is present
+select_bank_r      1           Bank of the read
+select_addr_r      8           Root or pair address of the read
+Node stage         75          Default decision, default direction, both
+                               weights, both keys, threshold (``gv_tree_node``)
+combine_en_r       1 (reset)   The stage register holds a node
+combine_bank_r     1           Bank, for the next level's read
+combine_addr_r     8           Node address (t << k) | n, the next level's read
+dir_r              1           Direction, levels 0 to 4
+=================  ==========  ==================================================
+
+The select stage keeps only one bit of the two valid bits, set when a used
+feature is invalid, so the combine stage ends in a 2-to-1 select between the
+default direction and the sign. The combine stage forms the sum without a
+multiplier or a carry-propagate adder. Each weight is recoded into four radix-4
+Booth digits (-2 to 2), so each key gives four rows of 18 bits: 0, the key or
+twice the key, inverted for a negative digit. The +1 of a negative digit sits in
+the two free low bits of the next digit's row, and the +1s of both top digits go
+into the bias as a 2-bit sum. Every row's sign bit is inverted, which leaves a
+constant that the bias takes up together with the +1 of the negated threshold.
+The eight product rows, the inverted threshold and the bias are ten rows of 26
+bits (NODE_SUM_W), which five levels of 3:2 compressors reduce to two. Only the
+sign of their sum is needed, so a 25-bit Kogge-Stone prefix tree gives the
+carry into bit 25, and the sign is the XOR of that carry and the two top bits.
+The sum less the threshold lies between -33,554,175 and 33,423,106, so 26 bits
+never wrap.
+
+The figures below come from a synthesis of ``gv_tree_node`` alone and of one
+level (the node behind the pair select and both feature selects) with the
+flow's Yosys and ABC steps and the ASAP7 slow-corner (WC) RVT libraries, timed
+in OpenSTA at 1,876 ps with an ideal clock and no wires. The feature inputs
+arrive at the 562.8 ps input delay of the SDC and the pair at 220 ps, the
+macros' read delay. The combine path ends at ``o_right``, before the enable
+select and setup of the direction register. The whole lane has not been
+synthesized in this form, and ``make synth`` and ``make pnr`` have not been run
+on it.
+
+=======  ===========================================  =========  ==========
+Stage    Longest path                                 Arrival    Slack (WC)
+=======  ===========================================  =========  ==========
+Select   Feature input, 128-to-1 select, default      912 ps     +944 ps
+         decision, stage register
+Select   Pair data, child select, feature index,      767 ps     +1,101 ps
+         128-to-1 select, stage register
+Combine  Stage register, Booth rows, five 3:2         926 ps     +951 ps
+         levels, prefix carry, sign, default select
+=======  ===========================================  =========  ==========
+
+One node is 1,752 cells (75 flops) and one level with its two feature selects
+10,460 cells in that synthesis, so the six levels of a lane hold about 63,000
+cells, about twice the lane of single-feature nodes.
 
 The class sums are the one data register of the lane with a reset. Tree 0 of
 each event drops the old sum through a select, so the RTL never needs the
@@ -364,10 +601,10 @@ bits of the 8-lane build's class-1 sums x through the first event without it
    ) (
      input  logic                                  i_clk,
      input  logic                                  i_rst_n,
-     input  evt_info_t                             i_info,       // present at 52
+     input  evt_info_t                             i_info,       // present at 53
      input  lane_sum_t [TREE_LANES-1:0]            i_sum,
      input  logic [1:0][N_CLASS-1:0][SCORE_W-1:0]  i_base,
-     output evt_info_t                             o_info,       // present at 54
+     output evt_info_t                             o_info,       // present at 55
      output scores_t                               o_scores
    );
 
@@ -376,11 +613,11 @@ bits of the 8-lane build's class-1 sums x through the first event without it
      input  logic                  i_rst_n,
      input  evt_info_t             i_feat_info,  // present at 34 to 41
      input  feat_vec_t             i_feat,       // copy 0
-     input  evt_info_t             i_info,       // present at 54
+     input  evt_info_t             i_info,       // present at 55
      input  scores_t               i_scores,
      input  cut_t  [1:0][N_CUTS-1:0] i_cut,
      input  trig_t [1:0][N_TRIG-1:0] i_trig,
-     output evt_info_t             o_info,       // present at 55
+     output evt_info_t             o_info,       // present at 56
      output scores_t               o_scores,
      output logic [N_TRIG-1:0]     o_raw
    );
@@ -394,7 +631,7 @@ bits of the 8-lane build's class-1 sums x through the first event without it
      input  rule_t [N_RULES-1:0]                    i_rule,
      input  logic [1:0][N_TRIG-1:0][PRESCALE_W-1:0] i_prescale,
      input  logic                                   i_open,        // from gv_link_align, present at T+1
-     input  evt_info_t                              i_info,        // present at 55
+     input  evt_info_t                              i_info,        // present at 56
      input  scores_t                                i_scores,
      input  logic [N_TRIG-1:0]                      i_raw,
      output logic                                   o_dec_valid,   // at T+LATENCY
@@ -402,7 +639,7 @@ bits of the 8-lane build's class-1 sums x through the first event without it
      output logic [TAG_W-1:0]                       o_dec_tag,
      output logic                                   o_done,        // o_dec_valid without the reset gate
      output logic                                   o_accepted,    // o_dec_accept without the reset gate
-     output logic                                   o_rec_valid,   // present at 56
+     output logic                                   o_rec_valid,   // present at 57
      output dec_rec_t                               o_rec,
      output logic [EVT_NUM_W-1:0]                   o_rec_number,
      output logic                                   o_busy         // from the edge after the open strobe
@@ -474,11 +711,11 @@ together as one unit, ``gv_menu_score_trig`` (``syn/gv_menu_score_trig.sv``).
      input  logic                          i_marker_idle,
      input  logic                          i_tag_seq,
      input  logic [LANES-1:0][N_LCNT-1:0]  i_lane_inc,
-     input  logic                          i_raw_valid,   // present at 55
+     input  logic                          i_raw_valid,   // present at 56
      input  logic [N_TRIG-1:0]             i_raw,
      input  logic                          i_spy_valid,   // present at 25
      input  spy_in_t                       i_spy_in,
-     input  logic                          i_rec_valid,   // present at 56
+     input  logic                          i_rec_valid,   // present at 57
      input  dec_rec_t                      i_rec,
      input  logic [EVT_NUM_W-1:0]          i_rec_number,
      output logic [DAQ_COUNT_W-1:0]        o_water_high,
@@ -511,6 +748,12 @@ APB holds stable through the access phase, so the run stop sent to the swap
 unit does not depend on PWDATA at the completing edge. The table request is not
 gated with the reset, because the window and the tables ignore a request while
 they are in reset.
+
+Byte addresses 0x10000 to 0x7FFFF go to the table window with ``PADDR[19:2]``
+as the word address, and the window refuses the words that the specification
+leaves unused. A table access takes four wait states. LATENCY resets to
+NATURAL_LATENCY, and a write below it is refused at the setup phase decode.
+BUILD reads BUILD_VERSION of ``gv_csr_pkg`` (1.1) and NATURAL_LATENCY.
 
 3.8 New and extended units
 --------------------------
@@ -566,16 +809,16 @@ edges at which its signals are present.
   arm is accepted for a tag at or behind the newest seen tag and that a
   marker at an accepted arm's edge takes the armed bank.
 * ``gv_final`` gains the rule flags in the record and ``o_rec_number``, the
-  event number of the record present at 56 (records since reset).
+  event number of the record present at 57 (records since reset).
 * ``gv_readout`` takes ``o_rec_valid``, ``o_rec`` and ``o_rec_number`` (present
-  at 56), DAQ_WATER and CNT_CLR, drives the DAQ port, and returns the held
+  at 57), DAQ_WATER and CNT_CLR, drives the DAQ port, and returns the held
   count, busy and DAQ_DROPS to ``gv_csr``. The beats are formed by
   ``rec_beat`` of ``gv_pkg``.
 * ``gv_rate`` takes the raw bits with their strobe from ``gv_menu`` (present at
-  55), the BOUNDARY value and its write strobe, and returns the RATE word
+  56), the BOUNDARY value and its write strobe, and returns the RATE word
   selected by the read index and SNAP_SEQ.
 * ``gv_spy`` takes the aligned read as ``spy_in_t`` (present at 25), the open
-  strobe (present at T+1), the record with its number (present at 56), and
+  strobe (present at T+1), the record with its number (present at 57), and
   the FREEZE and RELEASE commands from ``gv_csr``. It returns SPY_STATUS and
   serves spy window reads with a fixed latency of at most four clocks.
 
@@ -588,7 +831,7 @@ registered one edge ahead, so the 64 counters and snapshot registers see a flop
 and no 32-bit compare. The counters and snapshots are flops (4,096 bits each).
 
 ``gv_spy`` carries one capture bit per edge from the open strobe to the aligned
-read (24 stages) and from there to the record (31 stages). Input capture stops
+read (24 stages) and from there to the record (32 stages). Input capture stops
 for markers after the FREEZE edge. FROZEN is set at the first edge after the
 freeze at which neither line holds a captured event. The entry pointers advance
 on captured writes only and restart at RELEASE, which is accepted only while
@@ -602,7 +845,7 @@ RAM             Shape          Macros            Write
 ==============  =============  ================  ==============================
 Input half      2048 x 928     24 x 2048x39      Four rows per entry at T+26 to
                                                  T+29 from a 3,712-bit stage
-Decision half   512 x 384      4 x 256x256       One row at T+56, straight from
+Decision half   512 x 384      4 x 256x256       One row at T+57, straight from
                                                  the record
 ==============  =============  ================  ==============================
 
@@ -617,7 +860,7 @@ and reads never meet on a port, because reads are served only while frozen.
 
 Each rule keeps a running count of the accepts among the previous W - 1 events,
 and the four rules share one 256-bit accept history, newest event in bit 0. The
-decision registered at edge 55 makes one 9-bit compare of the count against N
+decision registered at edge 56 makes one 9-bit compare of the count against N
 per rule, in parallel with the prescale compare, so the rules add one gate to
 the accept path. The counts are updated between events as listed below, with D
 the edge that registers the decision.
@@ -652,7 +895,7 @@ accepts.
    module gv_readout (
      input  logic                   i_clk,
      input  logic                   i_rst_n,
-     input  logic                   i_rec_valid,    // present at 56
+     input  logic                   i_rec_valid,    // present at 57
      input  dec_rec_t               i_rec,          // holds until the next record
      input  logic [EVT_NUM_W-1:0]   i_rec_number,
      input  logic [DAQ_COUNT_W-1:0] i_water_high,   // DAQ_WATER, acts at the next edge
@@ -674,7 +917,7 @@ The records are kept in one RAM of 96 words of 128 bits behind
 addressed. Write and read pointers count words and wrap at 96, so no multiply is
 needed.
 
-``o_rec`` and ``o_rec_number`` of gv_final hold from edge 56 until the next
+``o_rec`` and ``o_rec_number`` of gv_final hold from edge 57 until the next
 record, at least 8 clocks later. The readout writes beat 0 at the arrival edge
 and beats 1 and 2 at the next two edges straight from them, without a copy. A
 record that finds 32 held is not written at all.
@@ -688,10 +931,10 @@ of a record written into an empty FIFO are listed below.
 ======  ==============================================================
 Edge    Step
 ======  ==============================================================
-T+56    Record arrives, beat 0 written
-T+57    Beat 1 written, beat 0 read
-T+58    Beat 2 written, beat 0 into the head, beat 1 read
-T+59    Beat 0 presented, ``o_daq_tvalid`` high
+T+57    Record arrives, beat 0 written
+T+58    Beat 1 written, beat 0 read
+T+59    Beat 2 written, beat 0 into the head, beat 1 read
+T+60    Beat 0 presented, ``o_daq_tvalid`` high
 ======  ==============================================================
 
 A written beat is presented no more than three edges after its write unless the
@@ -831,3 +1074,72 @@ assumption that the block's clock tree meets, that no neighbouring flop sees
 the clock earlier than the first flop of the receiving unit, is not checked by
 any run, since the block is not laid out whole.
 
+6. Reset of state and event fields
+==================================
+
+Control state is reset and wide data registers are not. A reset state register
+that holds or loads under a reset valid bit may read data registers without
+reset, because the valid bit masks them in the RTL. In a netlist the mask holds
+only as far as the gates that synthesis makes of it. Where a hold select or a
+reset is merged into the next-state gates, the old state or an unknown input
+can reach one gate on two paths, and its x does not cancel in a simulation
+started from x. Two rules follow.
+
+Every synchronous reset is mapped as a library gate in front of its flop
+(``syn/cells_dff.v``, the flop map of ``syn/config.mk``), so that synthesis
+cannot merge it into the next-state logic. With the flow's own mapping, 9 of
+the 1,024 prescale counter bits of ``gv_final``, synthesized alone, stayed x
+through reset in Icarus with every input known.
+
+The event fields that select, clear or load state in the unit that receives
+them are reset at every register they pass, together with the valid bit they
+travel with. The table below gives these fields and the state they drive.
+
+=========  ====================================================================
+Field      State it selects, clears or loads
+=========  ====================================================================
+Bank       Prescale column and bank-change clear of the prescale counters
+           (``fire_pos_r``, ``last_bank_r`` of ``gv_final``), read bank of the
+           tree lanes (``seq_bank_r``), cut and trigger tables in front of the
+           raw bits (``raw_r`` of ``gv_menu_trig``)
+Run start  Clear of the prescale counters, restart of the trigger-rule history
+           and counts (``restart_r``, ``history_r``, ``rule_count_r``)
+Tag        Frame match of each lane receiver, which places the frame and sets
+           the tag flag (open-event entries of ``gv_link_events`` only)
+=========  ====================================================================
+
+Bank and run start are reset in the open-event entries of ``gv_link_events``,
+in ``gv_unpack``, in every stage of ``gv_sort``, in the held event and copy 0
+of ``gv_feat``, in the side-band delay line of ``gv_top`` (``u_leaf_ctrl``,
+with ``RESET_DATA`` set), in both stages of ``gv_score`` and in
+``gv_menu_score_cut``. The sequence flag and the lane flags go only into the
+record and the spy, and are not reset. ``gv_top`` asserts that bank and run
+start are 0 at every stage until the first event after reset.
+
+The registers of this pattern, found by reading the RTL, are listed below with
+what they read and what was done.
+
+================================  ==========================  =================================
+Reset register                    Reads without reset         Done
+================================  ==========================  =================================
+``gv_final`` prescale counters    Bank and run start          Fields reset on their way
+and ``last_bank_r``
+``gv_final`` rule restart,        Run start                   Field reset on its way
+history and counts
+``gv_final`` ``rule_count_r``     Entering and leaving bits   ``rule_enter_r`` and
+                                  of the history              ``rule_leave_r`` reset
+``gv_menu_trig`` ``raw_r``        Bank                        Field reset on its way
+``gv_link_events`` read           Bank, run start and tag of  Entry fields reset
+registers                         the open-event entries
+``gv_lane_rx`` tag flags and      Tag of the open-event       Entry tag reset
+frame placement                   entries
+``gv_final`` prescale counters    Prescale table              Not reset. The host loads the
+                                                              table before the run reads it
+``gv_menu_trig`` ``raw_r``        Scores and cut results      Not reset. Wide data, and the raw
+                                                              bits are cleared between events
+``gv_final`` line pointers and    Due time, accept and tag    Not reset. The head is read only
+decision registers                of the line entries         while the count is not zero, and
+                                                              every counted entry was written
+``gv_readout`` FIFO and           Record                      Not reset. Record data, read only
+``gv_csr`` spy                                                behind the record valid
+================================  ==========================  =================================

@@ -98,7 +98,7 @@ that could be missed.
        goes on until the last captured event's record is written (interface
        section 15.2).
      - Spy unit test ``spy`` (freeze at full occupancy, on a marker edge and
-       the edge before) and top-level tests ``spy_full_57`` and
+       the edge before) and top-level tests ``spy_full_58`` and
        ``spy_full_255``, which compare every word of every held entry with the
        model.
    * - 8
@@ -125,9 +125,9 @@ that could be missed.
      - low
      - gv_sort compares all pairs and selects by rank. gv_feat may take a sixth
        stage, which would make the natural latency 58.
-     - Sort unit test ``sort`` for the three-stage depth, natural latency of 57
-       measured by top-level test ``latency_57`` with the pairwise unit in its
-       five stages. Slow-corner timing of both units by make synth.
+     - Sort unit test ``sort`` for the three-stage depth, natural latency of 58
+       (57 before oblique splits) measured by top-level test ``latency_58``
+       with the pairwise unit in its five stages. Slow-corner timing of both units by make synth.
 
 2. Second review
 ================
@@ -379,3 +379,78 @@ timed at 533 MHz. Each was shown with the failing case in the first column.
      - Not made. Resetting the event information on its way to ``gv_final``
        is the likely fix (README, known issues).
      - ``make gls T=top`` (test plan, section 5.3).
+
+5. Review of oblique splits
+===========================
+
+The plan for oblique splits was reviewed before any design work on it, in the
+same way, by a reviewer who had the requirements and the whole plan. The plan
+and the interface specification were changed as listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - O1
+     - Marker at T = 1000. Tree 7's last leaf is ready at 1053, not 1052, but
+       the side-band delay lines still meet ``gv_score`` at 1052, so a model
+       whose only non-zero leaf is 100 on lane 0 tree 7 scores 0. The spy still
+       captures the decision at 1056 and pairs one event's inputs with the
+       previous event's decision, and LATENCY still resets to 57, so a
+       decision due at 1057 leaves at 1058.
+     - high
+     - Every edge after the tree lanes comes from one ``gv_pkg`` constant
+       (LEAF_AT 53 to NATURAL_LATENCY 58; design notes, section 2).
+       Assertions in ``gv_top`` tie every lane result to the event side band
+       at ``gv_score`` and each later edge to the open strobe, and one in
+       ``gv_spy`` ties every record to the tag and bank of its entry's
+       inputs.
+     - Top-level tests ``edge_last_tree`` (the only non-zero leaf on tree 7
+       of lane 0 and of the last lane), ``latency_58``, ``latency_58_mixed``,
+       ``spy_full_58`` and ``spy_full_255``, and ``edge_latency`` and
+       ``runconst``, in which a LATENCY write of 57 is refused and 58 taken;
+       register unit test ``csr``.
+   * - O2
+     - The 32-word level-3 pair table matches no macro depth, so it becomes
+       3,648 flops per lane and bank, and tiling 112-bit words with 25-bit
+       macros takes about 32 macros per lane.
+     - medium
+     - The RAM wrapper takes the platform's wider shapes and puts a table
+       into a deeper macro with its top address bits tied: 22 macros per lane
+       (design notes, section 3.4).
+     - RAM unit test ``ram_asap7``, which checks each table's planned macro
+       shape, rows and columns. The macro and flop counts of ``make synth``
+       for both builds have not been taken for this release (README, known
+       issues).
+   * - O3
+     - Gathering a pair word from several host writes: rewriting one node of
+       level 3 either never reaches the macro or writes the sibling from stale
+       contents after the write has completed, and a reset or an arm in the
+       middle loses words.
+     - medium
+     - Every host write reads the shadow bank's pair, merges its word and
+       writes the pair back in the next clock, before the response
+       (interface section 14.5). Nothing is gathered.
+     - Window unit test ``window`` and the merge phase of the tree unit test
+       ``tree``, which rewrite single words of one node of a pair in random
+       order at the closest spacing and read back both nodes; top-level test
+       ``edge_node_words``, which does the same over APB on every level and
+       then runs traffic on that bank.
+   * - O4
+     - With a 26-bit threshold, wa = wb = 127, both keys 65535 and threshold
+       -33,554,432, the difference wraps in 26 bits and the node goes left
+       instead of right. With wa = wb = -128 and threshold 33,554,431 it goes
+       right instead of left.
+     - medium
+     - The threshold is 25 bits, which already expresses always-left
+       (16,777,215) and always-right (-16,777,216), and the compare is the
+       sign of a 26-bit difference, which cannot overflow.
+     - ``make formal`` sweep of the node compare over every weight pair at
+       the key and threshold limits (test plan, section 4.5), the tree unit
+       test's limit nodes, and top-level test ``physics_oblique`` on the
+       corner-value ensemble.

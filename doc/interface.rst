@@ -133,8 +133,8 @@ event's tag). Because markers are at least 8 clocks apart, decisions are too.
 LATENCY is the value of the LATENCY register, which cannot change while an event
 is in flight (section 14.3).
 
-The natural latency, the smallest LATENCY, is 57 clocks. LATENCY can be set from
-57 to 255. The natural latency is the same in every build.
+The natural latency, the smallest LATENCY, is 58 clocks. LATENCY can be set from
+58 to 255. The natural latency is the same in every build.
 
 4. Lane frames
 ==============
@@ -528,26 +528,42 @@ feature cuts (section 9) and the spy buffer.
 
 The model holds 256 trees of depth six in TREE_LANES lanes of 8 trees. Tree t of
 lane l is global tree 8l + t. Each tree has six levels of internal nodes (level k
-has 2\ :sup:`k` nodes, numbered n = 0 to 2\ :sup:`k` - 1) and 64 leaves. A node
-holds the fields below.
+has 2\ :sup:`k` nodes, numbered n = 0 to 2\ :sup:`k` - 1) and 64 leaves. Every
+node is an oblique split on up to two features and holds the fields below.
 
-======  =========  =============================================================
-Bits    Field      Meaning
-======  =========  =============================================================
-23      dflt       Direction when the feature is invalid, 0 left, 1 right
-22:16   feature    Feature index, 0 to 127
-15:0    threshold  Unsigned key threshold
-======  =========  =============================================================
+=========  =====  ===========================================================
+Field      Bits   Meaning
+=========  =====  ===========================================================
+fa         7      Index of feature a, 0 to 127
+fb         7      Index of feature b, 0 to 127
+wa         8      Weight of feature a, two's complement, -128 to 127
+wb         8      Weight of feature b, two's complement, -128 to 127
+threshold  25     Two's complement, -16777216 to 16777215
+dflt       1      Direction when a used feature is invalid, 0 left, 1 right
+=========  =====  ===========================================================
 
-Evaluation starts at node 0 of level 0. At node n of level k the feature entry
-is selected. When it is valid, the path goes left when key < threshold and right
-otherwise. When it is invalid, it goes the dflt direction. The child at level
-k+1 is node 2n (left) or 2n + 1 (right). After level 5, node n leads to leaf
-2n (left) or 2n + 1 (right).
+Evaluation starts at node 0 of level 0. At node n of level k, entries fa and fb
+of the feature vector are selected, with keys k\ :sub:`a` and k\ :sub:`b`
+(16-bit unsigned). A feature is used when its weight is not zero. An unused
+feature is ignored, valid or not. When a used feature is invalid, the path goes
+the dflt direction. Otherwise the path goes right when
 
-A tree of depth d < 6 is stored full. Its levels below d hold nodes with
-threshold 0 and dflt 1, which always go right, and its leaves are repeated so
-that every path reaches the intended value.
+    wa * k\ :sub:`a` + wb * k\ :sub:`b` >= threshold
+
+and left otherwise. The sum is exact, from -16776960 to 16645890, so a threshold
+of 16777215 always goes left and one of -16777216 always goes right. A node with
+both weights zero compares 0 with the threshold and never takes dflt. The child
+at level k+1 is node 2n (left) or 2n + 1 (right). After level 5, node n leads to
+leaf 2n (left) or 2n + 1 (right).
+
+An axis split on feature f with key threshold T (0 to 65535) is fa = f, wa = 1,
+fb = 0, wb = 0 and threshold T, which goes right exactly when the key is at
+least T. A model of release 1.0 maps onto this release node by node in this way,
+with its dflt unchanged, and then gives the same decisions.
+
+A tree of depth d < 6 is stored full. Its levels below d hold nodes that always
+go right (for example wa = wb = 0 and threshold -16777216), and its leaves are
+repeated so that every path reaches the intended value.
 
 8.2 Leaves, classes and scores
 ------------------------------
@@ -625,7 +641,7 @@ rule therefore cannot be accepted. The trigger rules are run constants.
 ================
 
 The decision of event E leaves at edge T\ :sub:`E` + LATENCY. The block holds the
-decisions of at most ceil((LATENCY - 56) / 8) + 1 events between gv_final and
+decisions of at most ceil((LATENCY - 57) / 8) + 1 events between gv_final and
 the port. It never reorders, drops or repeats them.
 
 12. Decision record and DAQ stream
@@ -660,7 +676,7 @@ Beat   Bits     Field
 12.2 Readout FIFO and busy
 --------------------------
 
-Records enter a FIFO of 32 records at edge T\ :sub:`E` + 56, when the event
+Records enter a FIFO of 32 records at edge T\ :sub:`E` + 57, when the event
 leaves gv_final. A record is held from that edge until the edge at which its
 beat 2 is taken (``o_daq_tvalid`` and ``i_daq_tready`` both high). A record that
 arrives while 32 records are held is dropped whole and increments DAQ_DROPS at
@@ -672,7 +688,7 @@ Records leave in arrival order, each as beats 0, 1 and 2, with ``o_daq_tlast``
 high on beat 2 only. Once ``o_daq_tvalid`` is high it stays high with stable
 ``o_daq_tdata`` and ``o_daq_tlast`` until ``i_daq_tready`` is sampled high. A
 record written into an empty FIFO is presented no later than edge T\ :sub:`E`
-+ 59. While ``o_daq_tvalid`` is low, ``o_daq_tdata`` and ``o_daq_tlast`` are
++ 60. While ``o_daq_tvalid`` is low, ``o_daq_tdata`` and ``o_daq_tlast`` are
 zero.
 
 The number of records held after the updates of edge n is H(n). DAQ_STATUS
@@ -833,10 +849,10 @@ bits act when written with 1 and read as 0, RC is a run constant (section 14.3).
 Offset  Name          Access  Reset       Fields
 ======  ============  ======  ==========  ============================================
 0x000   ID            RO      0x47564254  "GVBT"
-0x004   BUILD         RO      build       7:0 TREE_LANES, 8 PAIRWISE, 9 SPY, 10 MULTICLASS, 23:16 natural latency, 31:28 major version (1), 27:24 minor version (0)
+0x004   BUILD         RO      build       7:0 TREE_LANES, 8 PAIRWISE, 9 SPY, 10 MULTICLASS, 23:16 natural latency (58), 31:28 major version (1), 27:24 minor version (1)
 0x008   CTRL          RW      0           0 RUN_EN, 1 CNT_CLR (W1)
 0x00C   STATUS        RO      0           0 RUN_EN, 1 BUSY, 2 active bank, 3 swap armed, 4 swap drain, 5 the run is enabled and an event has opened in it
-0x010   LATENCY       RW RC   57          7:0 LATENCY, 57 to 255
+0x010   LATENCY       RW RC   58          7:0 LATENCY, 58 to 255
 0x014   BANK_SEL      RW RC   0           0 active bank
 0x018   SWAP_CTRL     RW      0           15:0 TAG, 16 ARM (W1), 17 CANCEL (W1). Reads the armed tag. Writes take one wait state.
 0x01C   SWAP_STATUS   RO      0           0 ARMED, 1 DRAIN, 2 DONE, 3 CANCELLED, 6:4 CODE, 31:16 armed tag
@@ -892,7 +908,7 @@ SWAP_STATUS.ARMED and DRAIN read as STATUS bits 3 and 4.
 LATENCY, BANK_SEL, VETO, ACCEPT and RULE0 to RULE3 are run constants. A write to
 one of them is refused when CTRL.RUN_EN is 1, when STATUS.BUSY is 1, or when a
 swap is draining, so these values never change under an event. LATENCY values
-outside 57 to 255 and enabled rules with W = 0 or W > 256 are refused as well.
+outside 58 to 255 and enabled rules with W = 0 or W > 256 are refused as well.
 
 14.4 Address map
 ----------------
@@ -903,43 +919,55 @@ The 20-bit address space is divided as listed below.
 Range            Content
 ===============  ==============================================================
 0x00000-0x0FFFF  Registers (section 14.2)
-0x10000-0x3FFFF  Table window, inactive bank (section 14.5)
+0x30000-0x3FFFF  Table window, model-wide tables of the inactive bank (section 14.5)
+0x40000-0x7FFFF  Table window, lane tables of the inactive bank (section 14.5)
 0x80000-0xBFFFF  Spy buffer, while frozen (section 15.2)
 ===============  ==============================================================
 
 14.5 Table window
 -----------------
 
-Table words are 32 bits. Word w is at byte address 0x10000 + 4w. Unused bits read
-as zero and are ignored on write. Lane l (below TREE_LANES) has a block of 1024
-words at w = 1024 l, laid out as follows.
+Table words are 32 bits, and word w is at byte address 4w. Unused bits read as
+zero and are ignored on write. Lane l (below TREE_LANES) has a block of 2048 words
+from word 0x10000 + 2048 l (byte address 0x40000 + 0x2000 l). Its offsets are
+laid out as follows.
 
-==========  ================================================================
-Word        Content
-==========  ================================================================
-64t + h     node of tree t (0 to 7), heap index h = 2^k - 1 + n (0 to 62)
-512 + 32t   leaf row of tree t, level-5 node n at 512 + 32t + n:
-+ n         15:0 leaf 2n (left), 31:16 leaf 2n + 1 (right)
-768         class numbers, tree t in bits 2t+1:2t
-==========  ================================================================
+=============  ===============================================================
+Offset         Content
+=============  ===============================================================
+128t + 2h      node of tree t (0 to 7) at heap index h = 2^k - 1 + n (0 to
+               62), split word: 6:0 fa, 14:8 fb, 23:16 wa, 31:24 wb
+128t + 2h + 1  the same node's threshold word: 24:0 threshold, 31 dflt
+1024 + 32t     leaf row of tree t, level-5 node n: 15:0 leaf 2n (left), 31:16
++ n            leaf 2n + 1 (right)
+1280           class numbers, tree t in bits 2t+1:2t
+=============  ===============================================================
 
-The model-wide tables are at word 0x8000 and above.
+A write changes exactly the word that it addresses. The other word of the node
+and the node's sibling keep their values, although the block stores a sibling
+pair as one entry, and the write has taken effect when it completes: a read of
+any table word whose setup phase follows it returns the new contents. A release
+1.0 node with fields dflt, feature and threshold T is written as the split word
+feature | 0x10000 (wa = 1) and the threshold word T | dflt << 31.
+
+The model-wide tables are at word 0xC000 (byte address 0x30000) and above.
 
 ==============  =================================================================
 Word            Content
 ==============  =================================================================
-0x8000 + c      base score of class c (0 to 3), 23:0
-0x8040 + 2j     cut j threshold, 23:0
-0x8041 + 2j     cut j: 6:0 index, 7 src, 8 op
-0x8100 + 4i     trigger i mask bits 31:0
-0x8101 + 4i     trigger i mask bits 63:32
-0x8102 + 4i     trigger i: 0 mode
-0x8200 + i      prescale of trigger i, 15:0
+0xC000 + c      base score of class c (0 to 3), 23:0
+0xC040 + 2j     cut j threshold, 23:0
+0xC041 + 2j     cut j: 6:0 index, 7 src, 8 op
+0xC100 + 4i     trigger i mask bits 31:0
+0xC101 + 4i     trigger i mask bits 63:32
+0xC102 + 4i     trigger i: 0 mode
+0xC200 + i      prescale of trigger i, 15:0
 ==============  =================================================================
 
-Other words in 0x10000 to 0x3FFFF, lane blocks at or above TREE_LANES, words 63,
-127 and so on (h = 63), and words 769 to 1023 of a lane block are refused. Reads
-and writes are also refused during a swap (section 13.2).
+Every other word of byte addresses 0x10000 to 0x7FFFF is refused: 0x10000 to
+0x2FFFF, model-wide words not listed, lane blocks at or above TREE_LANES, offsets
+128t + 126 and 128t + 127 (h = 63), and offsets 1281 to 2047 of a lane block.
+Reads and writes are also refused during a swap (section 13.2).
 
 15. Rate counters and spy buffer
 ================================
@@ -948,7 +976,7 @@ and writes are also refused during a swap (section 13.2).
 ------------------
 
 Each trigger bit has a rate counter of raw fires. The raw bits of event E are
-counted at edge T\ :sub:`E` + 55. When BOUNDARY is P > 0, boundaries occur at the
+counted at edge T\ :sub:`E` + 56. When BOUNDARY is P > 0, boundaries occur at the
 edges w + kP (k = 1, 2, ...), where w is the completing edge of the last write of
 BOUNDARY, and continue until BOUNDARY is written again. A write of 0 stops them.
 
@@ -977,7 +1005,7 @@ Capture starts at reset. A write of SPY_CTRL.FREEZE that completes at edge f
 stops input capture: events whose marker edge is after f are not captured, and
 an event whose marker is at f is. FREEZING is set at f. Decision capture goes on
 until the record of the last captured event has been written at its edge
-T\ :sub:`E` + 56. At that edge FREEZING is cleared and FROZEN is set. When no
+T\ :sub:`E` + 57. At that edge FREEZING is cleared and FROZEN is set. When no
 captured event is in flight at f, FROZEN is set at f + 1. While frozen the
 entries can be read. A write of SPY_CTRL.RELEASE that completes at edge r clears
 the buffer (entries held 0), clears FROZEN and restarts capture. An event whose

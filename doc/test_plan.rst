@@ -60,22 +60,32 @@ pair         gv_pair against a bit-exact Python implementation of the interface
              pairs are then compared with NumPy float64 (``make mass`` runs the
              same check over more than a million pairs).
 tree         gv_tree_lane with gv_model_bank against an independent tree
-             evaluator: every depth, all-invalid features, thresholds at and
-             around the key, both banks, full occupancy, host writes under reads
+             evaluator that applies the node rule of the specification bit
+             for bit: every depth, axis-only, oblique-only and mixed trees,
+             weights of -128, 0, 1 and 127, thresholds around the sum, at the
+             sum's limits and at the always-left and always-right values,
+             invalid used and unused features, all-invalid and extreme keys,
+             both banks, full occupancy, host writes under reads. Every root,
+             pair and leaf row read is checked at its clock and address, and
+             every lane result 20 clocks after the tree start. Single words of
+             the nodes of a sibling pair are rewritten in random order on
+             every level, the pair's words are read back after each write,
+             and the bank then runs events.
 score        Carry-save score sums, saturation at both ends, class splits,
              single-class build
 menu         Cut ops, invalid-feature cuts, empty masks, AND and OR, both banks
 final        Prescales (P 0 and 1, run start and bank change in mid-sequence),
-             vetoes, accept mask, LATENCY 57, 100 and 255, reset under traffic.
+             vetoes, accept mask, LATENCY 58, 100 and 255, reset under traffic.
              Trigger rules against the testbench's own window model: random
              settings at full occupancy with most events candidates, W = 1,
              W = 256, N = 0, N >= W, all four rules at once, the first W - N
              events of a run, new settings between runs, disabled rules with
              refused values, reset in mid-window.
 csr          APB behaviour, every register's reset value and access, every
-             refusal, run constants, counters, table window wait states, the
-             one wait state of every SWAP_CTRL write (refused or not) and none
-             for SWAP_CTRL reads and misaligned writes
+             refusal, run constants, a LATENCY write of 57 refused, counters,
+             table window wait states and word addresses from 0x10000 to
+             0x7FFFF, the one wait state of every SWAP_CTRL write (refused or
+             not) and none for SWAP_CTRL reads and misaligned writes
 rate         Rate counters and SNAP_SEQ against the testbench's own model:
              fires just before, at and just after a boundary edge, BOUNDARY 0,
              a BOUNDARY write completing at a boundary edge, period 1, SNAP_SEQ
@@ -93,7 +103,7 @@ readout      Record FIFO and DAQ stream against the testbench's own record
              busy hysteresis under changing DAQ_WATER (LOW above HIGH, HIGH 0
              and above 32), CNT_CLR meeting a drop, the full FIFO meeting a
              beat-2 handshake, reset in mid-record, a record at the first edge
-             after reset, the T+59 bound and the AXI4-Stream rules at every edge
+             after reset, the T+60 bound and the AXI4-Stream rules at every edge
 swap         gv_csr, gv_link_align and gv_model_bank against a model of the
              swap rules: every refusal code, arms for the newest tag, the newest
              plus one and across the tag wrap, an arm for X with a marker of
@@ -103,10 +113,18 @@ swap         gv_csr, gv_link_align and gv_model_bank against a model of the
              specification), a cancel with a marker at each of its edges, the
              one wait state of SWAP_CTRL writes, a corrupt tag while armed,
              commit, DONE,
-             DRAIN to the last old-bank decision at LATENCY 57 and 255, window
+             DRAIN to the last old-bank decision at LATENCY 58 and 255, window
              accesses at the drain edges, cancels, a cancel or a run disable
              at the commit edge, resets while armed and draining, STATUS bits,
              and random traffic with corrupt tags and close markers
+window       gv_model_bank's table window and lane tables against a model of
+             the table window of the specification, two lanes: every word of
+             both banks written in random order and read back, single words of
+             one node of a sibling pair rewritten in random order at the
+             closest request spacing and each pair read back whole, every kind
+             of refused word, random traffic with bank changes and resets.
+             Tree reads of the other bank run at the same time, and every root,
+             pair and leaf row read is checked against the words written.
 ===========  ===================================================================
 
 3. Top-level tests
@@ -120,6 +138,21 @@ so that CI stays within its time. The table gives both counts. The tests whose
 names end in ``_pair`` use ensembles in which about half of the nodes and feature
 cuts read the pairwise entries 56 to 127, with thresholds drawn near the
 delta-eta, delta-phi and mass codes of the generated pairs.
+
+Every node of the block is an oblique split (interface specification, section
+8.1). The older ensembles hold axis splits only (wa = 1, wb = 0). The tests
+whose names contain ``_oblique`` or ``_mixed`` use ensembles whose nodes are all
+oblique or a mix of axis and oblique splits, with weights of -128, 0 and 127,
+thresholds at the limits of the sum and at the always-left and always-right
+values, and nodes with one used and one unused feature.
+
+In the rows run with ``+nodes=``, the testbench evaluates every event's scores
+again from the table words of the event's bank, node by node as section 8 of the
+interface specification gives them, compares them with the model, and counts
+the nodes met. With ``+nodes=oblique`` the test also fails unless oblique nodes
+(both weights non-zero) were evaluated and some of them took their default
+direction on an invalid feature, and with ``+nodes=mixed`` unless axis nodes
+were met as well and some node ignored an invalid unused feature.
 
 In every traffic test the lane skews are drawn from 0 to 16 clocks, with lane 0
 at 0 and lane 7 at 16, and the markers are 8 clocks apart unless stated. The
@@ -142,8 +175,10 @@ physics                2,500 events at full occupancy (10,000 in
 physics_skewed         1,500 events, an ensemble with most trees in class 0
 physics_saturate       1,000 events, an ensemble whose scores saturate at both
                        ends
-latency_57             500 events at LATENCY 57, every decision at exactly 57
+latency_58             500 events at LATENCY 58, every decision at exactly 58
 latency_255            500 events at LATENCY 255
+latency_58_mixed       500 events of a mixed ensemble at LATENCY 58
+latency_255_mixed      500 events of a mixed ensemble at LATENCY 255
 degraded               2,000 events (5,000 in ``make test-full``) with faults on up to two lanes in 45% of
                        the events: CRC errors, wrong tags and lane fields, late,
                        early and missing frames, truncated frames, frames with
@@ -160,8 +195,9 @@ reset                  Reset of 2 to 9 clocks in mid-traffic with a table read
 reset_on_decision      The same with the reset meeting a due decision, at
                        LATENCY 60
 runconst               Register map corners, run-constant writes refused during
-                       traffic and while busy and taken when idle, and a new run
-                       on the other bank
+                       traffic and while busy and taken when idle, a LATENCY
+                       write of 57 refused and one of 58 taken while idle, and
+                       a new run on the other bank
 physics_min            2,000 events (5,000 in ``make test-full``)
 degraded_min           3,000 degraded events
 physics_daq_random     Physics traffic with the ``random`` DAQ mode, 2,000
@@ -181,7 +217,7 @@ physics_min_daq_block  Physics traffic in the minimum build, ``block`` DAQ
                        mode, 2,000 events (6,000)
 rate_boundary          The rate counter scenarios below, 2,000 events (4,000)
 rate_boundary_random   The same with the ``random`` DAQ mode at LATENCY 200
-spy_full_57            The spy buffer frozen full and read whole, LATENCY 57
+spy_full_58            The spy buffer frozen full and read whole, LATENCY 58
 spy_full_255           The same at LATENCY 255 with the ``stall`` DAQ mode
 spy_edges              Freeze and release at marker edges, a freeze before 512
                        events, and a freeze with nothing in flight
@@ -194,7 +230,16 @@ degraded_pair          3,000 degraded events, pairwise ensemble of depth 6
 empty_pair             300 events with every object absent, pairwise ensemble
 physics_pair_min       2,000 events of a pairwise ensemble in the minimum
                        build, where every pairwise entry is invalid
-physics_full           200,000 events at full occupancy (``make test-full``)
+physics_oblique        2,000 events at full occupancy, every node oblique
+physics_mixed          2,000 events at full occupancy, axis and oblique nodes
+physics_mixed_min      1,000 events of a mixed ensemble in the minimum build,
+                       where oblique nodes on pairwise entries take their
+                       default direction
+degraded_oblique       2,000 degraded events on a mixed ensemble, so oblique
+                       nodes meet invalid used and unused features
+empty_oblique          300 events with every object absent, oblique ensemble
+physics_full           200,000 events at full occupancy on a mixed ensemble,
+                       none dropped (``make test-full``)
 =====================  =========================================================
 
 3.1 Float64 agreement
@@ -236,11 +281,12 @@ than N fails the test.
 
 Every top-level test checks the wait states of each APB transfer: none for a
 register access, exactly one for every write of SWAP_CTRL, and one to four for a
-table or spy access, refused or not. In every access clock the testbench also
-inverts the marker, tag and lane inputs, evaluates the block again without a
-clock edge, and fails if PREADY, PSLVERR or PRDATA changes, because the response
-must come from registered state and the APB inputs only. The model checks a
-SWAP_CTRL write at its wait-state edge. The swap tests check the bank of every
+table or spy access, refused or not. Every address from 0x10000 to 0x7FFFF
+counts as a table access, the refused range 0x10000 to 0x2FFFF included. In
+every access clock the testbench also inverts the marker, tag and lane inputs,
+evaluates the block again without a clock edge, and fails if PREADY, PSLVERR or
+PRDATA changes, because the response must come from registered state and the
+APB inputs only. The model checks a SWAP_CTRL write at its wait-state edge. The swap tests check the bank of every
 event against the use case (old bank before the armed tag, new bank from it) as
 well as against the model, and the two ensembles of a swap test must give
 different scores on at least 90% of the events.
@@ -255,13 +301,15 @@ The swap and trigger rule tests are listed below.
 ================  ==============================================================
 Test              Content
 ================  ==============================================================
-swap_57           Four swaps back to back under full occupancy at LATENCY 57,
+swap_58           Four swaps back to back under full occupancy at LATENCY 58,
                   arms refused while armed and draining, a table read at the
                   last drain edge and a table write after it
 swap_255          The same at LATENCY 255
 swap_min          The same in the minimum build
-swap_stall        swap_57 with the DAQ sink in stall mode, so that commits
+swap_stall        swap_58 with the DAQ sink in stall mode, so that commits
                   and drains meet readout stalls and busy
+swap_oblique      Two swaps under full occupancy, from a bank with an
+                  axis-only ensemble to one with an oblique ensemble and back
 swap_marker       Arms for events in the pipeline and at newest + 0x7FFF and
                   newest + 0x8000. An arm for X with its setup, wait-state or
                   completing edge at the marker edge of X - 1, X or X + 1 (nine
@@ -323,7 +371,7 @@ The rate tests put every boundary of a period on the edge of a raw fire, write
 BOUNDARY at a boundary edge, use periods of 1 and 0 and periods shorter than the
 64 RATE reads, and read SNAP_SEQ before and after the RATE registers under
 traffic. The spy tests read every word of every entry frozen at full occupancy
-with LATENCY 57 and 255, freeze at a marker edge and one edge before it, freeze
+with LATENCY 58 and 255, freeze at a marker edge and one edge before it, freeze
 before 512 events were captured, release at a marker edge and refill, reset
 while freezing and while frozen, and check every refusal. The minimum build
 runs the rate counters (``rate_min``) and the refusals of the spy window and
@@ -343,12 +391,14 @@ the model and the design is also found. They are listed below.
 ======================  ============================================================
 Test                    Content
 ======================  ============================================================
-edge_latency            Nine runs that change LATENCY between 255, 57, 58, 64 and
+edge_latency            Nine runs that change LATENCY between 255, 58, 59, 64 and
                         200. The write is refused two edges before and at the
                         decision edge of the last event, taken at the edge after it
                         or the one after that with an idle marker at the same edge,
-                        and the next run starts at once. STATUS RUN_EN and BUSY at
-                        the first marker of each run and one edge later.
+                        and the next run starts at once. Once, while idle, a write
+                        of 57 is refused and leaves LATENCY unchanged, and a write
+                        of 58 is taken. STATUS RUN_EN and BUSY at the first marker
+                        of each run and one edge later.
 edge_status             STATUS read at the first marker of a run plus 0 to 3 edges,
                         after a run disable with events in flight, and one edge
                         before, at and after the last decision edge (section 3.1)
@@ -405,11 +455,18 @@ edge_prescale_swap      Prescale 3 in one bank and 4 in the other on the
 edge_prescale_swap_255  edge_prescale_swap at LATENCY 255, so every drain is long
 edge_apb_map            Under traffic, every word of the register space read and
                         every register that is not plainly writable written
-                        (refused), misaligned reads and writes, writes with PSTRB
-                        not 0xF, a read with PSTRB 0, the unmapped ranges, the
-                        table window holes and the spy window while running,
-                        BUILD, and the unused bits of a class word and a base
-                        score. It runs in both builds (``edge_apb_map_min``).
+                        (refused), misaligned reads and writes in the registers,
+                        the model-wide tables and a lane block, writes with PSTRB
+                        not 0xF, a read with PSTRB 0, the unmapped ranges and the
+                        spy window while running, BUILD (natural latency 58,
+                        version 1.1), and the unused bits of a class word and a
+                        base score. The table window refuses 0x10000 to 0x2FFFF,
+                        model-wide words not listed, the words of heap index 63
+                        of trees 0 and 7 and offsets 1281 to 2047 of the first
+                        and last lane block. It serves the first and last node
+                        words, leaf rows and class words of those blocks and the
+                        last word of each model-wide table. It runs in both
+                        builds (``edge_apb_map_min``).
 edge_spy_degraded       Spy buffer frozen under degraded traffic and read whole.
                         The object words of every lane that is not good read as
                         zero, and the flags and tag words match the record.
@@ -430,6 +487,21 @@ edge_reset_apb          Reset falling at the wait-state edge and at the completi
                         BOUNDARY write and of a cancel while armed. Nothing of the
                         cut transfer remains, and the first transfers, a new run
                         and a swap after each reset act normally.
+edge_last_tree          Two models whose only non-zero leaf is leaf 63 of tree 7,
+                        reached when an oblique root goes right: 100 in class 0 on
+                        lane 0 in one bank, -300 in class 1 on the last lane in
+                        the other. Each bank runs 300 events at LATENCY 58. Every
+                        score and accept is checked against the testbench's own
+                        evaluation of the root node, and both directions and both
+                        accept values must occur.
+edge_node_words         Three sibling pairs per level (the root alone at level 0)
+                        on lane 0, the last lane and one between, rewritten one
+                        32-bit word at a time in random order, six times each,
+                        with random unused bits. Each write is followed at once
+                        by reads of every word of the pair, which must hold the
+                        values written, the sibling and the node's other word
+                        unchanged. Then every word of each pair is written back
+                        to back and read, and 600 events run on that bank.
 ======================  ============================================================
 
 4. Formal proofs
@@ -466,10 +538,10 @@ swap     gv_swap         Each event's bank from its own tag. Commit on the secon
                          DRAIN against the banks of the events in flight. ARMED
                          and the armed tag. One outcome per SWAP_CTRL command, with
                          the refusal code in the order of priority.
-latency  gv_final        Every decision exactly LATENCY - 56 edges after its record,  full size (LATENCY_MAX 255, LATENCY
-                         with its own tag and accept, and no decision at any other    57 to 255)
+latency  gv_final        Every decision exactly LATENCY - 57 edges after its record,  full size (LATENCY_MAX 255, LATENCY
+                         with its own tag and accept, and no decision at any other    58 to 255)
                          edge. The line never holds more than
-                         ceil((LATENCY - 56) / 8) + 1 decisions and never fills.
+                         ceil((LATENCY - 57) / 8) + 1 decisions and never fills.
 rules    gv_final        Each rule's count at every event equals the accepts among    full size (4 rules, W from 1 to
                          the last W - 1 decisions, with the events before a run       256)
                          counted as accepts. No W consecutive events hold more than
@@ -511,6 +583,7 @@ apb.prove        k-induction, depth 8 (yices)            PASS      2 s       yes
 apb.cover        cover, depth 12 (yices)                 PASS      4 s       yes
 align.prove      k-induction, depth 4 (yices)            PASS      10 s      yes
 align.cover      cover, depth 40 (yices)                 PASS      13 s      yes
+node             weight sweep in simulation (4.5)        PASS      42 s      yes
 ===============  ======================================  ========  ========  ===
 
 The cover tasks reach the cases that the proofs are about (a commit meeting a
@@ -632,6 +705,43 @@ apb         ``gv_csr`` a_rdata_zero, a_read_err_is_slverr,
             a_swap_refuse_with_cmd, and the csr testbench's refusal checks
 ==========  ===================================================================
 
+4.5 Node compare
+----------------
+
+The combine stage of a tree node (``gv_tree_node``) is checked against the
+plain expression of the interface specification (section 8.1) by an exhaustive
+sweep in simulation, not by a proof. A SymbiYosys harness that compared the
+direction one clock after each select with wa * ka + wb * kb >= threshold and
+the default rule, as a bounded check of two steps from an arbitrary state, would
+be a full proof for a unit with one register stage. No engine decided it: smtbmc
+with bitwuzla, yices and boolector and abc pdr each ran 300 s without a result,
+because the solver must match the unit's partial products against a plain
+multiply.
+
+``make formal`` therefore builds ``dv/formal/node/tb_tree_node.sv`` with
+Verilator and runs it on a fixed seed. The testbench drives the unit through
+its ports only, so it does not depend on where the unit places its register.
+Every pair of weights (65,536) meets 134 cases:
+
+* each of the 16 pairs of the keys 0, 1, 65534 and 65535 and four random key
+  pairs, with the threshold one below, at and one above the exact sum, at one
+  of the limits (-16777216, 16777215, -16776960, 16645890, the values next to
+  them, 0, 1 and -1) and at random;
+* the same key pairs with a random threshold and every zero-weight feature
+  invalid;
+* both keys at 65535 with each of the limits above;
+* random keys with either feature or both invalid, at a random threshold or at
+  the sum.
+
+About one clock in sixteen carries random inputs without a select, which the
+unit must not take. The expected direction is computed in 32-bit arithmetic,
+and the first difference fails the run. The target fails unless the last line
+reads TEST PASSED and the sweep has met a sum equal to a limit threshold, a used
+invalid feature and an unused invalid one. A copy of a plain implementation
+with each of four faults (a 25-bit difference, the default taken for an unused
+invalid feature, a strict compare, a wrong key bit) fails the sweep within its
+first 200 clocks.
+
 5. Netlist simulation
 =====================
 
@@ -703,10 +813,15 @@ Edges of the traffic part count from its first edge, so a shorter
 configuration moves no expected edge. Nothing that the test observes depends on
 absolute time, because BOUNDARY stays 0.
 
-``make gls T=top_mutant`` runs the same test on a copy of the netlist in which
-the D pin of the flop that holds the accept of latency line entry 2 in
-``gv_final`` (``line_accept_r[2]``) is driven through an inverter. The test
-must stop on a mismatch.
+``make gls T=top_mutant`` and ``make gls T=top_mutant_raw`` run the same test
+on copies of the netlist with one fault each, an inverter on the D pin of one
+flop. The first is the flop that holds the accept of latency line entry 0 in
+``gv_final`` (``line_accept_r[0]``), which the first event passes through. The
+second is trigger bit 5 of ``gv_menu_trig`` (``raw_r``, named ``o_raw[5]`` in
+the netlist), which the first DAQ record carries. Each copy must stop on a mismatch at an earlier edge than the
+end of the run without the fault. A copy can run beside that run from another
+build folder (``gls.py --clean-log``), and then waits until that run has passed
+the edge of its mismatch.
 
 5.2 Scope
 ---------
@@ -1034,7 +1149,7 @@ gv_cover_final                    ``c_ruleR_stop``: rule R (0 to 3) stopping a c
                                   ``c_rule_stop_w1``, ``c_rule_stop_w256``: a stop by a rule
                                   with W = 1 and with W = 256
 gv_cover_final                    ``c_latency_natural``, ``c_latency_max``: a decision at
-                                  LATENCY 57 and at 255
+                                  LATENCY 58 and at 255
 gv_cover_readout                  ``c_fifo_full``, ``c_drop``, ``c_busy_set``,
                                   ``c_busy_clear``, and ``c_stall_beatB``: TVALID high with
                                   TREADY low on beat B (0 to 2) of a record

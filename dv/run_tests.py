@@ -39,13 +39,15 @@ VERILATOR_COMMON = [
 # modules. Each run writes its own data file, merged after the last run.
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-toggle", "--coverage-user"]
 
-# Toggle points make the default build's harness run about three times slower,
-# so it collects line and cover points only. Toggle figures come from the unit
-# testbenches and the min build's top-level runs.
+# Toggle points make every run over the 32 tree lanes several times slower, so
+# the top-level harness of both builds and the tree unit testbench collect line
+# and cover points only. Toggle figures come from the other unit testbenches.
+LINE_COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 TOP_COVERAGE_FLAGS = {
-    "default": ["--coverage-line", "--coverage-user"],
-    "min":     COVERAGE_FLAGS,
+    "default": LINE_COVERAGE_FLAGS,
+    "min":     LINE_COVERAGE_FLAGS,
 }
+UNIT_COVERAGE_FLAGS = {"tree": LINE_COVERAGE_FLAGS}
 COVER_SOURCES = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "cover").glob("*.sv"))
 TIME = "/usr/bin/time"
 
@@ -159,7 +161,7 @@ def unit_tests(builds, runs, coverage, cxx_opt=None):
         ]
         cmd += extra_args(tb_dir / "extra.f")
         if coverage:
-            cmd += COVERAGE_FLAGS + COVER_SOURCES
+            cmd += UNIT_COVERAGE_FLAGS.get(name, COVERAGE_FLAGS) + COVER_SOURCES
         cmd += opt_flags(cxx_opt)
         cmd += [str(tb.relative_to(ROOT)), "--top-module", f"tb_{name}",
                 "-Mdir", str(out), "-o", f"tb_{name}"]

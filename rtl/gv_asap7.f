@@ -1,5 +1,7 @@
 rtl/asap7/gv_fakeram_1rw_model.sv
 rtl/asap7/fakeram7_64x25.sv
+rtl/asap7/fakeram7_64x28.sv
+rtl/asap7/fakeram7_128x64.sv
 rtl/asap7/fakeram7_2048x39.sv
 rtl/asap7/fakeram7_256x256.sv
 rtl/asap7/fakeram7_256x32.sv

@@ -220,7 +220,7 @@ module gv_csr
   always_ff @(posedge i_clk) begin
     if (setup) begin
       tbl_write_r <= i_pwrite;
-      tbl_addr_r  <= i_paddr[TBL_ADDR_W+1:2] - TBL_WORD_BASE;
+      tbl_addr_r  <= i_paddr[TBL_ADDR_W+1:2];
       tbl_wdata_r <= i_pwdata;
     end
   end

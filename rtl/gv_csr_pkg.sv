@@ -13,7 +13,7 @@ package gv_csr_pkg;
   localparam int unsigned WORD_W = 32;
   localparam int unsigned PAGE_W = 8;
   localparam int unsigned INDEX_W = 6;
-  localparam logic [7:0] BUILD_VERSION = 8'h10;  // major and minor, 1.0
+  localparam logic [7:0] BUILD_VERSION = 8'h11;  // major and minor, 1.1
   localparam logic [3:0] STRB_FULL = 4'hF;
 
   // Register pages, address bits 15:8
@@ -104,8 +104,5 @@ package gv_csr_pkg;
   localparam logic [WATER_W-1:0] WATER_LOW_RESET = 6'd8;
   localparam int unsigned DAQ_STATUS_BUSY = 8;
   localparam logic [LATENCY_W-1:0] LATENCY_RESET = LATENCY_W'(NATURAL_LATENCY);
-
-  // Table word address of the window base
-  localparam logic [TBL_ADDR_W-1:0] TBL_WORD_BASE = TABLE_BASE[TBL_ADDR_W+1:2];
 
 endpackage

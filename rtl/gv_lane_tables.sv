@@ -7,28 +7,72 @@ module gv_lane_tables
 #(
   parameter bit MULTICLASS_EN = 1'b1
 ) (
-  input  logic                                                         i_clk,
-  input  logic                                                         i_rst_n,
-  input  logic      [     LEVELS-1:0]                                  i_rd_en,
-  input  logic      [     LEVELS-1:0]                                  i_rd_bank,
-  input  logic      [     LEVELS-1:0][   NODE_ADDR_W-1:0]              i_rd_addr,
-  output node_t     [     LEVELS-1:0]                                  o_rd_node,
-  output leaf_row_t                                                    o_rd_leaf,
-  output logic      [            1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] o_class,
-  input  logic      [     LEVELS-1:0]                                  i_host_node_en,
-  input  logic                                                         i_host_leaf_en,
-  input  logic                                                         i_host_class_en,
-  input  logic                                                         i_host_write,
-  input  logic                                                         i_host_bank,
-  input  logic      [NODE_ADDR_W-1:0]                                  i_host_addr,
-  input  logic      [           31:0]                                  i_host_wdata,
-  output logic      [           31:0]                                  o_host_rdata
+  input  logic                                                          i_clk,
+  input  logic                                                          i_rst_n,
+  input  logic       [     LEVELS-1:0]                                  i_rd_en,
+  input  logic       [     LEVELS-1:0]                                  i_rd_bank,
+  input  logic       [     LEVELS-1:0][   NODE_ADDR_W-1:0]              i_rd_addr,
+  input  logic                                                          i_leaf_rd_en,
+  input  logic                                                          i_leaf_rd_bank,
+  input  logic       [NODE_ADDR_W-1:0]                                  i_leaf_rd_addr,
+  output node_t                                                         o_rd_root,
+  output node_pair_t [     LEVELS-1:1]                                  o_rd_pair,
+  output leaf_row_t                                                     o_rd_leaf,
+  output logic       [            1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] o_class,
+  input  logic       [     LEVELS-1:0]                                  i_host_node_en,
+  input  logic                                                          i_host_leaf_en,
+  input  logic                                                          i_host_class_en,
+  input  logic                                                          i_host_write,
+  input  logic                                                          i_host_bank,
+  input  logic       [NODE_ADDR_W-1:0]                                  i_host_addr,
+  input  logic                                                          i_host_node_word,
+  input  logic       [           31:0]                                  i_host_wdata,
+  output logic       [           31:0]                                  o_host_rdata
 );
 
-  localparam int unsigned NODE_W = $bits(node_t);
+  localparam int unsigned PAIR_W = $bits(node_pair_t);
   localparam int unsigned ROW_W = $bits(leaf_row_t);
   localparam int unsigned CLASS_WORD = TREES_PER_LANE * CLASS_W;
   localparam int unsigned ROW_ADDR_W = TREE_W + LEVELS - 1;
+
+  // ===========================================================================
+  // Host request
+  // ===========================================================================
+
+  // A node write to a RAM level reads its pair in the request clock and writes
+  // the merged pair in the next, from these registers. The table window leaves
+  // that clock free of requests.
+  logic                        host_req;
+  logic [LEVELS-1:FLOP_LEVELS] host_merge_r;
+  logic [LEVELS-1:FLOP_LEVELS] host_node_rd_r;
+  logic                        host_leaf_rd_r;
+  logic                        host_bank_r;
+  logic [     NODE_ADDR_W-1:0] host_addr_r;
+  logic                        host_word_r;
+  logic [                31:0] host_wdata_r;
+
+  assign host_req = |{i_host_node_en, i_host_leaf_en, i_host_class_en};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_merge_r   <= '0;
+      host_node_rd_r <= '0;
+      host_leaf_rd_r <= 1'b0;
+    end else begin
+      host_merge_r   <= i_host_write ? i_host_node_en[LEVELS-1:FLOP_LEVELS] : '0;
+      host_node_rd_r <= i_host_write ? '0 : i_host_node_en[LEVELS-1:FLOP_LEVELS];
+      host_leaf_rd_r <= i_host_leaf_en && !i_host_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (host_req) begin
+      host_bank_r  <= i_host_bank;
+      host_addr_r  <= i_host_addr;
+      host_word_r  <= i_host_node_word;
+      host_wdata_r <= i_host_wdata;
+    end
+  end
 
   // ===========================================================================
   // Levels 0 to 2 in flops
@@ -37,31 +81,47 @@ module gv_lane_tables
   node_t [FLOP_LEVELS-1:0] host_node;
 
   for (genvar k = 0; k < FLOP_LEVELS; k++) begin : g_flop_level
-    localparam int unsigned DEPTH = TREES_PER_LANE << k;
+    localparam int unsigned NODES = TREES_PER_LANE << k;
     localparam int unsigned ADDR_W = TREE_W + k;
 
-    node_t [       1:0][DEPTH-1:0] node_r;
-    node_t                         rd_node_r;
-    logic  [ADDR_W-1:0]            rd_addr;
+    node_t [       1:0][NODES-1:0] node_r;
     logic  [ADDR_W-1:0]            host_addr;
 
-    assign rd_addr   = i_rd_addr[k][ADDR_W-1:0];
-    assign host_addr = i_host_addr[ADDR_W-1:0];
+    assign host_addr    = i_host_addr[ADDR_W-1:0];
+    assign host_node[k] = node_r[i_host_bank][host_addr];
 
+    // Flop levels merge in the request clock
     always_ff @(posedge i_clk) begin
       if (i_host_node_en[k] && i_host_write) begin
-        node_r[i_host_bank][host_addr] <= node_t'(i_host_wdata[NODE_W-1:0]);
+        node_r[i_host_bank][host_addr] <= node_merge(host_node[k], i_host_node_word, i_host_wdata);
       end
     end
 
-    always_ff @(posedge i_clk) begin
-      if (i_rd_en[k]) begin
-        rd_node_r <= node_r[i_rd_bank[k]][rd_addr];
-      end
-    end
+    if (k == 0) begin : g_root
+      node_t rd_root_r;
 
-    assign o_rd_node[k] = rd_node_r;
-    assign host_node[k] = node_r[i_host_bank][host_addr];
+      always_ff @(posedge i_clk) begin
+        if (i_rd_en[k]) begin
+          rd_root_r <= node_r[i_rd_bank[k]][i_rd_addr[k][ADDR_W-1:0]];
+        end
+      end
+
+      assign o_rd_root = rd_root_r;
+    end else begin : g_pair
+      node_pair_t              rd_pair_r;
+      logic       [ADDR_W-2:0] rd_addr;
+
+      assign rd_addr = i_rd_addr[k][ADDR_W-2:0];
+
+      always_ff @(posedge i_clk) begin
+        if (i_rd_en[k]) begin
+          rd_pair_r.left  <= node_r[i_rd_bank[k]][{rd_addr, 1'b0}];
+          rd_pair_r.right <= node_r[i_rd_bank[k]][{rd_addr, 1'b1}];
+        end
+      end
+
+      assign o_rd_pair[k] = rd_pair_r;
+    end
   end
 
   // ===========================================================================
@@ -87,42 +147,60 @@ module gv_lane_tables
   end
 
   // ===========================================================================
-  // Levels 3 to 5 and leaf rows in RAM
+  // Levels 3 to 5 in RAM
   // ===========================================================================
 
-  logic [LEVELS-1:FLOP_LEVELS][      1:0][NODE_W-1:0] ram_node;
-  logic [                 1:0][ROW_W-1:0]             ram_row;
+  logic       [LEVELS-1:FLOP_LEVELS][1:0][PAIR_W-1:0] ram_pair;
+  node_pair_t [LEVELS-1:FLOP_LEVELS]                  host_pair;
 
   for (genvar k = FLOP_LEVELS; k < LEVELS; k++) begin : g_ram_level
-    localparam int unsigned DEPTH = TREES_PER_LANE << k;
-    localparam int unsigned ADDR_W = TREE_W + k;
+    localparam int unsigned WORDS = TREES_PER_LANE << (k - 1);
+    localparam int unsigned ADDR_W = TREE_W + k - 1;
 
-    logic rd_bank_r;
+    node_pair_t              merged;
+    logic       [ADDR_W-1:0] host_addr;
+    logic                    rd_bank_r;
+
+    // Merge of the host word into the pair read in the request clock
+    assign host_pair[k] = node_pair_t'(ram_pair[k][host_bank_r]);
+
+    always_comb begin
+      merged = host_pair[k];
+      if (host_addr_r[0]) begin
+        merged.right = node_merge(host_pair[k].right, host_word_r, host_wdata_r);
+      end else begin
+        merged.left = node_merge(host_pair[k].left, host_word_r, host_wdata_r);
+      end
+    end
+
+    assign host_addr = host_merge_r[k] ? host_addr_r[ADDR_W:1] : i_host_addr[ADDR_W:1];
 
     for (genvar b = 0; b < 2; b++) begin : g_bank
       logic tree_en;
       logic host_en;
+      logic merge_en;
 
-      assign tree_en = i_rd_en[k] && (i_rd_bank[k] == 1'(b));
-      assign host_en = i_host_node_en[k] && (i_host_bank == 1'(b));
+      assign tree_en  = i_rd_en[k] && (i_rd_bank[k] == 1'(b));
+      assign host_en  = i_host_node_en[k] && (i_host_bank == 1'(b));
+      assign merge_en = host_merge_r[k] && (host_bank_r == 1'(b));
 
       // The tree read wins the port. The host never addresses a bank that events
       // read, and the assertion below checks it.
       gv_ram_1rw #(
-        .DEPTH(DEPTH),
-        .WIDTH(NODE_W)
+        .DEPTH(WORDS),
+        .WIDTH(PAIR_W)
       ) u_ram (
         .i_clk  (i_clk),
-        .i_en   (tree_en || host_en),
-        .i_we   (host_en && i_host_write && !tree_en),
-        .i_addr (tree_en ? i_rd_addr[k][ADDR_W-1:0] : i_host_addr[ADDR_W-1:0]),
-        .i_wdata(i_host_wdata[NODE_W-1:0]),
-        .o_rdata(ram_node[k][b])
+        .i_en   (tree_en || host_en || merge_en),
+        .i_we   (merge_en && !tree_en),
+        .i_addr (tree_en ? i_rd_addr[k][ADDR_W-1:0] : host_addr),
+        .i_wdata(merged),
+        .o_rdata(ram_pair[k][b])
       );
 
 `ifndef SYNTHESIS
       a_port_free :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tree_en && host_en));
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tree_en && (host_en || merge_en)));
 `endif
     end
 
@@ -132,17 +210,21 @@ module gv_lane_tables
       end
     end
 
-    assign o_rd_node[k] = node_t'(ram_node[k][rd_bank_r]);
+    assign o_rd_pair[k] = node_pair_t'(ram_pair[k][rd_bank_r]);
   end
 
-  // Leaf rows share the level-5 address
-  logic leaf_bank_r;
+  // ===========================================================================
+  // Leaf rows in RAM
+  // ===========================================================================
+
+  logic [1:0][ROW_W-1:0] ram_row;
+  logic                  leaf_bank_r;
 
   for (genvar b = 0; b < 2; b++) begin : g_leaf_bank
     logic tree_en;
     logic host_en;
 
-    assign tree_en = i_rd_en[LEVELS-1] && (i_rd_bank[LEVELS-1] == 1'(b));
+    assign tree_en = i_leaf_rd_en && (i_leaf_rd_bank == 1'(b));
     assign host_en = i_host_leaf_en && (i_host_bank == 1'(b));
 
     gv_ram_1rw #(
@@ -152,7 +234,7 @@ module gv_lane_tables
       .i_clk  (i_clk),
       .i_en   (tree_en || host_en),
       .i_we   (host_en && i_host_write && !tree_en),
-      .i_addr (tree_en ? i_rd_addr[LEVELS-1][ROW_ADDR_W-1:0] : i_host_addr[ROW_ADDR_W-1:0]),
+      .i_addr (tree_en ? i_leaf_rd_addr[ROW_ADDR_W-1:0] : i_host_addr[ROW_ADDR_W-1:0]),
       .i_wdata(i_host_wdata[ROW_W-1:0]),
       .o_rdata(ram_row[b])
     );
@@ -164,8 +246,8 @@ module gv_lane_tables
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rd_en[LEVELS-1]) begin
-      leaf_bank_r <= i_rd_bank[LEVELS-1];
+    if (i_leaf_rd_en) begin
+      leaf_bank_r <= i_leaf_rd_bank;
     end
   end
 
@@ -175,19 +257,16 @@ module gv_lane_tables
   // Host read data
   // ===========================================================================
 
-  logic [                31:0] flop_rdata;
-  logic [                31:0] flop_rdata_r;
-  logic [LEVELS-1:FLOP_LEVELS] host_node_rd_r;
-  logic                        host_leaf_rd_r;
-  logic                        host_bank_r;
-  logic [                31:0] ram_rdata;
+  logic [31:0] flop_rdata;
+  logic [31:0] flop_rdata_r;
+  logic [31:0] ram_rdata;
 
   // Flop tables are read into a register to match the RAM read latency
   always_comb begin
     flop_rdata = '0;
     for (int k = 0; k < FLOP_LEVELS; k++) begin
       if (i_host_node_en[k]) begin
-        flop_rdata = flop_rdata | 32'(host_node[k]);
+        flop_rdata = flop_rdata | node_word(host_node[k], i_host_node_word);
       end
     end
     if (i_host_class_en) begin
@@ -196,25 +275,15 @@ module gv_lane_tables
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      host_node_rd_r <= '0;
-      host_leaf_rd_r <= 1'b0;
-    end else begin
-      host_node_rd_r <= i_host_write ? '0 : i_host_node_en[LEVELS-1:FLOP_LEVELS];
-      host_leaf_rd_r <= i_host_leaf_en && !i_host_write;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     flop_rdata_r <= i_host_write ? '0 : flop_rdata;
-    host_bank_r  <= i_host_bank;
   end
 
   always_comb begin
     ram_rdata = '0;
     for (int k = FLOP_LEVELS; k < LEVELS; k++) begin
       if (host_node_rd_r[k]) begin
-        ram_rdata = ram_rdata | 32'(ram_node[k][host_bank_r]);
+        ram_rdata = ram_rdata |
+          node_word(host_addr_r[0] ? host_pair[k].right : host_pair[k].left, host_word_r);
       end
     end
     if (host_leaf_rd_r) begin
@@ -239,6 +308,10 @@ module gv_lane_tables
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
     {i_host_node_en, i_host_leaf_en, i_host_class_en}
   ));
+
+  // A merge owns the RAM port in the clock after its request
+  a_host_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) host_req |=> !host_req);
 `endif
 
 endmodule

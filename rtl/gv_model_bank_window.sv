@@ -22,13 +22,15 @@ module gv_model_bank_window
   output logic     [TREE_LANES-1:0]                  o_host_write,
   output logic     [TREE_LANES-1:0]                  o_host_bank,
   output logic     [TREE_LANES-1:0][NODE_ADDR_W-1:0] o_host_addr,
+  output logic     [TREE_LANES-1:0]                  o_host_node_word,
   output logic     [TREE_LANES-1:0][           31:0] o_host_wdata,
   input  logic     [TREE_LANES-1:0][           31:0] i_host_rdata
 );
 
   localparam int unsigned WORD_W = 32;
   localparam int unsigned LANE_OFF_W = $clog2(TBL_LANE_WORDS);
-  localparam int unsigned LANE_IDX_W = $clog2(TBL_GLOBAL0 / TBL_LANE_WORDS);
+  localparam int unsigned LANE_IDX_W = TBL_ADDR_W - LANE_OFF_W;
+  localparam int unsigned TREE_OFF_W = $clog2(TBL_TREE_WORDS);
   localparam int unsigned BASE_N = MULTICLASS_EN ? N_CLASS : 1;
 
   // ===========================================================================
@@ -36,10 +38,14 @@ module gv_model_bank_window
   // ===========================================================================
 
   logic        [ TBL_ADDR_W-1:0] word;
+  logic        [ TBL_ADDR_W-1:0] lane_word;
+  logic                          in_lanes;
   logic        [ LANE_IDX_W-1:0] word_lane;
   logic        [ LANE_OFF_W-1:0] word_off;
+  logic        [NODE_ADDR_W-1:0] leaf_row;
   logic        [     TREE_W-1:0] node_tree;
   logic        [     LEVELS-1:0] heap_next;
+  logic                          node_half;
   logic                          lane_ok;
   tbl_global_t                   global_dec;
 
@@ -50,19 +56,24 @@ module gv_model_bank_window
   logic                          dec_class;
   logic        [NODE_ADDR_W-1:0] dec_addr;
 
+  // Lane block, tree slot, heap index and node word
   assign word       = i_tbl_req.addr;
-  assign word_lane  = word[LANE_OFF_W+:LANE_IDX_W];
-  assign word_off   = word[LANE_OFF_W-1:0];
-  assign node_tree  = word_off[LEVELS+:TREE_W];
-  assign heap_next  = word_off[LEVELS-1:0] + LEVELS'(1);
-  assign lane_ok    = (32'(word_lane) < TREE_LANES);
+  assign in_lanes   = (32'(word) >= TBL_LANE0);
+  assign lane_word  = word - TBL_ADDR_W'(TBL_LANE0);
+  assign word_lane  = lane_word[LANE_OFF_W+:LANE_IDX_W];
+  assign word_off   = lane_word[LANE_OFF_W-1:0];
+  assign leaf_row   = NODE_ADDR_W'(word_off - LANE_OFF_W'(TBL_LEAF0));
+  assign node_tree  = word_off[TREE_OFF_W+:TREE_W];
+  assign heap_next  = word_off[1+:LEVELS] + LEVELS'(1);
+  assign node_half  = word_off[0];
+  assign lane_ok    = in_lanes && (32'(word_lane) < TREE_LANES);
 
   // The model-wide tables decode their own words from the same request
   assign global_dec = tbl_global(word, BASE_N);
 
   always_comb begin
     for (int l = 0; l < TREE_LANES; l++) begin
-      dec_lane[l] = (32'(word_lane) == l);
+      dec_lane[l] = in_lanes && (32'(word_lane) == l);
     end
   end
 
@@ -73,7 +84,7 @@ module gv_model_bank_window
     dec_class  = 1'b0;
     dec_addr   = '0;
 
-    if (32'(word) < TBL_GLOBAL0) begin
+    if (in_lanes) begin
       if (32'(word_off) < TBL_LEAF0) begin
         // Level k holds the heap indices with h + 1 = 2^k + n. Index 63 matches no
         // level and is refused.
@@ -87,7 +98,7 @@ module gv_model_bank_window
       end else if (32'(word_off) < TBL_CLASS) begin
         dec_mapped = lane_ok;
         dec_leaf   = lane_ok;
-        dec_addr   = word_off[NODE_ADDR_W-1:0];
+        dec_addr   = leaf_row;
       end else if (32'(word_off) == TBL_CLASS) begin
         dec_mapped = lane_ok;
         dec_class  = lane_ok && MULTICLASS_EN;
@@ -136,6 +147,9 @@ module gv_model_bank_window
   // Lane requests
   // ===========================================================================
 
+  logic [TREE_LANES-1:0] lane_req;
+  logic [TREE_LANES-1:0] lane_read;
+
   for (genvar l = 0; l < TREE_LANES; l++) begin : g_lane
     // Each lane takes its own copy of the request, loaded only when the request
     // addresses it. One shared register cannot drive the write ports of every
@@ -144,24 +158,32 @@ module gv_model_bank_window
     logic                   host_write_r;
     logic                   host_bank_r;
     logic [NODE_ADDR_W-1:0] host_addr_r;
+    logic                   host_node_word_r;
     logic [     WORD_W-1:0] host_wdata_r;
 
+    // The copy holds through the clock after the lane request, where a node
+    // write of a RAM level writes back its merged pair.
     always_ff @(posedge i_clk) begin
       if (i_tbl_req.valid && dec_lane[l]) begin
-        host_write_r <= i_tbl_req.write;
-        host_bank_r  <= !i_bank_sel;
-        host_addr_r  <= dec_addr;
-        host_wdata_r <= i_tbl_req.wdata;
+        host_write_r     <= i_tbl_req.write;
+        host_bank_r      <= !i_bank_sel;
+        host_addr_r      <= dec_addr;
+        host_node_word_r <= node_half;
+        host_wdata_r     <= i_tbl_req.wdata;
       end
     end
 
-    assign o_host_node_en[l]  = (req_valid_r && req_lane_r[l]) ? req_node_r : '0;
-    assign o_host_leaf_en[l]  = req_valid_r && req_lane_r[l] && req_leaf_r;
-    assign o_host_class_en[l] = req_valid_r && req_lane_r[l] && req_class_r;
-    assign o_host_write[l]    = host_write_r;
-    assign o_host_bank[l]     = host_bank_r;
-    assign o_host_addr[l]     = host_addr_r;
-    assign o_host_wdata[l]    = host_wdata_r;
+    assign lane_req[l]         = req_valid_r && req_lane_r[l];
+    assign lane_read[l]        = lane_req[l] && !req_write_r;
+
+    assign o_host_node_en[l]   = lane_req[l] ? req_node_r : '0;
+    assign o_host_leaf_en[l]   = lane_req[l] && req_leaf_r;
+    assign o_host_class_en[l]  = lane_req[l] && req_class_r;
+    assign o_host_write[l]     = host_write_r;
+    assign o_host_bank[l]      = host_bank_r;
+    assign o_host_addr[l]      = host_addr_r;
+    assign o_host_node_word[l] = host_node_word_r;
+    assign o_host_wdata[l]     = host_wdata_r;
   end
 
   // ===========================================================================
@@ -170,7 +192,7 @@ module gv_model_bank_window
 
   // The read data of the lanes and banks is merged into a register here, so
   // that no table read reaches the register block through logic. This costs
-  // the window one clock.
+  // the window one clock. A node write has finished its merge by then.
   logic              read_valid_r;
   logic              read_err_r;
   logic              rsp_valid_r;
@@ -215,6 +237,17 @@ module gv_model_bank_window
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Lane reads seen one clock late, for the read data check
+  logic [TREE_LANES-1:0] lane_read_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_read_r <= '0;
+    end else begin
+      lane_read_r <= lane_read;
+    end
+  end
+
   a_rsp_follows_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tbl_req.valid |-> ##3 o_tbl_rsp.valid);
 
@@ -222,6 +255,10 @@ module gv_model_bank_window
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_rsp.valid |-> $past(
     i_tbl_req.valid, 3
   ));
+
+  // A node write needs its lane for the request clock and the next
+  a_req_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tbl_req.valid |=> !i_tbl_req.valid);
 
   a_one_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tbl_req.valid |-> $onehot0(
@@ -238,6 +275,23 @@ module gv_model_bank_window
       global_dec.prescale
     }
   ));
+
+  a_one_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lane_req));
+
+  for (genvar l = 0; l < TREE_LANES; l++) begin : g_check_lane
+    a_lane_req_apart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_req[l] |=> !lane_req[l]);
+
+    a_lane_req_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_req[l] |=> $stable(
+      {o_host_write[l], o_host_bank[l], o_host_addr[l], o_host_node_word[l], o_host_wdata[l]}
+    ));
+
+    a_lane_rdata_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !lane_read_r[l] |-> (i_host_rdata[l] == '0));
+  end
 `endif
 
 endmodule

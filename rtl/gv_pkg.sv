@@ -30,11 +30,11 @@ package gv_pkg;
   localparam int unsigned SORT_AT = 29;
   localparam int unsigned START_AT = 33;
   localparam int unsigned FEAT_AT = 34;
-  localparam int unsigned LEAF_AT = 52;
-  localparam int unsigned SCORE_AT = 54;
-  localparam int unsigned MENU_AT = 55;
-  localparam int unsigned FINAL_AT = 56;
-  localparam int unsigned NATURAL_LATENCY = 57;
+  localparam int unsigned LEAF_AT = 53;
+  localparam int unsigned SCORE_AT = 55;
+  localparam int unsigned MENU_AT = 56;
+  localparam int unsigned FINAL_AT = 57;
+  localparam int unsigned NATURAL_LATENCY = 58;
   localparam int unsigned LATENCY_MAX = 255;
   localparam int unsigned LATENCY_W = 8;
 
@@ -267,11 +267,54 @@ package gv_pkg;
   localparam int unsigned LANE_SUM_W = 19;
   localparam int unsigned FLOP_LEVELS = 3;
 
+  // Oblique node: right when wa * ka + wb * kb >= thr. A zero weight leaves its
+  // feature unused, and a used invalid feature takes the default direction.
+  localparam int unsigned WEIGHT_W = 8;
+  localparam int unsigned NODE_THR_W = 25;
+  localparam int unsigned NODE_SUM_W = 26;
+  localparam int unsigned PAIR_ADDR_W = NODE_ADDR_W - 1;
+
   typedef struct packed {
-    logic                  dflt_right;
-    logic [FEAT_IDX_W-1:0] fidx;
-    logic [KEY_W-1:0]      thr;
+    logic                         dflt_right;
+    logic [FEAT_IDX_W-1:0]        fidx_a;
+    logic [FEAT_IDX_W-1:0]        fidx_b;
+    logic signed [WEIGHT_W-1:0]   weight_a;
+    logic signed [WEIGHT_W-1:0]   weight_b;
+    logic signed [NODE_THR_W-1:0] thr;
   } node_t;
+
+  // Sibling pair: nodes 2n (left) and 2n + 1 (right) of one level
+  typedef struct packed {
+    node_t right;
+    node_t left;
+  } node_pair_t;
+
+  // Host words of a node in the table window
+  localparam int unsigned NODE_WORD_SPLIT = 0;
+  localparam int unsigned NODE_WORD_THR = 1;
+
+  function automatic logic [31:0] node_word(input node_t node, input logic half);
+    if (half == 1'(NODE_WORD_THR)) begin
+      return {node.dflt_right, 6'd0, node.thr};
+    end
+    return {node.weight_b, node.weight_a, 1'b0, node.fidx_b, 1'b0, node.fidx_a};
+  endfunction
+
+  function automatic node_t node_merge(input node_t node, input logic half,
+                                       input logic [31:0] word);
+    node_t merged;
+    merged = node;
+    if (half == 1'(NODE_WORD_THR)) begin
+      merged.dflt_right = word[31];
+      merged.thr        = word[NODE_THR_W-1:0];
+    end else begin
+      merged.fidx_a   = word[FEAT_IDX_W-1:0];
+      merged.fidx_b   = word[8+:FEAT_IDX_W];
+      merged.weight_a = word[16+:WEIGHT_W];
+      merged.weight_b = word[24+:WEIGHT_W];
+    end
+    return merged;
+  endfunction
 
   typedef struct packed {
     logic signed [LEAF_W-1:0] right;
@@ -339,7 +382,7 @@ package gv_pkg;
 
   localparam int unsigned DAQ_RECORDS = 32;
   localparam int unsigned DAQ_COUNT_W = 6;
-  localparam int unsigned RATE_AT = 55;
+  localparam int unsigned RATE_AT = 56;
   localparam int unsigned SPY_ENTRIES = 512;
   localparam int unsigned SPY_ENTRY_W = 9;
   localparam int unsigned SPY_WORD_W = 7;
@@ -363,7 +406,7 @@ package gv_pkg;
   // Host table window
   // ===========================================================================
 
-  localparam int unsigned TBL_ADDR_W = 16;
+  localparam int unsigned TBL_ADDR_W = 18;
 
   typedef struct packed {
     logic                  valid;
@@ -378,16 +421,19 @@ package gv_pkg;
     logic [31:0] rdata;
   } tbl_rsp_t;
 
-  // Table space word addresses (byte address minus TABLE_BASE, divided by 4)
-  localparam int unsigned TBL_LANE_WORDS = 1024;
+  // Table word addresses, the byte address divided by 4. Lane l's block starts at
+  // TBL_LANE0 + TBL_LANE_WORDS * l, and the offsets below are within a block.
+  localparam int unsigned TBL_LANE0 = 'h10000;
+  localparam int unsigned TBL_LANE_WORDS = 2048;
   localparam int unsigned TBL_NODE0 = 0;
-  localparam int unsigned TBL_LEAF0 = 512;
-  localparam int unsigned TBL_CLASS = 768;
-  localparam int unsigned TBL_GLOBAL0 = 'h8000;
-  localparam int unsigned TBL_BASE_SCORE0 = 'h8000;
-  localparam int unsigned TBL_CUT0 = 'h8040;
-  localparam int unsigned TBL_TRIG0 = 'h8100;
-  localparam int unsigned TBL_PRESCALE0 = 'h8200;
+  localparam int unsigned TBL_TREE_WORDS = 128;
+  localparam int unsigned TBL_LEAF0 = 1024;
+  localparam int unsigned TBL_CLASS = 1280;
+  localparam int unsigned TBL_GLOBAL0 = 'hC000;
+  localparam int unsigned TBL_BASE_SCORE0 = 'hC000;
+  localparam int unsigned TBL_CUT0 = 'hC040;
+  localparam int unsigned TBL_TRIG0 = 'hC100;
+  localparam int unsigned TBL_PRESCALE0 = 'hC200;
 
   // A model-wide table word, decoded from its word address
   typedef struct packed {
@@ -437,7 +483,7 @@ package gv_pkg;
   localparam int unsigned LANE_CNT_STRIDE = 'h20;
   localparam logic [19:0] REG_RATE0 = 20'h00400;
   localparam logic [19:0] TABLE_BASE = 20'h10000;
-  localparam logic [19:0] TABLE_END = 20'h3FFFF;
+  localparam logic [19:0] TABLE_END = 20'h7FFFF;
   localparam logic [19:0] SPY_BASE = 20'h80000;
   localparam logic [19:0] SPY_END = 20'hBFFFF;
 

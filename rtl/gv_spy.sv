@@ -357,6 +357,21 @@ module gv_spy
   a_record_after_input :
   assert property (rec_write |-> held_r != '0);
 
+  // Tag and bank of each entry's input half, to check its decision against
+  logic [SPY_ENTRIES-1:0][TAG_W-1:0] entry_tag_r;
+  logic [SPY_ENTRIES-1:0]            entry_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (in_write) begin
+      entry_tag_r[in_entry_r]  <= i_in.tag;
+      entry_bank_r[in_entry_r] <= i_in.bank;
+    end
+  end
+
+  a_record_of_entry :
+  assert property (rec_write |->
+    (i_rec.tag == entry_tag_r[rec_entry_r]) && (i_rec.bank == entry_bank_r[rec_entry_r]));
+
   a_known :
   assert property (!$isunknown({running_r, freezing_r, frozen_r, held_r, newest_r, o_rd_valid}));
 `endif

@@ -80,7 +80,8 @@ module gv_top
   logic          [TREE_LANES-1:0][ LEVELS-1:0]                                  rd_en;
   logic          [TREE_LANES-1:0][ LEVELS-1:0]                                  rd_bank;
   logic          [TREE_LANES-1:0][ LEVELS-1:0][   NODE_ADDR_W-1:0]              rd_addr;
-  node_t         [TREE_LANES-1:0][ LEVELS-1:0]                                  rd_node;
+  node_t         [TREE_LANES-1:0]                                               rd_root;
+  node_pair_t    [TREE_LANES-1:0][ LEVELS-1:1]                                  rd_pair;
   leaf_row_t     [TREE_LANES-1:0]                                               rd_leaf;
   logic          [TREE_LANES-1:0][        1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] lane_class;
   logic          [TREE_LANES-1:0]                                               lane_valid;
@@ -253,57 +254,69 @@ module gv_top
   // Model tables and tree lanes
   // ===========================================================================
 
+  logic [TREE_LANES-1:0]                  leaf_rd_en;
+  logic [TREE_LANES-1:0]                  leaf_rd_bank;
+  logic [TREE_LANES-1:0][NODE_ADDR_W-1:0] leaf_rd_addr;
+
   gv_model_bank #(
     .TREE_LANES   (TREE_LANES),
     .MULTICLASS_EN(MULTICLASS_EN)
   ) u_model_bank (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_bank_sel   (bank_sel),
-    .i_tbl_req    (tbl_req),
-    .o_tbl_rsp    (tbl_rsp),
-    .i_run_en     (run_en),
-    .i_run_stop   (run_stop),
-    .i_evt_marker (i_evt_marker),
-    .i_evt_tag    (i_evt_tag),
-    .i_open_ready (open_ready),
-    .i_tag_next   (tag_next),
-    .i_run_first  (run_first),
-    .o_evt_bank   (evt_bank),
-    .i_open       (open),
-    .i_open_tag   (open_tag),
-    .i_dec_valid  (dec_done),
-    .i_swap_cmd   (swap_cmd),
-    .o_swap_refuse(swap_refuse),
-    .o_swap_commit(swap_commit),
-    .o_swap_state (swap_state),
-    .i_rd_en      (rd_en),
-    .i_rd_bank    (rd_bank),
-    .i_rd_addr    (rd_addr),
-    .o_rd_node    (rd_node),
-    .o_rd_leaf    (rd_leaf),
-    .o_class      (lane_class),
-    .o_base       (base),
-    .o_cut        (cut),
-    .o_trig       (trig),
-    .o_prescale   (prescale)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_bank_sel    (bank_sel),
+    .i_tbl_req     (tbl_req),
+    .o_tbl_rsp     (tbl_rsp),
+    .i_run_en      (run_en),
+    .i_run_stop    (run_stop),
+    .i_evt_marker  (i_evt_marker),
+    .i_evt_tag     (i_evt_tag),
+    .i_open_ready  (open_ready),
+    .i_tag_next    (tag_next),
+    .i_run_first   (run_first),
+    .o_evt_bank    (evt_bank),
+    .i_open        (open),
+    .i_open_tag    (open_tag),
+    .i_dec_valid   (dec_done),
+    .i_swap_cmd    (swap_cmd),
+    .o_swap_refuse (swap_refuse),
+    .o_swap_commit (swap_commit),
+    .o_swap_state  (swap_state),
+    .i_rd_en       (rd_en),
+    .i_rd_bank     (rd_bank),
+    .i_rd_addr     (rd_addr),
+    .i_leaf_rd_en  (leaf_rd_en),
+    .i_leaf_rd_bank(leaf_rd_bank),
+    .i_leaf_rd_addr(leaf_rd_addr),
+    .o_rd_root     (rd_root),
+    .o_rd_pair     (rd_pair),
+    .o_rd_leaf     (rd_leaf),
+    .o_class       (lane_class),
+    .o_base        (base),
+    .o_cut         (cut),
+    .o_trig        (trig),
+    .o_prescale    (prescale)
   );
 
   for (genvar lane = 0; lane < TREE_LANES; lane++) begin : g_lane
     gv_tree_lane u_tree_lane (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_start     (tree_start),
-      .i_start_bank(tree_start_bank),
-      .i_feat      (feat),
-      .o_rd_en     (rd_en[lane]),
-      .o_rd_bank   (rd_bank[lane]),
-      .o_rd_addr   (rd_addr[lane]),
-      .i_rd_node   (rd_node[lane]),
-      .i_rd_leaf   (rd_leaf[lane]),
-      .i_class     (lane_class[lane]),
-      .o_valid     (lane_valid[lane]),
-      .o_sum       (lane_sum[lane])
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (tree_start),
+      .i_start_bank  (tree_start_bank),
+      .i_feat        (feat),
+      .o_rd_en       (rd_en[lane]),
+      .o_rd_bank     (rd_bank[lane]),
+      .o_rd_addr     (rd_addr[lane]),
+      .o_leaf_rd_en  (leaf_rd_en[lane]),
+      .o_leaf_rd_bank(leaf_rd_bank[lane]),
+      .o_leaf_rd_addr(leaf_rd_addr[lane]),
+      .i_rd_root     (rd_root[lane]),
+      .i_rd_pair     (rd_pair[lane]),
+      .i_rd_leaf     (rd_leaf[lane]),
+      .i_class       (lane_class[lane]),
+      .o_valid       (lane_valid[lane]),
+      .o_sum         (lane_sum[lane])
     );
   end
 
@@ -448,8 +461,41 @@ module gv_top
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Opened events, one bit per clock since the open, for the edge checks
+  logic [FINAL_AT-1:1] open_hist_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_hist_r <= '0;
+    end else begin
+      open_hist_r <= {open_hist_r[FINAL_AT-2:1], open};
+    end
+  end
+
+  // Every lane result meets its event's side band at gv_score
   a_lane_result_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) leaf_valid == lane_valid[0]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lane_valid == {TREE_LANES{leaf_info.valid}});
+
+  a_tree_start_edge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tree_start == open_hist_r[START_AT-1]);
+
+  a_leaf_edge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leaf_info.valid == open_hist_r[LEAF_AT-1]);
+
+  a_score_edge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    score_info.valid == open_hist_r[SCORE_AT-1]);
+
+  a_menu_edge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) menu_info.valid == open_hist_r[MENU_AT-1]);
+
+  // The rate counters take the raw bits from the menu
+  a_rate_edge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) menu_info.valid == open_hist_r[RATE_AT-1]);
+
+  a_record_edge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_valid == open_hist_r[FINAL_AT-1]);
 
   a_spy_read_after_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open |-> ##(READ_AT - 1) aligned.info.valid);

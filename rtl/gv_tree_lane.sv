@@ -5,19 +5,23 @@
 module gv_tree_lane
   import gv_pkg::*;
 (
-  input  logic                                                    i_clk,
-  input  logic                                                    i_rst_n,
-  input  logic                                                    i_start,
-  input  logic                                                    i_start_bank,
-  input  feat_vec_t [LEVELS-1:0]                                  i_feat,
-  output logic      [LEVELS-1:0]                                  o_rd_en,
-  output logic      [LEVELS-1:0]                                  o_rd_bank,
-  output logic      [LEVELS-1:0][   NODE_ADDR_W-1:0]              o_rd_addr,
-  input  node_t     [LEVELS-1:0]                                  i_rd_node,
-  input  leaf_row_t                                               i_rd_leaf,
-  input  logic      [       1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] i_class,
-  output logic                                                    o_valid,
-  output lane_sum_t                                               o_sum
+  input  logic                                                          i_clk,
+  input  logic                                                          i_rst_n,
+  input  logic                                                          i_start,
+  input  logic                                                          i_start_bank,
+  input  feat_vec_t  [     LEVELS-1:0]                                  i_feat,
+  output logic       [     LEVELS-1:0]                                  o_rd_en,
+  output logic       [     LEVELS-1:0]                                  o_rd_bank,
+  output logic       [     LEVELS-1:0][   NODE_ADDR_W-1:0]              o_rd_addr,
+  output logic                                                          o_leaf_rd_en,
+  output logic                                                          o_leaf_rd_bank,
+  output logic       [NODE_ADDR_W-1:0]                                  o_leaf_rd_addr,
+  input  node_t                                                         i_rd_root,
+  input  node_pair_t [     LEVELS-1:1]                                  i_rd_pair,
+  input  leaf_row_t                                                     i_rd_leaf,
+  input  logic       [            1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] i_class,
+  output logic                                                          o_valid,
+  output lane_sum_t                                                     o_sum
 );
 
   localparam int unsigned LAST_LEVEL = LEVELS - 1;
@@ -54,67 +58,93 @@ module gv_tree_lane
   // Level walk
   // ===========================================================================
 
+  // Level k reads its node (the root, or the sibling pair of its parent) in
+  // one clock, selects the node and both features in the next, and combines
+  // in the third, which is also the read clock of level k + 1.
   logic  [LEVELS-1:0]                  rd_en;
   logic  [LEVELS-1:0]                  rd_bank;
   logic  [LEVELS-1:0][NODE_ADDR_W-1:0] rd_addr;
 
-  logic  [LEVELS-1:1]                  walk_en_r;
-  logic  [LEVELS-1:1]                  walk_bank_r;
-  logic  [LEVELS-1:1][NODE_ADDR_W-1:0] walk_addr_r;
+  logic  [LEVELS-1:0]                  select_en_r;
+  logic  [LEVELS-1:0]                  select_bank_r;
+  logic  [LEVELS-1:0][NODE_ADDR_W-1:0] select_addr_r;
 
-  logic  [LEVELS-1:0]                  cmp_en_r;
-  logic  [LEVELS-1:0]                  cmp_bank_r;
-  logic  [LEVELS-1:0][NODE_ADDR_W-1:0] cmp_addr_r;
+  logic  [LEVELS-1:0]                  combine_en_r;
+  logic  [LEVELS-1:0]                  combine_bank_r;
+  logic  [LEVELS-1:0][NODE_ADDR_W-1:0] combine_addr_r;
 
-  feat_t [LEVELS-1:0]                  sel_feat;
+  node_t [LEVELS-1:0]                  node;
+  logic  [LEVELS-1:0][NODE_ADDR_W-1:0] node_addr;
+  feat_t [LEVELS-1:0]                  feat_a;
+  feat_t [LEVELS-1:0]                  feat_b;
   logic  [LEVELS-1:0]                  go_right;
+  logic  [LEVELS-2:0]                  dir_r;
 
   // Tree 0 reads level 0 straight from the start pulse
   assign rd_en[0] = i_start | seq_active_r;
   assign rd_bank[0] = i_start ? i_start_bank : seq_bank_r;
   assign rd_addr[0] = NODE_ADDR_W'(i_start ? '0 : seq_tree_r);
 
-  assign rd_en[LEVELS-1:1] = walk_en_r;
-  assign rd_bank[LEVELS-1:1] = walk_bank_r;
-  assign rd_addr[LEVELS-1:1] = walk_addr_r;
+  // A pair is addressed by its parent, which level k - 1 combines meanwhile
+  assign rd_en[LEVELS-1:1] = combine_en_r[LEVELS-2:0];
+  assign rd_bank[LEVELS-1:1] = combine_bank_r[LEVELS-2:0];
+  assign rd_addr[LEVELS-1:1] = combine_addr_r[LEVELS-2:0];
 
   assign o_rd_en = rd_en;
   assign o_rd_bank = rd_bank;
   assign o_rd_addr = rd_addr;
 
-  // Node compare
-  always_comb begin
-    for (int k = 0; k < LEVELS; k++) begin
-      sel_feat[k] = i_feat[k][i_rd_node[k].fidx];
-      if (sel_feat[k].valid) begin
-        go_right[k] = (sel_feat[k].key >= i_rd_node[k].thr);
-      end else begin
-        go_right[k] = i_rd_node[k].dflt_right;
-      end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      select_en_r  <= '0;
+      combine_en_r <= '0;
+    end else begin
+      select_en_r  <= rd_en;
+      combine_en_r <= select_en_r;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cmp_en_r  <= '0;
-      walk_en_r <= '0;
-    end else begin
-      cmp_en_r  <= rd_en;
-      walk_en_r <= cmp_en_r[LEVELS-2:0];
+  // Node select
+  assign node[0] = i_rd_root;
+  assign node_addr[0] = select_addr_r[0];
+
+  for (genvar k = 1; k < LEVELS; k++) begin : g_child
+    assign node[k] = dir_r[k-1] ? i_rd_pair[k].right : i_rd_pair[k].left;
+    assign node_addr[k] = {select_addr_r[k][NODE_ADDR_W-2:0], dir_r[k-1]};
+  end
+
+  always_comb begin
+    for (int k = 0; k < LEVELS; k++) begin
+      feat_a[k] = i_feat[k][node[k].fidx_a];
+      feat_b[k] = i_feat[k][node[k].fidx_b];
     end
+  end
+
+  for (genvar k = 0; k < LEVELS; k++) begin : g_node
+    gv_tree_node u_node (
+      .i_clk   (i_clk),
+      .i_en    (select_en_r[k]),
+      .i_node  (node[k]),
+      .i_feat_a(feat_a[k]),
+      .i_feat_b(feat_b[k]),
+      .o_right (go_right[k])
+    );
   end
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < LEVELS; k++) begin
       if (rd_en[k]) begin
-        cmp_bank_r[k] <= rd_bank[k];
-        cmp_addr_r[k] <= rd_addr[k];
+        select_bank_r[k] <= rd_bank[k];
+        select_addr_r[k] <= rd_addr[k];
+      end
+      if (select_en_r[k]) begin
+        combine_bank_r[k] <= select_bank_r[k];
+        combine_addr_r[k] <= node_addr[k];
       end
     end
-    for (int k = 1; k < LEVELS; k++) begin
-      if (cmp_en_r[k-1]) begin
-        walk_bank_r[k] <= cmp_bank_r[k-1];
-        walk_addr_r[k] <= {cmp_addr_r[k-1][NODE_ADDR_W-2:0], go_right[k-1]};
+    for (int k = 0; k < LEVELS - 1; k++) begin
+      if (combine_en_r[k]) begin
+        dir_r[k] <= go_right[k];
       end
     end
   end
@@ -123,6 +153,11 @@ module gv_tree_lane
   // Leaf select
   // ===========================================================================
 
+  // The leaf row is read in level 5's select clock, from the node address
+  assign o_leaf_rd_en   = select_en_r[LAST_LEVEL];
+  assign o_leaf_rd_bank = select_bank_r[LAST_LEVEL];
+  assign o_leaf_rd_addr = node_addr[LAST_LEVEL];
+
   logic [ TREE_W-1:0] leaf_tree;
   logic               leaf_en_r;
   logic               last_r;
@@ -130,23 +165,23 @@ module gv_tree_lane
   logic [ LEAF_W-1:0] leaf_r;
   logic [CLASS_W-1:0] leaf_class_r;
 
-  assign leaf_tree = cmp_addr_r[LAST_LEVEL][NODE_ADDR_W-1-:TREE_W];
+  assign leaf_tree = combine_addr_r[LAST_LEVEL][NODE_ADDR_W-1-:TREE_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       leaf_en_r <= 1'b0;
       last_r    <= 1'b0;
     end else begin
-      leaf_en_r <= cmp_en_r[LAST_LEVEL];
-      last_r    <= cmp_en_r[LAST_LEVEL] && (leaf_tree == LAST_TREE);
+      leaf_en_r <= combine_en_r[LAST_LEVEL];
+      last_r    <= combine_en_r[LAST_LEVEL] && (leaf_tree == LAST_TREE);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (cmp_en_r[LAST_LEVEL]) begin
+    if (combine_en_r[LAST_LEVEL]) begin
       leaf_tree_r  <= leaf_tree;
       leaf_r       <= go_right[LAST_LEVEL] ? i_rd_leaf.right : i_rd_leaf.left;
-      leaf_class_r <= i_class[cmp_bank_r[LAST_LEVEL]][leaf_tree];
+      leaf_class_r <= i_class[combine_bank_r[LAST_LEVEL]][leaf_tree];
     end
   end
 
@@ -192,13 +227,13 @@ module gv_tree_lane
 
 `ifndef SYNTHESIS
   localparam int unsigned LANE_DEPTH = LEAF_AT - START_AT;
-  localparam int unsigned WALK_SPAN = 2 * (LEVELS - 1) + TREES_PER_LANE;
+  localparam int unsigned LEAF_READ = 2 * LEVELS - 1;
 
   // Start and bank history, index d is d clocks ago
-  logic [ LANE_DEPTH:1] chk_start_r;
-  logic [WALK_SPAN-1:1] chk_bank_r;
-  logic [ LANE_DEPTH:0] chk_start;
-  logic [WALK_SPAN-1:0] chk_bank;
+  logic [LANE_DEPTH:1] chk_start_r;
+  logic [LANE_DEPTH:1] chk_bank_r;
+  logic [LANE_DEPTH:0] chk_start;
+  logic [LANE_DEPTH:0] chk_bank;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -206,7 +241,7 @@ module gv_tree_lane
     end else begin
       chk_start_r <= chk_start[LANE_DEPTH-1:0];
     end
-    chk_bank_r <= chk_bank[WALK_SPAN-2:0];
+    chk_bank_r <= chk_bank[LANE_DEPTH-1:0];
   end
 
   assign chk_start = {chk_start_r, i_start};
@@ -216,7 +251,11 @@ module gv_tree_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> !(|chk_start[TREES_PER_LANE-1:1]));
 
+  // Level k of tree t reads at 2k + t, the root at address t and a pair at
+  // (t << (k - 1)) | n, n being the parent
   for (genvar k = 0; k < LEVELS; k++) begin : g_chk_level
+    localparam int unsigned PATH_BITS = (k == 0) ? 0 : k - 1;
+
     a_rd_en_plan :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_en[k] == (|chk_start[2*k+TREES_PER_LANE-1:2*k]));
@@ -224,12 +263,51 @@ module gv_tree_lane
     for (genvar t = 0; t < TREES_PER_LANE; t++) begin : g_tree
       a_rd_tree :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        chk_start[2*k+t] |-> ((o_rd_addr[k] >> k) == NODE_ADDR_W'(t)));
+        chk_start[2*k+t] |-> ((o_rd_addr[k] >> PATH_BITS) == NODE_ADDR_W'(t)));
 
       a_rd_bank :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         chk_start[2*k+t] |-> (o_rd_bank[k] == chk_bank[2*k+t]));
     end
+  end
+
+  // Read addresses one and two clocks ago
+  logic [2:1][LEVELS-1:0][NODE_ADDR_W-1:0] chk_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    chk_addr_r[1] <= o_rd_addr;
+    chk_addr_r[2] <= chk_addr_r[1];
+  end
+
+  // A read address is the one of the level above, two clocks earlier, with
+  // that level's direction appended (none at level 1, whose pair is the root's)
+  a_rd_pair_root :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_en[1] |-> (o_rd_addr[1] == chk_addr_r[2][0]));
+
+  for (genvar k = 2; k < LEVELS; k++) begin : g_chk_path
+    a_rd_path :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_en[k] |-> ((o_rd_addr[k] >> 1) == chk_addr_r[2][k-1]));
+  end
+
+  // The leaf row of tree t is read at 11 + t, one clock after level 5's pair
+  a_leaf_rd_en_plan :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_leaf_rd_en == (|chk_start[LEAF_READ+TREES_PER_LANE-1:LEAF_READ]));
+
+  a_leaf_rd_path :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_leaf_rd_en |-> ((o_leaf_rd_addr >> 1) == chk_addr_r[1][LAST_LEVEL]));
+
+  for (genvar t = 0; t < TREES_PER_LANE; t++) begin : g_chk_leaf
+    a_leaf_rd_tree :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chk_start[LEAF_READ+t] |-> ((o_leaf_rd_addr >> (LEVELS - 1)) == NODE_ADDR_W'(t)));
+
+    a_leaf_rd_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chk_start[LEAF_READ+t] |-> (o_leaf_rd_bank == chk_bank[LEAF_READ+t]));
   end
 
   a_valid_plan :

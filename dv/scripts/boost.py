@@ -6,11 +6,13 @@
 
 Signal events hold a heavy resonance that decays to two jets or to two leptons,
 on top of QCD-like jets. Background events hold QCD-like jets only, with a few
-soft fake leptons. The ensemble is fitted with the logistic loss on the float
-features of section 7, its split values taken from dequantized key thresholds
-so that each split is exactly one key compare, and its leaves are rounded to
-integer score units. A separate sample of events that the fit did not use is
-written as object words for the testbench.
+soft fake leptons. The ensemble is fitted with the logistic loss on the
+features of section 7 in key units before rounding. A node splits on one entry
+(wa = 1) or on one of a few fixed pairs of entries with small integer weights,
+at an integer threshold T, and goes right when the float sum is at least
+T - 1/2, which is the block's compare wherever the keys are exact. Leaves are
+rounded to integer score units. A separate sample of events that the fit did
+not use is written as object words for the testbench.
 """
 
 import argparse
@@ -32,6 +34,19 @@ CANDIDATES = 48
 TRAIN_EVENTS = 24000
 SIGNAL_SHARE = 0.4
 MASS = 1200.0          # resonance mass in pT LSB
+
+# Oblique candidates as (fa, wa, fb, wb): sums and differences of the leading
+# pT and eta keys, the scalar sums against single objects, and a delta-R-like
+# mix of the delta-eta and delta-phi of the leading jet pair
+PAIR_CANDIDATES = [
+    (0, 1, 4, 1), (0, 1, 4, -1), (0, 1, 4, 2), (0, 2, 4, -1),
+    (16, 1, 20, 1), (24, 1, 28, 1), (0, 1, 16, 1), (0, 1, 24, 1),
+    (1, 1, 5, -1), (1, 1, 5, 1), (17, 1, 21, -1), (25, 1, 29, -1),
+    (52, 1, 0, -2), (44, 1, 52, -1), (53, 1, 46, 1), (56, 5, 57, 2),
+]
+
+# A node that every event passes to the right
+PASS_THROUGH = gen_ensemble.Node(0, 0, 0, 0, gen_ensemble.ALWAYS_RIGHT, 1)
 
 SLOT_FIRST = {1: 0, 2: 16, 3: 32, 4: 40}
 SLOT_COUNT = {1: 16, 2: 16, 3: 8, 4: 8}
@@ -132,33 +147,37 @@ def make_events(rng, count, signal_share):
 # =============================================================================
 
 def candidates(x):
-    """Per feature, the key thresholds tried and their float split values."""
-    keys, splits = [], []
-    for f in range(features.FEATURES):
-        column = x[:, f]
-        column = column[~np.isnan(column)]
-        if column.size == 0 or column.min() == column.max():
-            keys.append(np.zeros(0, dtype=np.int64))
+    """Split candidates: every entry alone and the pairs of PAIR_CANDIDATES, as
+    (fa, fb, wa, wb), their sums in key units (NaN where a used entry is
+    invalid), integer thresholds and the float splits T - 1/2."""
+    fields = [(f, 0, 1, 0) for f in range(features.FEATURES)]
+    fields += [(fa, fb, wa, wb) for fa, wa, fb, wb in PAIR_CANDIDATES]
+    sums, thresholds, splits = [], [], []
+    for fa, fb, wa, wb in fields:
+        column = wa * x[:, fa] + (wb * x[:, fb] if wb else 0.0)
+        values = column[~np.isnan(column)]
+        sums.append(column)
+        if values.size == 0 or values.min() == values.max():
+            thresholds.append(np.zeros(0, dtype=np.int64))
             splits.append(np.zeros(0))
             continue
-        quantiles = np.quantile(column, np.linspace(0.02, 0.98, CANDIDATES))
-        key = np.unique(features.quantize(f, quantiles))
-        key = key[key > 0]
-        keys.append(key)
-        splits.append(features.dequantize(f, key))
-    return keys, splits
+        quantiles = np.quantile(values, np.linspace(0.02, 0.98, CANDIDATES))
+        key = np.unique(np.ceil(quantiles + 0.5)).astype(np.int64)
+        key = key[(key - 0.5 > values.min()) & (key >= gen_ensemble.SUM_MIN) & (key <= gen_ensemble.SUM_MAX)]
+        thresholds.append(key)
+        splits.append(key - 0.5)
+    return fields, sums, thresholds, splits
 
 
 def fit(x, labels):
-    keys, splits = candidates(x)
+    fields, sums, thresholds, splits = candidates(x)
     events = x.shape[0]
-    bins = np.zeros(x.shape, dtype=np.int64)
+    bins = np.zeros((events, len(fields)), dtype=np.int64)
     width = CANDIDATES + 2
-    for f in range(features.FEATURES):
-        column = x[:, f]
+    for c, column in enumerate(sums):
         # Bins 0..k by the splits at or below the value, bin width-1 for invalid
-        bins[:, f] = np.where(np.isnan(column), width - 1,
-                              np.searchsorted(splits[f], np.nan_to_num(column), side="right"))
+        bins[:, c] = np.where(np.isnan(column), width - 1,
+                              np.searchsorted(splits[c], np.nan_to_num(column), side="right"))
     prior = labels.mean()
     base = math.log(prior / (1.0 - prior))
     score = np.full(events, round(base * SCALE) / SCALE)
@@ -175,11 +194,11 @@ def fit(x, labels):
             g_node = np.bincount(node, grad, count)
             h_node = np.bincount(node, hess, count)
             parent = g_node ** 2 / (h_node + L2)
-            for f in range(features.FEATURES):
-                k = len(keys[f])
+            for c in range(len(fields)):
+                k = len(thresholds[c])
                 if k == 0:
                     continue
-                index = node * width + bins[:, f]
+                index = node * width + bins[:, c]
                 g = np.bincount(index, grad, count * width).reshape(count, width)
                 h = np.bincount(index, hess, count * width).reshape(count, width)
                 g_left = np.cumsum(g[:, :k], axis=1)
@@ -194,20 +213,20 @@ def fit(x, labels):
                     j = np.argmax(gain, axis=1)
                     for n in range(count):
                         if gain[n, j[n]] > best[n][0]:
-                            best[n] = (gain[n, j[n]], (f, int(keys[f][j[n]]), float(splits[f][j[n]]),
-                                                       missing_left))
+                            best[n] = (gain[n, j[n]], (c, int(thresholds[c][j[n]]), missing_left))
             go_right = np.ones(events, dtype=bool)
             for n in range(count):
                 choice = best[n][1]
                 if choice is None:
                     # Pass-through node, every event goes right
-                    nodes.append((1, 0, 0))
+                    nodes.append(PASS_THROUGH)
                     continue
-                f, key, split, missing_left = choice
-                nodes.append((0 if missing_left else 1, f, key))
+                c, threshold, missing_left = choice
+                fa, fb, wa, wb = fields[c]
+                nodes.append(gen_ensemble.Node(fa, fb, wa, wb, threshold, 0 if missing_left else 1))
                 here = node == n
-                column = x[here, f]
-                go_right[here] = np.where(np.isnan(column), not missing_left, column >= split)
+                column = sums[c][here]
+                go_right[here] = np.where(np.isnan(column), not missing_left, column >= threshold - 0.5)
             node = 2 * node + go_right
         leaves_count = 1 << FIT_DEPTH
         g_leaf = np.bincount(node, grad, leaves_count)
@@ -224,7 +243,7 @@ def fit(x, labels):
 
 def pad(nodes, leaves):
     """A depth-5 tree as the block's full depth-6 tree."""
-    full = list(nodes) + [(1, 0, 0)] * 32
+    full = list(nodes) + [PASS_THROUGH] * 32
     full_leaves = [leaves[n // 2] for n in range(64)]
     return full, full_leaves
 
@@ -235,18 +254,13 @@ def cut(index, threshold, op_less=False, feature=True):
 
 def tables(base, trees):
     words = []
-    zero_tree = ([(1, 0, 0)] * 63, [0] * 64)
+    zero_tree = ([PASS_THROUGH] * 63, [0] * 64)
     for lane in range(gen_ensemble.LANES):
-        block = lane * gen_ensemble.LANE_WORDS
         for t in range(gen_ensemble.TREES):
             g = lane * gen_ensemble.TREES + t
             nodes, leaves = pad(*trees[g]) if g < len(trees) else zero_tree
-            for h, (dflt, f, key) in enumerate(nodes):
-                words.append((block + 64 * t + h, (dflt << 23) | (f << 16) | key))
-            for row in range(32):
-                value = (leaves[2 * row] & 0xFFFF) | ((leaves[2 * row + 1] & 0xFFFF) << 16)
-                words.append((block + gen_ensemble.LEAF_ROW0 + 32 * t + row, value))
-        words.append((block + gen_ensemble.CLASS_WORD, 0))
+            words.extend(gen_ensemble.tree_words(lane, t, nodes, leaves))
+        words.append((gen_ensemble.class_word(lane), 0))
     for c in range(4):
         words.append((gen_ensemble.BASE_SCORE0 + c, (base if c == 0 else 0) & 0xFFFFFF))
 
@@ -289,17 +303,19 @@ def build(ensemble_path, events_path, seed, events):
     train_rng = np.random.default_rng([seed, 1])
     test_rng = np.random.default_rng([seed, 2])
     train_words, train_labels = make_events(train_rng, TRAIN_EVENTS, 0.5)
-    x = features.float_features(train_words, np.full(TRAIN_EVENTS, 0xFF))
+    x = features.unit_features(train_words, np.full(TRAIN_EVENTS, 0xFF))
     base, trees = fit(x, train_labels.astype(np.float64))
     words, veto, accept = tables(base, trees)
     test_words, test_labels = make_events(test_rng, events, SIGNAL_SHARE)
     with open(ensemble_path, "w", encoding="ascii") as out:
         out.write("# Gravina-BDT ensemble, fitted by boost.py\n")
-        out.write(f"# seed {seed}, {len(trees)} trees of depth {FIT_DEPTH}, {TRAIN_EVENTS} training events\n")
+        oblique = sum(1 for nodes, _ in trees for node in nodes if node.wb != 0)
+        out.write(f"# seed {seed}, {len(trees)} trees of depth {FIT_DEPTH}, {TRAIN_EVENTS} training events, "
+                  f"{oblique} two-feature nodes\n")
         out.write(f"veto_mask 0x{veto:016x}\n")
         out.write(f"accept_mask 0x{accept:016x}\n")
         for word, value in words:
-            out.write(f"0x{word:04x} 0x{value:08x}\n")
+            out.write(f"0x{word:05x} 0x{value:08x}\n")
     with open(events_path, "w", encoding="ascii") as out:
         out.write("# Gravina-BDT object words, written by boost.py, not used by the fit\n")
         for row, label in zip(test_words, test_labels):

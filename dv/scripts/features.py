@@ -7,7 +7,10 @@ float_features() gives the physical quantities in float64 (pT and sums in LSB,
 eta in eta units, phi and delta-phi in radians, delta-eta in eta units, mass
 squared in pT LSB squared), with NaN for an invalid entry. key_features() gives
 the 16-bit keys of the interface specification (section 7.1), with the mass code
-rounded from the exact mass squared.
+rounded from the exact mass squared. unit_features() gives the same entries in
+key units before any rounding: the keys themselves, with the mass code before
+rounding. The sums of entries 52 and 53 saturate at 65535 there, as section
+7.3 defines them.
 """
 
 import math
@@ -62,6 +65,15 @@ def mass_code(m2):
     exponent = np.where(carry, exponent + 1, exponent)
     code = (np.clip(exponent, 1, 127) << 9) | mantissa
     return np.where(m2 > 0, code, 0)
+
+
+def unrounded_code(m2):
+    """Mass code before rounding, linear in m2 within each binade, so that
+    mass_code(m2) is this value rounded to the nearest integer (ties up)."""
+    m2 = np.asarray(m2, dtype=np.float64)
+    fraction, exponent = np.frexp(np.where(m2 > 0, m2, 1.0))
+    code = 512.0 * (exponent.astype(np.float64) - 1.0 + 64.0) + (2.0 * fraction - 1.0) * 512.0
+    return np.where(m2 > 0, code, 0.0)
 
 
 def mass_value(code):
@@ -243,3 +255,32 @@ def key_features(words, lane_good, pairwise=True):
             valid[:, 56 + offset::3] = pair_valid
     keys = np.where(valid, keys, 0)
     return keys, valid
+
+
+def unit_features(words, lane_good, pairwise=True):
+    """(events, 128) float64 features in key units before rounding, NaN where
+    the entry is invalid."""
+    objects = decode(words, lane_good)
+    lead, counts = leading(objects)
+    events = counts.shape[0]
+    x = np.full((events, FEATURES), np.nan)
+    lv = lead["valid"]
+    for field, values in enumerate((lead["pt"], lead["eta"] + 2048, lead["phi"], lead["quality"])):
+        x[:, field:40:4] = np.where(lv, values, np.nan)
+    x[:, 40:44] = counts
+    sums = np.arange(48, 56)
+    x[:, 44:52] = np.where(objects["valid"][:, sums], objects["pt"][:, sums], np.nan)
+    x[:, 52] = np.minimum(np.where(lv[:, 0:4], lead["pt"][:, 0:4], 0).sum(axis=1), 65535)
+    x[:, 53] = np.minimum(np.where(lv[:, 4:8], lead["pt"][:, 4:8], 0).sum(axis=1), 65535)
+    for entry, slot in ((54, 50), (55, 51)):
+        x[:, entry] = np.where(objects["valid"][:, slot], objects["phi"][:, slot], np.nan)
+    if pairwise:
+        a = np.array([p[0] for p in PAIRS])
+        b = np.array([p[1] for p in PAIRS])
+        dphi = (lead["phi"][:, a] - lead["phi"][:, b]) % 4096
+        dphi = np.where(dphi > 2048, 4096 - dphi, dphi)
+        _, _, m2, valid = pair_quantities(lead)
+        x[:, 56::3] = np.where(valid, np.abs(lead["eta"][:, a] - lead["eta"][:, b]), np.nan)
+        x[:, 57::3] = np.where(valid, dphi, np.nan)
+        x[:, 58::3] = np.where(valid, unrounded_code(m2), np.nan)
+    return x

@@ -5,12 +5,13 @@
 """Write a random ensemble as (table word address, value) lines.
 
 The output starts with comment lines, then the veto and accept masks, then one
-line per table word in window order: a hex word address (byte address minus
-0x10000, divided by 4) and a hex value.
+line per table word: a hex word address (byte address divided by 4) and a hex
+value. Lane blocks start at word 0x10000 and the model-wide tables at 0xC000.
 """
 
 import argparse
 import sys
+from collections import namedtuple
 
 import numpy as np
 
@@ -26,15 +27,37 @@ TRIGGERS = 64
 FEATURES = 128
 RAW_FEATURES = 56
 
-LANE_WORDS = 1024
-LEAF_ROW0 = 512
-CLASS_WORD = 768
-BASE_SCORE0 = 0x8000
-CUT0 = 0x8040
-TRIG0 = 0x8100
-PRESCALE0 = 0x8200
+# Table window words
+LANE_BLOCK0 = 0x10000
+LANE_WORDS = 2048
+TREE_WORDS = 128
+LEAF_ROW0 = 1024
+CLASS_WORD = 1280
+BASE_SCORE0 = 0xC000
+CUT0 = 0xC040
+TRIG0 = 0xC100
+PRESCALE0 = 0xC200
 
-# Recipes: depth range, class split, leaf spread, base scores
+# Node words and the limits of the weighted sum
+SPLIT_MASK = 0xFFFF7F7F
+THRESHOLD_MASK = 0x81FFFFFF
+WEIGHT_MIN = -128
+WEIGHT_MAX = 127
+SUM_MIN = -16776960
+SUM_MAX = 16645890
+ALWAYS_LEFT = 16777215
+ALWAYS_RIGHT = -16777216
+
+Node = namedtuple("Node", "fa fb wa wb threshold dflt")
+
+# Entries that are invalid in a good share of the testbench's events (the
+# second muon and the taus, the energy sums, and pairs built on them)
+OFTEN_INVALID = list(range(28, 40)) + list(range(44, 52)) + list(range(77, 83))
+
+# Recipes: depth range, class split, leaf spread, base scores, node kind
+# (axis: release 1.0 nodes mapped as wa = 1, wb = 0; oblique: two-feature
+# nodes; hybrid: an even share of both), pairwise share of the features, and
+# the share of nodes drawn from the corner list
 RECIPES = {
     "mix_uniform": dict(depths=(1, 6), classes="uniform", leaf_sigma=400, base_sigma=20000),
     "mix_class0": dict(depths=(1, 6), classes="class0", leaf_sigma=400, base_sigma=20000),
@@ -45,6 +68,22 @@ RECIPES = {
     "pair_uniform": dict(depths=(1, 6), classes="uniform", leaf_sigma=400, base_sigma=20000, pair_share=0.5),
     "pair_deep": dict(depths=(6, 6), classes="skewed", leaf_sigma=800, base_sigma=20000, pair_share=0.35),
     "pair_shallow": dict(depths=(1, 3), classes="skewed", leaf_sigma=2000, base_sigma=100000, pair_share=0.6),
+    "obl_uniform": dict(depths=(1, 6), classes="uniform", leaf_sigma=400, base_sigma=20000, nodes="oblique"),
+    "obl_class0": dict(depths=(1, 6), classes="class0", leaf_sigma=400, base_sigma=20000, nodes="oblique"),
+    "obl_deep": dict(depths=(6, 6), classes="skewed", leaf_sigma=800, base_sigma=20000, nodes="oblique",
+                     pair_share=0.35),
+    "obl_shallow": dict(depths=(1, 3), classes="skewed", leaf_sigma=2000, base_sigma=100000, nodes="oblique"),
+    "obl_pair": dict(depths=(1, 6), classes="uniform", leaf_sigma=400, base_sigma=20000, nodes="oblique",
+                     pair_share=0.5),
+    "obl_corner": dict(depths=(3, 6), classes="skewed", leaf_sigma=800, base_sigma=20000, nodes="oblique",
+                       corner_share=0.4),
+    "obl_saturate": dict(depths=(1, 6), classes="skewed", leaf_sigma=None, base_sigma=None, nodes="oblique"),
+    "hybrid_uniform": dict(depths=(1, 6), classes="uniform", leaf_sigma=400, base_sigma=20000, nodes="hybrid"),
+    "hybrid_class0": dict(depths=(1, 6), classes="class0", leaf_sigma=400, base_sigma=20000, nodes="hybrid"),
+    "hybrid_deep": dict(depths=(6, 6), classes="uniform", leaf_sigma=800, base_sigma=20000, nodes="hybrid",
+                        corner_share=0.1),
+    "hybrid_pair": dict(depths=(1, 6), classes="skewed", leaf_sigma=400, base_sigma=20000, nodes="hybrid",
+                        pair_share=0.5),
 }
 
 CLASS_SPLITS = {
@@ -131,11 +170,157 @@ def sample_feature(rng, pair_share=None):
     return int(rng.integers(RAW_FEATURES, FEATURES))
 
 
+def sample_any_key(rng, feature, pair_keys):
+    if pair_keys and feature >= RAW_FEATURES:
+        return sample_pair_key(rng, feature)
+    return sample_key(rng, feature) & 0xFFFF
+
+
+def sample_weight(rng):
+    """A nonzero weight: mostly small, with both limits and +-1 among them."""
+    pick = rng.random()
+    if pick < 0.06:
+        return WEIGHT_MIN
+    if pick < 0.12:
+        return WEIGHT_MAX
+    if pick < 0.3:
+        return int(rng.choice([-1, 1]))
+    if pick < 0.38:
+        return int(rng.choice([w for w in range(WEIGHT_MIN, WEIGHT_MAX + 1) if w != 0]))
+    return int(rng.choice([w for w in range(-8, 9) if w != 0]))
+
+
 def junk(rng, mask, rate=0.1):
     """Random bits outside the field mask, which the block must ignore."""
     if rng.random() < rate:
         return int(rng.integers(0, 1 << 32)) & ~mask & 0xFFFFFFFF
     return 0
+
+
+# =============================================================================
+# Nodes
+# =============================================================================
+
+def axis_node(rng, recipe):
+    """A release 1.0 node on one feature, as wa = 1, wb = 0, fb = 0."""
+    feature = sample_feature(rng, recipe.get("pair_share"))
+    dflt = int(rng.integers(0, 2))
+    return Node(feature, 0, 1, 0, sample_threshold(rng, feature, "pair_share" in recipe), dflt)
+
+
+def oblique_node(rng, recipe):
+    """A split on two features, its threshold a sum that the events take."""
+    share = recipe.get("pair_share")
+    pair_keys = "pair_share" in recipe
+    fa, fb = sample_feature(rng, share), sample_feature(rng, share)
+    wa, wb = sample_weight(rng), sample_weight(rng)
+    form = rng.random()
+    if form < 0.12:
+        wb, fb = 0, int(rng.choice(OFTEN_INVALID))
+    elif form < 0.17:
+        wa = 0
+    dflt = int(rng.integers(0, 2))
+    pick = rng.random()
+    if pick < 0.02:
+        threshold = ALWAYS_LEFT
+    elif pick < 0.04:
+        threshold = ALWAYS_RIGHT
+    elif pick < 0.05:
+        threshold = SUM_MAX
+    elif pick < 0.06:
+        threshold = SUM_MIN
+    else:
+        threshold = wa * sample_any_key(rng, fa, pair_keys) + wb * sample_any_key(rng, fb, pair_keys)
+    return Node(fa, fb, wa, wb, threshold, dflt)
+
+
+def corner_node(rng, recipe):
+    """A node from the corners of section 8.1: weight and sum limits, the
+    always-left and always-right thresholds, used and unused invalid entries."""
+    fa, fb = sample_feature(rng, recipe.get("pair_share")), sample_feature(rng, recipe.get("pair_share"))
+    rare = int(rng.choice(OFTEN_INVALID))
+    dflt = int(rng.integers(0, 2))
+    limit = [WEIGHT_MIN, WEIGHT_MAX]
+    pick = int(rng.integers(0, 9))
+    if pick == 0:
+        return Node(fa, fb, WEIGHT_MAX, WEIGHT_MAX, int(rng.choice([SUM_MAX, SUM_MAX + 1, ALWAYS_LEFT])), dflt)
+    if pick == 1:
+        return Node(fa, fb, WEIGHT_MIN, WEIGHT_MIN, int(rng.choice([SUM_MIN, SUM_MIN + 1, ALWAYS_RIGHT])), dflt)
+    if pick == 2:
+        return Node(fa, fb, int(rng.choice(limit)), int(rng.choice(limit)),
+                    int(rng.choice([ALWAYS_LEFT, ALWAYS_RIGHT])), dflt)
+    if pick == 3:
+        # Used entry that is often invalid, so the default is taken
+        wa = int(rng.choice(limit))
+        return Node(rare, fb, wa, 0, wa * sample_any_key(rng, rare, True), dflt)
+    if pick == 4:
+        # Weight 0 on an entry that is often invalid
+        wa = sample_weight(rng)
+        return Node(fa, rare, wa, 0, wa * sample_any_key(rng, fa, True), dflt)
+    if pick == 5:
+        return Node(rare, fb, 0, 0, int(rng.choice([0, 1, -1])), dflt)
+    if pick == 6:
+        # The same entry on both inputs with opposite weights sums to zero
+        w = sample_weight(rng)
+        return Node(fa, fa, w, -w if w != WEIGHT_MIN else WEIGHT_MAX, int(rng.choice([0, 1])), dflt)
+    if pick == 7:
+        wa, wb = int(rng.choice(limit)), int(rng.choice(limit))
+        return Node(fa, fb, wa, wb, wa * sample_any_key(rng, fa, True) + wb * sample_any_key(rng, fb, True), dflt)
+    return Node(fa, fb, 0, int(rng.choice(limit)), int(rng.choice(limit)) * sample_any_key(rng, fb, True), dflt)
+
+
+def pad_node(rng, recipe):
+    """A node that always goes right, below the depth of a shallow tree."""
+    if recipe.get("nodes", "axis") == "axis":
+        return Node(int(rng.integers(0, FEATURES)), 0, 1, 0, 0, 1)
+    threshold = ALWAYS_RIGHT if rng.random() < 0.5 else int(rng.integers(ALWAYS_RIGHT, 1))
+    return Node(int(rng.integers(0, FEATURES)), int(rng.integers(0, FEATURES)), 0, 0, threshold,
+                int(rng.integers(0, 2)))
+
+
+def make_node(rng, recipe):
+    kind = recipe.get("nodes", "axis")
+    if kind == "hybrid":
+        kind = "axis" if rng.random() < 0.5 else "oblique"
+    if kind == "axis":
+        return axis_node(rng, recipe)
+    if rng.random() < recipe.get("corner_share", 0.0):
+        return corner_node(rng, recipe)
+    return oblique_node(rng, recipe)
+
+
+def node_words(node):
+    """Split word and threshold word of a node."""
+    split = (node.fa & 0x7F) | ((node.fb & 0x7F) << 8) | ((node.wa & 0xFF) << 16) | ((node.wb & 0xFF) << 24)
+    return split, (node.threshold & 0x1FFFFFF) | (node.dflt << 31)
+
+
+def split_word(lane, tree, heap):
+    return LANE_BLOCK0 + LANE_WORDS * lane + TREE_WORDS * tree + 2 * heap
+
+
+def leaf_row_word(lane, tree, row):
+    return LANE_BLOCK0 + LANE_WORDS * lane + LEAF_ROW0 + 32 * tree + row
+
+
+def class_word(lane):
+    return LANE_BLOCK0 + LANE_WORDS * lane + CLASS_WORD
+
+
+def tree_words(lane, tree, nodes, leaves, rng=None):
+    """Table words of one full tree, with junk in unused bits when rng is given."""
+    words = []
+    for heap, node in enumerate(nodes):
+        split, threshold = node_words(node)
+        if rng is not None:
+            split |= junk(rng, SPLIT_MASK)
+            threshold |= junk(rng, THRESHOLD_MASK)
+        words.append((split_word(lane, tree, heap), split))
+        words.append((split_word(lane, tree, heap) + 1, threshold))
+    for row in range(32):
+        value = (leaves[2 * row] & 0xFFFF) | ((leaves[2 * row + 1] & 0xFFFF) << 16)
+        words.append((leaf_row_word(lane, tree, row), value))
+    return words
 
 
 # =============================================================================
@@ -156,12 +341,7 @@ def make_tree(rng, recipe, depth):
     nodes = []
     for level in range(LEVELS):
         for _ in range(1 << level):
-            if level < depth:
-                feature = sample_feature(rng, recipe.get("pair_share"))
-                dflt = int(rng.integers(0, 2))
-                nodes.append((dflt, feature, sample_threshold(rng, feature, "pair_share" in recipe)))
-            else:
-                nodes.append((1, int(rng.integers(0, FEATURES)), 0))
+            nodes.append(make_node(rng, recipe) if level < depth else pad_node(rng, recipe))
     real = [leaf_value(rng, recipe) for _ in range(1 << depth)]
     repeat = 1 << (LEVELS - depth)
     leaves = [real[i // repeat] for i in range(64)]
@@ -179,24 +359,18 @@ def generate(recipe_name, seed):
 
     # Lane blocks
     for lane in range(LANES):
-        block = lane * LANE_WORDS
         classes = []
         for tree in range(TREES):
             depth = int(rng.integers(recipe["depths"][0], recipe["depths"][1] + 1))
             nodes, leaves = make_tree(rng, recipe, depth)
-            for heap, (dflt, feature, threshold) in enumerate(nodes):
-                value = (dflt << 23) | (feature << 16) | threshold
-                words.append((block + 64 * tree + heap, value | junk(rng, 0xFFFFFF)))
-            for row in range(32):
-                value = (leaves[2 * row] & 0xFFFF) | ((leaves[2 * row + 1] & 0xFFFF) << 16)
-                words.append((block + LEAF_ROW0 + 32 * tree + row, value))
+            words.extend(tree_words(lane, tree, nodes, leaves, rng))
             cls = int(rng.choice(CLASSES, p=split))
             classes.append(cls)
             leaf_mean[cls] += np.mean(leaves)
             leaf_var[cls] += np.var(leaves)
             trees_per_class[cls] += 1
-        class_word = sum(c << (2 * t) for t, c in enumerate(classes))
-        words.append((block + CLASS_WORD, class_word | junk(rng, 0xFFFF)))
+        class_bits = sum(c << (2 * t) for t, c in enumerate(classes))
+        words.append((class_word(lane), class_bits | junk(rng, 0xFFFF)))
 
     # Base scores
     base = []
@@ -276,7 +450,7 @@ def write(path, recipe_name, seed):
         out.write(f"veto_mask 0x{veto:016x}\n")
         out.write(f"accept_mask 0x{accept:016x}\n")
         for word, value in words:
-            out.write(f"0x{word:04x} 0x{value:08x}\n")
+            out.write(f"0x{word:05x} 0x{value:08x}\n")
 
 
 def main(argv):

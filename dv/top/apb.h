@@ -95,6 +95,66 @@ class ApbMaster {
   int               waits_ = 0;
 };
 
+// =============================================================================
+// Table window addresses
+// =============================================================================
+
+// Byte addresses of the table window as the interface specification lays
+// them out (section 14.5), independent of the model's own table layout
+namespace window {
+
+constexpr uint32_t kBase        = 0x10000;
+constexpr uint32_t kEnd         = 0x7FFFF;
+constexpr uint32_t kLaneBase    = 0x40000;
+constexpr uint32_t kLaneStride  = 0x2000;
+constexpr uint32_t kLaneOffsets = 2048;
+constexpr uint32_t kLeafOffset  = 1024;
+constexpr uint32_t kClassOffset = 1280;
+constexpr uint32_t kBaseScore   = 0xC000;
+constexpr uint32_t kCut         = 0xC040;
+constexpr uint32_t kTrigger     = 0xC100;
+constexpr uint32_t kPrescale    = 0xC200;
+
+// Bits that a node word keeps
+constexpr uint32_t kSplitMask     = 0xFFFF7F7F;
+constexpr uint32_t kThresholdMask = 0x81FFFFFF;
+
+constexpr int32_t kThresholdMin = -16777216;
+constexpr int32_t kThresholdMax = 16777215;
+
+inline uint32_t lane(int lane, uint32_t offset) { return kLaneBase + kLaneStride * uint32_t(lane) + 4 * offset; }
+
+// Node n of level k is at heap index h = 2^k - 1 + n. Word 0 is the split
+// word, word 1 the threshold word.
+inline uint32_t heap(int level, int node) { return (1u << level) - 1 + uint32_t(node); }
+inline uint32_t node(int lane_number, int tree, uint32_t heap_index, int word) {
+  return lane(lane_number, 128 * uint32_t(tree) + 2 * heap_index + uint32_t(word));
+}
+inline uint32_t leafRow(int lane_number, int tree, int row) {
+  return lane(lane_number, kLeafOffset + 32 * uint32_t(tree) + uint32_t(row));
+}
+inline uint32_t classWord(int lane_number) { return lane(lane_number, kClassOffset); }
+
+// Model-wide word w (0xC000 and up) is at byte address 4w
+inline uint32_t wide(uint32_t word) { return 4 * word; }
+
+inline uint32_t splitWord(int fa, int fb, int wa, int wb) {
+  return uint32_t(fa & 0x7F) | (uint32_t(fb & 0x7F) << 8) | (uint32_t(wa & 0xFF) << 16) | (uint32_t(wb & 0xFF) << 24);
+}
+inline uint32_t thresholdWord(int32_t threshold, bool dflt) {
+  return (uint32_t(threshold) & 0x1FFFFFF) | (uint32_t(dflt) << 31);
+}
+
+// A node that always goes right, whatever its features
+inline uint32_t rightSplit() { return splitWord(0, 0, 0, 0); }
+inline uint32_t rightThreshold() { return thresholdWord(kThresholdMin, false); }
+
+inline bool inLaneBlock(uint32_t addr, int lanes) {
+  return addr >= kLaneBase && addr < kLaneBase + kLaneStride * uint32_t(lanes);
+}
+
+}  // namespace window
+
 }  // namespace gvtb
 
 #endif

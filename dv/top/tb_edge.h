@@ -195,7 +195,7 @@ const int kSpreadSkew[gv::kLanes] = {0, 2, 4, 6, 8, 10, 12, 14};
 int testEdgeLatency(Bench& bench) {
   bench.setTrafficConfig(physicsTraffic());
   bench.setMaxCycles(3000000);
-  const int latencies[] = {255, 57, 255, 58, 200, 57, 64, 255, 57};
+  const int latencies[] = {255, 58, 255, 59, 200, 58, 64, 255, 58};
   const int runs = int(sizeof latencies / sizeof latencies[0]);
   loadBothBanks(bench, latencies[0]);
   Traffic& traffic = bench.traffic();
@@ -237,6 +237,14 @@ int testEdgeLatency(Bench& bench) {
     const ApbOp after = bench.read(gv::kRegStatus);
     expectField(bench, after, 0x23, 0x00, "STATUS after the last decision");
     expectCount(bench, gv::kRegLatency, uint32_t(next), "LATENCY after its write");
+    if (k == 1) {
+      // One below the natural latency refused while idle, the natural latency taken
+      expectRefused(bench, bench.write(gv::kRegLatency, uint32_t(kLatencyMin - 1)), true, "LATENCY write of 57");
+      expectCount(bench, gv::kRegLatency, uint32_t(next), "LATENCY after a refused write of 57");
+      expectRefused(bench, bench.write(gv::kRegLatency, uint32_t(kLatencyMin)), false, "LATENCY write of 58");
+      expectCount(bench, gv::kRegLatency, uint32_t(kLatencyMin), "LATENCY after a write of 58");
+      expectRefused(bench, bench.write(gv::kRegLatency, uint32_t(next)), false, "LATENCY write while idle");
+    }
     std::printf("run %d: LATENCY %d, last marker %" PRIu64 ", decision %" PRIu64 ", LATENCY %d taken at %" PRIu64 "\n",
                 k, latency, last, decision, next, taken);
   }
@@ -247,7 +255,7 @@ int testEdgeLatency(Bench& bench) {
   printStats(bench);
   requireDecisions(bench);
   const Stats& s = bench.stats();
-  if (s.latency_min != gv::kNaturalLatency || s.latency_max != 255) bench.fail("coverage: LATENCY 57 or 255 not seen");
+  if (s.latency_min != uint64_t(kLatencyMin) || s.latency_max != 255) bench.fail("coverage: LATENCY 58 or 255 not seen");
   return 0;
 }
 
@@ -295,7 +303,7 @@ int testEdgeStatus(Bench& bench) {
 
 int testEdgeSpacing(Bench& bench) {
   bench.setMaxCycles(2000000);
-  loadBothBanks(bench, gv::kNaturalLatency);
+  loadBothBanks(bench, kLatencyMin);
   EdgeScript script(bench, bench.options().seed);
   enableRun(bench, true);
 
@@ -545,7 +553,7 @@ int testEdgeCntClr(Bench& bench) {
   config.p_close_marker = 0;
   bench.setTrafficConfig(config);
   bench.setMaxCycles(budget(o.events, 16));
-  bringUp(bench, gv::kNaturalLatency, false);
+  bringUp(bench, kLatencyMin, false);
   bench.write(gv::kRegRule0, ruleWord(9, 5));
   Traffic& traffic = bench.traffic();
 
@@ -588,7 +596,7 @@ int testEdgeCntClr(Bench& bench) {
 int testEdgeCounterEdges(Bench& bench) {
   bench.setMaxCycles(2000000);
   literal_checks.collect = true;
-  loadBothBanks(bench, gv::kNaturalLatency);
+  loadBothBanks(bench, kLatencyMin);
   EdgeScript script(bench, bench.options().seed);
   enableRun(bench, true);
   const uint32_t stride = gv::kLaneCntStride;
@@ -729,7 +737,7 @@ struct ExpectFlags {
 int testEdgeAlign(Bench& bench) {
   const Options& o = bench.options();
   bench.setMaxCycles(2000000);
-  loadBothBanks(bench, gv::kNaturalLatency);
+  loadBothBanks(bench, kLatencyMin);
   EdgeScript script(bench, o.seed);
   // Expected flags per tag, one entry per event with that tag, in event order
   std::map<uint16_t, std::deque<std::array<ExpectFlags, gv::kLanes>>> expect;
@@ -932,7 +940,7 @@ int testEdgeAlign(Bench& bench) {
 // extremes, and the worked examples of the mass code
 int testEdgeObjects(Bench& bench) {
   bench.setMaxCycles(2000000);
-  loadBothBanks(bench, gv::kNaturalLatency);
+  loadBothBanks(bench, kLatencyMin);
   EdgeScript script(bench, bench.options().seed);
   const bool pairwise = bench.model().config().pairwise_en;
   enableRun(bench, true);
@@ -1108,7 +1116,7 @@ int testEdgePrescaleSwap(Bench& bench) {
     if (s == 0) {
       expectRefused(bench, writeAtEdge(bench, gv::kRegBankSel, uint32_t(1 - old_bank), commit), true,
                     "BANK_SEL write at the commit edge during the run");
-      expectRefused(bench, t.tableAccessAt(commit + 1, false, t.randomWord(), 0), true,
+      expectRefused(bench, t.tableAccessAt(commit + 1, false, t.randomAddr(), 0), true,
                     "table read set up at the edge after the commit, while old-bank events drain");
     } else {
       expectField(bench, readAtEdge(bench, gv::kRegStatus, commit), 0x1C, 0x18 | (uint32_t(old_bank) << 2),
@@ -1169,7 +1177,7 @@ int testEdgeApbMap(Bench& bench) {
   const Options& o = bench.options();
   bench.setTrafficConfig(physicsTraffic());
   bench.setMaxCycles(budget(o.events, 8) + 600000);
-  bringUp(bench, gv::kNaturalLatency, false);
+  bringUp(bench, kLatencyMin, false);
   bench.traffic().start(bench.edge() + 20, 1000000);
   const bool spy = bench.model().config().spy_en;
 
@@ -1199,8 +1207,8 @@ int testEdgeApbMap(Bench& bench) {
   }
 
   // Misaligned accesses, strobes, reads with PSTRB 0 and the unmapped ranges
-  const uint32_t misaligned[] = {0x001, 0x002, 0x003, 0x00D, 0x041, 0x403, gv::kTableBase + 2,
-                                 gv::kSpyBase + 1};
+  const uint32_t misaligned[] = {0x001, 0x002, 0x003, 0x00D, 0x041, 0x403, window::wide(window::kBaseScore) + 2,
+                                 window::kLaneBase + 1, window::node(1, 3, 17, 1) + 3, gv::kSpyBase + 1};
   for (uint32_t addr : misaligned) {
     expectRefused(bench, bench.read(addr), true, "misaligned read");
     if (addr != gv::kRegSwapCtrl + 1) expectRefused(bench, bench.write(addr, 0x12345678), true, "misaligned write");
@@ -1219,22 +1227,55 @@ int testEdgeApbMap(Bench& bench) {
     const ApbOp done = bench.transfer(op);
     expectField(bench, done, 0xFFFFFFFF, gv::kIdValue, "ID read with PSTRB 0");
   }
-  const uint32_t unmapped[] = {0x01000, 0x0FFFC, 0x08000, 0x40000, 0x5A5A4, 0x7FFFC, 0xC0000, 0xE0000, 0xFFFFC};
+  const uint32_t unmapped[] = {0x01000, 0x0FFFC, 0x08000, 0xC0000, 0xE0000, 0xFFFFC};
   for (uint32_t addr : unmapped) {
     expectRefused(bench, bench.read(addr), true, "read outside the address map");
     expectRefused(bench, bench.write(addr, 1), true, "write outside the address map");
   }
 
-  // Table window holes, read and written
-  const uint32_t lanes = uint32_t(bench.model().config().tree_lanes);
-  std::vector<uint32_t> holes = {63, 127, 511, 769, 800, 1023, 0x8004, 0x803F, 0x80C0, 0x80FF, 0x8103, 0x81FF,
-                                 0x8240, 0x8FFF, 0xBFFF};
-  holes.push_back((lanes - 1) * gv::kLaneWords + 63);
-  holes.push_back((lanes - 1) * gv::kLaneWords + 1023);
-  for (uint32_t word : holes) {
-    expectRefused(bench, bench.read(gv::kTableBase + 4 * word), true, "read of a table window hole");
-    expectRefused(bench, bench.write(gv::kTableBase + 4 * word, 0xFFFFFFFF), true, "write of a table window hole");
+  // Table window holes, read and written: the range below the model-wide
+  // tables, model-wide words not listed, heap index 63 of the first and last
+  // tree, and offsets 1281 to 2047 of the first and last lane block
+  const int lanes = bench.model().config().tree_lanes;
+  std::vector<uint32_t> holes = {0x10000, 0x10004, 0x1FFFC, 0x20000, 0x2A5A4, 0x2FFFC};
+  const uint32_t wide_holes[] = {0xC004, 0xC03F, 0xC0C0, 0xC0FF, 0xC103, 0xC1FF, 0xC240, 0xCFFF, 0xFFFF};
+  for (uint32_t word : wide_holes) holes.push_back(window::wide(word));
+  for (int lane : {0, lanes - 1}) {
+    for (int tree : {0, 7}) {
+      holes.push_back(window::node(lane, tree, 63, 0));
+      holes.push_back(window::node(lane, tree, 63, 1));
+    }
+    const uint32_t offsets[] = {1281, 1282, 1500, 1792, 2046, 2047};
+    for (uint32_t offset : offsets) holes.push_back(window::lane(lane, offset));
   }
+  if (lanes < 32) {
+    holes.push_back(window::lane(lanes, 0));
+    holes.push_back(window::lane(lanes, window::kLeafOffset));
+    holes.push_back(window::lane(31, window::kClassOffset));
+  }
+  for (uint32_t addr : holes) {
+    expectRefused(bench, bench.read(addr), true, "read of a table window hole");
+    expectRefused(bench, bench.write(addr, 0xFFFFFFFF), true, "write of a table window hole");
+  }
+
+  // Words at both ends of the lane blocks and the model-wide tables, served
+  const uint32_t mapped_words[] = {window::lane(0, 0),
+                                   window::node(0, 0, 62, 1),
+                                   window::node(0, 7, 62, 1),
+                                   window::leafRow(0, 0, 0),
+                                   window::leafRow(0, 7, 31),
+                                   window::classWord(0),
+                                   window::lane(lanes - 1, 0),
+                                   window::node(lanes - 1, 7, 62, 1),
+                                   window::leafRow(lanes - 1, 7, 31),
+                                   window::classWord(lanes - 1),
+                                   0x5A5A4,
+                                   window::wide(window::kBaseScore),
+                                   window::wide(window::kBaseScore + 3),
+                                   window::wide(window::kCut + 127),
+                                   window::wide(window::kTrigger + 4 * 63 + 2),
+                                   window::wide(window::kPrescale + 63)};
+  for (uint32_t addr : mapped_words) expectRefused(bench, bench.read(addr), false, "read of a table window word");
 
   // Spy window while running, and written
   expectRefused(bench, bench.read(gv::kSpyBase), true, "spy read while not frozen");
@@ -1248,17 +1289,17 @@ int testEdgeApbMap(Bench& bench) {
   const gv::BuildConfig& config = bench.model().config();
   const uint32_t build = uint32_t(config.tree_lanes) | (uint32_t(config.pairwise_en) << 8) |
                          (uint32_t(config.spy_en) << 9) | (uint32_t(config.multiclass_en) << 10) |
-                         (uint32_t(gv::kNaturalLatency) << 16) | (0x10u << 24);
+                         (uint32_t(kLatencyMin) << 16) | (0x11u << 24);
   expectCount(bench, gv::kRegBuild, build, "BUILD");
-  const uint32_t class_word = gv::kTableBase + 4 * gv::kClassWord;
-  const uint32_t base_one = gv::kTableBase + 4 * (gv::kBaseScore0 + 1);
+  const uint32_t class_word = window::classWord(0);
+  const uint32_t base_one = window::wide(window::kBaseScore + 1);
   expectRefused(bench, bench.write(class_word, 0xFFFFFFFF), false, "class word write");
   expectRefused(bench, bench.write(base_one, 0xFFFFFFFF), false, "base score 1 write");
   expectCount(bench, class_word, config.multiclass_en ? 0xFFFF : 0, "class word with every bit written");
   expectCount(bench, base_one, config.multiclass_en ? 0xFFFFFF : 0, "base score 1 with every bit written");
 
   // Registers unchanged: the run goes on with its constants
-  expectCount(bench, gv::kRegLatency, gv::kNaturalLatency, "LATENCY after refused writes");
+  expectCount(bench, gv::kRegLatency, kLatencyMin, "LATENCY after refused writes");
   expectCount(bench, gv::kRegBankSel, 1, "BANK_SEL after refused writes");
   expectField(bench, bench.read(gv::kRegCtrl), 0xFFFFFFFF, 1, "CTRL after refused writes");
   expectCount(bench, gv::kRegId, gv::kIdValue, "ID after refused writes");
@@ -1460,7 +1501,7 @@ int testEdgeSkewMax(Bench& bench) {
 int testEdgeRateReset(Bench& bench) {
   bench.setTrafficConfig(physicsTraffic());
   bench.setMaxCycles(2000000);
-  const Ensemble ensemble = loadBothBanks(bench, gv::kNaturalLatency);
+  const Ensemble ensemble = loadBothBanks(bench, kLatencyMin);
   gv::Readout& readout = bench.model().readout();
   enableRun(bench, true);
   bench.traffic().start(bench.edge() + 20, 1000000);
@@ -1482,7 +1523,7 @@ int testEdgeRateReset(Bench& bench) {
   readRatesOnce(bench);
 
   // The run again on bank 0, fires counted long before BOUNDARY is written
-  configure(bench, 0, gv::kNaturalLatency, ensemble.veto_mask, ensemble.accept_mask);
+  configure(bench, 0, kLatencyMin, ensemble.veto_mask, ensemble.accept_mask);
   enableRun(bench, true);
   bench.run(3000);
   bench.write(gv::kRegBoundary, 500);

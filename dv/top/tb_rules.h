@@ -21,18 +21,18 @@ namespace gvtb {
 constexpr int kAlwaysBit = 63;
 
 void loadAlwaysTrigger(Bench& bench, uint32_t prescale) {
-  const uint32_t cut = gv::kCut0 + 2 * kAlwaysBit;
-  const uint32_t trig = gv::kTrig0 + 4 * kAlwaysBit;
+  const uint32_t cut = window::kCut + 2 * kAlwaysBit;
+  const uint32_t trig = window::kTrigger + 4 * kAlwaysBit;
   const uint32_t words[][2] = {
       {cut, 0},
       {cut + 1, 40u | (1u << 7)},
       {trig, 0},
       {trig + 1, 1u << (kAlwaysBit - 32)},
       {trig + 2, 0},
-      {gv::kPrescale0 + kAlwaysBit, prescale},
+      {window::kPrescale + kAlwaysBit, prescale},
   };
   for (const auto& word : words) {
-    const ApbOp op = bench.write(gv::kTableBase + 4 * word[0], word[1]);
+    const ApbOp op = bench.write(window::wide(word[0]), word[1]);
     if (op.err) bench.fail("stimulus error: table write of the always-firing trigger refused");
   }
 }

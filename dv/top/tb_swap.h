@@ -147,10 +147,10 @@ class SwapTest {
   }
 
   // Access whose setup phase is sampled at edge
-  ApbOp tableAccessAt(uint64_t edge, bool write, uint32_t word, uint32_t data) {
+  ApbOp tableAccessAt(uint64_t edge, bool write, uint32_t addr, uint32_t data) {
     while (bench_.edge() < edge) bench_.tick();
     if (bench_.edge() != edge || !bench_.apbIdle()) bench_.fail("stimulus error: table access setup edge missed");
-    return write ? bench_.write(gv::kTableBase + 4 * word, data) : bench_.read(gv::kTableBase + 4 * word);
+    return write ? bench_.write(addr, data) : bench_.read(addr);
   }
 
   // Edge of the scheduled marker with tag, waiting until it is scheduled
@@ -215,10 +215,12 @@ class SwapTest {
     while (model().swapDrain(bench_.edge()) || !bench_.apbIdle()) bench_.tick();
   }
 
-  // A lane-block word of the window, as a random table address
-  uint32_t randomWord() {
-    const uint32_t lane = uint32_t(random_.range(0, bench_.model().config().tree_lanes - 1));
-    return lane * gv::kLaneWords + uint32_t(random_.range(0, 61));
+  // Byte address of a random node word or leaf row of a lane block
+  uint32_t randomAddr() {
+    const int lane = random_.range(0, bench_.model().config().tree_lanes - 1);
+    const int tree = random_.range(0, gv::kTreesPerLane - 1);
+    if (random_.chance(0.25)) return window::leafRow(lane, tree, random_.range(0, 31));
+    return window::node(lane, tree, uint32_t(random_.range(0, 62)), random_.range(0, 1));
   }
 
   void finish() {
@@ -269,7 +271,7 @@ int testSwap(SwapTest& t, int swaps) {
     t.readSwapRegisters();
 
     // Refused while armed
-    const ApbOp table = bench.read(gv::kTableBase + 4 * t.randomWord());
+    const ApbOp table = bench.read(t.randomAddr());
     if (!table.err && t.model().swapArmed()) bench.fail("table read while armed was served");
     t.arm(uint16_t(tag + 1), false);
     t.expectCode(gv::kSwapBusy);
@@ -283,13 +285,13 @@ int testSwap(SwapTest& t, int swaps) {
       t.expectCode(gv::kSwapBusy);
     }
     const uint64_t end = t.model().swapDrainEnd(bench.edge() + 4);
-    const ApbOp late = t.tableAccessAt(end - 1, false, t.randomWord(), 0);
+    const ApbOp late = t.tableAccessAt(end - 1, false, t.randomAddr(), 0);
     if (!late.err) bench.fail("table read at the last drain edge was served");
-    const uint32_t base = gv::kBaseScore0;
+    const uint32_t base = window::wide(window::kBaseScore);
     const uint32_t value = uint32_t(t.random().range(-200000, 200000)) & 0xFFFFFF;
     const ApbOp write = t.tableAccessAt(bench.edge() + 1, true, base, value);
     if (write.err) bench.fail("table write after the drain was refused");
-    expectRead(bench, gv::kTableBase + 4 * base, value);
+    expectRead(bench, base, value);
     t.printPlan("swap");
     if (t.plan().old_events == 0 || t.plan().new_events == 0) bench.fail("coverage: the swap saw one bank only");
     t.runEvents(uint64_t(o.events / swaps) + uint64_t(t.random().range(0, 10)));
@@ -642,12 +644,12 @@ int testSwapDisable(SwapTest& t) {
   t.readSwapRegisters();
 
   // The window is open again and the other bank can be selected
-  const uint32_t word = t.randomWord();
-  const ApbOp read = bench.read(gv::kTableBase + 4 * word);
+  const uint32_t word = t.randomAddr();
+  const ApbOp read = bench.read(word);
   if (read.err) bench.fail("table read after the cancelled swap drained was refused");
   const uint32_t base = uint32_t(t.random().range(-5000, 5000)) & 0xFFFFFF;
-  if (bench.write(gv::kTableBase + 4 * gv::kBaseScore0, base).err) bench.fail("table write after the drain was refused");
-  expectRead(bench, gv::kTableBase + 4 * gv::kBaseScore0, base);
+  if (bench.write(window::wide(window::kBaseScore), base).err) bench.fail("table write after the drain was refused");
+  expectRead(bench, window::wide(window::kBaseScore), base);
   const ApbOp select = bench.write(gv::kRegBankSel, 1);
   if (select.err) bench.fail("BANK_SEL write after the cancelled swap was refused");
   t.planSteady();
@@ -701,21 +703,21 @@ int testSwapTable(SwapTest& t) {
         if (bench.edge() + 12 >= end) break;
       }
       const bool write = t.random().chance(0.5);
-      const uint32_t word = t.randomWord();
-      const ApbOp op = write ? bench.write(gv::kTableBase + 4 * word, uint32_t(t.random().bits()))
-                             : bench.read(gv::kTableBase + 4 * word);
+      const uint32_t word = t.randomAddr();
+      const ApbOp op = write ? bench.write(word, uint32_t(t.random().bits()))
+                             : bench.read(word);
       if (!op.err) bench.fail("table access while armed or draining was served");
       ++refused;
     }
 
     // The last drain edge is refused, the edge after it is served
     const bool at_end = round % 2 == 0;
-    const uint32_t word = t.randomWord();
+    const uint32_t word = t.randomAddr();
     const ApbOp edge_op = t.tableAccessAt(at_end ? end : end - 1, round >= 2, word, 0x00123456);
     if (edge_op.err == at_end) bench.fail(at_end ? "table access at the first edge after the drain was refused"
                                                  : "table access at the last drain edge was served");
     if (!edge_op.err) ++served;
-    const ApbOp after = bench.read(gv::kTableBase + 4 * word);
+    const ApbOp after = bench.read(word);
     if (after.err) bench.fail("table read after the drain was refused");
     t.printPlan("table window");
   }
@@ -820,7 +822,7 @@ int testSwapCancel(SwapTest& t) {
     if (!t.model().swapDrain(bench.edge() + 2)) bench.fail("stimulus error: no drain after the late cancel");
     t.arm(uint16_t(traffic.lastTag() + 10), false);
     t.expectCode(gv::kSwapBusy);
-    const ApbOp table = bench.read(gv::kTableBase + 4 * t.randomWord());
+    const ApbOp table = bench.read(t.randomAddr());
     if (!table.err) bench.fail("table read while a cancelled swap drains was served");
     t.waitDrain();
     t.readSwapRegisters();
@@ -882,7 +884,7 @@ int testSwapReset(SwapTest& t) {
     resetNow(bench, 2 + round);
 
     // Table read with its setup phase at the first edge after reset
-    const ApbOp table = bench.read(gv::kTableBase + 4 * t.randomWord());
+    const ApbOp table = bench.read(t.randomAddr());
     if (table.err) bench.fail("table read at the first edge after reset was refused");
     t.readSwapRegisters();
     expectRead(bench, gv::kRegSwapStatus, 0);

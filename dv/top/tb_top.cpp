@@ -46,6 +46,10 @@
 
 namespace gvtb {
 
+// Smallest LATENCY of the interface specification (section 3.2), kept apart
+// from the model's own constant so that literal checks do not share its faults
+constexpr int kLatencyMin = 58;
+
 // =============================================================================
 // Options and ensemble files
 // =============================================================================
@@ -60,13 +64,14 @@ struct Options {
   std::string spy       = "full";
   int         events    = 200;
   uint64_t    seed      = 1;
-  int         latency   = gv::kNaturalLatency;
+  int         latency   = kLatencyMin;
   uint64_t    max_cycles = 0;
   double      fault_rate  = 0.45;
   int         fault_lanes = 2;
   std::string dump;
   std::string objects;
   std::string trace;
+  std::string nodes;
 };
 
 std::string plusarg(int argc, char** argv, const char* name, const std::string& fallback) {
@@ -82,6 +87,9 @@ bool hasPlusarg(int argc, char** argv, const char* name) {
     if (std::strncmp(argv[i], prefix.c_str(), prefix.size()) == 0) return true;
   return false;
 }
+
+// Byte address of a word of an ensemble file
+inline uint32_t ensembleAddr(uint32_t word) { return gv::tableByte(word); }
 
 struct Ensemble {
   std::string name;
@@ -368,6 +376,7 @@ class Bench {
     if (rst_n_ && apb_.advance(pready, pslverr, prdata, e, &finished)) {
       rule_check_.hostDone(finished);
       checkApb(finished, expected);
+      if (apb_log_ != nullptr) apb_log_->push_back(finished);
       if (trace_) trace_->transfer(finished, expected, 1 - model_.bankSel());
     }
     if (apb_.waits() > 16) fail("APB transfer stalled for more than 16 wait states");
@@ -461,9 +470,9 @@ class Bench {
     char what[96];
     std::snprintf(what, sizeof what, "APB %s of 0x%05x (data 0x%08x, strobes 0x%x)", op.write ? "write" : "read",
                   op.addr, op.data, op.strb);
-    const bool table = (op.addr >= gv::kTableBase && op.addr <= gv::kTableEnd) ||
+    const bool table = (op.addr >= window::kBase && op.addr <= window::kEnd) ||
                        (op.addr >= gv::kSpyBase && op.addr <= gv::kSpyEnd);
-    const bool registers = op.addr < gv::kTableBase;
+    const bool registers = op.addr < window::kBase;
     const int register_waits = op.write && op.addr == gv::kRegSwapCtrl ? 1 : 0;
     if (registers && op.waits != register_waits)
       failField(what, nullptr, "wait states", uint64_t(register_waits), uint64_t(op.waits));
@@ -613,6 +622,9 @@ class Bench {
 
   const gv::HostResult& lastExpected() const { return last_apb_expected_; }
 
+  // Completed transfers are appended to log while it is set
+  void logApb(std::vector<ApbOp>* log) { apb_log_ = log; }
+
   // Queue without waiting, for back-to-back loads
   void queue(const ApbOp& op) { apb_.push(op); }
   void waitApb() {
@@ -685,6 +697,7 @@ class Bench {
   Stats                     stats_;
   RuleChecker               rule_check_;
   std::function<void(const gv::EventResult&)> result_hook_;
+  std::vector<ApbOp>*       apb_log_ = nullptr;
   uint64_t                  edge_ = 0;
   uint64_t                  max_cycles_ = 0;
   bool                      rst_n_ = false;
@@ -721,12 +734,25 @@ void expectRead(Bench& bench, uint32_t addr, uint32_t value) {
 
 void loadTables(Bench& bench, const Ensemble& ensemble) {
   // Lane blocks past the build's lanes are skipped, as their writes are refused
-  const uint32_t lane_words = uint32_t(bench.model().config().tree_lanes) * gv::kLaneWords;
+  const int lanes = bench.model().config().tree_lanes;
   for (const auto& word : ensemble.words) {
-    if (word.first >= lane_words && word.first < gv::kBaseScore0) continue;
+    const uint32_t addr = ensembleAddr(word.first);
+    if (addr >= window::kLaneBase && !window::inLaneBlock(addr, lanes)) continue;
     ApbOp op;
     op.write = true;
-    op.addr = gv::kTableBase + 4 * word.first;
+    op.addr = addr;
+    op.data = word.second;
+    bench.queue(op);
+  }
+  bench.waitApb();
+}
+
+// Table words given by byte address, written back to back
+void loadWords(Bench& bench, const std::vector<std::pair<uint32_t, uint32_t>>& words) {
+  for (const auto& word : words) {
+    ApbOp op;
+    op.write = true;
+    op.addr = word.first;
     op.data = word.second;
     bench.queue(op);
   }
@@ -738,7 +764,9 @@ void readBack(Bench& bench, const Ensemble& ensemble, int count, uint64_t seed) 
   Random random(seed);
   for (int i = 0; i < count; ++i) {
     const auto& word = ensemble.words[size_t(random.range(0, int(ensemble.words.size()) - 1))];
-    const ApbOp op = bench.read(gv::kTableBase + 4 * word.first);
+    const uint32_t addr = ensembleAddr(word.first);
+    if (addr >= window::kLaneBase && !window::inLaneBlock(addr, bench.model().config().tree_lanes)) continue;
+    const ApbOp op = bench.read(addr);
     if (op.err) bench.failField("table read back", nullptr, "PSLVERR", 0, 1);
   }
 }
@@ -920,7 +948,7 @@ int testTraffic(Bench& bench, const TrafficConfig& config, Content content) {
     std::printf("latency: LATENCY %d, marker to o_dec_valid %" PRIu64 " to %" PRIu64 " clocks, variation %" PRIu64
                 " over %" PRIu64 " events\n",
                 o.latency, s.latency_min, s.latency_max, s.latency_max - s.latency_min, s.events);
-    if (o.latency == gv::kNaturalLatency)
+    if (o.latency == kLatencyMin)
       std::printf("natural latency: %" PRIu64 " clocks (%.1f ns at 533 MHz)\n", s.latency_min,
                   double(s.latency_min) * 1000.0 / 533.0);
     if (s.latency_max != s.latency_min || s.latency_min != uint64_t(o.latency)) bench.fail("latency varied");
@@ -981,7 +1009,7 @@ int testReset(Bench& bench) {
     if (reset_cycles == 0) bench.tick();
   }
   ApbOp held;
-  held.addr = gv::kTableBase + 4 * uint32_t(1 + o.seed % 62);
+  held.addr = window::lane(0, uint32_t(1 + o.seed % 125));
   bench.queue(held);
   bench.run(2);
   if (bench.apbIdle()) bench.fail("stimulus error: the table read completed before the reset");
@@ -998,11 +1026,11 @@ int testReset(Bench& bench) {
   op.addr = gv::kRegLatency;
   bench.queue(op);
   bench.waitApb();
-  if (bench.lastExpected().value != uint32_t(gv::kNaturalLatency)) bench.fail("model kept LATENCY over reset");
+  if (bench.lastExpected().value != uint32_t(kLatencyMin)) bench.fail("model kept LATENCY over reset");
   if (bench.model().markerIdles() == 0) bench.fail("stimulus error: no marker at the first edge after reset");
 
   bench.run(40);
-  const int latency = o.latency == gv::kNaturalLatency ? 80 : gv::kNaturalLatency;
+  const int latency = o.latency == kLatencyMin ? 80 : kLatencyMin;
   configure(bench, 1, latency, ensemble.veto_mask, ensemble.accept_mask);
   enableRunOnMarker(bench, true);
   const uint64_t before = bench.stats().events;
@@ -1040,13 +1068,23 @@ int testRunConstants(Bench& bench) {
   bench.read(0x05C);
   bench.read(0x10C);
   bench.read(gv::kRegLaneCnt0 + 0x18);
-  bench.read(0x40000);
+  bench.read(0xC0000);
   bench.read(0x80000);
-  bench.read(gv::kTableBase + 4 * 63);
-  bench.write(gv::kTableBase + 4 * 769, 1);
-  bench.write(gv::kTableBase + 4 * (gv::kTrig0 + 3), 1);
-  bench.write(gv::kTableBase + 4 * (gv::kBaseScore0 + 4), 1);
+  bench.read(0x10000);
+  bench.write(0x2FFFC, 1);
+  bench.read(window::node(0, 0, 63, 0));
+  bench.write(window::node(0, 7, 63, 1), 1);
+  bench.write(window::lane(0, window::kClassOffset + 1), 1);
+  bench.write(window::wide(window::kTrigger + 3), 1);
+  bench.write(window::wide(window::kBaseScore + 4), 1);
   expectRead(bench, gv::kRegLatency, uint32_t(o.latency));
+
+  // LATENCY below the natural latency refused, the natural latency taken
+  if (!bench.write(gv::kRegLatency, uint32_t(kLatencyMin - 1)).err) bench.fail("LATENCY write of 57 was not refused");
+  expectRead(bench, gv::kRegLatency, uint32_t(o.latency));
+  if (bench.write(gv::kRegLatency, uint32_t(kLatencyMin)).err) bench.fail("LATENCY write of 58 was refused");
+  expectRead(bench, gv::kRegLatency, uint32_t(kLatencyMin));
+  if (bench.write(gv::kRegLatency, uint32_t(o.latency)).err) bench.fail("LATENCY write was refused while idle");
 
   enableRun(bench, true);
   bench.traffic().start(bench.edge() + 20, 1000000);
@@ -1115,6 +1153,7 @@ int testRunConstants(Bench& bench) {
 #include "tb_gls.h"
 #include "tests_readout.h"
 #include "tb_edge.h"
+#include "tb_oblique.h"
 
 // =============================================================================
 // Main
@@ -1147,11 +1186,12 @@ int main(int argc, char** argv) {
   o.fault_lanes = std::atoi(plusarg(argc, argv, "fault_lanes", "2").c_str());
   o.events    = std::atoi(plusarg(argc, argv, "events", "200").c_str());
   o.seed      = std::strtoull(plusarg(argc, argv, "seed", "1").c_str(), nullptr, 0);
-  o.latency   = std::atoi(plusarg(argc, argv, "latency", "57").c_str());
+  o.latency   = std::atoi(plusarg(argc, argv, "latency", std::to_string(kLatencyMin)).c_str());
   o.max_cycles = std::strtoull(plusarg(argc, argv, "maxcycles", "0").c_str(), nullptr, 0);
   o.dump      = plusarg(argc, argv, "dump", "");
   o.objects   = plusarg(argc, argv, "objects", "");
   o.trace     = plusarg(argc, argv, "trace", "");
+  o.nodes     = plusarg(argc, argv, "nodes", "");
 
   std::printf("test %s, seed %" PRIu64 ", events %d, LATENCY %d, build TREE_LANES %d PAIRWISE %d SPY %d "
               "MULTICLASS %d\n",
@@ -1189,6 +1229,17 @@ int main(int argc, char** argv) {
   config.multiclass_en = GV_MULTICLASS_EN;
 
   Bench bench(o, config, context.get());
+
+  // Scores evaluated again from the tables, for tests that set no result hook
+  std::unique_ptr<TreeCheck> tree_check;
+  if (!o.nodes.empty()) {
+    if (o.nodes != "check" && o.nodes != "oblique" && o.nodes != "mixed") {
+      std::printf("unknown +nodes=%s (check, oblique or mixed)\nTEST FAILED\n", o.nodes.c_str());
+      return 1;
+    }
+    tree_check = std::make_unique<TreeCheck>(bench, o.nodes);
+  }
+
   if (o.test == "physics" || o.test == "powerup" || o.test == "latency") {
     testTraffic(bench, physicsTraffic(), Content::kPhysics);
   } else if (o.test == "empty") {
@@ -1207,12 +1258,13 @@ int main(int argc, char** argv) {
     gvtb::SwapTest swap(bench);
     gvtb::testGls(swap);
   } else if (gvtb::runSwapTest(bench, argc, argv) || gvtb::runRuleTest(bench, argc, argv) ||
-             gvtb::runEdgeTest(bench)) {
+             gvtb::runEdgeTest(bench) || gvtb::runObliqueTest(bench)) {
   } else {
     std::printf("unknown test \"%s\"\nTEST FAILED\n", o.test.c_str());
     return 1;
   }
 
+  if (tree_check) tree_check->finish();
   writeCoverage(context.get());
   std::printf("TEST PASSED\n");
   return 0;

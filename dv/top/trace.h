@@ -22,9 +22,9 @@ namespace gvtb {
 // expected response, and the testbench runs the handshake itself. Decisions
 // and records hold the values that the model expects at the ports.
 //
-// Table writes to the SRAM levels before traffic are also collected into one
-// image per lane, bank and table (levels 3 to 5 and the leaf rows, 256 words
-// each), which the testbench can load into the macro models instead.
+// The RAM image file keeps its size (one image per lane, bank and table of
+// 256 words) and stays zero, so the testbench's preload leaves every table
+// to the host writes.
 class Trace {
  public:
   static constexpr int kImageLanes  = 8;
@@ -69,7 +69,7 @@ class Trace {
     const uint64_t setup = op.edge - 1 - uint64_t(op.waits);
     const bool exact = traffic_started_ && setup >= traffic_start_;
     const bool ram = !exact && op.write && !op.err && imageWrite(window_bank, op.addr, op.data);
-    const bool table = op.addr >= gv::kTableBase;
+    const bool table = op.addr >= window::kBase;
     int waits_min = 0, waits_max = 0;
     if (table) {
       waits_min = (expected.err_known && expected.err) ? 0 : 1;
@@ -122,31 +122,15 @@ class Trace {
   }
 
  private:
-  // A node of level k (3 to 5) is at RAM address t * 2^k + n and keeps bits
-  // 23:0 of its word, a leaf row at t * 32 + n keeps all 32 bits
+  // The node tables now hold sibling pairs that span several macros, and
+  // their macro layout is not part of the interface specification, so no
+  // table write is placed in the image. Every table word is then written
+  // over the host port in the netlist run as well.
   bool imageWrite(int bank, uint32_t addr, uint32_t data) {
-    if (addr < gv::kTableBase || (addr & 3) != 0) return false;
-    const uint32_t word = (addr - gv::kTableBase) / 4;
-    const uint32_t lane = word / gv::kLaneWords;
-    const uint32_t offset = word % gv::kLaneWords;
-    if (lane >= uint32_t(kImageLanes)) return false;
-    int table = 0;
-    uint32_t ram_addr = 0;
-    if (offset < 512) {
-      const uint32_t tree = offset / 64, heap = offset % 64;
-      if (heap < 7 || heap == 63) return false;
-      const uint32_t level = heap < 15 ? 3 : heap < 31 ? 4 : 5;
-      table = int(level) - 3;
-      ram_addr = (tree << level) | (heap + 1 - (1u << level));
-      data &= 0xFFFFFF;
-    } else if (offset < 768) {
-      table = 3;
-      ram_addr = offset - 512;
-    } else {
-      return false;
-    }
-    image_[((size_t(lane) * 2 + size_t(bank)) * kImageTables + size_t(table)) * kImageWords + ram_addr] = data;
-    return true;
+    (void)bank;
+    (void)addr;
+    (void)data;
+    return false;
   }
 
   static std::string hex(uint64_t value) {

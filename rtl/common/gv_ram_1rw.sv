@@ -19,21 +19,63 @@ module gv_ram_1rw #(
   // Implementation choice
   // ===========================================================================
 
-  localparam int unsigned SHAPE_NONE = 0;
-
-  // The first platform shape whose depth divides the array is taken, whatever
-  // the array's size, so the small tree levels are macros too
 `ifdef GV_ASAP7
-  localparam int unsigned SHAPE_2048X39 = 1;
-  localparam int unsigned SHAPE_256X256 = 2;
-  localparam int unsigned SHAPE_256X32 = 3;
-  localparam int unsigned SHAPE_64X25 = 4;
-  localparam int unsigned SHAPE =
-      (DEPTH % 2048 == 0) ? SHAPE_2048X39 :
-      (DEPTH % 256 == 0 && WIDTH > 128) ? SHAPE_256X256 :
-      (DEPTH % 256 == 0) ? SHAPE_256X32 :
-      (DEPTH % 64 == 0) ? SHAPE_64X25 : SHAPE_NONE;
+  // Platform shapes, one-port macros without a write mask
+  localparam int unsigned SHAPES = 6;
+  localparam int unsigned SHAPE_2048X39 = 0;
+  localparam int unsigned SHAPE_256X256 = 1;
+  localparam int unsigned SHAPE_256X32 = 2;
+  localparam int unsigned SHAPE_128X64 = 3;
+  localparam int unsigned SHAPE_64X28 = 4;
+  localparam int unsigned SHAPE_64X25 = 5;
+  localparam int unsigned SHAPE_NONE = SHAPES;
+
+  localparam int unsigned SHAPE_DEPTH[SHAPES] = '{2048, 256, 256, 128, 64, 64};
+  localparam int unsigned SHAPE_WIDTH[SHAPES] = '{39, 256, 32, 64, 28, 25};
+
+  // The macro depth is the largest shape depth that divides the array, or else
+  // the smallest that holds it (top address bits tied). Of the shapes of that
+  // depth, the widest that is no wider than the array is taken, or else the
+  // narrowest. An array that no shape divides or holds stays in flops.
+  function automatic int unsigned pick_shape();
+    int unsigned divide;
+    int unsigned hold;
+    int unsigned depth;
+    int unsigned pick;
+    bit          pick_fits;
+    bit          fits;
+
+    divide = 0;
+    hold   = 0;
+    for (int s = 0; s < SHAPES; s++) begin
+      if (DEPTH % SHAPE_DEPTH[s] == 0 && SHAPE_DEPTH[s] > divide) begin
+        divide = SHAPE_DEPTH[s];
+      end
+      if (SHAPE_DEPTH[s] >= DEPTH && (hold == 0 || SHAPE_DEPTH[s] < hold)) begin
+        hold = SHAPE_DEPTH[s];
+      end
+    end
+    depth     = (divide != 0) ? divide : hold;
+
+    pick      = SHAPE_NONE;
+    pick_fits = 1'b0;
+    for (int s = 0; s < SHAPES; s++) begin
+      fits = (SHAPE_WIDTH[s] <= WIDTH);
+      if (SHAPE_DEPTH[s] == depth) begin
+        if (pick == SHAPE_NONE || (fits && !pick_fits) ||
+            (fits && SHAPE_WIDTH[s] > SHAPE_WIDTH[pick]) ||
+            (!fits && !pick_fits && SHAPE_WIDTH[s] < SHAPE_WIDTH[pick])) begin
+          pick      = s;
+          pick_fits = fits;
+        end
+      end
+    end
+    return pick;
+  endfunction
+
+  localparam int unsigned SHAPE = pick_shape();
 `else
+  localparam int unsigned SHAPE_NONE = 0;
   localparam int unsigned SHAPE = SHAPE_NONE;
 `endif
 
@@ -80,24 +122,22 @@ module gv_ram_1rw #(
 
 `ifdef GV_ASAP7
   if (SHAPE != SHAPE_NONE) begin : g_macro
-    localparam int unsigned MACRO_DEPTH =
-        (SHAPE == SHAPE_2048X39) ? 2048 : (SHAPE == SHAPE_64X25) ? 64 : 256;
-    localparam int unsigned MACRO_WIDTH =
-        (SHAPE == SHAPE_2048X39) ? 39 :
-        (SHAPE == SHAPE_256X256) ? 256 :
-        (SHAPE == SHAPE_64X25) ? 25 : 32;
-    localparam int unsigned ROWS = DEPTH / MACRO_DEPTH;
+    localparam int unsigned MACRO_DEPTH = SHAPE_DEPTH[SHAPE];
+    localparam int unsigned MACRO_WIDTH = SHAPE_WIDTH[SHAPE];
+    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned PAD_W = COLUMNS * MACRO_WIDTH;
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int unsigned LOW_W = (ADDR_W < MACRO_ADDR_W) ? ADDR_W : MACRO_ADDR_W;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
     // Spare bits of the last column are written as zero and never read
-    logic [PAD_W-1:0]            wdata_pad;
-    logic [ ROWS-1:0][PAD_W-1:0] rdata_row;
-    logic [ROW_W-1:0]            row;
-    logic [ROW_W-1:0]            row_r;
-    logic                        write_en;
+    logic [       PAD_W-1:0]            wdata_pad;
+    logic [        ROWS-1:0][PAD_W-1:0] rdata_row;
+    logic [MACRO_ADDR_W-1:0]            macro_addr;
+    logic [       ROW_W-1:0]            row;
+    logic [       ROW_W-1:0]            row_r;
+    logic                               write_en;
 
     // Write data passes a gate on the write enable. A flop's clock-to-Q alone
     // is shorter than the macro's data hold at the fast corner, and the gate
@@ -108,6 +148,9 @@ module gv_ram_1rw #(
       wdata_pad = '0;
       wdata_pad[WIDTH-1:0] = write_en ? i_wdata : '0;
     end
+
+    // Address bits above a shallow array are tied low
+    assign macro_addr = MACRO_ADDR_W'(i_addr[LOW_W-1:0]);
 
     if (ROWS > 1) begin : g_rows
       assign row = i_addr[ADDR_W-1:MACRO_ADDR_W];
@@ -121,43 +164,74 @@ module gv_ram_1rw #(
       assign row_en = i_en && (row == ROW_W'(r));
 
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
-        if (SHAPE == SHAPE_2048X39) begin : g_2048x39
-          fakeram7_2048x39 u_macro (
-            .clk    (i_clk),
-            .ce_in  (row_en),
-            .we_in  (i_we),
-            .addr_in(i_addr[MACRO_ADDR_W-1:0]),
-            .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out (rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH])
-          );
-        end else if (SHAPE == SHAPE_256X256) begin : g_256x256
-          fakeram7_256x256 u_macro (
-            .clk    (i_clk),
-            .ce_in  (row_en),
-            .we_in  (i_we),
-            .addr_in(i_addr[MACRO_ADDR_W-1:0]),
-            .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out (rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH])
-          );
-        end else if (SHAPE == SHAPE_256X32) begin : g_256x32
-          fakeram7_256x32 u_macro (
-            .clk    (i_clk),
-            .ce_in  (row_en),
-            .we_in  (i_we),
-            .addr_in(i_addr[MACRO_ADDR_W-1:0]),
-            .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out (rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH])
-          );
-        end else begin : g_64x25
-          fakeram7_64x25 u_macro (
-            .clk    (i_clk),
-            .ce_in  (row_en),
-            .we_in  (i_we),
-            .addr_in(i_addr[MACRO_ADDR_W-1:0]),
-            .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out (rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH])
-          );
-        end
+        logic [MACRO_WIDTH-1:0] wdata;
+        logic [MACRO_WIDTH-1:0] rdata;
+
+        assign wdata = wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH];
+        assign rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH] = rdata;
+
+        case (SHAPE)
+          SHAPE_2048X39: begin : g_2048x39
+            fakeram7_2048x39 u_macro (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata),
+              .rd_out (rdata)
+            );
+          end
+          SHAPE_256X256: begin : g_256x256
+            fakeram7_256x256 u_macro (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata),
+              .rd_out (rdata)
+            );
+          end
+          SHAPE_256X32: begin : g_256x32
+            fakeram7_256x32 u_macro (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata),
+              .rd_out (rdata)
+            );
+          end
+          SHAPE_128X64: begin : g_128x64
+            fakeram7_128x64 u_macro (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata),
+              .rd_out (rdata)
+            );
+          end
+          SHAPE_64X28: begin : g_64x28
+            fakeram7_64x28 u_macro (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata),
+              .rd_out (rdata)
+            );
+          end
+          SHAPE_64X25: begin : g_64x25
+            fakeram7_64x25 u_macro (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata),
+              .rd_out (rdata)
+            );
+          end
+        endcase
       end
     end
 

@@ -15,3 +15,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/gv_mass_pkg.sv"
 // The delay line checks its output against its input DEPTH clocks earlier, and
 // the cost of that long $past is in simulation only.
 lint_off -rule TICKCOUNT -file "*rtl/common/gv_delay.sv"
+
+// The compressor rows of the node compare are one array whose levels feed
+// each other, which Verilator would otherwise take for a combinational loop.
+split_var -module "gv_tree_node" -var "row"

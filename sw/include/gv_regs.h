@@ -17,7 +17,7 @@
 #define GV_REG_BASE                      0x00000u
 #define GV_REG_END                       0x0FFFFu
 #define GV_TABLE_BASE                    0x10000u
-#define GV_TABLE_END                     0x3FFFFu
+#define GV_TABLE_END                     0x7FFFFu
 #define GV_SPY_BASE                      0x80000u
 #define GV_SPY_END                       0xBFFFFu
 
@@ -99,7 +99,7 @@
 #define GV_BUILD_MAJOR_MASK              0xF0000000u
 #define GV_BUILD_MINOR_SHIFT             24u
 #define GV_BUILD_MINOR_MASK              0x0F000000u
-#define GV_BUILD_VERSION                 0x10u
+#define GV_BUILD_VERSION                 0x11u
 
 /* CTRL */
 #define GV_CTRL_RUN_EN_SHIFT             0u
@@ -124,9 +124,9 @@
 /* LATENCY, a run constant from the natural latency to 255 */
 #define GV_LATENCY_SHIFT                 0u
 #define GV_LATENCY_MASK                  0x000000FFu
-#define GV_LATENCY_MIN                   57u
+#define GV_LATENCY_MIN                   58u
 #define GV_LATENCY_MAX                   255u
-#define GV_LATENCY_RESET                 57u
+#define GV_LATENCY_RESET                 58u
 
 /* BANK_SEL */
 #define GV_BANK_SEL_SHIFT                0u
@@ -218,38 +218,68 @@
  * =============================================================================
  */
 
-/* Byte address of table word w */
-#define GV_TBL_ADDR(w)                   (GV_TABLE_BASE + 4u * (unsigned)(w))
+/* Byte address of table word w. Words below GV_TBL_GLOBAL0 are refused. */
+#define GV_TBL_ADDR(w)                   (4u * (unsigned)(w))
 
 /* Lane blocks */
-#define GV_TBL_LANE_WORDS                1024u
+#define GV_TBL_LANE0                     0x10000u
+#define GV_TBL_LANE_WORDS                2048u
 #define GV_TBL_TREES_PER_LANE            8u
 #define GV_TBL_NODE0                     0u
-#define GV_TBL_TREE_NODES                64u
-#define GV_TBL_LEAF0                     512u
+#define GV_TBL_TREE_WORDS                128u
+#define GV_TBL_NODE_WORDS                2u
+#define GV_TBL_LEAF0                     1024u
 #define GV_TBL_TREE_LEAF_ROWS            32u
-#define GV_TBL_CLASS                     768u
+#define GV_TBL_CLASS                     1280u
 #define GV_TBL_LEVELS                    6u
+#define GV_TBL_LANE(l)                   (GV_TBL_LANE0 + GV_TBL_LANE_WORDS * (unsigned)(l))
 
-/* Node n of level k in tree t of lane l, heap index 2^k - 1 + n */
+/* Node n of level k in tree t of lane l, heap index 2^k - 1 + n, word 0 or 1 */
+#define GV_NODE_WORD_SPLIT               0u
+#define GV_NODE_WORD_THR                 1u
 #define GV_TBL_HEAP(k, n)                ((1u << (unsigned)(k)) - 1u + (unsigned)(n))
-#define GV_TBL_NODE(l, t, k, n) \
-  (GV_TBL_LANE_WORDS * (unsigned)(l) + GV_TBL_NODE0 + GV_TBL_TREE_NODES * (unsigned)(t) + GV_TBL_HEAP(k, n))
+#define GV_TBL_NODE_WORD(l, t, k, n, w)                                                   \
+  (GV_TBL_LANE(l) + GV_TBL_NODE0 + GV_TBL_TREE_WORDS * (unsigned)(t) +                    \
+   GV_TBL_NODE_WORDS * GV_TBL_HEAP(k, n) + (unsigned)(w))
+#define GV_TBL_NODE_SPLIT(l, t, k, n)    GV_TBL_NODE_WORD(l, t, k, n, GV_NODE_WORD_SPLIT)
+#define GV_TBL_NODE_THR(l, t, k, n)      GV_TBL_NODE_WORD(l, t, k, n, GV_NODE_WORD_THR)
 
 /* Leaf row of level-5 node n in tree t of lane l, leaves 2n and 2n + 1 */
 #define GV_TBL_LEAF_ROW(l, t, n) \
-  (GV_TBL_LANE_WORDS * (unsigned)(l) + GV_TBL_LEAF0 + GV_TBL_TREE_LEAF_ROWS * (unsigned)(t) + (unsigned)(n))
+  (GV_TBL_LANE(l) + GV_TBL_LEAF0 + GV_TBL_TREE_LEAF_ROWS * (unsigned)(t) + (unsigned)(n))
 
 /* Class numbers of the eight trees of lane l */
-#define GV_TBL_CLASS_WORD(l)             (GV_TBL_LANE_WORDS * (unsigned)(l) + GV_TBL_CLASS)
+#define GV_TBL_CLASS_WORD(l)             (GV_TBL_LANE(l) + GV_TBL_CLASS)
 
-/* Node word */
+/* Node split word, weights two's complement */
+#define GV_NODE_FA_SHIFT                 0u
+#define GV_NODE_FA_MASK                  0x0000007Fu
+#define GV_NODE_FB_SHIFT                 8u
+#define GV_NODE_FB_MASK                  0x00007F00u
+#define GV_NODE_WA_SHIFT                 16u
+#define GV_NODE_WA_MASK                  0x00FF0000u
+#define GV_NODE_WB_SHIFT                 24u
+#define GV_NODE_WB_MASK                  0xFF000000u
+#define GV_NODE_SPLIT(fa, fb, wa, wb)                                                     \
+  ((((unsigned)(fa) << GV_NODE_FA_SHIFT) & GV_NODE_FA_MASK) |                             \
+   (((unsigned)(fb) << GV_NODE_FB_SHIFT) & GV_NODE_FB_MASK) |                             \
+   (((unsigned)(wa) << GV_NODE_WA_SHIFT) & GV_NODE_WA_MASK) |                             \
+   (((unsigned)(wb) << GV_NODE_WB_SHIFT) & GV_NODE_WB_MASK))
+
+/* Node threshold word, threshold two's complement in 25 bits */
 #define GV_NODE_THR_SHIFT                0u
-#define GV_NODE_THR_MASK                 0x0000FFFFu
-#define GV_NODE_FEATURE_SHIFT            16u
-#define GV_NODE_FEATURE_MASK             0x007F0000u
-#define GV_NODE_DFLT_SHIFT               23u
-#define GV_NODE_DFLT_MASK                0x00800000u
+#define GV_NODE_THR_MASK                 0x01FFFFFFu
+#define GV_NODE_THR_MIN                  (-16777216)
+#define GV_NODE_THR_MAX                  16777215
+#define GV_NODE_DFLT_SHIFT               31u
+#define GV_NODE_DFLT_MASK                0x80000000u
+#define GV_NODE_THR(thr, dflt)                                                            \
+  ((((unsigned)(thr) << GV_NODE_THR_SHIFT) & GV_NODE_THR_MASK) |                          \
+   (((unsigned)(dflt) << GV_NODE_DFLT_SHIFT) & GV_NODE_DFLT_MASK))
+
+/* A release 1.0 node (feature f, key threshold T, default direction d) */
+#define GV_NODE_AXIS_SPLIT(f)            GV_NODE_SPLIT(f, 0u, 1u, 0u)
+#define GV_NODE_AXIS_THR(thr, dflt)      GV_NODE_THR(thr, dflt)
 
 /* Leaf row word */
 #define GV_LEAF_LEFT_SHIFT               0u
@@ -262,10 +292,11 @@
 #define GV_CLASS_MASK(t)                 (0x3u << GV_CLASS_SHIFT(t))
 
 /* Model-wide tables */
-#define GV_TBL_BASE_SCORE0               0x8000u
-#define GV_TBL_CUT0                      0x8040u
-#define GV_TBL_TRIG0                     0x8100u
-#define GV_TBL_PRESCALE0                 0x8200u
+#define GV_TBL_GLOBAL0                   0xC000u
+#define GV_TBL_BASE_SCORE0               0xC000u
+#define GV_TBL_CUT0                      0xC040u
+#define GV_TBL_TRIG0                     0xC100u
+#define GV_TBL_PRESCALE0                 0xC200u
 #define GV_N_CLASS                       4u
 #define GV_N_CUTS                        64u
 

@@ -29,8 +29,8 @@ module gv_final_latency_formal
   // ===========================================================================
 
   // LATENCY is a run constant, held here for the whole trace. An event is
-  // sampled by the unit at its edge T+56, at least eight clocks after the one
-  // before, so its decision is due LATENCY - 56 edges later.
+  // sampled by the unit at its edge T+57, at least eight clocks after the one
+  // before, so its decision is due LATENCY - 57 edges later.
   logic      [LATENCY_W-1:0] latency_r;
   logic      [    GAP_W-1:0] gap_r;
   logic                      push;

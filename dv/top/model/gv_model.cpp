@@ -144,13 +144,13 @@ void Model::reset(uint64_t edge) {
 
 bool Model::tableWordMask(uint32_t word, uint32_t* mask) const {
   *mask = 0;
-  if (word < 0x8000) {
-    const uint32_t lane = word / kLaneWords;
-    const uint32_t offset = word % kLaneWords;
+  if (word >= kLaneBlock0 && word < kTableWords) {
+    const uint32_t lane = (word - kLaneBlock0) / kLaneWords;
+    const uint32_t offset = (word - kLaneBlock0) % kLaneWords;
     if (lane >= uint32_t(config_.tree_lanes)) return false;
     if (offset < kLeafRow0) {
-      if (offset % 64 == 63) return false;
-      *mask = 0xFFFFFF;
+      if (offset % kTreeWords >= 2 * kHeapNodes) return false;
+      *mask = (offset % 2 == 0) ? kSplitMask : kThresholdMask;
       return true;
     }
     if (offset < kClassWord) {
@@ -198,7 +198,7 @@ uint32_t Model::peekTable(int bank, uint32_t word) const { return table_[bank][w
 uint32_t Model::tableWord(int bank, uint32_t word) {
   if (!known_[bank][word] && error_.empty()) {
     char text[96];
-    snprintf(text, sizeof text, "event used table word 0x%04x of bank %d that was never loaded", word, bank);
+    snprintf(text, sizeof text, "event used table word 0x%05x of bank %d that was never loaded", word, bank);
     error_ = text;
   }
   return table_[bank][word];
@@ -483,7 +483,7 @@ HostResult Model::hostRead(uint64_t edge, uint32_t addr) {
     return result;
   }
   if (addr >= kTableBase && addr <= kTableEnd) {
-    const uint32_t word = (addr - kTableBase) / 4;
+    const uint32_t word = addr / 4;
     uint32_t mask = 0;
     if (!tableWordMask(word, &mask) || swap_.table_blocked) {
       result.err = true;
@@ -572,7 +572,7 @@ HostResult Model::hostWrite(uint64_t edge, uint32_t addr, uint32_t data, uint32_
     return result;
   }
   if (addr >= kTableBase && addr <= kTableEnd) {
-    const uint32_t word = (addr - kTableBase) / 4;
+    const uint32_t word = addr / 4;
     uint32_t mask = 0;
     if (!tableWordMask(word, &mask) || swap_.table_blocked) {
       result.err = true;

@@ -27,8 +27,8 @@ constexpr int kSlots          = 56;
 constexpr int kSkewMax        = 16;
 constexpr int kTrailerLast    = 23;
 constexpr int kReadAt         = 25;
-constexpr int kRecordAt       = 56;
-constexpr int kNaturalLatency = 57;
+constexpr int kRecordAt       = 57;
+constexpr int kNaturalLatency = 58;
 constexpr int kLatencyMax     = 255;
 constexpr int kMarkerSpacing  = 8;
 constexpr int kFeatures       = 128;
@@ -48,18 +48,44 @@ constexpr uint64_t kQuietEdges = 6;
 constexpr uint64_t kMarkerCountDelay = 1;
 constexpr uint64_t kWordCountDelay   = 2;
 
-constexpr uint32_t kTableBase  = 0x10000;
-constexpr uint32_t kTableEnd   = 0x3FFFF;
-constexpr uint32_t kTableWords = (kTableEnd - kTableBase + 1) / 4;
+// Table window byte range (model-wide tables, then the lane blocks). Table
+// word w is at byte address 4w, so words are numbered from byte 0.
+constexpr uint32_t kTableBase  = 0x30000;
+constexpr uint32_t kTableEnd   = 0x7FFFF;
+constexpr uint32_t kTableWords = (kTableEnd + 1) / 4;
 
-// Table window word offsets
-constexpr uint32_t kLaneWords   = 1024;
-constexpr uint32_t kLeafRow0    = 512;
-constexpr uint32_t kClassWord   = 768;
-constexpr uint32_t kBaseScore0  = 0x8000;
-constexpr uint32_t kCut0        = 0x8040;
-constexpr uint32_t kTrig0       = 0x8100;
-constexpr uint32_t kPrescale0   = 0x8200;
+// First lane block word, and word offsets within a block
+constexpr uint32_t kLaneBlock0  = 0x10000;
+constexpr uint32_t kLaneWords   = 2048;
+constexpr uint32_t kTreeWords   = 128;
+constexpr uint32_t kHeapNodes   = 63;
+constexpr uint32_t kLeafRow0    = 1024;
+constexpr uint32_t kLeafRows    = 32;
+constexpr uint32_t kClassWord   = 1280;
+
+// Model-wide tables, as table words
+constexpr uint32_t kBaseScore0  = 0xC000;
+constexpr uint32_t kCut0        = 0xC040;
+constexpr uint32_t kTrig0       = 0xC100;
+constexpr uint32_t kPrescale0   = 0xC200;
+
+// Node words: split word (fa, fb, wa, wb) and threshold word (threshold, dflt)
+constexpr uint32_t kSplitMask     = 0xFFFF7F7F;
+constexpr uint32_t kThresholdMask = 0x81FFFFFF;
+constexpr int      kThresholdBits = 25;
+constexpr int32_t  kAlwaysLeft    = 16777215;
+constexpr int32_t  kAlwaysRight   = -16777216;
+
+constexpr uint32_t tableByte(uint32_t word) { return 4 * word; }
+constexpr uint32_t laneWord(int lane, uint32_t offset) { return kLaneBlock0 + kLaneWords * uint32_t(lane) + offset; }
+constexpr uint32_t splitWord(int lane, int tree, int heap) {
+  return laneWord(lane, kTreeWords * uint32_t(tree) + 2 * uint32_t(heap));
+}
+constexpr uint32_t thresholdWord(int lane, int tree, int heap) { return splitWord(lane, tree, heap) + 1; }
+constexpr uint32_t leafRowWord(int lane, int tree, int row) {
+  return laneWord(lane, kLeafRow0 + kLeafRows * uint32_t(tree) + uint32_t(row));
+}
+constexpr uint32_t classWord(int lane) { return laneWord(lane, kClassWord); }
 
 // Register byte addresses
 enum Reg : uint32_t {
@@ -94,7 +120,7 @@ enum Reg : uint32_t {
 };
 
 constexpr uint32_t kIdValue      = 0x47564254;
-constexpr uint32_t kVersion      = 0x10;
+constexpr uint32_t kVersion      = 0x11;
 constexpr uint32_t kLaneCntStride = 0x20;
 
 enum LaneCounter { kCntAbsent = 0, kCntCrc, kCntTag, kCntSkew, kCntStray, kCntTrunc, kLaneCounters };
@@ -152,6 +178,26 @@ struct Feature {
   bool     valid = false;
   uint16_t key   = 0;
 };
+
+// =============================================================================
+// Tree nodes
+// =============================================================================
+
+struct Node {
+  int     fa        = 0;
+  int     fb        = 0;
+  int     wa        = 0;
+  int     wb        = 0;
+  int32_t threshold = 0;
+  bool    dflt      = false;
+};
+
+Node     decodeNode(uint32_t split, uint32_t threshold);
+uint32_t nodeSplit(const Node& node);
+uint32_t nodeThreshold(const Node& node);
+Node     axisNode(int feature, uint16_t threshold, bool dflt);
+int64_t  nodeSum(const Node& node, const Feature& a, const Feature& b);
+bool     nodeRight(const Node& node, const Feature& a, const Feature& b);
 
 // =============================================================================
 // Pairwise entries

@@ -47,6 +47,51 @@ Feature feature(bool valid, uint32_t key) {
 }  // namespace
 
 // =============================================================================
+// Tree nodes
+// =============================================================================
+
+Node decodeNode(uint32_t split, uint32_t threshold) {
+  Node node;
+  node.fa        = int(split & 0x7F);
+  node.fb        = int((split >> 8) & 0x7F);
+  node.wa        = signExtend(split >> 16, 8);
+  node.wb        = signExtend(split >> 24, 8);
+  node.threshold = signExtend(threshold, kThresholdBits);
+  node.dflt      = (threshold >> 31) & 1;
+  return node;
+}
+
+uint32_t nodeSplit(const Node& node) {
+  return uint32_t(node.fa & 0x7F) | (uint32_t(node.fb & 0x7F) << 8) | (uint32_t(node.wa & 0xFF) << 16) |
+         (uint32_t(node.wb & 0xFF) << 24);
+}
+
+uint32_t nodeThreshold(const Node& node) {
+  return (uint32_t(node.threshold) & ((1u << kThresholdBits) - 1)) | (uint32_t(node.dflt) << 31);
+}
+
+// Release 1.0 node on one feature
+Node axisNode(int feature, uint16_t threshold, bool dflt) {
+  Node node;
+  node.fa        = feature;
+  node.wa        = 1;
+  node.threshold = threshold;
+  node.dflt      = dflt;
+  return node;
+}
+
+int64_t nodeSum(const Node& node, const Feature& a, const Feature& b) {
+  return int64_t(node.wa) * a.key + int64_t(node.wb) * b.key;
+}
+
+// A feature with weight 0 is not used, and its valid bit is ignored
+bool nodeRight(const Node& node, const Feature& a, const Feature& b) {
+  const bool invalid = (node.wa != 0 && !a.valid) || (node.wb != 0 && !b.valid);
+  if (invalid) return node.dflt;
+  return nodeSum(node, a, b) >= node.threshold;
+}
+
+// =============================================================================
 // Objects and features
 // =============================================================================
 
@@ -103,22 +148,18 @@ void Model::evaluate(EventResult& r) {
   // Trees
   int64_t sums[kClasses] = {};
   for (int lane = 0; lane < config_.tree_lanes; ++lane) {
-    const uint32_t block = uint32_t(lane) * kLaneWords;
-    const uint32_t class_word = config_.multiclass_en ? tableWord(r.bank, block + kClassWord) : 0;
+    const uint32_t class_bits = config_.multiclass_en ? tableWord(r.bank, classWord(lane)) : 0;
     for (int t = 0; t < kTreesPerLane; ++t) {
-      uint32_t n = 0;
+      int n = 0;
       for (int k = 0; k < kLevels; ++k) {
-        const uint32_t node = tableWord(r.bank, block + 64 * t + (1u << k) - 1 + n);
-        const bool dflt_right = (node >> 23) & 1;
-        const int index = int((node >> 16) & 0x7F);
-        const uint16_t threshold = uint16_t(node & 0xFFFF);
-        const Feature& f = r.feat[index];
-        const bool right = f.valid ? (f.key >= threshold) : dflt_right;
-        n = 2 * n + (right ? 1 : 0);
+        const int heap = (1 << k) - 1 + n;
+        const Node node =
+            decodeNode(tableWord(r.bank, splitWord(lane, t, heap)), tableWord(r.bank, thresholdWord(lane, t, heap)));
+        n = 2 * n + (nodeRight(node, r.feat[node.fa], r.feat[node.fb]) ? 1 : 0);
       }
-      const uint32_t row = tableWord(r.bank, block + kLeafRow0 + 32 * t + n / 2);
+      const uint32_t row = tableWord(r.bank, leafRowWord(lane, t, n / 2));
       const int32_t leaf = signExtend((n & 1) ? (row >> 16) : (row & 0xFFFF), 16);
-      const int cls = int((class_word >> (2 * t)) & 3);
+      const int cls = int((class_bits >> (2 * t)) & 3);
       sums[cls] += leaf;
     }
   }

@@ -19,8 +19,8 @@ struct HostResult;
 constexpr int      kRecordBeats  = 3;
 constexpr int      kBeatWords    = 4;
 constexpr int      kDaqRecords   = 32;
-constexpr int      kRateAt       = 55;
-constexpr int      kPresentBy    = 59;
+constexpr int      kRateAt       = 56;
+constexpr int      kPresentBy    = 60;
 constexpr int      kSpyEntries   = 512;
 constexpr int      kSpyWords     = 126;
 constexpr int      kSpyWordTag   = 112;
@@ -36,7 +36,7 @@ struct DaqRecord {
   uint32_t number      = 0;
   uint16_t tag         = 0;
   uint64_t marker_edge = 0;
-  uint64_t edge        = 0;   // FIFO arrival, T+56
+  uint64_t edge        = 0;   // FIFO arrival, T+57
   uint64_t present_by  = 0;   // beat 0 due on the port by this edge, 0 when not bound
   uint32_t beat[kRecordBeats][kBeatWords] = {};
 };

@@ -116,11 +116,11 @@ bool swapModelSelfTest() {
   check.equal("BANK_SEL after the commit", step.read(51, kRegBankSel), 1);
   step.marker(56, 103);
 
-  // Drain until the decision edge of tag 100 (20 + 57)
-  check.equal("drain end", static_cast<long long>(model.swapDrainEnd(60)), 78);
-  check.equal("DRAIN at the last old decision", step.read(77, kRegSwapStatus) & 0x2, 0x2);
-  check.equal("DRAIN after it", model.swapDrain(78), 0);
-  check.equal("table after the drain", step.tableSetup(78), 1);
+  // Drain until the decision edge of tag 100 (20 + 58)
+  check.equal("drain end", static_cast<long long>(model.swapDrainEnd(60)), 79);
+  check.equal("DRAIN at the last old decision", step.read(78, kRegSwapStatus) & 0x2, 0x2);
+  check.equal("DRAIN after it", model.swapDrain(79), 0);
+  check.equal("table after the drain", step.tableSetup(79), 1);
 
   // Marker with the armed tag at the wait-state edge, then at the completing edge
   check.equal("arm, marker A at the wait-state edge", step.write(101, kRegSwapCtrl, kSwapArmBit | 104, 100, 104), 0);
@@ -155,7 +155,7 @@ bool swapModelSelfTest() {
   check.equal("cancel, marker at the completing edge", step.write(418, kRegSwapCtrl, kSwapCancelBit, 418, 130), 1);
   check.equal("drain after the late cancel", model.swapDrain(419), 1);
   check.equal("SWAP_STATUS cancelled", step.read(420, kRegSwapStatus) & 0xF, 0xA);
-  check.equal("drain end after a cancel", static_cast<long long>(model.swapDrainEnd(420)), 418 + 57 + 1);
+  check.equal("drain end after a cancel", static_cast<long long>(model.swapDrainEnd(420)), 418 + 58 + 1);
 
   // First marker of a run at the completing edge: NO_MARKER, old bank
   step.write(500, kRegCtrl, 0);

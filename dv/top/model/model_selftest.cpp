@@ -28,21 +28,36 @@ struct Checker {
   }
 };
 
-// Node word fields
-uint32_t node(bool dflt_right, int feature, uint16_t threshold) {
-  return (uint32_t(dflt_right) << 23) | (uint32_t(feature & 0x7F) << 16) | threshold;
+uint32_t leafRow(int16_t left, int16_t right) { return uint32_t(uint16_t(left)) | (uint32_t(uint16_t(right)) << 16); }
+
+// Both words of one node of lane 0
+void pokeNode(Model& model, int bank, int tree, int heap, const Node& node) {
+  model.pokeTable(bank, splitWord(0, tree, heap), nodeSplit(node));
+  model.pokeTable(bank, thresholdWord(0, tree, heap), nodeThreshold(node));
 }
 
-uint32_t leafRow(int16_t left, int16_t right) { return uint32_t(uint16_t(left)) | (uint32_t(uint16_t(right)) << 16); }
+Node obliqueNode(int fa, int wa, int fb, int wb, int32_t threshold, bool dflt) {
+  Node node;
+  node.fa = fa;
+  node.wa = wa;
+  node.fb = fb;
+  node.wb = wb;
+  node.threshold = threshold;
+  node.dflt = dflt;
+  return node;
+}
+
+// Padding node: both weights zero, so it goes right whatever its features
+Node alwaysRight(int fa, int fb, bool dflt) { return obliqueNode(fa, 0, fb, 0, kAlwaysRight, dflt); }
 
 // Every word of one bank that the event path reads: lane 0 trees that always
 // go right to a zero leaf, zero cuts and masks, prescale 1.
 void loadNeutral(Model& model, int bank) {
   for (int t = 0; t < kTreesPerLane; ++t) {
-    for (int h = 0; h < 63; ++h) model.pokeTable(bank, 64 * t + h, node(true, 0, 0));
-    for (int n = 0; n < 32; ++n) model.pokeTable(bank, kLeafRow0 + 32 * t + n, 0);
+    for (int h = 0; h < int(kHeapNodes); ++h) pokeNode(model, bank, t, h, axisNode(0, 0, true));
+    for (int n = 0; n < int(kLeafRows); ++n) model.pokeTable(bank, leafRowWord(0, t, n), 0);
   }
-  model.pokeTable(bank, kClassWord, 0);
+  model.pokeTable(bank, classWord(0), 0);
   for (int c = 0; c < kClasses; ++c) model.pokeTable(bank, kBaseScore0 + c, 0);
   for (int j = 0; j < kCuts; ++j) {
     model.pokeTable(bank, kCut0 + 2 * j, 0);
@@ -54,13 +69,13 @@ void loadNeutral(Model& model, int bank) {
   }
 }
 
-// A tree of depth d stored full: the real split at the root level only
-// (depth 1) or two levels (depth 2), padding below, repeated leaves.
-void loadDepthOne(Model& model, int bank, int tree, uint32_t root, int16_t left, int16_t right) {
-  model.pokeTable(bank, 64 * tree, root);
-  for (int h = 1; h < 63; ++h) model.pokeTable(bank, 64 * tree + h, node(true, 5, 0));
-  for (int n = 0; n < 32; ++n) model.pokeTable(bank, kLeafRow0 + 32 * tree + n, leafRow(left, left));
-  for (int n = 16; n < 32; ++n) model.pokeTable(bank, kLeafRow0 + 32 * tree + n, leafRow(right, right));
+// A tree of depth 1 stored full: the real split at the root, release 1.0
+// padding below (feature 5 at threshold 0, default right), repeated leaves
+void loadDepthOne(Model& model, int bank, int tree, const Node& root, int16_t left, int16_t right) {
+  pokeNode(model, bank, tree, 0, root);
+  for (int h = 1; h < int(kHeapNodes); ++h) pokeNode(model, bank, tree, h, axisNode(5, 0, true));
+  for (int n = 0; n < 16; ++n) model.pokeTable(bank, leafRowWord(0, tree, n), leafRow(left, left));
+  for (int n = 16; n < 32; ++n) model.pokeTable(bank, leafRowWord(0, tree, n), leafRow(right, right));
 }
 
 void checkCrcAndWords(Checker& check) {
@@ -224,26 +239,26 @@ void checkTreesAndMenu(Checker& check) {
   loadNeutral(model, 0);
 
   // Tree 0, class 0: j0 pT >= 100 goes right
-  loadDepthOne(model, 0, 0, node(false, 0, 100), 7, -3);
+  loadDepthOne(model, 0, 0, axisNode(0, 100, false), 7, -3);
 
   // Tree 1, class 2: jet count >= 2, then HT >= 500 on the left or j0 eta >= 0 on the right
-  model.pokeTable(0, 64 * 1 + 0, node(false, 40, 2));
-  model.pokeTable(0, 64 * 1 + 1, node(false, 52, 500));
-  model.pokeTable(0, 64 * 1 + 2, node(true, 1, 0x800));
-  for (int h = 3; h < 63; ++h) model.pokeTable(0, 64 + h, node(true, 9, 0));
+  pokeNode(model, 0, 1, 0, axisNode(40, 2, false));
+  pokeNode(model, 0, 1, 1, axisNode(52, 500, false));
+  pokeNode(model, 0, 1, 2, axisNode(1, 0x800, true));
+  for (int h = 3; h < int(kHeapNodes); ++h) pokeNode(model, 0, 1, h, axisNode(9, 0, true));
   for (int n = 0; n < 32; ++n) {
     const int path = n / 8;
     const int16_t value = int16_t(10 * (path / 2) + (path % 2) + 1);
-    model.pokeTable(0, kLeafRow0 + 32 + n, leafRow(value, value));
+    model.pokeTable(0, leafRowWord(0, 1, n), leafRow(value, value));
   }
 
   // Tree 2, class 1: j2 pT below 65535 goes left, invalid goes right
-  loadDepthOne(model, 0, 2, node(true, 8, 65535), 100, 200);
+  loadDepthOne(model, 0, 2, axisNode(8, 65535, true), 100, 200);
 
   // Tree 3, class 3: jet count >= 1 takes the largest leaf, for saturation
-  loadDepthOne(model, 0, 3, node(false, 40, 1), -32768, 32767);
+  loadDepthOne(model, 0, 3, axisNode(40, 1, false), -32768, 32767);
 
-  model.pokeTable(0, kClassWord, (0u << 0) | (2u << 2) | (1u << 4) | (3u << 6));
+  model.pokeTable(0, classWord(0), (0u << 0) | (2u << 2) | (1u << 4) | (3u << 6));
   model.pokeTable(0, kBaseScore0 + 0, 1000);
   model.pokeTable(0, kBaseScore0 + 1, 5);
   model.pokeTable(0, kBaseScore0 + 2, uint32_t(-20) & 0xFFFFFF);
@@ -308,15 +323,15 @@ void checkTreesAndMenu(Checker& check) {
   single.multiclass_en = false;
   Model flat(single);
   loadNeutral(flat, 0);
-  loadDepthOne(flat, 0, 0, node(false, 0, 100), 7, -3);
-  loadDepthOne(flat, 0, 2, node(true, 8, 65535), 100, 200);
-  flat.pokeTable(0, kClassWord, 0xFFFF);
+  loadDepthOne(flat, 0, 0, axisNode(0, 100, false), 7, -3);
+  loadDepthOne(flat, 0, 2, axisNode(8, 65535, true), 100, 200);
+  flat.pokeTable(0, classWord(0), 0xFFFF);
   flat.pokeTable(0, kBaseScore0 + 0, uint32_t(-8388000) & 0xFFFFFF);
   flat.pokeTable(0, kBaseScore0 + 1, 77);
   EventResult third = first;
   flat.evaluate(third);
   check.equal("single class score 0", third.scores[0], -8388000 - 3 + 100);
-  loadDepthOne(flat, 0, 3, node(false, 40, 1), -32768, -32768);
+  loadDepthOne(flat, 0, 3, axisNode(40, 1, false), -32768, -32768);
   EventResult fourth = first;
   flat.evaluate(fourth);
   check.equal("single class score 0 (saturated)", fourth.scores[0], kScoreMin);
@@ -435,7 +450,7 @@ void checkAlignment(Checker& check) {
   check.equal("event 1 lane flags", first.lane_flag_word(), 0x04818420);
   check.equal("event 1 good lanes", (first.lane_good[0] << 0) | (first.lane_good[7] << 7), 0x81);
   check.equal("event 1 sequence flag", first.seq_err, 0);
-  check.equal("event 1 decision edge", static_cast<long long>(first.decision_edge), 157);
+  check.equal("event 1 decision edge", static_cast<long long>(first.decision_edge), 158);
   check.equal("event 1 j0 pT (lane 0 word 6)", first.lead[0].pt, 60);
   if (!model.pendingResults()) {
     check.equal("second alignment result", 0, 1);
@@ -603,36 +618,309 @@ void checkCounterEdges(Checker& check) {
   check.equal("counter edges model error", model.error().empty() ? 0 : 1, 0);
 }
 
+// Table window of section 14.5 with byte addresses written out by hand
 void checkHostWindow(Checker& check) {
   BuildConfig config;
   config.tree_lanes = 2;
   config.multiclass_en = false;
   Model model(config);
   uint32_t mask = 0;
-  check.equal("node word mask", model.tableWordMask(64 + 5, &mask) ? mask : 1, 0xFFFFFF);
-  check.equal("h = 63 refused", model.tableWordMask(63, &mask), 0);
-  check.equal("word 769 refused", model.tableWordMask(769, &mask), 0);
-  check.equal("lane 2 refused", model.tableWordMask(2048, &mask), 0);
-  check.equal("class word ignored", model.tableWordMask(768, &mask) ? mask : 1, 0);
+  auto refusedRead = [&](uint64_t edge, uint32_t addr) { return model.hostRead(edge, addr).err ? 1 : 0; };
+
+  // Word numbering
+  check.equal("split word of lane 1 tree 3 heap 5", splitWord(1, 3, 5), 0x40000 / 4 + 2048 + 128 * 3 + 10);
+  check.equal("threshold word of lane 0 tree 0 heap 62", thresholdWord(0, 0, 62), 0x10000 + 125);
+  check.equal("leaf row of lane 1 tree 7 node 31", leafRowWord(1, 7, 31), 0x42000 / 4 + 1024 + 224 + 31);
+  check.equal("class word of lane 31", classWord(31), 0x10000 + 31 * 2048 + 1280);
+  check.equal("base score byte address", tableByte(kBaseScore0), 0x30000);
+  check.equal("prescale 63 byte address", tableByte(kPrescale0 + 63), 0x308FC);
+
+  // Masks and holes of a lane block
+  check.equal("split word mask", model.tableWordMask(0x10000 + 128 + 10, &mask) ? mask : 1, 0xFFFF7F7F);
+  check.equal("threshold word mask", model.tableWordMask(0x10000 + 128 + 11, &mask) ? mask : 1, 0x81FFFFFF);
+  check.equal("leaf row mask", model.tableWordMask(0x10000 + 1024 + 5, &mask) ? mask : 1, 0xFFFFFFFF);
+  check.equal("offset 124 (heap 62) kept", model.tableWordMask(0x10000 + 124, &mask), 1);
+  check.equal("offset 126 (heap 63) refused", model.tableWordMask(0x10000 + 126, &mask), 0);
+  check.equal("offset 127 (heap 63) refused", model.tableWordMask(0x10000 + 127, &mask), 0);
+  check.equal("offset 1023 (tree 7 heap 63) refused", model.tableWordMask(0x10000 + 1023, &mask), 0);
+  check.equal("offset 1279 kept", model.tableWordMask(0x10000 + 1279, &mask), 1);
+  check.equal("class word ignored without multi-class", model.tableWordMask(0x10000 + 1280, &mask) ? mask : 1, 0);
+  check.equal("offset 1281 refused", model.tableWordMask(0x10000 + 1281, &mask), 0);
+  check.equal("offset 2047 refused", model.tableWordMask(0x10000 + 2047, &mask), 0);
+  check.equal("lane 1 block kept", model.tableWordMask(0x10000 + 2048, &mask), 1);
+  check.equal("lane 2 refused", model.tableWordMask(0x10000 + 4096, &mask), 0);
+  check.equal("last window word refused with 2 lanes", model.tableWordMask(0x1FFFF, &mask), 0);
   check.equal("trigger word 3 refused", model.tableWordMask(kTrig0 + 3, &mask), 0);
   check.equal("base score 4 refused", model.tableWordMask(kBaseScore0 + 4, &mask), 0);
+  check.equal("base score 1 ignored without multi-class", model.tableWordMask(kBaseScore0 + 1, &mask) ? mask : 1, 0);
+  check.equal("word after the prescales refused", model.tableWordMask(kPrescale0 + 64, &mask), 0);
+  check.equal("word 0xBFFF refused", model.tableWordMask(0xBFFF, &mask), 0);
 
-  HostResult write = model.hostWrite(5, kTableBase + 4 * 7, 0xFF123456, 0xF);
-  check.equal("table write accepted", write.err, 0);
-  HostResult read = model.hostRead(6, kTableBase + 4 * 7);
-  check.equal("table read of bank 1", read.value, 0x123456);
-  check.equal("bank 1 holds the word", model.peekTable(1, 7), 0x123456);
-  check.equal("bad strobe refused", model.hostWrite(7, kRegLatency, 60, 0x7).err, 1);
-  check.equal("latency 56 refused", model.hostWrite(8, kRegLatency, 56, 0xF).err, 1);
-  check.equal("latency 60 accepted", model.hostWrite(9, kRegLatency, 60, 0xF).err, 0);
-  check.equal("ID write refused", model.hostWrite(10, kRegId, 0, 0xF).err, 1);
-  check.equal("rule W = 0 refused", model.hostWrite(11, kRegRule0, 0x80010000u, 0xF).err, 1);
-  check.equal("rule W = 257 refused", model.hostWrite(12, kRegRule0, 0x80010101u, 0xF).err, 1);
-  check.equal("rule W = 256 accepted", model.hostWrite(13, kRegRule0, 0x80010100u, 0xF).err, 0);
-  model.hostWrite(14, kRegCtrl, 1, 0xF);
-  check.equal("run constant refused while running", model.hostWrite(15, kRegBankSel, 1, 0xF).err, 1);
-  check.equal("unmapped read refused", model.hostRead(16, 0x05C).err, 1);
-  check.equal("BUILD", model.hostRead(17, kRegBuild).value, 0x10390302);
+  // Refused byte addresses outside the two window ranges
+  check.equal("read of 0x10000 refused", refusedRead(1, 0x10000), 1);
+  check.equal("read of the old node word 0x10000 + 4 * 7 refused", refusedRead(2, 0x1001C), 1);
+  check.equal("read of 0x2FFFC refused", refusedRead(3, 0x2FFFC), 1);
+  check.equal("write of 0x20000 refused", model.hostWrite(4, 0x20000, 1, 0xF).err, 1);
+  check.equal("read of 0x3FFFC refused", refusedRead(5, 0x3FFFC), 1);
+  check.equal("read of 0xC0000 refused", refusedRead(6, 0xC0000), 1);
+  check.equal("misaligned table read refused", refusedRead(7, 0x40002), 1);
+
+  // Single-word writes: each word of a node and its sibling keep their values
+  const uint32_t split_addr = 0x40000 + 4 * (128 * 2 + 2 * 3);  // lane 0 tree 2 heap 3
+  const uint32_t thr_addr = split_addr + 4;
+  const uint32_t sibling_addr = split_addr + 8;                   // heap 4, same pair
+  check.equal("split write", model.hostWrite(10, split_addr, 0xFFFFFFFF, 0xF).err, 0);
+  check.equal("threshold write", model.hostWrite(11, thr_addr, 0xFFFFFFFF, 0xF).err, 0);
+  check.equal("sibling split write", model.hostWrite(12, sibling_addr, 0x12345678, 0xF).err, 0);
+  check.equal("split read back, bits 7 and 15 zero", model.hostRead(13, split_addr).value, 0xFFFF7F7F);
+  check.equal("threshold read back, bits 30:25 zero", model.hostRead(14, thr_addr).value, 0x81FFFFFF);
+  check.equal("sibling read back", model.hostRead(15, sibling_addr).value, 0x12345678 & 0xFFFF7F7F);
+  check.equal("threshold rewrite", model.hostWrite(16, thr_addr, 0x00000005, 0xF).err, 0);
+  check.equal("split kept over a threshold write", model.hostRead(17, split_addr).value, 0xFFFF7F7F);
+  check.equal("threshold after its rewrite", model.hostRead(18, thr_addr).value, 5);
+  check.equal("sibling kept over both writes", model.hostRead(19, sibling_addr).value, 0x12345678 & 0xFFFF7F7F);
+  check.equal("bank 1 holds the split word", model.peekTable(1, split_addr / 4), 0xFFFF7F7F);
+  check.equal("bank 0 untouched", model.peekTable(0, split_addr / 4), 0);
+  check.equal("leaf row write", model.hostWrite(20, 0x42000 + 4 * 1024, 0x8001FFFF, 0xF).err, 0);
+  check.equal("leaf row read back", model.hostRead(21, 0x42000 + 4 * 1024).value, 0x8001FFFF);
+  check.equal("base score write", model.hostWrite(22, 0x30000, 0xFF876543, 0xF).err, 0);
+  check.equal("base score read back", model.hostRead(23, 0x30000).value, 0x876543);
+
+  // Registers and the moved edges of the register map
+  check.equal("bad strobe refused", model.hostWrite(30, kRegLatency, 60, 0x7).err, 1);
+  check.equal("latency 57 refused", model.hostWrite(31, kRegLatency, 57, 0xF).err, 1);
+  check.equal("latency 256 refused", model.hostWrite(32, kRegLatency, 256, 0xF).err, 1);
+  check.equal("latency 255 accepted", model.hostWrite(33, kRegLatency, 255, 0xF).err, 0);
+  check.equal("latency 58 accepted", model.hostWrite(34, kRegLatency, 58, 0xF).err, 0);
+  check.equal("LATENCY read", model.hostRead(35, kRegLatency).value, 58);
+  check.equal("ID write refused", model.hostWrite(36, kRegId, 0, 0xF).err, 1);
+  check.equal("rule W = 0 refused", model.hostWrite(37, kRegRule0, 0x80010000u, 0xF).err, 1);
+  check.equal("rule W = 257 refused", model.hostWrite(38, kRegRule0, 0x80010101u, 0xF).err, 1);
+  check.equal("rule W = 256 accepted", model.hostWrite(39, kRegRule0, 0x80010100u, 0xF).err, 0);
+  model.hostWrite(40, kRegCtrl, 1, 0xF);
+  check.equal("run constant refused while running", model.hostWrite(41, kRegBankSel, 1, 0xF).err, 1);
+  check.equal("unmapped read refused", model.hostRead(42, 0x05C).err, 1);
+  check.equal("BUILD", model.hostRead(43, kRegBuild).value, 0x113A0302);
+
+  Model reset_value(config);
+  check.equal("LATENCY reset value", reset_value.hostRead(1, kRegLatency).value, 58);
+}
+
+// Node evaluation of section 8.1, field by field and against a 26-bit compare
+void checkNodes(Checker& check) {
+  const Feature valid_max{true, 65535};
+  const Feature valid_zero{true, 0};
+  const Feature invalid{false, 0};
+  auto right = [](const Node& node, const Feature& a, const Feature& b) { return nodeRight(node, a, b) ? 1 : 0; };
+
+  // Field decode, unused bits ignored
+  const Node decoded = decodeNode(0x7F808A85, 0xFF000000);
+  check.equal("decode fa", decoded.fa, 0x05);
+  check.equal("decode fb", decoded.fb, 0x0A);
+  check.equal("decode wa", decoded.wa, -128);
+  check.equal("decode wb", decoded.wb, 127);
+  check.equal("decode threshold", decoded.threshold, -16777216);
+  check.equal("decode dflt", decoded.dflt, 1);
+  check.equal("encode split", nodeSplit(decoded), 0x7F800A05);
+  check.equal("encode threshold", nodeThreshold(decoded), 0x81000000);
+  const Node positive = decodeNode(0x00010000, 0x00FFFFFF);
+  check.equal("decode threshold 16777215", positive.threshold, 16777215);
+  check.equal("decode dflt 0", positive.dflt, 0);
+  check.equal("release 1.0 mapping split", nodeSplit(axisNode(0x33, 1234, true)), 0x00010033);
+  check.equal("release 1.0 mapping threshold", nodeThreshold(axisNode(0x33, 1234, true)), 0x800004D2);
+
+  // Sum limits and the always-left and always-right thresholds
+  const Node top = obliqueNode(0, 127, 1, 127, 16645890, false);
+  check.equal("sum at its maximum", nodeSum(top, valid_max, valid_max), 16645890);
+  check.equal("maximum sum at the upper limit goes right", right(top, valid_max, valid_max), 1);
+  check.equal("maximum sum below limit + 1 goes left",
+              right(obliqueNode(0, 127, 1, 127, 16645891, true), valid_max, valid_max), 0);
+  check.equal("always-left threshold at the maximum sum",
+              right(obliqueNode(0, 127, 1, 127, kAlwaysLeft, true), valid_max, valid_max), 0);
+  const Node bottom = obliqueNode(0, -128, 1, -128, -16776960, false);
+  check.equal("sum at its minimum", nodeSum(bottom, valid_max, valid_max), -16776960);
+  check.equal("minimum sum at the lower limit goes right", right(bottom, valid_max, valid_max), 1);
+  check.equal("minimum sum below lower limit + 1 goes left",
+              right(obliqueNode(0, -128, 1, -128, -16776959, true), valid_max, valid_max), 0);
+  check.equal("always-right threshold at the minimum sum",
+              right(obliqueNode(0, -128, 1, -128, kAlwaysRight, false), valid_max, valid_max), 1);
+  check.equal("weights -128 and 127 at opposite key limits",
+              nodeSum(obliqueNode(0, -128, 1, 127, 0, false), valid_max, valid_zero), -8388480);
+  check.equal("weights -128 and 127, sum -8388480 + 127 right",
+              right(obliqueNode(0, -128, 1, 127, -8388353, false), valid_max, Feature{true, 1}), 1);
+  check.equal("weights -128 and 127, one short goes left",
+              right(obliqueNode(0, -128, 1, 127, -8388352, true), valid_max, Feature{true, 1}), 0);
+
+  // Used and unused invalid features
+  const Node mixed = obliqueNode(3, 3, 4, -2, 0, true);
+  check.equal("3 * 1000 - 2 * 1500 >= 0", right(mixed, Feature{true, 1000}, Feature{true, 1500}), 1);
+  check.equal("3 * 1000 - 2 * 1501 < 0", right(mixed, Feature{true, 1000}, Feature{true, 1501}), 0);
+  check.equal("used a invalid, dflt right", right(mixed, invalid, Feature{true, 0}), 1);
+  check.equal("used b invalid, dflt right", right(mixed, Feature{true, 0}, invalid), 1);
+  check.equal("used b invalid, dflt left", right(obliqueNode(3, 3, 4, -2, -100000, false), Feature{true, 5}, invalid), 0);
+  check.equal("unused b invalid is ignored", right(obliqueNode(3, 2, 4, 0, 10, false), Feature{true, 5}, invalid), 1);
+  check.equal("unused b invalid, sum below", right(obliqueNode(3, 2, 4, 0, 11, true), Feature{true, 5}, invalid), 0);
+  check.equal("unused a invalid is ignored", right(obliqueNode(3, 0, 4, -1, -5, false), invalid, Feature{true, 5}), 1);
+  check.equal("unused invalid key is not read",
+              right(obliqueNode(3, 1, 4, 0, 7, true), Feature{true, 7}, Feature{false, 65535}), 1);
+  check.equal("both weights zero, 0 >= 0 right", right(obliqueNode(1, 0, 2, 0, 0, false), invalid, invalid), 1);
+  check.equal("both weights zero, 0 >= 1 left", right(obliqueNode(1, 0, 2, 0, 1, true), invalid, invalid), 0);
+  check.equal("padding node with valid features", right(alwaysRight(7, 9, false), valid_max, valid_zero), 1);
+  check.equal("padding node with invalid features", right(alwaysRight(7, 9, false), invalid, invalid), 1);
+  check.equal("same feature on both inputs",
+              right(obliqueNode(6, 5, 6, -4, 100, false), Feature{true, 100}, Feature{true, 100}), 1);
+
+  // Random nodes: the sum against the sign of sum - threshold in 26 bits, and
+  // axis nodes against the release 1.0 compare
+  uint64_t state = 0x243F6A8885A308D3ull;
+  auto next = [&state]() {
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return state;
+  };
+  int wrong_sum = 0;
+  int wrong_axis = 0;
+  for (int i = 0; i < 200000; ++i) {
+    const uint64_t bits = next();
+    const uint64_t more = next();
+    const Node node = decodeNode(uint32_t(bits), uint32_t(bits >> 32));
+    const Feature a{(more & 1) != 0, uint16_t(more >> 8)};
+    const Feature b{(more & 2) != 0, uint16_t(more >> 24)};
+    const bool invalid_used = (node.wa != 0 && !a.valid) || (node.wb != 0 && !b.valid);
+    const uint32_t difference = uint32_t(node.wa * int32_t(a.key) + node.wb * int32_t(b.key) - node.threshold);
+    const bool sign = (difference >> 25) & 1;
+    const bool expected = invalid_used ? node.dflt : !sign;
+    if (nodeRight(node, a, b) != expected) ++wrong_sum;
+
+    const uint16_t key = uint16_t(more >> 40);
+    const uint16_t threshold = (i % 5 == 0) ? uint16_t(key + (i % 3) - 1) : uint16_t(more >> 16);
+    const Node axis = axisNode(int(bits & 0x7F), threshold, (bits >> 7) & 1);
+    const bool old_right = a.valid ? key >= threshold : axis.dflt;
+    if (nodeRight(axis, Feature{a.valid, key}, b) != old_right) ++wrong_axis;
+  }
+  check.equal("random nodes against a 26-bit compare", wrong_sum, 0);
+  check.equal("axis nodes against the release 1.0 compare", wrong_axis, 0);
+}
+
+// Oblique trees of a one-lane model, evaluated through the window words
+void checkObliqueTrees(Checker& check) {
+  BuildConfig config;
+  config.tree_lanes = 1;
+  Model model(config);
+  loadNeutral(model, 0);
+
+  // Tree 0: root 2 * j0 pT - 3 * j1 pT >= 100 (default left), and its right
+  // child -128 * j0 eta key + 127 * e0 pT >= -200000 (default left)
+  pokeNode(model, 0, 0, 0, obliqueNode(0, 2, 4, -3, 100, false));
+  pokeNode(model, 0, 0, 1, alwaysRight(56, 57, false));
+  pokeNode(model, 0, 0, 2, obliqueNode(1, -128, 16, 127, -200000, false));
+  for (int h = 3; h < int(kHeapNodes); ++h) pokeNode(model, 0, 0, h, alwaysRight(h % 128, (3 * h) % 128, h & 1));
+  for (int n = 0; n < 32; ++n) {
+    const int path = n / 8;  // level-2 node
+    model.pokeTable(0, leafRowWord(0, 0, n), leafRow(int16_t(1000 + path), int16_t(1000 + path)));
+  }
+
+  // Tree 1: a used e/gamma feature that is invalid in the event (dflt right),
+  // and an unused invalid feature next to a valid one at the right child
+  pokeNode(model, 0, 1, 0, obliqueNode(16, 1, 0, 0, 0, true));
+  pokeNode(model, 0, 1, 2, obliqueNode(40, 5, 20, 0, 16, false));
+  for (int h = 1; h < int(kHeapNodes); ++h)
+    if (h != 2) pokeNode(model, 0, 1, h, alwaysRight(0, 0, false));
+  for (int n = 0; n < 32; ++n) {
+    const int path = n / 8;
+    model.pokeTable(0, leafRowWord(0, 1, n), leafRow(int16_t(-10 * (path + 1)), int16_t(-10 * (path + 1))));
+  }
+
+  // Tree 2: always-left root (threshold 16777215), always-right levels below,
+  // so every event reaches leaf 31 (row 15, right half)
+  pokeNode(model, 0, 2, 0, obliqueNode(52, 127, 53, 127, kAlwaysLeft, true));
+  for (int h = 1; h < int(kHeapNodes); ++h) pokeNode(model, 0, 2, h, alwaysRight(1, 2, false));
+  for (int n = 0; n < 32; ++n) model.pokeTable(0, leafRowWord(0, 2, n), leafRow(int16_t(n), int16_t(-n)));
+  model.pokeTable(0, classWord(0), 0);
+
+  // j0 pT 300, j1 pT 100 (j0 eta 0, key 0x800), no e/gamma
+  EventResult event;
+  event.lane_good[0] = true;
+  event.words[0] = objectWord(true, 1, 300, 0, 0, 0);
+  event.words[1] = objectWord(true, 1, 100, 0, 0, 0);
+  model.evaluate(event);
+  // Tree 0: 600 - 300 = 300 >= 100 right, then e0 is used and invalid, so
+  // left (dflt) to level-2 node 2 and 1002. Tree 1: e0 invalid, right, then
+  // 5 * 2 jets = 10 < 16 left to level-2 node 2 and -30. Tree 2: -15.
+  check.equal("oblique event score", event.scores[0], 1002 - 30 - 15);
+
+  // j0 pT 300, j1 pT 67: 600 - 201 = 399 right; e0 pT 1000 with j0 eta -1
+  // (key 0x7FF): -128 * 2047 + 127 * 1000 = -135016 >= -200000 right
+  EventResult second;
+  second.lane_good[0] = true;
+  second.lane_good[2] = true;
+  second.words[0] = objectWord(true, 1, 300, -1, 0, 0);
+  second.words[1] = objectWord(true, 1, 67, 0, 0, 0);
+  second.words[16] = objectWord(true, 2, 1000, 0, 0, 0);
+  model.evaluate(second);
+  // Tree 1: e0 pT 1000 >= 0 right; 5 * 2 = 10 < 16 left. Tree 0 ends in
+  // level-2 node 3, leaf 1003.
+  check.equal("oblique event 2 score", second.scores[0], 1003 - 30 - 15);
+
+  // 2 * 100 - 3 * 34 = 98 < 100 goes left, then right at the padding node
+  EventResult third;
+  third.lane_good[0] = true;
+  third.words[0] = objectWord(true, 1, 100, 0, 0, 0);
+  third.words[1] = objectWord(true, 1, 34, 0, 0, 0);
+  model.evaluate(third);
+  check.equal("oblique event 3 score", third.scores[0], 1001 - 30 - 15);
+
+  // No valid object: tree 0 root takes its default (left)
+  EventResult empty;
+  model.evaluate(empty);
+  check.equal("empty event score", empty.scores[0], 1001 - 30 - 15);
+  check.equal("no unloaded table word read", model.error().empty() ? 0 : 1, 0);
+}
+
+// Edges of one event from its marker: record, rate count, decision, busy
+void checkEventEdges(Checker& check) {
+  BuildConfig config;
+  config.tree_lanes = 1;
+  for (int latency : {58, 255}) {
+    Model model(config);
+    loadNeutral(model, 0);
+    loadNeutral(model, 1);
+    // Every event fires trigger 0 through an always-passing score cut
+    model.pokeTable(1, kCut0 + 0, uint32_t(-8388608) & 0xFFFFFF);
+    model.pokeTable(1, kTrig0 + 0, 1);
+    check.equal("LATENCY write", model.hostWrite(5, kRegLatency, uint32_t(latency), 0xF).err, 0);
+    check.equal("BANK_SEL write", model.hostWrite(6, kRegBankSel, 1, 0xF).err, 0);
+    model.hostWrite(7, kRegCtrl, 1, 0xF);
+    const uint64_t marker = 100;
+    bool fire_seen = false;
+    bool record_seen = false;
+    uint64_t fire_edge = 0;
+    uint64_t record_edge = 0;
+    for (uint64_t edge = 8; edge < marker + 300; ++edge) {
+      if (edge == marker) model.marker(edge, 0x55);
+      if (!fire_seen && model.readout().fireAt(edge)) fire_seen = true, fire_edge = edge;
+      if (!record_seen && model.readout().arrivalAt(edge)) record_seen = true, record_edge = edge;
+      if (edge == marker + latency) check.equal("busy at the decision edge", model.busy(edge), 1);
+      if (edge == marker + latency + 1) check.equal("not busy after the decision edge", model.busy(edge), 0);
+      model.endEdge(edge);
+      if (edge == record_edge && record_seen)
+        check.equal("record presented by T+60", static_cast<long long>(model.readout().daqFront()->present_by),
+                    static_cast<long long>(marker + 60));
+    }
+    check.equal("raw bits counted at T+56", static_cast<long long>(fire_edge), static_cast<long long>(marker + 56));
+    check.equal("record into the FIFO at T+57", static_cast<long long>(record_edge),
+                static_cast<long long>(marker + 57));
+    if (!model.pendingResults()) {
+      check.equal("event result", 0, 1);
+      continue;
+    }
+    const EventResult& result = model.frontResult();
+    check.equal("decision edge", static_cast<long long>(result.decision_edge), static_cast<long long>(marker + latency));
+    check.equal("record edge", static_cast<long long>(result.record_edge), static_cast<long long>(marker + 57));
+    check.equal("raw bit 0", static_cast<long long>(result.raw & 1), 1);
+    check.equal("edges model error", model.error().empty() ? 0 : 1, 0);
+  }
 }
 
 }  // namespace
@@ -647,6 +935,9 @@ bool modelSelfTest() {
   checkAlignment(check);
   checkCounterEdges(check);
   checkHostWindow(check);
+  checkNodes(check);
+  checkObliqueTrees(check);
+  checkEventEdges(check);
   std::printf("model self-test: %d checks, %d failed\n", check.checks, check.failures);
   return check.failures == 0;
 }

@@ -135,16 +135,16 @@ bool readoutSelfTest() {
     d.marker();
     const uint64_t marker = d.edge;
     d.run(kRecordAt + 1);
-    check.equal("present by T+59", d.readout.daqFront()->present_by, marker + kPresentBy);
+    check.equal("present by T+60", d.readout.daqFront()->present_by, marker + 60);
   }
 
   // Boundaries: a fire at the boundary edge counts in the new period
   {
     ReadoutDriver d(true);
     while (d.edge < 5) d.step();
-    d.marker(1);                // fires at 60
-    while (d.edge < 15) d.step();
-    d.marker(3);                // fires at 70
+    d.marker(1);                // fires at 61
+    while (d.edge < 14) d.step();
+    d.marker(3);                // fires at 70, the first boundary
     while (d.edge < 54) d.step();
     d.write(kRegBoundary, 16);  // completes at edge 54, boundaries at 70, 86, ...
     while (d.edge <= 70) d.step();
@@ -178,8 +178,10 @@ bool readoutSelfTest() {
     d.marker();                // after the freeze, not captured
     d.write(kRegSpyCtrl, 1);
     check.equal("FREEZE refused while freezing", d.step(), 1);
-    while (d.edge <= freeze + kRecordAt) d.step();
-    check.equal("FROZEN after the last captured record", d.readout.spyFrozen(), 1);
+    while (d.edge < freeze + 57) d.step();
+    check.equal("still FREEZING before the last captured record", d.readout.spyFreezing() + 2 * d.readout.spyFrozen(), 1);
+    d.step();
+    check.equal("FROZEN at the last captured record, T+57", d.readout.spyFrozen(), 1);
     check.equal("newest entry", d.read(kRegSpyStatus) >> 16, 1);
     check.equal("entries held", d.readout.spyHeld(), 2);
     check.equal("entry 0 tag word", d.readout.spyWord(0, kSpyWordTag), 0x100);

@@ -135,12 +135,12 @@ module tb_csr;
   longint        m_spy_last_open;
 
   function automatic bit [31:0] build_word();
-    return {8'h10, 8'd57, 5'd0, MULTICLASS_EN, SPY_EN, PAIRWISE_EN, 8'(TREE_LANES)};
+    return {8'h11, 8'd58, 5'd0, MULTICLASS_EN, SPY_EN, PAIRWISE_EN, 8'(TREE_LANES)};
   endfunction
 
   function automatic void model_reset();
     m_run_en = 1'b0;
-    m_latency = 8'd57;
+    m_latency = 8'd58;
     m_bank = 1'b0;
     m_veto = '0;
     m_accept = '0;
@@ -224,7 +224,7 @@ module tb_csr;
     if (addr >= 20'h030 && addr <= 20'h03C) return !(data[31] && (window == 0 || window > 256));
     case (addr)
       20'h008, 20'h014, 20'h020, 20'h024, 20'h028, 20'h02C, 20'h040, 20'h050: return 1'b1;
-      20'h010: return (data >= 57) && (data <= 255);
+      20'h010: return (data >= 58) && (data <= 255);
       20'h018: return !data[16] && !data[17];
       20'h048: begin
         if (!SPY_EN || data[0] == data[1]) return 1'b0;
@@ -266,7 +266,7 @@ module tb_csr;
   function automatic int unsigned classify(input bit write, input bit [19:0] addr,
                                            input bit [3:0] strb);
     if (write && addr == 20'h018) return XFER_SWAP;
-    if (addr >= 20'h10000 && addr <= 20'h3FFFF) begin
+    if (addr >= 20'h10000 && addr <= 20'h7FFFF) begin
       if (addr[1:0] != 2'b00 || (write && strb != 4'hF)) return XFER_LOCAL;
       return XFER_TABLE;
     end
@@ -279,18 +279,18 @@ module tb_csr;
   // registers the response, so a table access completes one clock later.
   // ===========================================================================
 
-  bit [31:0] tbl_mem  [bit [15:0]];
+  bit [31:0] tbl_mem  [bit [17:0]];
   bit        rsp_valid[4];
   bit        rsp_err  [4];
   bit [31:0] rsp_rdata[4];
 
-  function automatic bit tbl_refused(input bit [15:0] word);
+  function automatic bit tbl_refused(input bit [17:0] word);
     return (word % 64) == 63;
   endfunction
 
-  function automatic bit [31:0] tbl_read(input bit [15:0] word);
+  function automatic bit [31:0] tbl_read(input bit [17:0] word);
     if (tbl_mem.exists(word)) return tbl_mem[word];
-    return {~word, word};
+    return {~word[15:0], word[15:0]};
   endfunction
 
   // ===========================================================================
@@ -371,7 +371,7 @@ module tb_csr;
 
   // Table request at this edge, answered by the responder
   function automatic void check_request(output bit taken, output bit err, output bit [31:0] rdata);
-    bit [15:0] word;
+    bit [17:0] word;
     taken = 1'b0;
     err   = 1'b0;
     rdata = '0;
@@ -380,12 +380,12 @@ module tb_csr;
     if (tbl_req.valid && !req_expected) fail("unexpected table request", "none", "valid");
     if (!tbl_req.valid && req_expected && rst_n) fail("missing table request", "valid", "none");
     if (!tbl_req.valid || !rst_n) return;
-    word = 16'((bus.addr - 20'h10000) >> 2);
+    word = 18'(bus.addr >> 2);
     if (tbl_req.write !== bus.write || tbl_req.addr !== word ||
         (bus.write && tbl_req.wdata !== bus.wdata)) begin
       fail("table request fields", $sformatf(
-           "write %b addr 0x%04h wdata 0x%08h", bus.write, word, bus.wdata), $sformatf(
-           "write %b addr 0x%04h wdata 0x%08h", tbl_req.write, tbl_req.addr, tbl_req.wdata));
+           "write %b addr 0x%05h wdata 0x%08h", bus.write, word, bus.wdata), $sformatf(
+           "write %b addr 0x%05h wdata 0x%08h", tbl_req.write, tbl_req.addr, tbl_req.wdata));
     end
     taken = 1'b1;
     err   = tbl_refused(word);
@@ -867,7 +867,7 @@ module tb_csr;
       case (mapped_regs[i])
         20'h000: expected = 32'h4756_4254;
         20'h004: expected = build_word();
-        20'h010: expected = 32'd57;
+        20'h010: expected = 32'd58;
         20'h050: expected = 32'h0000_0818;
         default: expected = '0;
       endcase
@@ -884,8 +884,8 @@ module tb_csr;
 
     wr(20'h010, 32'd255);
     rd_expect(20'h010, 32'd255);
-    wr(20'h010, 32'd57);
-    rd_expect(20'h010, 32'd57);
+    wr(20'h010, 32'd58);
+    rd_expect(20'h010, 32'd58);
     wr(20'h010, 32'd100);
     rd_expect(20'h010, 32'd100);
 
@@ -963,8 +963,8 @@ module tb_csr;
       20'h500,
       20'h800,
       20'hFFFC,
-      20'h40000,
-      20'h7FFFC,
+      20'hC1000,
+      20'hEFFFC,
       20'hC0000,
       20'hFFFFC
     };
@@ -998,13 +998,14 @@ module tb_csr;
     foreach (read_only[i]) wr(read_only[i], 32'hFFFF_FFFF, 1'b1);
 
     // LATENCY range
+    wr(20'h010, 32'd57, 1'b1);
     wr(20'h010, 32'd56, 1'b1);
     wr(20'h010, 32'd0, 1'b1);
     wr(20'h010, 32'd256, 1'b1);
     wr(20'h010, 32'h0000_013C, 1'b1);
     wr(20'h010, 32'hFFFF_FFFF, 1'b1);
-    wr(20'h010, 32'd57);
-    rd_expect(20'h010, 32'd57);
+    wr(20'h010, 32'd58);
+    rd_expect(20'h010, 32'd58);
     wr(20'h010, 32'd255);
     rd_expect(20'h010, 32'd255);
 
@@ -1215,20 +1216,25 @@ module tb_csr;
     // Writes then reads, both window ends
     wr(20'h10000, 32'h0080_1234);
     wr(20'h10004, 32'hA5A5_5A5A);
-    wr(20'h3FFF8, 32'h0000_FFFF);
+    wr(20'h7FFF8, 32'h0000_FFFF);
     wr(20'h20000, 32'h0102_0304);
+    wr(20'h40000, 32'h0506_0708);
     rd_expect(20'h10000, 32'h0080_1234);
     rd_expect(20'h10004, 32'hA5A5_5A5A);
-    rd_expect(20'h3FFF8, 32'h0000_FFFF);
+    rd_expect(20'h7FFF8, 32'h0000_FFFF);
     rd_expect(20'h20000, 32'h0102_0304);
+    rd_expect(20'h40000, 32'h0506_0708);
     rd(20'h10008);
     rd(20'h3FFF4);
+    rd(20'h7FFF4);
 
     // Error responses pass through with zero data
     rd_expect(20'h100FC, 32'h0, 1'b1);
     wr(20'h100FC, 32'h1, 1'b1);
     wr(20'h3FFFC, 32'h1, 1'b1);
     rd_expect(20'h3FFFC, 32'h0, 1'b1);
+    wr(20'h7FFFC, 32'h1, 1'b1);
+    rd_expect(20'h7FFFC, 32'h0, 1'b1);
 
     // Back to back table and register accesses
     for (int i = 0; i < 16; i++) begin
@@ -1288,7 +1294,7 @@ module tb_csr;
       end else if (kind < 65) begin
         any_access(1'b1, 20'h008, {30'd0, chance(10), chance(30)}, 4'hF);
       end else if (kind < 80) begin
-        addr = 20'(32'h10000 + 4 * (rnd() % 32'hC000));
+        addr = 20'(32'h10000 + 4 * (rnd() % 32'h1C000));
         if (chance(50)) addr = 20'(32'h10000 + 4 * (rnd() % 64));
         any_access(chance(50), addr, data, strb);
       end else if (kind < 92) begin
@@ -1336,9 +1342,9 @@ module tb_csr;
     reset_for(4);
     rd_expect(20'h000, 32'h4756_4254);
     if (TREE_LANES == 32 && PAIRWISE_EN && SPY_EN && MULTICLASS_EN)
-      rd_expect(20'h004, 32'h1039_0720);
+      rd_expect(20'h004, 32'h113A_0720);
     if (TREE_LANES == 8 && !PAIRWISE_EN && !SPY_EN && !MULTICLASS_EN)
-      rd_expect(20'h004, 32'h1039_0008);
+      rd_expect(20'h004, 32'h113A_0008);
     test_reset_values();
     test_read_write();
     test_refusals();

@@ -338,8 +338,8 @@ module tb_final;
   endtask
 
   task automatic make_phase(input int p);
-    int lat_list[PHASES] = '{57, 100, 255, 57, 255, 0, 0, 100, 57, 255, 57, 0, 255, 57, 100, 0};
-    phases[p].latency     = (lat_list[p] != 0) ? lat_list[p] : $urandom_range(57, 255);
+    int lat_list[PHASES] = '{58, 100, 255, 58, 255, 0, 0, 100, 58, 255, 58, 0, 255, 58, 100, 0};
+    phases[p].latency     = (lat_list[p] != 0) ? lat_list[p] : $urandom_range(58, 255);
     phases[p].events      = (p < 3) ? 3000 : 1200;
     phases[p].spacing_max = (p < 3 || p >= 8) ? MARKER_SPACING : 40;
     phases[p].reset_event = (p >= 7 && p <= 9 || p == 15) ? 600 + $urandom_range(0, 20) : -1;

@@ -14,7 +14,7 @@ module tb_spy;
   // Event timing, edges after the marker
   localparam int unsigned OPEN_AT = 1;
   localparam int unsigned IN_AT = 25;
-  localparam int unsigned REC_AT = 56;
+  localparam int unsigned REC_AT = 57;
 
   localparam logic [19:0] A_SPY_CTRL = 20'h048;
   localparam logic [19:0] A_SPY_STATUS = 20'h04C;
@@ -86,6 +86,8 @@ module tb_spy;
     e.marker = marker;
     e.in = random_in();
     e.rec = random_rec();
+    e.rec.tag = e.in.tag;
+    e.rec.bank = e.in.bank;
     e.number = event_number;
     e.captured = 1'b0;
     e.entry = -1;

@@ -17,7 +17,7 @@ module tb_swap;
   localparam bit [19:0] A_BANK_SEL = 20'h014;
   localparam bit [19:0] A_SWAP_CTRL = 20'h018;
   localparam bit [19:0] A_SWAP_STATUS = 20'h01C;
-  localparam bit [19:0] A_PRESCALE0 = 20'h10000 + 20'(4 * 'h8200);
+  localparam bit [19:0] A_PRESCALE0 = 20'(4 * 'hC200);
 
   localparam bit [31:0] ARM = 32'h0001_0000;
   localparam bit [31:0] CANCEL = 32'h0002_0000;
@@ -34,45 +34,55 @@ module tb_swap;
   // Clock and units
   // ===========================================================================
 
-  logic                                                                        clk;
-  logic                                                                        rst_n;
-  logic                                                                        run_en;
-  logic         [ LATENCY_W-1:0]                                               latency;
-  logic                                                                        bank_sel;
-  tbl_req_t                                                                    tbl_req;
-  tbl_rsp_t                                                                    tbl_rsp;
-  logic                                                                        busy;
-  logic                                                                        dec_valid;
-  logic                                                                        evt_marker;
-  logic         [     TAG_W-1:0]                                               evt_tag;
-  logic                                                                        evt_bank;
-  logic                                                                        open_ready;
-  logic         [     TAG_W-1:0]                                               tag_next;
-  logic                                                                        run_first;
-  logic                                                                        open;
-  logic         [     TAG_W-1:0]                                               open_tag;
-  logic                                                                        open_seq_ok;
-  logic                                                                        open_first;
-  aligned_evt_t                                                                aligned;
-  logic                                                                        marker_drop;
-  logic                                                                        marker_idle;
-  logic                                                                        tag_seq;
-  logic         [     LANES-1:0][ N_LCNT-1:0]                                  lane_inc;
-  logic                                                                        run_stop;
-  swap_cmd_t                                                                   swap_cmd;
-  logic                                                                        swap_refuse;
-  logic                                                                        swap_commit;
-  swap_state_t                                                                 swap_state;
-  logic         [TREE_LANES-1:0][ LEVELS-1:0]                                  rd_en;
-  logic         [TREE_LANES-1:0][ LEVELS-1:0]                                  rd_bank;
-  logic         [TREE_LANES-1:0][ LEVELS-1:0][   NODE_ADDR_W-1:0]              rd_addr;
-  node_t        [TREE_LANES-1:0][ LEVELS-1:0]                                  rd_node;
-  leaf_row_t    [TREE_LANES-1:0]                                               rd_leaf;
-  logic         [TREE_LANES-1:0][        1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] class_out;
-  logic         [           1:0][N_CLASS-1:0][       SCORE_W-1:0]              base_out;
-  cut_t         [           1:0][ N_CUTS-1:0]                                  cut_out;
-  trig_t        [           1:0][ N_TRIG-1:0]                                  trig_out;
-  logic         [           1:0][ N_TRIG-1:0][    PRESCALE_W-1:0]              prescale_out;
+  logic                                                                            clk;
+  logic                                                                            rst_n;
+  logic                                                                            run_en;
+  logic         [ LATENCY_W-1:0]                                                   latency;
+  logic                                                                            bank_sel;
+  tbl_req_t                                                                        tbl_req;
+  tbl_rsp_t                                                                        tbl_rsp;
+  logic                                                                            busy;
+  logic                                                                            dec_valid;
+  logic                                                                            evt_marker;
+  logic         [     TAG_W-1:0]                                                   evt_tag;
+  logic                                                                            evt_bank;
+  logic                                                                            open_ready;
+  logic         [     TAG_W-1:0]                                                   tag_next;
+  logic                                                                            run_first;
+  logic                                                                            open;
+  logic         [     TAG_W-1:0]                                                   open_tag;
+  logic                                                                            open_seq_ok;
+  logic                                                                            open_first;
+  aligned_evt_t                                                                    aligned;
+  logic                                                                            marker_drop;
+  logic                                                                            marker_idle;
+  logic                                                                            tag_seq;
+  logic         [     LANES-1:0][     N_LCNT-1:0]                                  lane_inc;
+  logic                                                                            run_stop;
+  swap_cmd_t                                                                       swap_cmd;
+  logic                                                                            swap_refuse;
+  logic                                                                            swap_commit;
+  swap_state_t                                                                     swap_state;
+  logic         [TREE_LANES-1:0][     LEVELS-1:0]                                  rd_en;
+  logic         [TREE_LANES-1:0][     LEVELS-1:0]                                  rd_bank;
+  logic         [TREE_LANES-1:0][     LEVELS-1:0][   NODE_ADDR_W-1:0]              rd_addr;
+  logic         [TREE_LANES-1:0]                                                   leaf_rd_en;
+  logic         [TREE_LANES-1:0]                                                   leaf_rd_bank;
+  node_t        [TREE_LANES-1:0]                                                   rd_root;
+  node_pair_t   [TREE_LANES-1:0][     LEVELS-1:1]                                  rd_pair;
+  leaf_row_t    [TREE_LANES-1:0]                                                   rd_leaf;
+  logic         [TREE_LANES-1:0][            1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] class_out;
+  logic         [           1:0][    N_CLASS-1:0][       SCORE_W-1:0]              base_out;
+  cut_t         [           1:0][     N_CUTS-1:0]                                  cut_out;
+  trig_t        [           1:0][     N_TRIG-1:0]                                  trig_out;
+  logic         [           1:0][     N_TRIG-1:0][    PRESCALE_W-1:0]              prescale_out;
+
+  // Leaf row reads, never driven here
+  logic         [TREE_LANES-1:0][NODE_ADDR_W-1:0]                                  leaf_rd_addr;
+
+  assign leaf_rd_en   = '0;
+  assign leaf_rd_bank = '0;
+  assign leaf_rd_addr = '0;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -131,36 +141,40 @@ module tb_swap;
   gv_model_bank #(
     .TREE_LANES(TREE_LANES)
   ) u_model_bank (
-    .i_clk        (clk),
-    .i_rst_n      (rst_n),
-    .i_bank_sel   (bank_sel),
-    .i_tbl_req    (tbl_req),
-    .o_tbl_rsp    (tbl_rsp),
-    .i_run_en     (run_en),
-    .i_run_stop   (run_stop),
-    .i_evt_marker (evt_marker),
-    .i_evt_tag    (evt_tag),
-    .i_open_ready (open_ready),
-    .i_tag_next   (tag_next),
-    .i_run_first  (run_first),
-    .o_evt_bank   (evt_bank),
-    .i_open       (open),
-    .i_open_tag   (open_tag),
-    .i_dec_valid  (dec_valid),
-    .i_swap_cmd   (swap_cmd),
-    .o_swap_refuse(swap_refuse),
-    .o_swap_commit(swap_commit),
-    .o_swap_state (swap_state),
-    .i_rd_en      (rd_en),
-    .i_rd_bank    (rd_bank),
-    .i_rd_addr    (rd_addr),
-    .o_rd_node    (rd_node),
-    .o_rd_leaf    (rd_leaf),
-    .o_class      (class_out),
-    .o_base       (base_out),
-    .o_cut        (cut_out),
-    .o_trig       (trig_out),
-    .o_prescale   (prescale_out)
+    .i_clk         (clk),
+    .i_rst_n       (rst_n),
+    .i_bank_sel    (bank_sel),
+    .i_tbl_req     (tbl_req),
+    .o_tbl_rsp     (tbl_rsp),
+    .i_run_en      (run_en),
+    .i_run_stop    (run_stop),
+    .i_evt_marker  (evt_marker),
+    .i_evt_tag     (evt_tag),
+    .i_open_ready  (open_ready),
+    .i_tag_next    (tag_next),
+    .i_run_first   (run_first),
+    .o_evt_bank    (evt_bank),
+    .i_open        (open),
+    .i_open_tag    (open_tag),
+    .i_dec_valid   (dec_valid),
+    .i_swap_cmd    (swap_cmd),
+    .o_swap_refuse (swap_refuse),
+    .o_swap_commit (swap_commit),
+    .o_swap_state  (swap_state),
+    .i_rd_en       (rd_en),
+    .i_rd_bank     (rd_bank),
+    .i_rd_addr     (rd_addr),
+    .i_leaf_rd_en  (leaf_rd_en),
+    .i_leaf_rd_bank(leaf_rd_bank),
+    .i_leaf_rd_addr(leaf_rd_addr),
+    .o_rd_root     (rd_root),
+    .o_rd_pair     (rd_pair),
+    .o_rd_leaf     (rd_leaf),
+    .o_class       (class_out),
+    .o_base        (base_out),
+    .o_cut         (cut_out),
+    .o_trig        (trig_out),
+    .o_prescale    (prescale_out)
   );
 
   // ===========================================================================
@@ -221,7 +235,7 @@ module tb_swap;
 
   function automatic void model_reset();
     m_run_en = 1'b0;
-    m_latency = 8'd57;
+    m_latency = 8'd58;
     m_bank_sel = 1'b0;
     m_run_event = 1'b0;
     m_armed = 1'b0;
@@ -465,7 +479,7 @@ module tb_swap;
             stop = m_run_en && !bus.wdata[0];
           end
           A_LATENCY: begin
-            ok = run_const_ok && bus.wdata >= 57 && bus.wdata <= 255;
+            ok = run_const_ok && bus.wdata >= 58 && bus.wdata <= 255;
             if (ok) m_latency = bus.wdata[7:0];
           end
           A_BANK_SEL: begin
@@ -689,7 +703,7 @@ module tb_swap;
 
   // Disable the run, drain, select a bank and start a new run with markers
   task automatic new_run(input bit bank, input bit [15:0] first_tag, input int unsigned period,
-                         input int unsigned latency_value = 57);
+                         input int unsigned latency_value = 58);
     mk_on = 1'b0;
     mk_random_gap = 1'b0;
     wr(A_CTRL, 32'h0);
@@ -1112,7 +1126,7 @@ module tb_swap;
       test_arm_first_marker(at);
     end
     test_corrupt_tag();
-    test_commit_drain(57);
+    test_commit_drain(58);
     test_commit_drain(255);
     test_drain_edge();
     test_commit_meets(1'b1);

@@ -22,88 +22,100 @@ module tb_tree_env
     .FULL_EVENTS  (FULL_EVENTS)
   ) bench_t;
 
-  bench_t                                                                     bench;
+  bench_t                                                                         bench;
 
   // ===========================================================================
   // Units under test
   // ===========================================================================
 
-  logic                                                                       rst_n;
-  logic                                                                       bank_sel;
-  tbl_req_t                                                                   tbl_req;
-  tbl_rsp_t                                                                   tbl_rsp;
-  logic        [     TAG_W-1:0]                                               evt_tag;
-  logic                                                                       evt_bank;
-  logic        [TREE_LANES-1:0][ LEVELS-1:0]                                  rd_en;
-  logic        [TREE_LANES-1:0][ LEVELS-1:0]                                  rd_bank;
-  logic        [TREE_LANES-1:0][ LEVELS-1:0][   NODE_ADDR_W-1:0]              rd_addr;
-  node_t       [TREE_LANES-1:0][ LEVELS-1:0]                                  rd_node;
-  leaf_row_t   [TREE_LANES-1:0]                                               rd_leaf;
-  logic        [TREE_LANES-1:0][        1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] class_out;
-  logic        [           1:0][N_CLASS-1:0][       SCORE_W-1:0]              base_out;
-  cut_t        [           1:0][ N_CUTS-1:0]                                  cut_out;
-  trig_t       [           1:0][ N_TRIG-1:0]                                  trig_out;
-  logic        [           1:0][ N_TRIG-1:0][    PRESCALE_W-1:0]              prescale_out;
-  logic                                                                       start;
-  logic                                                                       start_bank;
-  feat_vec_t   [    LEVELS-1:0]                                               feat;
-  logic        [TREE_LANES-1:0]                                               lane_valid;
-  logic                                                                       swap_refuse;
-  logic                                                                       swap_commit;
-  swap_state_t                                                                swap_state;
-  lane_sum_t   [TREE_LANES-1:0]                                               lane_sum;
+  logic                                                                           rst_n;
+  logic                                                                           bank_sel;
+  tbl_req_t                                                                       tbl_req;
+  tbl_rsp_t                                                                       tbl_rsp;
+  logic        [     TAG_W-1:0]                                                   evt_tag;
+  logic                                                                           evt_bank;
+  logic        [TREE_LANES-1:0][     LEVELS-1:0]                                  rd_en;
+  logic        [TREE_LANES-1:0][     LEVELS-1:0]                                  rd_bank;
+  logic        [TREE_LANES-1:0][     LEVELS-1:0][   NODE_ADDR_W-1:0]              rd_addr;
+  logic        [TREE_LANES-1:0]                                                   leaf_rd_en;
+  logic        [TREE_LANES-1:0]                                                   leaf_rd_bank;
+  logic        [TREE_LANES-1:0][NODE_ADDR_W-1:0]                                  leaf_rd_addr;
+  node_t       [TREE_LANES-1:0]                                                   rd_root;
+  node_pair_t  [TREE_LANES-1:0][     LEVELS-1:1]                                  rd_pair;
+  leaf_row_t   [TREE_LANES-1:0]                                                   rd_leaf;
+  logic        [TREE_LANES-1:0][            1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] class_out;
+  logic        [           1:0][    N_CLASS-1:0][       SCORE_W-1:0]              base_out;
+  cut_t        [           1:0][     N_CUTS-1:0]                                  cut_out;
+  trig_t       [           1:0][     N_TRIG-1:0]                                  trig_out;
+  logic        [           1:0][     N_TRIG-1:0][    PRESCALE_W-1:0]              prescale_out;
+  logic                                                                           start;
+  logic                                                                           start_bank;
+  feat_vec_t   [    LEVELS-1:0]                                                   feat;
+  logic        [TREE_LANES-1:0]                                                   lane_valid;
+  logic                                                                           swap_refuse;
+  logic                                                                           swap_commit;
+  swap_state_t                                                                    swap_state;
+  lane_sum_t   [TREE_LANES-1:0]                                                   lane_sum;
 
   gv_model_bank #(
     .TREE_LANES   (TREE_LANES),
     .MULTICLASS_EN(MULTICLASS_EN)
   ) u_bank (
-    .i_clk        (i_clk),
-    .i_rst_n      (rst_n),
-    .i_bank_sel   (bank_sel),
-    .i_tbl_req    (tbl_req),
-    .o_tbl_rsp    (tbl_rsp),
-    .i_run_en     (1'b0),
-    .i_run_stop   (1'b0),
-    .i_evt_marker (1'b0),
-    .i_evt_tag    (evt_tag),
-    .i_open_ready (1'b0),
-    .i_tag_next   ('0),
-    .i_run_first  (1'b0),
-    .o_evt_bank   (evt_bank),
-    .i_open       (1'b0),
-    .i_open_tag   ('0),
-    .i_dec_valid  (1'b0),
-    .i_swap_cmd   ('0),
-    .o_swap_refuse(swap_refuse),
-    .o_swap_commit(swap_commit),
-    .o_swap_state (swap_state),
-    .i_rd_en      (rd_en),
-    .i_rd_bank    (rd_bank),
-    .i_rd_addr    (rd_addr),
-    .o_rd_node    (rd_node),
-    .o_rd_leaf    (rd_leaf),
-    .o_class      (class_out),
-    .o_base       (base_out),
-    .o_cut        (cut_out),
-    .o_trig       (trig_out),
-    .o_prescale   (prescale_out)
+    .i_clk         (i_clk),
+    .i_rst_n       (rst_n),
+    .i_bank_sel    (bank_sel),
+    .i_tbl_req     (tbl_req),
+    .o_tbl_rsp     (tbl_rsp),
+    .i_run_en      (1'b0),
+    .i_run_stop    (1'b0),
+    .i_evt_marker  (1'b0),
+    .i_evt_tag     (evt_tag),
+    .i_open_ready  (1'b0),
+    .i_tag_next    ('0),
+    .i_run_first   (1'b0),
+    .o_evt_bank    (evt_bank),
+    .i_open        (1'b0),
+    .i_open_tag    ('0),
+    .i_dec_valid   (1'b0),
+    .i_swap_cmd    ('0),
+    .o_swap_refuse (swap_refuse),
+    .o_swap_commit (swap_commit),
+    .o_swap_state  (swap_state),
+    .i_rd_en       (rd_en),
+    .i_rd_bank     (rd_bank),
+    .i_rd_addr     (rd_addr),
+    .i_leaf_rd_en  (leaf_rd_en),
+    .i_leaf_rd_bank(leaf_rd_bank),
+    .i_leaf_rd_addr(leaf_rd_addr),
+    .o_rd_root     (rd_root),
+    .o_rd_pair     (rd_pair),
+    .o_rd_leaf     (rd_leaf),
+    .o_class       (class_out),
+    .o_base        (base_out),
+    .o_cut         (cut_out),
+    .o_trig        (trig_out),
+    .o_prescale    (prescale_out)
   );
 
   for (genvar l = 0; l < TREE_LANES; l++) begin : g_lane
     gv_tree_lane u_lane (
-      .i_clk       (i_clk),
-      .i_rst_n     (rst_n),
-      .i_start     (start),
-      .i_start_bank(start_bank),
-      .i_feat      (feat),
-      .o_rd_en     (rd_en[l]),
-      .o_rd_bank   (rd_bank[l]),
-      .o_rd_addr   (rd_addr[l]),
-      .i_rd_node   (rd_node[l]),
-      .i_rd_leaf   (rd_leaf[l]),
-      .i_class     (class_out[l]),
-      .o_valid     (lane_valid[l]),
-      .o_sum       (lane_sum[l])
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_start       (start),
+      .i_start_bank  (start_bank),
+      .i_feat        (feat),
+      .o_rd_en       (rd_en[l]),
+      .o_rd_bank     (rd_bank[l]),
+      .o_rd_addr     (rd_addr[l]),
+      .o_leaf_rd_en  (leaf_rd_en[l]),
+      .o_leaf_rd_bank(leaf_rd_bank[l]),
+      .o_leaf_rd_addr(leaf_rd_addr[l]),
+      .i_rd_root     (rd_root[l]),
+      .i_rd_pair     (rd_pair[l]),
+      .i_rd_leaf     (rd_leaf[l]),
+      .i_class       (class_out[l]),
+      .o_valid       (lane_valid[l]),
+      .o_sum         (lane_sum[l])
     );
   end
 
@@ -115,18 +127,21 @@ module tb_tree_env
   // inputs for the next one. Scenario steps run at the falling edge.
   always @(posedge i_clk) begin
     if (bench != null) begin
-      bench.s_tbl_rsp    = tbl_rsp;
-      bench.s_evt_bank   = evt_bank;
-      bench.s_rd_en      = rd_en;
-      bench.s_rd_bank    = rd_bank;
-      bench.s_rd_addr    = rd_addr;
-      bench.s_class      = class_out;
-      bench.s_base       = base_out;
-      bench.s_cut        = cut_out;
-      bench.s_trig       = trig_out;
-      bench.s_prescale   = prescale_out;
-      bench.s_lane_valid = lane_valid;
-      bench.s_lane_sum   = lane_sum;
+      bench.s_tbl_rsp      = tbl_rsp;
+      bench.s_evt_bank     = evt_bank;
+      bench.s_rd_en        = rd_en;
+      bench.s_rd_bank      = rd_bank;
+      bench.s_rd_addr      = rd_addr;
+      bench.s_leaf_rd_en   = leaf_rd_en;
+      bench.s_leaf_rd_bank = leaf_rd_bank;
+      bench.s_leaf_rd_addr = leaf_rd_addr;
+      bench.s_class        = class_out;
+      bench.s_base         = base_out;
+      bench.s_cut          = cut_out;
+      bench.s_trig         = trig_out;
+      bench.s_prescale     = prescale_out;
+      bench.s_lane_valid   = lane_valid;
+      bench.s_lane_sum     = lane_sum;
       bench.edge_step();
       rst_n      <= bench.d_rst_n;
       bank_sel   <= bench.d_bank_sel;
@@ -205,7 +220,9 @@ module tb_tree_env
       int word;
       word = bench.random_valid_word();
       if (i == 0)
-        word = bench.node_word(bench.rnd_range(0, int'(TREE_LANES) - 1), bench.rnd_range(0, 7), 0);
+        word = bench.node_word(
+          bench.rnd_range(0, int'(TREE_LANES) - 1), bench.rnd_range(0, 7), 0, bench.rnd_range(0, 1)
+        );
       bench.push_read(word);
       if (bench.bank_known[!bank] && bench.bank_known[bank] && bench.model_read(
           0, word
@@ -227,6 +244,23 @@ module tb_tree_env
     bench.bank_known[bank] = 1'b1;
     bench.gen_refused_sweep();
     bench.gen_readback();
+    wait_host_idle();
+    bench.host_gap_max = 3;
+  endtask
+
+  // Single-word node writes of sibling pairs on every level of the window
+  // bank, each read back at once with the pair's other words
+  task automatic merge_pairs();
+    bit bank;
+    wait_host_idle();
+    bank = !bench.bank_sel_want;
+    bench.host_gap_max = 0;
+    for (int level = 0; level < int'(LEVELS); level++) begin
+      repeat (6) begin
+        bench.gen_merge(bank, bench.rnd_range(0, int'(TREE_LANES) - 1), bench.rnd_range(0, 7),
+                        level, bench.rnd_range(2, 6));
+      end
+    end
     wait_host_idle();
     bench.host_gap_max = 3;
   endtask
@@ -260,6 +294,7 @@ module tb_tree_env
     P_READBACK,
     P_ABANDON,
     P_TABLES,
+    P_MERGE,
     P_BANK0
   } phase_kind_e;
 
@@ -320,8 +355,10 @@ module tb_tree_env
     add_events(200, 24, 1'b0, 1'b0, 0);
     add_events(200, 0, 1'b0, 1'b0, 0);
 
-    // Bank 0 active, window on bank 1
+    // Pair words rewritten one at a time in bank 0, then bank 0 active
+    add_phase(P_MERGE);
     add_phase(P_SWITCH, 1'b0);
+    add_events(60, 4, 1'b0, 1'b0, 0, V_EXTREME, 1'b1);
     add_events(200, 0, 1'b0, 1'b0, 0);
 
     // Full occupancy with the window bank rewritten under traffic
@@ -347,6 +384,7 @@ module tb_tree_env
 
     // Final read-back of both banks
     add_phase(P_READBACK);
+    add_phase(P_MERGE);
     add_phase(P_SWITCH, 1'b1);
     add_phase(P_READBACK);
     add_events(200, 0, 1'b0, 1'b0, 0);
@@ -363,6 +401,7 @@ module tb_tree_env
         wait_host_idle();
       end
       P_ABANDON: abandon_request(p.flag);
+      P_MERGE: merge_pairs();
       P_TABLES: begin
         wait_host_idle();
         repeat (QUIET_AFTER + 4) tick();

@@ -8,7 +8,11 @@ package tb_tree_pkg;
   localparam int NODE_SLOTS = 64;
   localparam int LEAF_ROWS = 32;
   localparam int EVT_SLOTS = 8;
-  localparam int VALID_AFTER = LEAF_AT - START_AT;
+
+  // Lane result (marker + 53) and leaf row read, in clocks after the tree start
+  localparam int VALID_AFTER = 20;
+  localparam int LEAF_READ_AT = 11;
+
   localparam int HOLD = MARKER_SPACING;
   localparam int RSP_AFTER = 3;
   localparam int REQ_SPACING = 4;
@@ -18,6 +22,32 @@ package tb_tree_pkg;
   localparam int HOT_FEATS = 16;
   localparam int LEAF_MAX = 32767;
   localparam int LEAF_MIN = -32768;
+
+  // Table window, in words of the byte address divided by 4
+  localparam int WIN_FIRST = 'h4000;
+  localparam int WIN_LANE0 = 'h10000;
+  localparam int WIN_LANE_WORDS = 2048;
+  localparam int WIN_LANE_SLOTS = 32;
+  localparam int WIN_TREE_WORDS = 128;
+  localparam int WIN_LEAF0 = 1024;
+  localparam int WIN_CLASS = 1280;
+  localparam int WIN_GLOBAL0 = 'hC000;
+  localparam int WIN_BASE0 = 'hC000;
+  localparam int WIN_CUT0 = 'hC040;
+  localparam int WIN_TRIG0 = 'hC100;
+  localparam int WIN_PRESCALE0 = 'hC200;
+  localparam int WIN_GLOBAL_END = 'h10000;
+  localparam int WIN_END = WIN_LANE0 + WIN_LANE_SLOTS * WIN_LANE_WORDS;
+
+  // Node words, with the bits that a word keeps
+  localparam bit [31:0] SPLIT_BITS = 32'hFFFF_7F7F;
+  localparam bit [31:0] THR_BITS = 32'h81FF_FFFF;
+
+  // Threshold values of the node compare
+  localparam int THR_LOW = -16777216;
+  localparam int THR_HIGH = 16777215;
+  localparam int SUM_LOW = -16776960;
+  localparam int SUM_HIGH = 16645890;
 
   typedef enum int {
     W_NODE,
@@ -39,12 +69,30 @@ package tb_tree_pkg;
     int         lane;
     int         index;
     int         sub;
+    int         half;
   } word_loc_t;
+
+  // One node, decoded from its two words
+  typedef struct {
+    int fa;
+    int fb;
+    int wa;
+    int wb;
+    int thr;
+    bit dflt;
+  } node_fields_t;
+
+  typedef enum int {
+    N_AXIS,
+    N_OBLIQUE,
+    N_MIXED
+  } tree_style_e;
 
   typedef enum int {
     V_RANDOM,
     V_EDGE,
-    V_INVALID
+    V_INVALID,
+    V_EXTREME
   } vec_mode_e;
 
   typedef struct {
@@ -63,38 +111,41 @@ package tb_tree_pkg;
     int unsigned FULL_EVENTS   = 2000
   );
 
-    string                                                                          name;
+    string name;
 
     // Outputs of the units, sampled at the current edge
-    tbl_rsp_t                                                                       s_tbl_rsp;
-    logic                                                                           s_evt_bank;
-    logic            [TREE_LANES-1:0][ LEVELS-1:0]                                  s_rd_en;
-    logic            [TREE_LANES-1:0][ LEVELS-1:0]                                  s_rd_bank;
-    logic            [TREE_LANES-1:0][ LEVELS-1:0][   NODE_ADDR_W-1:0]              s_rd_addr;
-    logic            [TREE_LANES-1:0][        1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] s_class;
-    logic            [           1:0][N_CLASS-1:0][       SCORE_W-1:0]              s_base;
-    cut_t            [           1:0][ N_CUTS-1:0]                                  s_cut;
-    trig_t           [           1:0][ N_TRIG-1:0]                                  s_trig;
-    logic            [           1:0][ N_TRIG-1:0][    PRESCALE_W-1:0]              s_prescale;
-    logic            [TREE_LANES-1:0]                                               s_lane_valid;
-    lane_sum_t       [TREE_LANES-1:0]                                               s_lane_sum;
+    tbl_rsp_t s_tbl_rsp;
+    logic s_evt_bank;
+    logic [TREE_LANES-1:0][LEVELS-1:0] s_rd_en;
+    logic [TREE_LANES-1:0][LEVELS-1:0] s_rd_bank;
+    logic [TREE_LANES-1:0][LEVELS-1:0][NODE_ADDR_W-1:0] s_rd_addr;
+    logic [TREE_LANES-1:0] s_leaf_rd_en;
+    logic [TREE_LANES-1:0] s_leaf_rd_bank;
+    logic [TREE_LANES-1:0][NODE_ADDR_W-1:0] s_leaf_rd_addr;
+    logic [TREE_LANES-1:0][1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] s_class;
+    logic [1:0][N_CLASS-1:0][SCORE_W-1:0] s_base;
+    cut_t [1:0][N_CUTS-1:0] s_cut;
+    trig_t [1:0][N_TRIG-1:0] s_trig;
+    logic [1:0][N_TRIG-1:0][PRESCALE_W-1:0] s_prescale;
+    logic [TREE_LANES-1:0] s_lane_valid;
+    lane_sum_t [TREE_LANES-1:0] s_lane_sum;
 
     // Inputs of the units for the next edge
-    logic                                                                           d_rst_n;
-    logic                                                                           d_bank_sel;
-    logic                                                                           last_bank_sel;
-    logic                                                                           last_rst_n;
-    tbl_req_t                                                                       d_tbl_req;
-    logic            [     TAG_W-1:0]                                               d_evt_tag;
-    logic                                                                           d_start;
-    logic                                                                           d_start_bank;
-    feat_vec_t       [    LEVELS-1:0]                                               d_feat;
+    logic d_rst_n;
+    logic d_bank_sel;
+    logic last_bank_sel;
+    logic last_rst_n;
+    tbl_req_t d_tbl_req;
+    logic [TAG_W-1:0] d_evt_tag;
+    logic d_start;
+    logic d_start_bank;
+    feat_vec_t [LEVELS-1:0] d_feat;
 
     // ===========================================================================
     // Random source
     // ===========================================================================
 
-    longint unsigned                                                                rng_state;
+    longint unsigned rng_state;
 
     function int unsigned rnd32();
       rng_state = rng_state ^ (rng_state << 13);
@@ -115,7 +166,7 @@ package tb_tree_pkg;
     // Table model, both banks
     // ===========================================================================
 
-    logic [23:0] m_node       [2] [TREE_LANES] [TREES_PER_LANE] [NODE_SLOTS];
+    logic [31:0] m_node       [2] [TREE_LANES] [TREES_PER_LANE] [NODE_SLOTS] [2];
     logic [31:0] m_leaf       [2] [TREE_LANES] [TREES_PER_LANE] [ LEAF_ROWS];
     logic [15:0] m_class      [2] [TREE_LANES];
     logic [23:0] m_base       [2] [   N_CLASS];
@@ -131,6 +182,9 @@ package tb_tree_pkg;
     bit          bank_known   [2];
     int          unknown_words[2];
 
+    // Nodes rewritten word by word, by bank, lane, tree and heap index
+    bit          m_merged     [2] [TREE_LANES] [TREES_PER_LANE] [NODE_SLOTS];
+
     function word_loc_t decode(input int word);
       word_loc_t loc;
       int        offset;
@@ -138,38 +192,40 @@ package tb_tree_pkg;
       loc.lane  = 0;
       loc.index = 0;
       loc.sub   = 0;
-      if (word < int'(TBL_GLOBAL0)) begin
-        loc.lane = word / int'(TBL_LANE_WORDS);
-        offset   = word % int'(TBL_LANE_WORDS);
+      loc.half  = 0;
+      if (word >= WIN_LANE0 && word < WIN_END) begin
+        loc.lane = (word - WIN_LANE0) / WIN_LANE_WORDS;
+        offset   = (word - WIN_LANE0) % WIN_LANE_WORDS;
         if (loc.lane >= int'(TREE_LANES)) return loc;
-        if (offset < int'(TBL_LEAF0)) begin
-          loc.index = offset / NODE_SLOTS;
-          loc.sub   = offset % NODE_SLOTS;
+        if (offset < WIN_LEAF0) begin
+          loc.index = offset / WIN_TREE_WORDS;
+          loc.sub   = (offset % WIN_TREE_WORDS) / 2;
+          loc.half  = offset % 2;
           if (loc.sub < NODE_SLOTS - 1) loc.kind = W_NODE;
-        end else if (offset < int'(TBL_CLASS)) begin
-          loc.index = (offset - int'(TBL_LEAF0)) / LEAF_ROWS;
-          loc.sub   = (offset - int'(TBL_LEAF0)) % LEAF_ROWS;
+        end else if (offset < WIN_CLASS) begin
+          loc.index = (offset - WIN_LEAF0) / LEAF_ROWS;
+          loc.sub   = (offset - WIN_LEAF0) % LEAF_ROWS;
           loc.kind  = W_LEAF;
-        end else if (offset == int'(TBL_CLASS)) begin
+        end else if (offset == WIN_CLASS) begin
           loc.kind = W_CLASS;
         end
-      end else if (word < int'(TBL_BASE_SCORE0 + N_CLASS)) begin
+      end else if (word >= WIN_BASE0 && word < WIN_BASE0 + int'(N_CLASS)) begin
         loc.kind  = W_BASE;
-        loc.index = word - int'(TBL_BASE_SCORE0);
-      end else if (word >= int'(TBL_CUT0) && word < int'(TBL_CUT0 + 2 * N_CUTS)) begin
-        loc.index = (word - int'(TBL_CUT0)) / 2;
-        loc.kind  = ((word - int'(TBL_CUT0)) % 2 == 0) ? W_CUT_THR : W_CUT_CTL;
-      end else if (word >= int'(TBL_TRIG0) && word < int'(TBL_TRIG0 + 4 * N_TRIG)) begin
-        loc.index = (word - int'(TBL_TRIG0)) / 4;
-        case ((word - int'(TBL_TRIG0)) % 4)
+        loc.index = word - WIN_BASE0;
+      end else if (word >= WIN_CUT0 && word < WIN_CUT0 + 2 * int'(N_CUTS)) begin
+        loc.index = (word - WIN_CUT0) / 2;
+        loc.kind  = ((word - WIN_CUT0) % 2 == 0) ? W_CUT_THR : W_CUT_CTL;
+      end else if (word >= WIN_TRIG0 && word < WIN_TRIG0 + 4 * int'(N_TRIG)) begin
+        loc.index = (word - WIN_TRIG0) / 4;
+        case ((word - WIN_TRIG0) % 4)
           0:       loc.kind = W_TRIG_LO;
           1:       loc.kind = W_TRIG_HI;
           2:       loc.kind = W_TRIG_MODE;
           default: loc.kind = W_REFUSED;
         endcase
-      end else if (word >= int'(TBL_PRESCALE0) && word < int'(TBL_PRESCALE0 + N_TRIG)) begin
+      end else if (word >= WIN_PRESCALE0 && word < WIN_PRESCALE0 + int'(N_TRIG)) begin
         loc.kind  = W_PRESCALE;
-        loc.index = word - int'(TBL_PRESCALE0);
+        loc.index = word - WIN_PRESCALE0;
       end
       return loc;
     endfunction
@@ -178,7 +234,7 @@ package tb_tree_pkg;
       word_loc_t loc;
       loc = decode(word);
       case (loc.kind)
-        W_NODE:      return {8'h00, m_node[bank][loc.lane][loc.index][loc.sub]};
+        W_NODE:      return m_node[bank][loc.lane][loc.index][loc.sub][loc.half];
         W_LEAF:      return m_leaf[bank][loc.lane][loc.index][loc.sub];
         W_CLASS:     return {16'h0000, m_class[bank][loc.lane]};
         W_BASE:      return {8'h00, m_base[bank][loc.index]};
@@ -197,7 +253,10 @@ package tb_tree_pkg;
       word_loc_t loc;
       loc = decode(word);
       case (loc.kind)
-        W_NODE:      m_node[bank][loc.lane][loc.index][loc.sub] = data[23:0];
+        W_NODE: begin
+          m_node[bank][loc.lane][loc.index][loc.sub][loc.half] =
+            data & (loc.half == 1 ? THR_BITS : SPLIT_BITS);
+        end
         W_LEAF:      m_leaf[bank][loc.lane][loc.index][loc.sub] = data;
         W_CLASS:     if (MULTICLASS_EN) m_class[bank][loc.lane] = data[15:0];
         W_BASE:      if (MULTICLASS_EN || loc.index == 0) m_base[bank][loc.index] = data[23:0];
@@ -217,7 +276,11 @@ package tb_tree_pkg;
           m_class[b][l] = '0;
           for (int t = 0; t < int'(TREES_PER_LANE); t++) begin
             m_depth[b][l][t] = -1;
-            for (int h = 0; h < NODE_SLOTS; h++) m_node[b][l][t][h] = '0;
+            for (int h = 0; h < NODE_SLOTS; h++) begin
+              m_node[b][l][t][h][0] = '0;
+              m_node[b][l][t][h][1] = '0;
+              m_merged[b][l][t][h]  = 1'b0;
+            end
             for (int r = 0; r < LEAF_ROWS; r++) m_leaf[b][l][t][r] = '0;
           end
         end
@@ -235,16 +298,32 @@ package tb_tree_pkg;
       end
     endfunction
 
-    function int node_word(input int lane, input int tree, input int heap);
-      return lane * int'(TBL_LANE_WORDS) + int'(TBL_NODE0) + NODE_SLOTS * tree + heap;
+    function int node_word(input int lane, input int tree, input int heap, input int half);
+      return WIN_LANE0 + lane * WIN_LANE_WORDS + WIN_TREE_WORDS * tree + 2 * heap + half;
     endfunction
 
     function int leaf_word(input int lane, input int tree, input int row);
-      return lane * int'(TBL_LANE_WORDS) + int'(TBL_LEAF0) + LEAF_ROWS * tree + row;
+      return WIN_LANE0 + lane * WIN_LANE_WORDS + WIN_LEAF0 + LEAF_ROWS * tree + row;
     endfunction
 
     function int class_word(input int lane);
-      return lane * int'(TBL_LANE_WORDS) + int'(TBL_CLASS);
+      return WIN_LANE0 + lane * WIN_LANE_WORDS + WIN_CLASS;
+    endfunction
+
+    function node_fields_t node_fields(input bit bank, input int lane, input int tree,
+                                       input int heap);
+      node_fields_t nd;
+      logic [31:0] split;
+      logic [31:0] thr;
+      split   = m_node[bank][lane][tree][heap][0];
+      thr     = m_node[bank][lane][tree][heap][1];
+      nd.fa   = int'(split[6:0]);
+      nd.fb   = int'(split[14:8]);
+      nd.wa   = int'($signed(split[23:16]));
+      nd.wb   = int'($signed(split[31:24]));
+      nd.thr  = int'($signed(thr[24:0]));
+      nd.dflt = thr[31];
+      return nd;
     endfunction
 
     // ===========================================================================
@@ -267,6 +346,18 @@ package tb_tree_pkg;
     longint           cov_above;
     longint           cov_dflt_left;
     longint           cov_dflt_right;
+    longint           cov_unused_invalid;
+    longint           cov_limit_equal;
+    longint           cov_always_left;
+    longint           cov_always_right;
+    longint           cov_weight_min;
+    longint           cov_weight_max;
+    longint           cov_zero_weights;
+    longint           cov_axis;
+    longint           cov_oblique;
+    longint           cov_merged_visits;
+    int               cov_merge_words    [    LEVELS];
+    int               cov_merge_reads;
     longint           cov_depth          [LEVELS + 1];
     longint           cov_leaf_extreme;
     int               cov_events;
@@ -290,6 +381,18 @@ package tb_tree_pkg;
       cov_above          = 0;
       cov_dflt_left      = 0;
       cov_dflt_right     = 0;
+      cov_unused_invalid = 0;
+      cov_limit_equal    = 0;
+      cov_always_left    = 0;
+      cov_always_right   = 0;
+      cov_weight_min     = 0;
+      cov_weight_max     = 0;
+      cov_zero_weights   = 0;
+      cov_axis           = 0;
+      cov_oblique        = 0;
+      cov_merged_visits  = 0;
+      cov_merge_reads    = 0;
+      for (int k = 0; k < int'(LEVELS); k++) cov_merge_words[k] = 0;
       cov_leaf_extreme   = 0;
       cov_events         = 0;
       cov_back_to_back   = 0;
@@ -324,22 +427,44 @@ package tb_tree_pkg;
           int          cls;
           n = 0;
           for (int k = 0; k < int'(LEVELS); k++) begin
-            node_t nd;
-            feat_t fv;
-            bit    right;
-            nd = node_t'(m_node[bank][l][t][(1<<k)-1+n]);
-            fv = slot_vec[slot][nd.fidx];
+            int           heap;
+            node_fields_t nd;
+            feat_t        fa;
+            feat_t        fb;
+            bit           used_a;
+            bit           used_b;
+            bit           right;
+            longint       sum;
+            heap = (1 << k) - 1 + n;
+            nd = node_fields(bank, l, t, heap);
+            fa = slot_vec[slot][nd.fa];
+            fb = slot_vec[slot][nd.fb];
             slot_path[slot][l][t][k] = n;
-            if (fv.valid) begin
-              right = (fv.key >= nd.thr);
-              if (fv.key == nd.thr) cov_equal++;
-              if (fv.key + 17'd1 == {1'b0, nd.thr}) cov_below++;
-              if ({1'b0, fv.key} == nd.thr + 17'd1) cov_above++;
-            end else begin
-              right = nd.dflt_right;
+            used_a = (nd.wa != 0);
+            used_b = (nd.wb != 0);
+            sum = longint'(nd.wa) * longint'(fa.key) + longint'(nd.wb) * longint'(fb.key);
+            if ((used_a && !fa.valid) || (used_b && !fb.valid)) begin
+              right = nd.dflt;
               if (right) cov_dflt_right++;
               else cov_dflt_left++;
+            end else begin
+              right = (sum >= longint'(nd.thr));
+              if (sum == longint'(nd.thr)) cov_equal++;
+              if (sum + 1 == longint'(nd.thr)) cov_below++;
+              if (sum == longint'(nd.thr) + 1) cov_above++;
+              if ((!used_a && !fa.valid) || (!used_b && !fb.valid)) cov_unused_invalid++;
+              if (sum == longint'(nd.thr) && (nd.thr == SUM_LOW || nd.thr == SUM_HIGH)) begin
+                cov_limit_equal++;
+              end
+              if (nd.thr == THR_HIGH) cov_always_left++;
+              if (nd.thr == THR_LOW && (used_a || used_b)) cov_always_right++;
             end
+            if (nd.wa == -128 || nd.wb == -128) cov_weight_min++;
+            if (nd.wa == 127 || nd.wb == 127) cov_weight_max++;
+            if (!used_a && !used_b) cov_zero_weights++;
+            if (nd.wa == 1 && nd.wb == 0) cov_axis++;
+            if (used_a && used_b) cov_oblique++;
+            if (m_merged[bank][l][t][heap]) cov_merged_visits++;
             n = 2 * n + int'(right);
           end
           leaf_idx                  = n;
@@ -404,14 +529,16 @@ package tb_tree_pkg;
           V_INVALID: begin
             valid = 1'b0;
           end
-          V_EDGE: begin
+          V_EDGE, V_EXTREME: begin
             valid = 1'b1;
           end
           default: begin
             valid = chance(density);
           end
         endcase
-        if (mode == V_EDGE || chance(60)) begin
+        if (mode == V_EXTREME) begin
+          key = extreme_key();
+        end else if (mode == V_EDGE || chance(60)) begin
           key = thr_pool[f][rnd_range(0, POOL-1)] + 16'(rnd_range(-1, 1));
         end else if (chance(75)) begin
           key = 16'(rnd32());
@@ -491,31 +618,116 @@ package tb_tree_pkg;
       return rnd_range(0, int'(LEVELS) - 1);
     endfunction
 
+    function int pick_weight();
+      case (rnd_range(
+        0, 9
+      ))
+        0:       return -128;
+        1:       return 127;
+        2:       return 1;
+        3:       return -1;
+        4:       return 0;
+        default: return rnd_range(-128, 127);
+      endcase
+    endfunction
+
+    // Threshold near the sum of pool keys, at a limit or at random
+    function int pick_thr(input int fa, input int fb, input int wa, input int wb);
+      int pick;
+      pick = rnd_range(0, 99);
+      if (pick < 55) begin
+        return wa * int'(thr_pool[fa][rnd_range(0, POOL-1)]) +
+          wb * int'(thr_pool[fb][rnd_range(0, POOL-1)]) + rnd_range(-1, 1);
+      end
+      if (pick < 62) return SUM_LOW;
+      if (pick < 69) return SUM_HIGH;
+      if (pick < 74) return THR_LOW;
+      if (pick < 79) return THR_HIGH;
+      if (pick < 84) return (wa + wb) * 65535 + rnd_range(-1, 1);
+      return rnd_range(SUM_LOW, SUM_HIGH);
+    endfunction
+
+    function int pick_feat();
+      if (chance(60)) return hot_feat[rnd_range(0, HOT_FEATS-1)];
+      return rnd_range(0, int'(N_FEAT) - 1);
+    endfunction
+
+    // Both words of one node, as the host writes them with random unused bits
+    function void make_node(input tree_style_e style, input bit padded, output logic [31:0] split,
+                            output logic [31:0] thr_word);
+      int fa;
+      int fb;
+      int wa;
+      int wb;
+      int thr;
+      bit dflt;
+      fa   = pick_feat();
+      fb   = pick_feat();
+      dflt = 1'(rnd32());
+      if (padded) begin
+        // Always right, whatever the weights and the valid bits
+        wa   = chance(60) ? 0 : pick_weight();
+        wb   = chance(60) ? 0 : pick_weight();
+        dflt = 1'b1;
+        thr  = chance(50) ? THR_LOW : rnd_range(THR_LOW, SUM_LOW);
+      end else if (style == N_AXIS || (style == N_MIXED && chance(40))) begin
+        wa = 1;
+        wb = 0;
+        if (chance(70)) fb = 0;
+        if (chance(60)) thr = int'(thr_pool[fa][rnd_range(0, POOL-1)]);
+        else if (chance(60)) thr = int'(rnd32() % 65536);
+        else thr = int'(extreme_key());
+      end else begin
+        wa = pick_weight();
+        wb = pick_weight();
+        if (chance(15)) begin
+          wa = chance(50) ? -128 : 127;
+          wb = wa;
+        end
+        thr = pick_thr(fa, fb, wa, wb);
+        if (thr < THR_LOW) thr = THR_LOW;
+        if (thr > THR_HIGH) thr = THR_HIGH;
+      end
+      split    = {8'(wb), 8'(wa), 1'(rnd32()), 7'(fb), 1'(rnd32()), 7'(fa)};
+      thr_word = {dflt, 6'(rnd32()), 25'(thr)};
+    endfunction
+
+    function tree_style_e pick_style();
+      case (rnd_range(
+        0, 2
+      ))
+        0:       return N_AXIS;
+        1:       return N_OBLIQUE;
+        default: return N_MIXED;
+      endcase
+    endfunction
+
     // One tree of the window bank, padded below its depth
     function void gen_tree(input bit bank, input int lane, input int tree, input int depth,
                            input int leaf_style);
-      logic [15:0] value  [64];
-      logic [15:0] leaves [64];
-      bit          filler;
-      int          pad;
+      logic        [15:0] value  [64];
+      logic        [15:0] leaves [64];
+      bit                 filler;
+      int                 pad;
+      tree_style_e        style;
       filler = chance(25);
       pad    = int'(LEVELS) - depth;
+      style  = pick_style();
       for (int k = 0; k < int'(LEVELS); k++) begin
         for (int n = 0; n < (1 << k); n++) begin
-          node_t nd;
-          if (k < depth) begin
-            nd.dflt_right = 1'(rnd32());
-            nd.fidx = chance(60) ? FEAT_IDX_W'(hot_feat[rnd_range(0, HOT_FEATS-1)]) :
-              FEAT_IDX_W'(rnd32());
-            if (chance(60)) nd.thr = thr_pool[nd.fidx][rnd_range(0, POOL-1)];
-            else if (chance(60)) nd.thr = 16'(rnd32());
-            else nd.thr = extreme_key();
+          logic [31:0] split;
+          logic [31:0] thr_word;
+          int          heap;
+          heap = (1 << k) - 1 + n;
+          make_node(style, k >= depth, split, thr_word);
+          if (chance(50)) begin
+            push_write(node_word(lane, tree, heap, 0), split);
+            push_write(node_word(lane, tree, heap, 1), thr_word);
           end else begin
-            nd.dflt_right = 1'b1;
-            nd.fidx       = FEAT_IDX_W'(rnd32());
-            nd.thr        = 16'h0000;
+            push_write(node_word(lane, tree, heap, 1), thr_word);
+            push_write(node_word(lane, tree, heap, 0), split);
           end
-          push_write(node_word(lane, tree, (1 << k) - 1 + n), {8'(rnd32()), 24'(nd)});
+          m_merged[bank][lane][tree][heap] = 1'b0;
         end
       end
       for (int p = 0; p < (1 << depth); p++) value[p] = pick_leaf(leaf_style);
@@ -529,6 +741,48 @@ package tb_tree_pkg;
         push_write(leaf_word(lane, tree, row), {leaves[2*row+1], leaves[2*row]});
       end
       m_depth[bank][lane][tree] = depth;
+    endfunction
+
+    // Single words of the two nodes of a sibling pair (one root at level 0) in
+    // random order, each followed by reads of every word of the pair. The new
+    // contents keep the tree's padding.
+    function void gen_merge(input bit bank, input int lane, input int tree, input int level,
+                            input int writes);
+      int          first;
+      int          nodes;
+      tree_style_e style;
+      nodes = (level == 0) ? 1 : 2;
+      first = (level == 0) ? 0 : (1 << level) - 1 + 2 * rnd_range(0, (1 << (level - 1)) - 1);
+      style = pick_style();
+      for (int i = 0; i < writes; i++) begin
+        logic [31:0] split;
+        logic [31:0] thr_word;
+        int          heap;
+        int          half;
+        int          order    [4];
+        heap = first + rnd_range(0, nodes - 1);
+        half = rnd_range(0, 1);
+        make_node(style, m_depth[bank][lane][tree] >= 0 && level >= m_depth[bank][lane][tree],
+                  split, thr_word);
+        push_write(node_word(lane, tree, heap, half), half == 1 ? thr_word : split);
+        m_merged[bank][lane][tree][heap] = 1'b1;
+        cov_merge_words[level]++;
+        for (int w = 0; w < 4; w++) order[w] = w;
+        for (int w = 3; w > 0; w--) begin
+          int swap;
+          int keep;
+          swap        = rnd_range(0, w);
+          keep        = order[w];
+          order[w]    = order[swap];
+          order[swap] = keep;
+        end
+        for (int w = 0; w < 4; w++) begin
+          if (order[w] / 2 < nodes) begin
+            push_read(node_word(lane, tree, first + order[w] / 2, order[w] % 2));
+            cov_merge_reads++;
+          end
+        end
+      end
     endfunction
 
     function logic [15:0] gen_classes();
@@ -579,7 +833,7 @@ package tb_tree_pkg;
 
     function void gen_bank(input bit bank);
       for (int l = 0; l < int'(TREE_LANES); l++) gen_lane(bank, l);
-      for (int w = int'(TBL_GLOBAL0); w < int'(TBL_PRESCALE0 + N_TRIG); w++) begin
+      for (int w = WIN_GLOBAL0; w < WIN_PRESCALE0 + int'(N_TRIG); w++) begin
         if (decode(w).kind != W_REFUSED) gen_global(w);
       end
     endfunction
@@ -587,45 +841,41 @@ package tb_tree_pkg;
     function void gen_readback();
       for (int l = 0; l < int'(TREE_LANES); l++) begin
         for (int t = 0; t < int'(TREES_PER_LANE); t++) begin
-          for (int h = 0; h < NODE_SLOTS - 1; h++) push_read(node_word(l, t, h));
+          for (int h = 0; h < NODE_SLOTS - 1; h++) begin
+            push_read(node_word(l, t, h, 0));
+            push_read(node_word(l, t, h, 1));
+          end
           for (int r = 0; r < LEAF_ROWS; r++) push_read(leaf_word(l, t, r));
         end
         push_read(class_word(l));
       end
-      for (int w = int'(TBL_GLOBAL0); w < int'(TBL_PRESCALE0 + N_TRIG); w++) begin
+      for (int w = WIN_GLOBAL0; w < WIN_PRESCALE0 + int'(N_TRIG); w++) begin
         if (decode(w).kind != W_REFUSED) push_read(w);
       end
     endfunction
 
-    // Words of section 14.5 that must be refused, sampled from every range
+    // Words of the table window that must be refused, sampled from every range
     function int refused_word();
       int lane;
+      lane = rnd_range(0, int'(TREE_LANES) - 1);
       case (rnd_range(
-        0, 7
+        0, 8
       ))
-        0: begin
-          lane = rnd_range(0, int'(TREE_LANES) - 1);
-          return node_word(lane, rnd_range(0, 7), NODE_SLOTS - 1);
+        0: return node_word(lane, rnd_range(0, 7), NODE_SLOTS - 1, rnd_range(0, 1));
+        1: return WIN_LANE0 + lane * WIN_LANE_WORDS + rnd_range(WIN_CLASS + 1, WIN_LANE_WORDS - 1);
+        2: return rnd_range(WIN_FIRST, WIN_GLOBAL0 - 1);
+        3: return rnd_range(WIN_BASE0 + int'(N_CLASS), WIN_CUT0 - 1);
+        4: return rnd_range(WIN_CUT0 + 2 * int'(N_CUTS), WIN_TRIG0 - 1);
+        5: return WIN_TRIG0 + 4 * rnd_range(0, int'(N_TRIG) - 1) + 3;
+        6: return rnd_range(WIN_PRESCALE0 + int'(N_TRIG), WIN_GLOBAL_END - 1);
+        7: begin
+          if (TREE_LANES >= WIN_LANE_SLOTS) return WIN_GLOBAL_END - 1;
+          return rnd_range(WIN_LANE0 + int'(TREE_LANES) * WIN_LANE_WORDS, WIN_END - 1);
         end
-        1: begin
-          lane = rnd_range(0, int'(TREE_LANES) - 1);
-          return lane * int'(TBL_LANE_WORDS) + rnd_range(
-            int'(TBL_CLASS) + 1, int'(TBL_LANE_WORDS) - 1
-          );
-        end
-        2: begin
-          if (TREE_LANES >= TBL_GLOBAL0 / TBL_LANE_WORDS)
-            return int'(TBL_BASE_SCORE0) + int'(N_CLASS);
-          return rnd_range(int'(TREE_LANES * TBL_LANE_WORDS), int'(TBL_GLOBAL0) - 1);
-        end
-        3: return rnd_range(int'(TBL_BASE_SCORE0 + N_CLASS), int'(TBL_CUT0) - 1);
-        4: return rnd_range(int'(TBL_CUT0 + 2 * N_CUTS), int'(TBL_TRIG0) - 1);
-        5: return int'(TBL_TRIG0) + 4 * rnd_range(0, int'(N_TRIG) - 1) + 3;
-        6: return rnd_range(int'(TBL_PRESCALE0 + N_TRIG), 'hBFFF);
         default: begin
-          lane = rnd_range(int'(TREE_LANES), int'(TBL_GLOBAL0 / TBL_LANE_WORDS) - 1);
-          if (TREE_LANES >= TBL_GLOBAL0 / TBL_LANE_WORDS) return 'hBFFF;
-          return lane * int'(TBL_LANE_WORDS) + rnd_range(0, int'(TBL_CLASS));
+          if (TREE_LANES >= WIN_LANE_SLOTS) return WIN_FIRST;
+          lane = rnd_range(int'(TREE_LANES), WIN_LANE_SLOTS - 1);
+          return WIN_LANE0 + lane * WIN_LANE_WORDS + rnd_range(0, WIN_CLASS);
         end
       endcase
     endfunction
@@ -634,26 +884,30 @@ package tb_tree_pkg;
     function void gen_refused_sweep();
       int words[$];
       for (int t = 0; t < int'(TREES_PER_LANE); t++) begin
-        words.push_back(node_word(0, t, NODE_SLOTS - 1));
-        words.push_back(node_word(int'(TREE_LANES) - 1, t, NODE_SLOTS - 1));
+        for (int half = 0; half < 2; half++) begin
+          words.push_back(node_word(0, t, NODE_SLOTS - 1, half));
+          words.push_back(node_word(int'(TREE_LANES) - 1, t, NODE_SLOTS - 1, half));
+        end
       end
-      words.push_back(int'(TBL_CLASS) + 1);
-      words.push_back(int'(TBL_LANE_WORDS) - 1);
-      words.push_back((int'(TREE_LANES) - 1) * int'(TBL_LANE_WORDS) + int'(TBL_CLASS) + 1);
-      words.push_back(int'(TREE_LANES) * int'(TBL_LANE_WORDS) - 1);
-      if (TREE_LANES < TBL_GLOBAL0 / TBL_LANE_WORDS) begin
-        words.push_back(int'(TREE_LANES) * int'(TBL_LANE_WORDS));
-        words.push_back(int'(TREE_LANES) * int'(TBL_LANE_WORDS) + int'(TBL_CLASS));
-        words.push_back(int'(TBL_GLOBAL0) - 1);
+      words.push_back(WIN_LANE0 + WIN_CLASS + 1);
+      words.push_back(WIN_LANE0 + WIN_LANE_WORDS - 1);
+      words.push_back(WIN_LANE0 + (int'(TREE_LANES) - 1) * WIN_LANE_WORDS + WIN_CLASS + 1);
+      words.push_back(WIN_LANE0 + int'(TREE_LANES) * WIN_LANE_WORDS - 1);
+      if (TREE_LANES < WIN_LANE_SLOTS) begin
+        words.push_back(WIN_LANE0 + int'(TREE_LANES) * WIN_LANE_WORDS);
+        words.push_back(WIN_LANE0 + int'(TREE_LANES) * WIN_LANE_WORDS + WIN_CLASS);
+        words.push_back(WIN_END - 1);
       end
-      words.push_back(int'(TBL_BASE_SCORE0 + N_CLASS));
-      words.push_back(int'(TBL_CUT0) - 1);
-      words.push_back(int'(TBL_CUT0 + 2 * N_CUTS));
-      words.push_back(int'(TBL_TRIG0) - 1);
-      words.push_back(int'(TBL_TRIG0) + 3);
-      words.push_back(int'(TBL_TRIG0 + 4 * N_TRIG) - 1);
-      words.push_back(int'(TBL_PRESCALE0 + N_TRIG));
-      words.push_back('hBFFF);
+      words.push_back(WIN_FIRST);
+      words.push_back(WIN_GLOBAL0 - 1);
+      words.push_back(WIN_BASE0 + int'(N_CLASS));
+      words.push_back(WIN_CUT0 - 1);
+      words.push_back(WIN_CUT0 + 2 * int'(N_CUTS));
+      words.push_back(WIN_TRIG0 - 1);
+      words.push_back(WIN_TRIG0 + 3);
+      words.push_back(WIN_TRIG0 + 4 * int'(N_TRIG) - 1);
+      words.push_back(WIN_PRESCALE0 + int'(N_TRIG));
+      words.push_back(WIN_GLOBAL_END - 1);
       for (int i = 0; i < 40; i++) words.push_back(refused_word());
       foreach (words[i]) begin
         push_read(words[i]);
@@ -666,9 +920,9 @@ package tb_tree_pkg;
       int word;
       do begin
         if (chance(80)) begin
-          word = rnd_range(0, int'(TREE_LANES * TBL_LANE_WORDS) - 1);
+          word = WIN_LANE0 + rnd_range(0, int'(TREE_LANES) * WIN_LANE_WORDS - 1);
         end else begin
-          word = rnd_range(int'(TBL_GLOBAL0), int'(TBL_PRESCALE0 + N_TRIG) - 1);
+          word = rnd_range(WIN_GLOBAL0, WIN_PRESCALE0 + int'(N_TRIG) - 1);
         end
       end while (decode(
         word
@@ -689,9 +943,12 @@ package tb_tree_pkg;
       int pick;
       int word;
       pick = rnd_range(0, 99);
-      if (pick < 25) begin
+      if (pick < 20) begin
         gen_tree(bank, rnd_range(0, int'(TREE_LANES) - 1), rnd_range(0, 7), pick_depth(), rnd_range(
                  0, 9) < 2 ? rnd_range(0, 1) : rnd_range(2, 3));
+      end else if (pick < 30) begin
+        gen_merge(bank, rnd_range(0, int'(TREE_LANES) - 1), rnd_range(0, 7), rnd_range(
+                  0, int'(LEVELS) - 1), rnd_range(1, 4));
       end else if (pick < 45) begin
         for (int i = 0; i < 4; i++) push_read(random_valid_word());
       end else if (pick < 60) begin
@@ -700,7 +957,7 @@ package tb_tree_pkg;
         push_write(word, rnd32());
       end else if (pick < 75) begin
         for (int i = 0; i < 4; i++) begin
-          word = rnd_range(int'(TBL_GLOBAL0), int'(TBL_PRESCALE0 + N_TRIG) - 1);
+          word = rnd_range(WIN_GLOBAL0, WIN_PRESCALE0 + int'(N_TRIG) - 1);
           if (decode(word).kind != W_REFUSED) begin
             gen_global(word);
             push_read(word);
@@ -739,18 +996,23 @@ package tb_tree_pkg;
       return 1'b0;
     endfunction
 
-    // The node that chose the next step of a walk, and the feature it saw
+    // The node that chose the next step of a walk, and the features it saw
     function void show_node(input int slot, input int lane, input int tree, input int level);
-      node_t nd;
-      feat_t fv;
-      int    heap;
+      node_fields_t nd;
+      feat_t        fa;
+      feat_t        fb;
+      int           heap;
       heap = (1 << level) - 1 + slot_path[slot][lane][tree][level];
-      nd   = node_t'(m_node[slot_bank[slot]][lane][tree][heap]);
-      fv   = slot_vec[slot][nd.fidx];
+      nd   = node_fields(slot_bank[slot], lane, tree, heap);
+      fa   = slot_vec[slot][nd.fa];
+      fb   = slot_vec[slot][nd.fb];
       $display(
-        "    level %0d node %0d (word %04h): feature %0d threshold %04h dflt %0d, entry valid %0d key %04h",
-        level, slot_path[slot][lane][tree][level], node_word(lane, tree, heap), nd.fidx, nd.thr,
-        nd.dflt_right, fv.valid, fv.key);
+        "    level %0d node %0d (word %05h): fa %0d wa %0d fb %0d wb %0d threshold %0d dflt %0d",
+        level, slot_path[slot][lane][tree][level], node_word(lane, tree, heap, 0), nd.fa, nd.wa,
+        nd.fb, nd.wb, nd.thr, nd.dflt);
+      $display("      entry a valid %0d key %0d, entry b valid %0d key %0d, sum %0d", fa.valid,
+               fa.key, fb.valid, fb.key,
+               longint'(nd.wa) * longint'(fa.key) + longint'(nd.wb) * longint'(fb.key));
     endfunction
 
     function void fail_lane(input int slot, input int lane);
@@ -763,7 +1025,7 @@ package tb_tree_pkg;
                  slot_path[slot][lane][t][2], slot_path[slot][lane][t][3],
                  slot_path[slot][lane][t][4], slot_path[slot][lane][t][5],
                  slot_leaf_idx[slot][lane][t], $signed(slot_leaf[slot][lane][t]));
-        show_node(slot, lane, t, int'(LEVELS) - 1);
+        for (int k = 0; k < int'(LEVELS); k++) show_node(slot, lane, t, k);
       end
       $display(
         "  expected sums %0d %0d %0d %0d last leaf %0d class %0d",
@@ -862,22 +1124,42 @@ package tb_tree_pkg;
         cov_bank_events[slot_bank[slot]]++;
       end
 
-      // Read ports, level k of tree t at start + t + 2k
+      // Read ports: the root of tree t at start + t, the pair of level k at
+      // start + t + 2k addressed by the parent, the leaf row at start + t + 11
       for (int s = 0; s < EVT_SLOTS; s++) begin
         if (!slot_live[s]) continue;
-        for (int k = 0; k < int'(LEVELS); k++) begin
+        for (int k = 0; k <= int'(LEVELS); k++) begin
           int t;
-          t = cyc - slot_start[s] - 2 * k;
+          t = cyc - slot_start[s] - ((k == int'(LEVELS)) ? LEAF_READ_AT : 2 * k);
           if (t < 0 || t >= int'(TREES_PER_LANE)) continue;
           for (int l = 0; l < int'(TREE_LANES); l++) begin
             logic [NODE_ADDR_W-1:0] addr;
-            addr = NODE_ADDR_W'((t << k) | slot_path[s][l][t][k]);
+            logic                   seen_en;
+            logic                   seen_bank;
+            logic [NODE_ADDR_W-1:0] seen_addr;
+            if (k == 0) begin
+              addr = NODE_ADDR_W'(t);
+            end else if (k < int'(LEVELS)) begin
+              addr = NODE_ADDR_W'((t << (k - 1)) | (slot_path[s][l][t][k-1]));
+            end else begin
+              addr = NODE_ADDR_W'((t << (int'(LEVELS) - 1)) | slot_path[s][l][t][LEVELS-1]);
+            end
+            if (k < int'(LEVELS)) begin
+              seen_en   = s_rd_en[l][k];
+              seen_bank = s_rd_bank[l][k];
+              seen_addr = s_rd_addr[l][k];
+            end else begin
+              seen_en   = s_leaf_rd_en[l];
+              seen_bank = s_leaf_rd_bank[l];
+              seen_addr = s_leaf_rd_addr[l];
+            end
             cov_port_checks++;
-            if (s_rd_en[l][k] !== 1'b1 || s_rd_bank[l][k] !== slot_bank[s] || s_rd_addr[l][k] !== addr) begin
-              $display("%s: edge %0d lane %0d level %0d tree %0d, event started at edge %0d", name,
-                       cyc, l, k, t, slot_start[s]);
+            if (seen_en !== 1'b1 || seen_bank !== slot_bank[s] || seen_addr !== addr) begin
+              $display("%s: edge %0d lane %0d %s %0d tree %0d, event started at edge %0d", name,
+                       cyc, l, k < int'(LEVELS) ? "level" : "leaf row after level", k, t,
+                       slot_start[s]);
               $display("  expected en 1 bank %0d addr %02h, seen en %0d bank %0d addr %02h",
-                       slot_bank[s], addr, s_rd_en[l][k], s_rd_bank[l][k], s_rd_addr[l][k]);
+                       slot_bank[s], addr, seen_en, seen_bank, seen_addr);
               if (k > 0) show_node(s, l, t, k - 1);
               $fatal(1, "%s: tree read port mismatch", name);
             end
@@ -1032,7 +1314,8 @@ package tb_tree_pkg;
       int pick;
       pick = rnd_range(0, 99);
       if (pick < 5) return V_INVALID;
-      if (pick < 30) return V_EDGE;
+      if (pick < 12) return V_EXTREME;
+      if (pick < 35) return V_EDGE;
       return V_RANDOM;
     endfunction
 
@@ -1088,6 +1371,19 @@ package tb_tree_pkg;
       if (cov_above == 0) missing = {missing, " key-above"};
       if (cov_dflt_left == 0) missing = {missing, " default-left"};
       if (cov_dflt_right == 0) missing = {missing, " default-right"};
+      if (cov_unused_invalid == 0) missing = {missing, " unused-invalid"};
+      if (cov_limit_equal == 0) missing = {missing, " sum-limit-equal"};
+      if (cov_always_left == 0) missing = {missing, " always-left"};
+      if (cov_always_right == 0) missing = {missing, " always-right"};
+      if (cov_weight_min == 0) missing = {missing, " weight-min"};
+      if (cov_weight_max == 0) missing = {missing, " weight-max"};
+      if (cov_zero_weights == 0) missing = {missing, " zero-weights"};
+      if (cov_axis == 0) missing = {missing, " axis-node"};
+      if (cov_oblique == 0) missing = {missing, " oblique-node"};
+      if (cov_merged_visits == 0) missing = {missing, " merged-node-evaluated"};
+      for (int k = 0; k < int'(LEVELS); k++) begin
+        if (cov_merge_words[k] == 0) missing = {missing, $sformatf(" merge-level-%0d", k)};
+      end
       for (int d = 0; d <= int'(LEVELS); d++) begin
         if (cov_depth[d] == 0) missing = {missing, $sformatf(" depth-%0d", d)};
       end
@@ -1117,8 +1413,17 @@ package tb_tree_pkg;
         name, cov_port_checks, cov_reads[W_NODE], cov_reads[W_LEAF], cov_reads[W_CLASS],
         cov_reads[W_BASE], cov_reads[W_CUT_THR], cov_reads[W_CUT_CTL], cov_reads[W_TRIG_LO],
         cov_reads[W_TRIG_HI], cov_reads[W_TRIG_MODE], cov_reads[W_PRESCALE], cov_reads[W_REFUSED]);
-      $display("%s: compares key=thr %0d, key=thr-1 %0d, key=thr+1 %0d, default left %0d right %0d",
+      $display("%s: compares sum=thr %0d, sum=thr-1 %0d, sum=thr+1 %0d, default left %0d right %0d",
                name, cov_equal, cov_below, cov_above, cov_dflt_left, cov_dflt_right);
+      $display(
+        "%s: unused invalid %0d, sum at a limit %0d, always left %0d, always right %0d, weight -128 %0d, 127 %0d",
+        name, cov_unused_invalid, cov_limit_equal, cov_always_left, cov_always_right,
+        cov_weight_min, cov_weight_max);
+      $display(
+        "%s: nodes axis %0d oblique %0d zero %0d, merged words %0d %0d %0d %0d %0d %0d, reads %0d, merged nodes evaluated %0d",
+        name, cov_axis, cov_oblique, cov_zero_weights, cov_merge_words[0], cov_merge_words[1],
+        cov_merge_words[2], cov_merge_words[3], cov_merge_words[4], cov_merge_words[5],
+        cov_merge_reads, cov_merged_visits);
     endfunction
 
   endclass

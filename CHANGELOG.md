@@ -1,7 +1,26 @@
 # Change log
 
-## Since 1.0
+## 1.1
 
+BUILD reads major version 1, minor version 1 and natural latency 58.
+
+- Oblique splits. Every node goes right when wa * ka + wb * kb >= threshold,
+  on two feature entries with signed 8-bit weights and a signed 25-bit
+  threshold, and a used invalid feature takes the default direction. A node of
+  a release 1.0 model maps onto it as wa = 1, wb = 0 with its threshold, and
+  gives the same decisions.
+- The node tables of levels 1 to 5 hold sibling pairs, read one level ahead.
+  Each level selects in one clock and compares in the next, so the lane result
+  and every edge after it move one clock later: the natural latency is 58 and
+  LATENCY runs from 58 to 255, records enter the readout FIFO at marker + 57,
+  rate counters count at marker + 56 and the spy captures decisions until
+  marker + 57.
+- The lane tables of the table window moved to byte addresses 0x40000 to
+  0x7FFFF in blocks of 2048 words, with two words per node. The model-wide
+  tables keep their byte addresses from 0x30000. Byte addresses 0x10000 to
+  0x2FFFF are refused. A write of one node word merges into the stored pair.
+- Each tree lane has 22 SRAM macros, 16 of the new `fakeram7_64x28` and 4 of
+  `fakeram7_128x64` among them.
 - The class sums of `gv_tree_lane` are reset. Behaviour at the ports is
   unchanged. A netlist simulation started from x no longer keeps x in them.
 - The port budget after the clock tree takes its delays from the SDC.

@@ -13,9 +13,10 @@ The ports, registers and behaviour are specified in the interface
 specification. The unit partition and cycle plan are in the design notes, the
 review findings in the design review record and the tests in the test plan. The
 four documents are in `doc/`. Software sees the block through the C register
-header `sw/include/gv_regs.h`. This is release 1.0: the BUILD register reads
-major version 1, minor version 0, and `CHANGELOG.md` lists what it holds. The
-known issues below are open in this release.
+header `sw/include/gv_regs.h`. This is release 1.1, which adds oblique splits
+to release 1.0: the BUILD register reads major version 1, minor version 1 and
+natural latency 58, and `CHANGELOG.md` lists what each release holds. The known
+issues below are open in this release.
 
 ## Block diagram
 
@@ -52,20 +53,30 @@ Built and tested:
 - The pairwise entries 56 to 127: delta-eta, wrapped delta-phi and the 16-bit
   mass-squared code of the 24 pairs, from constant segment tables and 16x16
   multiplies in five stages.
-- Two banks of every model table, with levels 0 to 2 in flops and levels 3 to 5
-  and the leaf rows in ASAP7 macros behind the RAM wrapper, and the table window
-  on the inactive bank. RAM read data is random in simulation after any clock
-  without a read, and every test passes with it.
+- Two banks of every model table. Per lane and bank the roots and the sibling
+  pairs of levels 1 and 2 are in flops, and the pair tables of levels 3 to 5
+  and the leaf rows are in 22 ASAP7 macros per lane behind the RAM wrapper
+  (16 `fakeram7_64x28`, 4 `fakeram7_128x64` and 2 `fakeram7_256x32`). The
+  table window on the inactive bank writes single node words into a stored
+  pair by read, merge and write. RAM read data is random in simulation after
+  any clock without a read, and every test passes with it.
 - The model swap armed on a tag: each event's bank from its own tag while armed,
   the commit at two in-sequence tags, the drain to the last decision of the old
   bank, cancel, and the refusal codes. The arm is checked against registered
   state (a SWAP_CTRL write takes one wait state), so no event or lane input
   reaches an output port through logic.
-- 32 tree lanes of 8 trees, per-class scores with 24-bit saturation, 64 cuts on
-  scores or features, 64 trigger bits.
+- 32 tree lanes of 8 trees with oblique splits: every node goes right when
+  wa * ka + wb * kb >= threshold, on two features with signed 8-bit weights and
+  a signed 25-bit threshold, and takes its default direction when a used
+  feature is invalid. An axis split of release 1.0 is wa = 1, wb = 0. Each
+  level reads its sibling pair one level ahead, selects the node and both
+  feature entries in one clock and compares in the next (radix-4 Booth rows, a
+  carry-save tree and the sign of the 26-bit difference).
+- Per-class scores with 24-bit saturation, 64 cuts on scores or features, 64
+  trigger bits.
 - Integer prescales, veto and accept masks, four trigger rules (at most N
   accepts in any W consecutive events, W from 1 to 256) with the rule flags in
-  the record, and the latency line with LATENCY from 57 to 255.
+  the record, and the latency line with LATENCY from 58 to 255.
 - The readout FIFO of 32 decision records, the DAQ AXI4-Stream port with busy
   hysteresis, DAQ_STATUS and the drop count.
 - 64 rate counters with boundary snapshots and SNAP_SEQ, and the 512-event spy
