@@ -9,10 +9,13 @@ operators below, outside comments and outside the assertion section. Lines are
 split into control and data lines and drawn with shuf from a fixed random
 source. Each drawn line gets the first operator of the list that applies, at its
 first occurrence. Lines of earlier rows are found by their text, as run.py finds
-them, and are not drawn again. Rows are only ever appended.
+them, and are not drawn again. Rows are only ever appended. With --since, only
+the lines that differ from a git revision are drawn, and every line of a file
+that the revision lacks.
 """
 
 import argparse
+import os
 import re
 import subprocess
 import sys
@@ -44,7 +47,23 @@ CONTROL_WORDS = re.compile(
     r"hold|load|free|armed|drain|sel|first|due|clear)\w*", re.IGNORECASE)
 
 
-def candidates(path):
+def changed_lines(path, revision):
+    """Numbers of the lines of path that differ from its text at revision, or
+    None for a file that the revision lacks, whose lines are all new."""
+    known = subprocess.run(["git", "cat-file", "-e", f"{revision}:{path}"], capture_output=True)
+    if known.returncode != 0:
+        return None
+    diff = subprocess.run(["git", "diff", "--no-ext-diff", "-U0", revision, "--", path],
+                          check=True, capture_output=True, text=True).stdout
+    lines = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start = int(hunk.group(1))
+        count = int(hunk.group(2)) if hunk.group(2) is not None else 1
+        lines.update(range(start, start + count))
+    return lines
+
+
+def candidates(path, lines=None):
     rows = []
     in_assert = False
     for number, text in enumerate(Path(path).read_text().splitlines(), start=1):
@@ -54,6 +73,8 @@ def candidates(path):
         if in_assert:
             if stripped.startswith("`endif"):
                 in_assert = False
+            continue
+        if lines is not None and number not in lines:
             continue
         code = stripped.split("//", 1)[0]
         if not code or code.startswith(("localparam", "parameter", "import", "typedef")):
@@ -74,7 +95,7 @@ def candidates(path):
 def shuf(lines, count, seed):
     source = subprocess.run(["bash", "-c", f"yes gravina-{seed} | head -c 1048576"],
                             check=True, capture_output=True).stdout
-    src = Path("build/mutants/random_source")
+    src = Path(os.environ.get("GV_BUILD_DIR", "build")) / "mutants" / "random_source"
     src.parent.mkdir(parents=True, exist_ok=True)
     src.write_bytes(source)
     out = subprocess.run(["shuf", "-n", str(count), f"--random-source={src}"],
@@ -90,10 +111,13 @@ def main():
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--since", metavar="REVISION",
+                        help="draw only lines that differ from this git revision")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
-    pool = [row for path in args.files for row in candidates(path)]
+    pool = [row for path in args.files
+            for row in candidates(path, changed_lines(path, args.since) if args.since else None)]
     table = Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else []
     taken = set()

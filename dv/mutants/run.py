@@ -166,13 +166,20 @@ def sha256(data):
     return hashlib.sha256(data).hexdigest()
 
 
+# Proof files name the files of a row's copy as it lies in build/mutants, so the
+# repository is three folders up. A copy in another build folder runs the proof
+# with that prefix changed to its own way up.
+PROOF_COPY = ROOT / "build" / "mutants"
+PROOF_UP = "../../../"
+
+
 def repository_path(row_id, name):
     """Repository path of a file that a proof names from the row's copy.
 
     A path into the copy stands for the repository file of the same name,
     because the copy differs from the repository only in the row's own text.
     """
-    copy = WORK / row_id
+    copy = PROOF_COPY / row_id
     path = Path(os.path.normpath(copy / name))
     for base in (copy, ROOT):
         if path.is_relative_to(base):
@@ -289,6 +296,11 @@ def run_proof(copy, cmd, timeout):
 
 def prove_mutant(copy, proof, timeout):
     # The proof reads the gold design from the repository and the gate from the copy
+    up = os.path.relpath(ROOT, copy) + "/"
+    if up != PROOF_UP:
+        moved = copy / proof.name
+        moved.write_text(proof.read_text().replace(PROOF_UP, up))
+        proof = moved
     code = run_proof(copy, ["eqy", "-f", "-j", "2", "-d", "eqy", str(proof)], timeout)
     if code is None:
         return "timeout", "eqy timed out"
@@ -311,6 +323,8 @@ def test_env(timeout):
     share their hits.
     """
     env = dict(os.environ, JOBS="1", TEST_TIMEOUT=str(timeout))
+    # Each copy builds in its own build folder, never in the one of this run
+    env.pop("GV_BUILD_DIR", None)
     if shutil.which("ccache"):
         env.update(OBJCACHE="ccache", CCACHE_DIR=str(CCACHE_DIR), CCACHE_BASEDIR=str(ROOT),
                    CCACHE_NOHASHDIR="true", CCACHE_MAXSIZE="4G",

@@ -69,13 +69,46 @@ the key rule of the interface specification (section 7.1). Rows M102 to M111
 were drawn with seed 8, one draw per file, in the files whose logic changed
 then.
 
+Rows M112 to M114 were placed by hand, one operator of the list each, on
+lines that the reset of the event fields and the check of the marker rule
+copies added or rely on. M112 takes the reset off the bank and run-start delay
+line of `gv_top` (`RESET_DATA`), M113 resets the copy-0 bank of `gv_feat` to
+one, and M114 lets the marker rule copy of `gv_swap` open an event without a
+marker. The first two change nothing at the ports and are caught by the reset
+check of the event fields in `gv_top`, the third by its check of the marker
+rule copies.
+
+Rows M115 to M127 cover the oblique splits. They were drawn with
+`draw.py --since`, which draws only among the lines that differ from a git
+revision (here the last commit before the feature) and every line of a new
+file, one draw per file. Seed 9 drew two rows each in `gv_tree_node`,
+`gv_tree_lane`, `gv_lane_tables`, `gv_model_bank_window` and `gv_ram_1rw` and
+one in `gv_pkg` (M115 to M125). The changed lines of `gv_tree_lane` and
+`gv_model_bank_window` hold no control line, and two control rows did not
+build, so seed 10 drew one more control row each in `gv_tree_node` and
+`gv_pkg` (M126, M127). The other files of the feature have no line that takes
+an operator of the list outside their assertions, except the bank and
+run-start delay line of `gv_top`, which already carries M112. The rows on
+`gv_lane_tables`, `gv_model_bank_window` and `gv_pkg` run the `window` unit
+test, which loads and reads every table through the window and checks the
+tree reads, and the others run `tree` or `ram_asap7`. The two node word
+functions of `gv_pkg` test the word half with the same line, so the text of
+M125 and M127 runs on to the next line.
+
 What changed in the table since the rows were drawn, in one place:
 
-- Left the table: M72 only, because it does not build.
+- Left the table: M72, M119 and M123, because they do not build. M119
+  inverted the root condition of the flop levels of `gv_lane_tables`, which
+  drives the root port twice and a pair port outside its range. M123 inverted
+  the divide test of the macro shape pick of `gv_ram_1rw`, which leaves the
+  level 3 pairs (32 x 112) in flops, and the macro plan check of the
+  `ram_asap7` test then names a macro block that does not exist.
 - Came back: M35, whose line the registered arm check removed, on the line
-  that now makes the not-ahead refusal; and the eleven rows listed above whose
+  that now makes the not-ahead refusal; the eleven rows listed above whose
   logic moved into new modules, each under its own id on the line where its
-  logic now lives.
+  logic now lives; and M78, whose line went when the macro shapes of
+  `gv_ram_1rw` became a table with a shape pick. It now inverts the depth match
+  of the pick (`SHAPE_DEPTH[s] == depth`), and `ram_asap7` still catches it.
 - Rewritten: M32. Its original fault (the pair valid `&&` made `||`) now
   lives in `gv_pair_entry`, where row M111 carries exactly that fault, so M32
   was given the key fault described above rather than a second copy of M111.
@@ -86,10 +119,16 @@ What changed in the table since the rows were drawn, in one place:
   no row: the RTL drops the old sum at tree 0 of every event and nothing reads
   a sum before that, so a row removing the reset would survive every test of
   the RTL. Only the netlist test (`make gls T=top`) depends on it.
+  The text of M110 (`busy_r <= 1'b0;`) also matches the new reset line of the
+  busy flag of `gv_final`, which lies nearer its table line, so its text now
+  starts with the `else if` of the busy end. The text of M71 also matches the
+  depth of the new bank and run-start delay line of `gv_top`, so it now runs
+  on to the instance name `u_leaf_info`.
 - Survivors among these: M68 was a waived survivor when its line moved. It
   came back with its original fault (the flag's reset value set to one) and is
   now closed by a proof (section 4). M35, M72 and the other moved rows were not
-  survivors when they left.
+  survivors when they left. Of the rows of the oblique splits, M116, M117,
+  M122, M124 and M126 are equivalent to the RTL and closed by proofs.
 
 ## 2. Running the rows
 
@@ -133,7 +172,7 @@ top-level harness on four, and no process of a row has taken more than 0.7 GB.
 
 ## 3. Top-level rows
 
-Five rows are caught by a top-level test, and each builds the whole 32-lane
+Eight rows are caught by a top-level test, and each builds the whole 32-lane
 harness of the default build. The table gives what each runs.
 
 | Row | Unit | Test | Run |
@@ -143,6 +182,9 @@ harness of the default build. The table gives what each runs.
 | M69 | `top` | `powerup` | As listed, 100 events |
 | M70 | `top` | `physics` | As listed, 2,500 events |
 | M71 | `top` | `powerup` | As listed, 100 events |
+| M112 | `top` | `powerup` | As listed, 100 events |
+| M113 | `feat` | `powerup` | As listed, 100 events |
+| M114 | `swap` | `powerup` | As listed, 100 events |
 
 `row_args.txt` gives the arguments that a row puts ahead of those of its test,
 where the harness takes the first of each name. No row of the table uses it
@@ -158,7 +200,10 @@ table read-back expects no error on words of lanes 8 and above.
 A row with a file `eqy/<id>.eqy` is closed by that equivalence proof. Each
 proof is unbounded: eqy matches the ports and registers of gold and gate and
 proves each partition by induction over the matched state. The proofs read the gold
-design from the repository and the gate from the row's copy.
+design from the repository and the gate from the row's copy. A proof file names
+the repository as `../../../`, its path from a copy in `build/mutants/<id>/`.
+A copy in another build folder is given the proof with that prefix replaced
+by its own path to the repository.
 
 The proofs of M12, M14 and M15 leave out the rate and spy units of `gv_csr`.
 Once the reset cycle has set their registers, the instances are cut out with
@@ -196,20 +241,44 @@ elaborate (a reversed part-select, or two drivers of the read data), or the
 original stops with its fatal error. Their proofs take the wrapper at every
 shape of the ASAP7 mapping that the block or the RAM unit tests use and at
 which the mutant elaborates, one instance per shape in `eqy/gv_ram_shapes.sv`:
-for M77 the single-port tree levels 3 to 5 (64, 128 and 256 x 24), the unit
-test's 512 x 48 and the spy's 2048 x 928 and 512 x 384, and for M79 the
+for M77 the tree's level 5 pairs (128 x 112), the unit test's 192 x 24 and
+512 x 48 and the spy's 2048 x 928 and 512 x 384, and for M79 the
 readout's 96 x 128 and the unit test's 128 x 96 and 64 x 128. The macro
 instances are the same in both and are cut out with `expose -evert`, so the
 proof shows that every macro pin is driven alike and takes their read data as
-free inputs shared by gold and gate. M77 takes about 70 s and M79 about 5 s.
+free inputs shared by gold and gate. The pairs of levels 3 and 4 (32 and 64
+x 112) and the leaf rows (256 x 32) fill their macro columns exactly, where
+the mutant of M77 does not elaborate. M77 takes about 70 s and M79 about 5 s.
 Each proof fails on a copy of its wrapper with a real fault (the single-port
 read row taken from the address instead of its register, or the two-port write
 data without its enable gate), which was run by hand when the proofs were
 written. These two rows were first closed by SymbiYosys miters that were
 bounded at 10 clocks (6 at the two spy shapes) and so did not prove them; the
 miters were replaced by these proofs.
-Row M78 is killed by the second check of the `ram_asap7` test, whose
-single-port array takes two columns of 256x32 macros.
+Row M78 is killed by the macro plan check of the `ram_asap7` test.
+
+Five rows of the oblique splits change nothing that a test can see, and each
+is closed by a proof of its own module.
+
+| Row | Module | Why gold and gate agree |
+|---|---|---|
+| M116 | `gv_tree_node` | The prefix loop of the sign runs at spans 1, 2, 4, 8 and 16 under either bound |
+| M117 | `gv_tree_lane` | The extra loop steps write direction registers 5 and 6, which do not exist |
+| M122 | `gv_model_bank_window` | In the 11 bits of the word offset, adding 1024 equals taking it away |
+| M124 | `gv_ram_1rw` | The shapes of one depth are listed from wide to narrow, so the extra pick condition never holds |
+| M126 | `gv_tree_node` | The extra increment falls at bit -2 of the first Booth row and is dropped |
+
+The proof of M124 takes the wrapper at every single-port shape that the block
+and the RAM unit tests use (`gv_ram_1rw_all_shapes`), because that mutant
+elaborates at all of them. The proofs of M116 and M126 read the node alone,
+and that of M117 the whole lane with its six nodes, without the assertions.
+These three prove their partitions by PDR (`abc pdr` through SymbiYosys)
+instead of SAT induction, because SAT ran for over five minutes on the sign
+partition of the node although gold and gate are the same logic, and PDR
+merges the two in its AIG. The proofs of M116, M117 and M122 were run by hand
+on a copy with a real fault (the prefix loop stopped at span 8, the direction
+register loaded inverted, the leaf row offset by one more word), and each
+failed.
 
 ### 4.1 Proof record
 
@@ -239,17 +308,27 @@ checked by a test are never cached and run in every `make mutants`.
 
 ## 5. Results
 
-The table holds 110 rows, of which 100 are checked by a test and 10 by a proof.
-In the last complete `make mutants`, run inside `make ci` by `.ci/run` on two
-cores beside the other checks, all 110 rows passed in 53.6 minutes: 98 killed
-by their tests, the 10 proof rows
-proved (each taken from the proof record, its inputs unchanged), and the two
-waived rows M22 and M107 survived. The run prints these counts and names each
-survivor with its waiver.
+The table holds 124 rows, of which 109 are checked by a test and 15 by a proof.
+The last complete `make mutants` was run on the table of 110 rows, before rows
+M112 to M127, inside `make ci` by `.ci/run` on two cores beside the other
+checks. All 110 rows passed in 53.6 minutes: 98 killed by their tests, the 10
+proof rows proved (each taken from the proof record, its inputs unchanged),
+and the two waived rows M22 and M107 survived. The run prints these counts and
+names each survivor with its waiver.
 
-The proofs of the ten proof rows were last run when their inputs changed:
-M24, M31, M50 and M60 after the outputs of the layout units were registered
-(M31, the longest, in 11 min on three cores), M77 and M79 when their eqy
-proofs replaced the bounded miters (about 70 s and 5 s), and M12, M14, M15 and
-M68 after the version constant that the BUILD register reads changed for
-release 1.0 (M68 in 515 s, the others in about a minute each).
+Rows M115 to M127 and the rows that moved with the oblique splits (M71, M78
+and M110) were run by id. Of the test rows, M115 and M118 were killed by
+`tree`, M120, M121, M125 and M127 by `window`, M71 by `powerup`, M78 by
+`ram_asap7` and M110 by `final`, each on its first seed. M116, M117, M122 and
+M124 survived every seed of their tests and were then proved. The tree run
+of M126 timed out at 600 s on its first seed on a loaded machine, which is no
+verdict, and the row was proved. The six new test rows took 336 s of CPU time
+(4.1 minutes of wall time, three at a time) with a compiler cache that one tree
+row had filled, so they add under six CPU minutes to `make mutants`, the first
+build of the window testbench included. The proof rows add nothing while their
+record is current.
+
+The proofs of the proof rows were last run after the oblique splits changed
+the shared package and the RAM wrapper, with every proof file and the proof
+record updated. M68 took 1,312 s on two cores of a loaded machine, M31 785 s,
+M124 106 s, and the others at most 100 s each.
