@@ -1085,9 +1085,11 @@ reset is merged into the next-state gates, the old state or an unknown input
 can reach one gate on two paths, and its x does not cancel in a simulation
 started from x. Two rules follow.
 
-Every synchronous reset is mapped as a library gate in front of its flop
-(``syn/cells_dff.v``, the flop map of ``syn/config.mk``), so that synthesis
-cannot merge it into the next-state logic. With the flow's own mapping, 9 of
+Every active-low synchronous reset is mapped as a library gate in front of its
+flop (``syn/cells_dff.v``, the flop map of ``syn/config.mk``), so that
+synthesis cannot merge it into the next-state logic. An active-high clear is a
+signal of the logic, often with thousands of flops behind it, and stays in the
+logic that ABC maps. With the flow's own mapping, 9 of
 the 1,024 prescale counter bits of ``gv_final``, synthesized alone, stayed x
 through reset in Icarus with every input known.
 

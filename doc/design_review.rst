@@ -379,6 +379,24 @@ timed at 533 MHz. Each was shown with the failing case in the first column.
      - Not made. Resetting the event information on its way to ``gv_final``
        is the likely fix (README, known issues).
      - ``make gls T=top`` (test plan, section 5.3).
+   * - 27
+     - ``gv_final`` synthesized alone with the flow's own flop mapping and
+       reset from x in Icarus, with every input known, kept 9 of its 1,024
+       prescale counter bits x through reset and after it. Synthesis merged
+       the synchronous reset and the hold into the next-state gates, where
+       the old counter bit reaches one gate on two paths, so its x does not
+       cancel. The x fields of row 26 reach the same counters.
+     - low
+     - Every active-low synchronous reset is mapped as a library gate in
+       front of its flop (``syn/cells_dff.v``). The bank, run-start and tag
+       fields of the event are reset at every register they pass, and the
+       entering and leaving history bits of the trigger rules are reset
+       (design notes, section 6).
+     - ``gv_final`` alone with the new mapping keeps no x bit after reset,
+       also with bank, run start and prescales x until the first event.
+       ``make gls T=top`` on the 8-lane netlist with the first form of the
+       mapping (test plan, section 5.3). The mapping misses setup before
+       placement in ``make synth`` (README, known issues).
 
 5. Review of oblique splits
 ===========================

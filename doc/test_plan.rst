@@ -948,6 +948,27 @@ whose decision comes after edge 10,260, so the check does not show that the
 test catches a decision fault. ``make gls`` counts the fault as caught only
 when its first mismatch comes before that of the netlist without it.
 
+The dump did not show why the counters stayed x with their reset. ``gv_final``
+was then synthesized alone with the settings of ``make synth`` and reset from x
+in Icarus with every input known (bank and run start 0, prescales loaded). 9
+of its 1,024 counter bits stayed x through reset and after it, because the
+synchronous reset and the hold were merged into next-state gates that read the
+old bit on two paths. With every active-low reset mapped as a library gate in
+front of its flop (``syn/cells_dff.v``), no counter bit stayed x, also with
+bank, run start and prescales x until the first event. The event fields that
+select state are now reset as well (design notes, section 6).
+
+The fourth run is on the 8-lane netlist of the RTL with those resets, with
+every synchronous reset mapped as a gate (1,022,318 cells). Its Icarus build
+took 375.8 s and 10.4 GB. It matched every APB response of the configuration,
+which ended at edge 10,168, and ran on into the traffic with no mismatch
+printed 26 minutes later. Its end, and the two fault checks on the same
+netlist (``T=top_mutant`` and ``T=top_mutant_raw``, the first built in 403.5 s
+and 10.4 GB), are given in the README. That netlist misses setup before placement
+(``make synth``, README known issues), and the netlist with active-high
+clears left in the logic that ABC maps (1,026,351 cells) has not been
+simulated.
+
 No unit netlist has failed its testbench or its reset check. The final, menu,
 score, sort and link_align runs predate the change of the RAM models to random
 read data after an idle clock, which none of these units instantiates. The swap
@@ -960,9 +981,11 @@ memory than was free beside the other builds.
 6.1 Method
 ----------
 
-``make coverage`` builds every unit testbench and the minimum build's top-level
-harness with Verilator line, branch, toggle and user coverage, and the default
-build's harness with line, branch and user coverage, and runs exactly the tests
+``make coverage`` builds every unit testbench except the tree testbench with
+Verilator line, branch, toggle and user coverage, and the tree testbench and the
+top-level harness of both builds with line, branch and user coverage, because
+toggle points make every run over the tree lanes several times slower. It runs
+exactly the tests
 of ``make test`` with the same pass rules: random initial state, assertions on,
 TEST PASSED on the last line, and the run time-out. Each run writes its own data
 file, and the data of every unit and top-level run is merged with
@@ -1160,6 +1183,14 @@ gv_cover_score                    ``c_classC_sum``, ``c_classC_last_tree``: a no
                                   ``c_saturate_high``, ``c_saturate_low``
 gv_cover_tree                     ``c_levelK_default_left``, ``_right``: the default direction
                                   taken at level K (0 to 5), both ways
+gv_cover_tree                     ``c_default_invalid_a``, ``_b``: the default taken because
+                                  the used feature a (b) is invalid.
+                                  ``c_unused_invalid_a``, ``_b``: an invalid feature with
+                                  weight 0 ignored. ``c_sum_negative``: a negative sum.
+                                  ``c_sum_min``, ``c_sum_max``: the sum at -16,776,960 and
+                                  at 16,645,890
+gv_cover_tree                     ``c_levelK_oblique_left``, ``_right``: a node with both
+                                  weights non-zero going each way at level K (0 to 5)
 gv_cover_menu                     ``c_score_ge_pass``, ``_fail``, ``c_score_lt_pass``,
                                   ``_fail``, and the same four for feature cuts
 ================================  ============================================================

@@ -23,9 +23,9 @@ export VERILOG_DEFINES    = -D GV_ASAP7
 export VERILOG_TOP_PARAMS = $(GV_PARAMS)
 export SDC_FILE           = $(GV_ROOT)/syn/constraint.sdc
 
-# Frontend and mapping. Every synchronous reset is mapped as its own gate in
-# front of the flop (syn/cells_dff.v), so that the reset clears the flop in a
-# netlist simulation started from x.
+# Frontend and mapping. Every active-low synchronous reset is mapped as its own
+# gate in front of the flop (syn/cells_dff.v), so that the reset clears the
+# flop in a netlist simulation started from x.
 export SYNTH_HDL_FRONTEND = slang
 export DFF_MAP_FILE       = $(GV_ROOT)/syn/cells_dff.v
 export SYNTH_ARGS         = -noabc

@@ -110,16 +110,16 @@ grows when more jobs share the cores.
 |---|---|
 | `make lint` | The Verible format check, Verilator `-Wall` and slang on the default build and on the build without the pairwise unit, the spy buffer and multi-class scoring, each also with the ASAP7 macro mapping, and a check that the generated mass-squared table package matches its generator |
 | `make test` | Unit testbenches and top-level harness tests on fixed seeds, from random initial state, with assertions on. The top-level harness and the tree unit test run the RAM wrappers on the ASAP7 macro models |
-| `make coverage` | The tests of `make test` with Verilator line, toggle and cover-point coverage (line and cover points only in the default build's top-level harness), merged, with each RTL file's figures. It fails on a test failure, on a cover point with no hit and on a file under 90% of its lines whose unreached lines are not listed with a reason (`dv/coverage/exclusions.txt`) |
+| `make coverage` | The tests of `make test` with Verilator line, toggle and cover-point coverage (line and cover points only in the top-level harness of both builds and in the tree unit testbench, where toggle points make the runs over the tree lanes several times slower), merged, with each RTL file's figures. It fails on a test failure, on a cover point with no hit and on a file under 90% of its lines whose unreached lines are not listed with a reason (`dv/coverage/exclusions.txt`) |
 | `make elab` | Yosys `read_slang` of both builds, failing on any latch, combinational loop, undriven or multiply driven net, and on any path through logic from an event or lane input to an output port |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt`, each found by its text and applied to a copy. A row closed by a proof is proved again only when an input of the proof has changed since it was recorded in `dv/mutants/proved.tsv` |
-| `make formal` | SymbiYosys proofs of the swap, the APB refusals, the readout FIFO, the menu pending queue, the trigger rule counts, the latency line and the lane frame stores (`dv/formal`, test plan section 4) |
+| `make formal` | SymbiYosys proofs of the swap, the APB refusals, the readout FIFO, the menu pending queue, the trigger rule counts, the latency line and the lane frame stores, and a simulation sweep of the node compare of `gv_tree_node` over every weight pair at the key and threshold limits, which no solver decided as a proof (`dv/formal`, test plan section 4) |
 | `make test-full` | The 200,000-event physics run and the long forms of eleven traffic tests that `make test` runs shorter (`dv/top/tests_full.txt`, outside CI) |
 | `make mass` | The mass-squared codes of the pairwise unit against NumPy float64 over more than a million pairs (outside CI) |
-| `make agreement` | Accept bits of top-level runs against an onnxruntime float64 evaluation over 110,500 events (outside CI; `make test` runs 5,100) |
+| `make agreement` | Accept bits of top-level runs against a float64 evaluation over 105,000 events on ten ensembles, 85,000 of them with oblique nodes: onnxruntime's tree ensemble on axis-only ensembles, and a NumPy evaluation of the unrounded features in key units (`dv/scripts/oblique_eval.py`) on all, checked equal to onnxruntime's scores on the axis-only ones (outside CI; `make test` runs 6,300) |
 | `make synth` | Synthesis of the 32-lane and 8-lane builds in the stock ASAP7 flow from `syn/config.mk` and `syn/constraint.sdc`, setup at the slow (WC) and hold at the fast (BC) corner at 533 MHz, every combinational port to port path, and cells, area and macros per unit (outside CI). It fails on negative slack, on a port to port path that starts at `i_evt_marker`, `i_evt_tag` or a lane input or has no stated reason, and on an output of a layout unit of the 8-lane build that reaches another unit later than the input delay of the SDC with no stated reason |
 | `make pnr` | Layout of the 8-lane build unit by unit to detailed route, from the same config and SDC, with routed timing at both corners (outside CI). `make pnr UNIT=<module>` lays out one unit |
-| `make gls` | One top-level test on the 8-lane netlist of `make synth` in Icarus, with every expected value from the C++ reference model, the synthesized netlists of single units under their own testbenches in Verilator, and from x through reset in Icarus (outside CI, over an hour). `T=top` runs the top-level test alone and `T=top_mutant` runs it on a copy of the netlist with one deliberate fault |
+| `make gls` | One top-level test on the 8-lane netlist of `make synth` in Icarus, with every expected value from the C++ reference model, the synthesized netlists of single units under their own testbenches in Verilator, and from x through reset in Icarus (outside CI, over an hour). `T=top` runs the top-level test alone, and `T=top_mutant` and `T=top_mutant_raw` run it on a copy of the netlist with one deliberate fault each |
 
 `make test T=<name>` runs one test and `make lint-units` lints each module alone.
 `.ci/run` installs ccache, installs the Python packages into `build/venv`, checks the tools
@@ -146,7 +146,7 @@ violation, and on a missing or unreadable report. The work directory is
 
 | Unit | Parameters | Contents |
 |---|---|---|
-| `gv_lane_slice` | `MULTICLASS_EN=1` | One `gv_tree_lane` with its `gv_lane_tables` and their 10 macros, joined by `syn/gv_lane_slice.sv` for layout only |
+| `gv_lane_slice` | `MULTICLASS_EN=1` | One `gv_tree_lane` with its six `gv_tree_node` and its `gv_lane_tables` with 22 macros, joined by `syn/gv_lane_slice.sv` for layout only |
 | `gv_pair_slice` | | One pair: its `gv_pair_entry` (deltas and level copies) with its `gv_pair_mass`, joined by `syn/gv_pair_slice.sv` |
 | `gv_score` | `TREE_LANES=8`, `MULTICLASS_EN=1` | |
 | `gv_menu_feat_cut` | | The feature cuts of `gv_menu` and their pending results |
@@ -170,7 +170,7 @@ modules with no unit hold instances and wiring only.
 | Module | Unit |
 |---|---|
 | `gv_top`, `gv_link_align`, `gv_pair`, `gv_model_bank`, `gv_menu` | none (instances and wiring) |
-| `gv_tree_lane`, `gv_lane_tables`, and `gv_ram_1rw` under them | `gv_lane_slice`, one per tree lane |
+| `gv_tree_lane`, `gv_tree_node`, `gv_lane_tables`, and `gv_ram_1rw` under them | `gv_lane_slice`, one per tree lane |
 | `gv_pair_entry`, `gv_pair_mass`, `gv_mass_term` | `gv_pair_slice`, one per pair |
 | `gv_score` | `gv_score` |
 | `gv_menu_feat_cut` | `gv_menu_feat_cut` |
@@ -214,8 +214,9 @@ budget (`make pnr-sta-<unit>`), and the figures below are those. After the
 clock tree, repair runs from `syn/cts_repair.tcl` without the flow's cap of 20 %
 added buffers.
 
-Each unit has these cells per instance in the last `make synth` of the 8-lane
-build.
+Each unit had these cells per instance in the last `make synth` of the 8-lane
+build, which was of the RTL before oblique splits. The tree lane with oblique
+splits has not been synthesized in the block.
 
 | Unit | Instances | Cells each |
 |---|---|---|
@@ -243,23 +244,23 @@ The figures below were measured by the make target named with each.
 
 | Target | Requirement | Measured | Target |
 |---|---|---|---|
-| Natural latency, marker to accept | at most 60 clocks, zero variation | 57 clocks (106.9 ns), variation 0 | `make test` (test `latency_57`) |
-| LATENCY at 255 | exact | 255 clocks, variation 0 | `make test` (test `latency_255`) |
+| Natural latency, marker to accept | at most 60 clocks, zero variation | 58 clocks (108.8 ns), variation 0, on axis-only and on mixed ensembles | `make test` (tests `latency_58` and `latency_58_mixed`) |
+| LATENCY at 255 | exact | 255 clocks, variation 0, on axis-only and on mixed ensembles | `make test` (tests `latency_255` and `latency_255_mixed`) |
 | Sustained rate, one event every 8 clocks | 200,000 events, none dropped | 200,000 events, none dropped, every decision and record matched; the long forms of the eleven shortened traffic tests passed in the same run (12 of 12, 8 min 27 s wall and 24 CPU-minutes) | `make test-full` |
 | Mass-squared relative error, both pT above 8 LSB | at most 2^-7 | 2^-9.68 (1.22e-3) worst over 1,039,050 pairs, every code bit-exact to the specification | `make mass` |
-| Fixed-point accept against a float64 evaluation | at least 99.8% of events | 110,500 of 110,500 events agree (100.000%) over eight ensembles, no disagreement | `make agreement` |
-| Line and branch coverage | at least 90% of the RTL's lines and branches, every exclusion with a reason | 928 of 962 points (96.5%), every RTL file at 100% of its reachable points, 34 points excluded (constant functions evaluated only at elaboration, and the mass segment guard that the index cannot reach); toggle 173,918 of 176,328 bits (98.6%), collected without the default build's top-level runs (test plan, section 6.1) | `make coverage` |
-| Cover points | every point of the test plan hit | 117 of 117 hit | `make coverage` |
-| Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 11 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue (31 s), rule counts (4 rules, W up to 256, 92 s), latency line (LATENCY_MAX 255, LATENCY 57 to 255, 217 s) and lane frame stores (full size, a start word never finds more than three of the four slots taken) proved unbounded; times from the last `make ci` on two cores | `make formal` |
-| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | 110 rows: 98 killed, 10 proved equivalent by unbounded eqy proofs, 2 waived (M22, M107). In the last `make ci` all 110 rows passed in 53.6 min on two cores, beside the other checks, printed as 98 of 110 killed, 10 proved equivalent and 2 survived, both waived, the proofs taken from the proof record | `make mutants` |
+| Fixed-point accept against a float64 evaluation | at least 99.8% of events | 105,000 of 105,000 events agree (100.000%) over ten ensembles, 85,000 of them on ensembles with oblique nodes (oblique-only, mixed, corner values and the boosted ensemble with 126 two-feature nodes), no disagreement; 1,031 s on a loaded machine | `make agreement` |
+| Line and branch coverage | at least 90% of the RTL's lines and branches, every exclusion with a reason | Release 1.0: 928 of 962 points (96.5%), every RTL file at 100% of its reachable points, 34 points excluded (constant functions evaluated only at elaboration, and the mass segment guard that the index cannot reach); toggle 173,918 of 176,328 bits (98.6%), collected without the default build's top-level runs (test plan, section 6.1). Release 1.1 has not had one complete `make coverage` run. In a run of its unit tests and minimum-build top-level tests (the default build's harness build was stopped before it ran), `gv_tree_lane`, `gv_tree_node`, `gv_lane_tables`, `gv_model_bank_window` and `gv_ram_1rw` reached all of their points except the constant functions of the last two, which run only at elaboration and are now listed in the exclusions | `make coverage` |
+| Cover points | every point of the test plan hit | Release 1.0: 117 of 117 hit. Release 1.1 lists 136. In the partial run of the coverage row every one of the 19 new node points was hit (the sum limits 3,218 and 2,295 times); the points that only the default build's top-level runs reach were not measured | `make coverage` |
+| Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 11 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue (31 s), rule counts (4 rules, W up to 256, 92 s), latency line (LATENCY_MAX 255, LATENCY 58 to 255, 217 s) and lane frame stores (full size, a start word never finds more than three of the four slots taken) proved unbounded; times from the last `make ci` of release 1.0 on two cores. In release 1.1 the 11 tasks passed again and the node sweep of `gv_tree_node` passed (65,536 weight pairs, 134 cases each, 42 s with its build) in `make formal` on a loaded machine | `make formal` |
+| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | Release 1.0: 110 rows: 98 killed, 10 proved equivalent by unbounded eqy proofs, 2 waived (M22, M107). In the last `make ci` all 110 rows passed in 53.6 min on two cores, beside the other checks, printed as 98 of 110 killed, 10 proved equivalent and 2 survived, both waived, the proofs taken from the proof record. Release 1.1 has 124 rows (109 by test, 15 by proof, M22 and M107 waived): each new and re-targeted row was run alone, every test row killed and every proof passed, and the proof record was taken again; one complete `make mutants` of this release has not been run (`dv/mutants/README.md`) | `make mutants` |
 | Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | +395.1 ps, register to register from `gv_sort` through the pair entry to the pT product of `gv_pair_mass`; TNS 0. The reset paths to the output ports that interface section 16 requires have +427.1 ps or more. No path runs from an event or lane input to an output port | `make synth` |
 | Fast-corner hold slack, 32-lane build, before placement | not negative | +1.5 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
 | Cells, area and macros, 32-lane build | | 2,263,720 cells, 400,702 um2, 350 macros; synthesis 3 h 05 min and 6.17 GB peak on a machine shared with the 8-lane synthesis, layouts and test runs | `make synth` |
-| Slow-corner setup slack at 533 MHz, 8-lane build, before placement | not negative | +420.7 ps, from the reset input to `o_apb_prdata` (interface section 16); register to register +477.5 ps, from `gv_sort` through the pair entry to the pT product of `gv_pair_mass`; TNS 0. No path runs from an event or lane input to an output port | `make synth` |
-| Fast-corner hold slack, 8-lane build, before placement | not negative | +1.5 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
-| Unit outputs into other units, 8-lane build | not later than the 30 % input delay (562.8 ps), or listed with a reason | Worst arrival 367.6 ps (`gv_menu_feat_cut` into `gv_menu_score_cut`) over 37,026 driver pins. Listed: the SWAP_CTRL refusal of `gv_swap` into `gv_csr` at 726.3 ps, whole-path slack +510.9 ps. 1,997 pins held constant by tie cells are left out | `make synth` |
-| Cells, area and macros, 8-lane build | | 1,016,855 cells, 230,456 um2, 110 macros; synthesis 57 min 51 s and 2.92 GB peak, timing about 3 min, on a machine shared with three layouts and a CI run | `make synth` |
-| Netlist simulation | the netlist passes one top-level test and leaves reset from x with every control output known | Top-level test on the 8-lane netlist of the RTL as it stands (1,016,745 cells) in Icarus: fails at edge 10,260. Every APB response of the configuration (10,168 clocks), every decision up to that edge and the whole first DAQ record matched the model, and beat 1 of the second record (event 1) had unknown bits in 4 of the 16 hex digits of its 64 prescaled trigger bits. Build 255 s and 10.1 GB, run 52 min 41 s and 3.6 GB on a machine shared with layouts and a CI run. The check with one fault (`T=top_mutant`) stopped at the same mismatch, so it does not show that the test catches the fault. From earlier netlists: final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1, and ten unit netlists and the whole 8-lane netlist leave reset from x in Icarus with their control outputs known | `make gls` |
+| Slow-corner setup slack at 533 MHz, 8-lane build, before placement | not negative | Missed after two attempts with every active-low synchronous reset mapped as a library gate in front of its flop (`syn/cells_dff.v`): best -2,287.0 ps, TNS -1,856,858.5 ps over 944 endpoints, from `o_rd_valid` of `gv_link_events` through one inverter in `gv_csr` that drives 936 loads in the spy counters. The first attempt, with every synchronous reset as a gate, missed by -4,876.5 ps (the lane counter clear of `gv_csr` driving 1,696 reset gates). Before the mapping: +420.7 ps. Both runs are of the RTL before oblique splits | `make synth` |
+| Fast-corner hold slack, 8-lane build, before placement | not negative | +1.8 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
+| Unit outputs into other units, 8-lane build | not later than the 30 % input delay (562.8 ps), or listed with a reason | Worst arrival 368.5 ps (`gv_sort` into `gv_feat`). Listed: the SWAP_CTRL refusal of `gv_swap` into `gv_csr` at 656.3 ps, whole-path slack +488.5 ps. 1,997 pins held constant by tie cells are left out | `make synth` |
+| Cells, area and macros, 8-lane build | | 1,026,351 cells, 231,030.2 um2, 110 macros; synthesis 1 h 13 min 29 s and 3.02 GB peak, on a machine shared with a netlist simulation and test runs. The first attempt: 1,022,428 cells, 230,734.4 um2, 53 min 16 s and 3.02 GB | `make synth` |
+| Netlist simulation | the netlist passes one top-level test and leaves reset from x with every control output known | Not passed. Top-level test on the 8-lane netlist of the first synthesis attempt above (RTL before oblique splits with the event fields reset, every synchronous reset a library gate, 1,022,318 cells) in Icarus: every APB response of the configuration (10,168 clocks) matched, and the run went on into the traffic past edge 10,260, where the previous netlist failed, with no mismatch up to the point where it was stopped unfinished. Build 375.8 s and 10.4 GB, run 3.5 GB. The fault checks on copies of that netlist (`T=top_mutant`, an inverter on the D pin of `line_accept_r[0]` in `gv_final`, and `T=top_mutant_raw`, one on trigger bit 5 of `gv_menu_trig`) did not finish: the first build was stopped by the out-of-memory killer at 10.4 GB beside the second synthesis, and the reruns were stopped unfinished. `gv_final` synthesized alone and reset from x in Icarus keeps none of its 1,024 prescale counter bits x with the reset gates, and 9 without them. From earlier netlists: final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1, and ten unit netlists and the whole 8-lane netlist leave reset from x in Icarus with their control outputs known | `make gls` |
 | `gv_score` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +432.7 ps at WC and +910.6 ps at BC, hold +24.2 ps at BC and +33.1 ps at WC, TNS 0, 0 DRC violations; 7,910 cells with taps and clock tree, 1,001.1 um2, 45.3 % utilization, 25,243 um of wire; 1 h 15 min and 2.83 GB peak on 2 threads at low priority on a loaded machine, laid out with the port budget of `syn/io_budget.tcl` | `make pnr UNIT=gv_score` |
 | `gv_pair_slice` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +19.5 ps at WC and +709.4 ps at BC, hold +31.2 ps at BC and +65.2 ps at WC, TNS 0, 0 DRC violations; 11,246 cells with taps and clock tree, 1,323.1 um2, 41.1 % utilization, 31,453 um of wire; 40 min and 3.65 GB peak on 2 threads of a loaded machine. Laid out before the budget change, when its routed timing gave +138.7 ps of setup slack at WC: its inputs now arrive later by the insertion delay of its first flop | `make pnr UNIT=gv_pair_slice`, timing again with `make pnr-sta-gv_pair_slice` |
 | `gv_lane_rx` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +383.5 ps at WC and +879.7 ps at BC, hold +46.0 ps at BC and +92.0 ps at WC, TNS 0, 0 DRC violations; 10,096 cells with taps and clock tree, 1,494.4 um2, 44.7 % utilization, 42,316 um of wire; 1 h 30 min and 4.11 GB peak on 2 threads of a loaded machine, with the flow's own hold repair (before `syn/cts_repair.tcl`), which it passed | `make pnr UNIT=gv_lane_rx`, timing again with `make pnr-sta-gv_lane_rx` |
@@ -270,10 +271,11 @@ The figures below were measured by the make target named with each.
 | `gv_model_bank_window` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +701.2 ps at WC and +1,040.2 ps at BC, hold +47.0 ps at BC and +93.2 ps at WC, TNS 0, 0 DRC violations; 3,061 cells with 610 hold buffers, 355.4 um2, 58.5 % utilization, 9,197 um of wire; 29 min and 3.14 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-64.2 ps left) | `make pnr UNIT=gv_model_bank_window`, timing again with `make pnr-sta-gv_model_bank_window` |
 | `gv_unpack` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +729.9 ps at WC and +1,039.6 ps at BC, hold +20.4 ps at BC and +27.9 ps at WC, TNS 0, 0 DRC violations; 19,146 cells with taps, clock tree and 3,391 hold buffers, 2,507.3 um2, 31.3 % utilization, 184,381 um of wire; 1 h 39 min and 7.28 GB peak on 2 threads at low priority beside a CI run, laid out with the port budget of `syn/io_budget.tcl`. The sixth attempt; the earlier ones are in the known issues | `make pnr UNIT=gv_unpack` |
 
-The 8-lane build was synthesized from the RTL as it stands. The 32-lane build
-was synthesized from the RTL before release 1.0, which differs from it in the
-version constant that the BUILD register reads and in the reset of the class
-sums of `gv_tree_lane`. Both synthesis runs shared the machine with other runs,
+The 8-lane build was synthesized from the RTL before oblique splits, with the
+event fields reset and every active-low synchronous reset mapped as a library
+gate in front of its flop (`syn/cells_dff.v`). The layout figures below predate
+that mapping. The 32-lane build was synthesized from the RTL before release
+1.0. Both synthesis runs shared the machine with other runs,
 so their run times are longer than on an idle machine.
 
 The cells of each unit of the 8-lane build are listed in the layout section.
@@ -282,18 +284,41 @@ cells, and `gv_score` grows with the number of lanes.
 
 ## Known issues
 
-- The CI budget has little margin. The two-core run above used 198.7 of the
-  200 CPU-minutes and 101 of the 120 minutes. Most of the CPU time is
-  `make coverage` (89 CPU-minutes of test runs, the agreement run the longest
-  at 253 s, and two top-level harness builds of 12 to 14 minutes on shared
-  cores) and the test rows of `make mutants` (54 minutes).
-- 533 MHz is shown before placement only. The 8-lane netlist of the RTL as it
-  stands and the 32-lane netlist of the RTL before release 1.0 meet setup
-  (+420.7 ps and +395.1 ps) and hold (+1.5 ps at BC on both) at both corners
-  (`make synth`), but the hold
-  margin of +1.5 ps, from a read address flop of `gv_readout` into its RAM
-  macro, is with an ideal clock, and only the units listed below have been
-  timed after layout.
+- The tree lane with oblique splits has not been synthesized, timed or laid
+  out. The synthesis, timing, netlist and layout figures in this README are of
+  the RTL before oblique splits. Each lane now evaluates two feature selects
+  and two products per level, so `gv_lane_slice` will be roughly twice the
+  51,258 cells that it had, and its layout, which had no routed figure before,
+  needs more memory than the units laid out so far.
+- The node compare of `gv_tree_node` is not proved. SymbiYosys with bitwuzla,
+  boolector and yices and ABC's pdr each ran 300 s on it against the plain
+  expression without a result, because the Booth rows do not match a plain
+  multiply. `make formal` runs instead an exhaustive simulation sweep of every
+  weight pair against the key and threshold limits and random values (test
+  plan, section 4.5).
+- The netlist test preloads no RAM macro of the new pair tables: its preload
+  image is all zero and the test loads every table over APB, which makes a
+  run of the oblique netlist longer than the runs listed here.
+- The mixed ensemble of the 200,000-event run (`hybrid_uniform_s20`) vetoes
+  about half of its events, so its accepts come from the other half only.
+- The CI time of release 1.1 has not been measured, and its margin is at risk.
+  The figures above are of release 1.0. Oblique splits roughly double the
+  logic of the 32 tree lanes that every top-level harness simulates: on a
+  loaded machine the coverage builds of the two top-level harnesses took
+  17 min 0 s and 14 min 27 s, and one `.ci/run` of a clean clone, beside a
+  netlist simulation, the agreement run and the 200,000-event run on the same
+  eight cores, passed lint and formal but its default harness build did not
+  finish within the runner's 30-minute build limit, and the run was stopped.
+  With toggle points, the minimum build's top-level runs took 740 to 900 s
+  each on that machine, so toggle coverage is now collected only by the unit
+  testbenches other than the tree testbench (test plan, section 6.1).
+- 533 MHz is shown before placement only, and only for earlier netlists. The
+  8-lane netlist of the RTL of release 1.0 with reset class sums and the 32-lane
+  netlist of the RTL before release 1.0 met setup (+420.7 ps and +395.1 ps)
+  and hold (+1.5 ps at BC on both) at both corners (`make synth`), with the
+  flow's own flop mapping. The hold margin, from a read address flop of
+  `gv_readout` into its RAM macro, is with an ideal clock, and only the units
+  listed below have been timed after layout.
 - The block is not laid out whole, so the release check of routed timing and
   DRC is not met for it. `gv_pair_slice`, `gv_lane_rx`, `gv_readout`,
   `gv_model_bank_window`, `gv_swap`, `gv_side_band`, `gv_link_events`,
@@ -365,28 +390,28 @@ cells, and `gv_score` grows with the number of lanes.
   first iteration of detailed route after 55 min of routing, at 9.8 GB, with
   5,264 violations at 90 % of that iteration, beside four other layouts and a
   netlist simulation on a 23 GB machine.
-- The top-level test on the synthesized 8-lane netlist (`make gls T=top`)
-  fails after three attempts. The first was stopped after 45 minutes. The
-  second stopped at the first DAQ record, because two bits of the class sums
-  of tree lanes 3 and 5 stayed x (design review record, row 25), and the class
-  sums are now reset. The third, on the netlist of the RTL as it stands,
-  matched the configuration, every decision up to edge 10,260 and the whole
-  first record, and stopped at beat 1 of the second record, whose prescaled
-  bits held x in four hex digits. A dump of `gv_final` from the end of the
-  configuration showed the cause. 27 of its 1,024 prescale counter bits
-  (`fire_pos_r`) were x before the first event, although they are reset. Until
-  the first event reaches `gv_final`, the bank and run-start fields of its
-  event input are x, because the side-band delay line and the stage registers
-  of `gv_score` and `gv_menu_score_cut` reset only the valid bit of the event
-  information. The counters hold while that bit is low, but synthesis merged
-  the hold select into the next-state gates, where the x fields do not cancel.
-  Resetting the event information on its way to `gv_final` is the likely fix.
-  It has not been made or synthesized, and other registers may show the same
-  pattern once it is. The check with the netlist fault (`T=top_mutant`, an
-  inverter on the D pin of `line_accept_r[2]` in `gv_final`) stopped at the
-  same mismatch, because entry 2 carries the third event, whose decision comes
-  after that edge, so it does not show that the test catches a decision fault.
-  `make gls` reports such a check as inconclusive.
+- The top-level test on the synthesized 8-lane netlist (`make gls T=top`) has
+  not passed after four attempts. The third stopped at beat 1 of the second
+  DAQ record with x in the prescaled bits, because the bank and run-start
+  fields of the event stayed x until the first event and, with `gv_final`
+  synthesized alone, 9 of its 1,024 prescale counter bits stayed x through
+  reset even with every input known: synthesis merged the synchronous reset
+  and the hold into gates that read the old bit on two paths. The event fields
+  that select state are now reset wherever they are registered (design notes,
+  section 6), and every active-low synchronous reset is mapped as a library
+  gate in front of its flop (`syn/cells_dff.v`). The fourth attempt, on the
+  netlist of the first form of that mapping, matched the configuration and
+  ran into the traffic past the earlier failing edge with no mismatch, and was
+  stopped before its end. The fault checks on that netlist did not finish
+  (results), so no run yet shows that the test catches a netlist fault. The
+  netlist of the current mapping has not been simulated.
+- `make synth` of the 8-lane build misses setup before placement with the
+  reset gates, after two attempts: best -2,287.0 ps at WC over 944 endpoints.
+  The synthesis does not buffer, and with the reset outside the mapped logic
+  one inverter in `gv_csr` drives 936 loads (in the first attempt the lane
+  counter clear drove 1,696 reset gates, -4,876.5 ps). Placement repair
+  buffers such nets, but no run has shown it. `make synth` therefore fails its
+  timing check. Hold is met (+1.8 ps at BC).
 - Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, because
   the interface specification (section 16) makes them low while reset is low.
   These paths are timed before placement, and the reset buffer tree will take
