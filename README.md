@@ -246,7 +246,7 @@ The figures below were measured by the make target named with each.
 |---|---|---|---|
 | Natural latency, marker to accept | at most 60 clocks, zero variation | 58 clocks (108.8 ns), variation 0, on axis-only and on mixed ensembles | `make test` (tests `latency_58` and `latency_58_mixed`) |
 | LATENCY at 255 | exact | 255 clocks, variation 0, on axis-only and on mixed ensembles | `make test` (tests `latency_255` and `latency_255_mixed`) |
-| Sustained rate, one event every 8 clocks | 200,000 events, none dropped | 200,000 events, none dropped, every decision and record matched; the long forms of the eleven shortened traffic tests passed in the same run (12 of 12, 8 min 27 s wall and 24 CPU-minutes) | `make test-full` |
+| Sustained rate, one event every 8 clocks | 200,000 events, none dropped | 200,000 events on a mixed axis and oblique ensemble (`hybrid_uniform_s20`, 72,049,908 oblique node evaluations), none dropped, every decision and record matched, in 731 s. In the same `make test-full` nine of the eleven long traffic forms passed and the two of the minimum build (`physics_min`, `physics_min_daq_block`) did not run, because their harness build, at low priority on a loaded machine, passed the 900 s build limit. Release 1.0: 12 of 12 in 8 min 27 s | `make test-full` |
 | Mass-squared relative error, both pT above 8 LSB | at most 2^-7 | 2^-9.68 (1.22e-3) worst over 1,039,050 pairs, every code bit-exact to the specification | `make mass` |
 | Fixed-point accept against a float64 evaluation | at least 99.8% of events | 105,000 of 105,000 events agree (100.000%) over ten ensembles, 85,000 of them on ensembles with oblique nodes (oblique-only, mixed, corner values and the boosted ensemble with 126 two-feature nodes), no disagreement; 1,031 s on a loaded machine | `make agreement` |
 | Line and branch coverage | at least 90% of the RTL's lines and branches, every exclusion with a reason | Release 1.0: 928 of 962 points (96.5%), every RTL file at 100% of its reachable points, 34 points excluded (constant functions evaluated only at elaboration, and the mass segment guard that the index cannot reach); toggle 173,918 of 176,328 bits (98.6%), collected without the default build's top-level runs (test plan, section 6.1). Release 1.1 has not had one complete `make coverage` run. In a run of its unit tests and minimum-build top-level tests (the default build's harness build was stopped before it ran), `gv_tree_lane`, `gv_tree_node`, `gv_lane_tables`, `gv_model_bank_window` and `gv_ram_1rw` reached all of their points except the constant functions of the last two, which run only at elaboration and are now listed in the exclusions | `make coverage` |
@@ -260,7 +260,7 @@ The figures below were measured by the make target named with each.
 | Fast-corner hold slack, 8-lane build, before placement | not negative | +1.8 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
 | Unit outputs into other units, 8-lane build | not later than the 30 % input delay (562.8 ps), or listed with a reason | Worst arrival 368.5 ps (`gv_sort` into `gv_feat`). Listed: the SWAP_CTRL refusal of `gv_swap` into `gv_csr` at 656.3 ps, whole-path slack +488.5 ps. 1,997 pins held constant by tie cells are left out | `make synth` |
 | Cells, area and macros, 8-lane build | | 1,026,351 cells, 231,030.2 um2, 110 macros; synthesis 1 h 13 min 29 s and 3.02 GB peak, on a machine shared with a netlist simulation and test runs. The first attempt: 1,022,428 cells, 230,734.4 um2, 53 min 16 s and 3.02 GB | `make synth` |
-| Netlist simulation | the netlist passes one top-level test and leaves reset from x with every control output known | Not passed. Top-level test on the 8-lane netlist of the first synthesis attempt above (RTL before oblique splits with the event fields reset, every synchronous reset a library gate, 1,022,318 cells) in Icarus: every APB response of the configuration (10,168 clocks) matched, and the run went on into the traffic past edge 10,260, where the previous netlist failed, with no mismatch up to the point where it was stopped unfinished. Build 375.8 s and 10.4 GB, run 3.5 GB. The fault checks on copies of that netlist (`T=top_mutant`, an inverter on the D pin of `line_accept_r[0]` in `gv_final`, and `T=top_mutant_raw`, one on trigger bit 5 of `gv_menu_trig`) did not finish: the first build was stopped by the out-of-memory killer at 10.4 GB beside the second synthesis, and the reruns were stopped unfinished. `gv_final` synthesized alone and reset from x in Icarus keeps none of its 1,024 prescale counter bits x with the reset gates, and 9 without them. From earlier netlists: final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1, and ten unit netlists and the whole 8-lane netlist leave reset from x in Icarus with their control outputs known | `make gls` |
+| Netlist simulation | the netlist passes one top-level test and leaves reset from x with every control output known | Not passed. Top-level test on the 8-lane netlist of the first synthesis attempt above (RTL before oblique splits with the event fields reset, every synchronous reset a library gate, 1,022,318 cells) in Icarus: every APB response of the configuration (10,168 clocks) matched, and the run went on into the traffic with no mismatch printed for about an hour, but had not printed its next progress line (edge 12,000, of about 12,100) when it was stopped unfinished. Build 375.8 s and 10.4 GB, run 3.5 GB. Fault checks on copies of that netlist: `T=top_mutant` (an inverter on the D pin of `line_accept_r[0]` in `gv_final`, built in 403.5 s and 10.4 GB; its first build was stopped by the out-of-memory killer beside the second synthesis) stopped at edge 10,247 with accept 1 where the model expected 0 (tag 0xff70), which counts only once the clean run passes that edge, so it is not shown; `T=top_mutant_raw` (one on trigger bit 5 of `gv_menu_trig`, built in 654.8 s and 10.4 GB) was stopped unfinished. `gv_final` synthesized alone and reset from x in Icarus keeps none of its 1,024 prescale counter bits x with the reset gates, and 9 without them. From earlier netlists: final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1, and ten unit netlists and the whole 8-lane netlist leave reset from x in Icarus with their control outputs known | `make gls` |
 | `gv_score` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +432.7 ps at WC and +910.6 ps at BC, hold +24.2 ps at BC and +33.1 ps at WC, TNS 0, 0 DRC violations; 7,910 cells with taps and clock tree, 1,001.1 um2, 45.3 % utilization, 25,243 um of wire; 1 h 15 min and 2.83 GB peak on 2 threads at low priority on a loaded machine, laid out with the port budget of `syn/io_budget.tcl` | `make pnr UNIT=gv_score` |
 | `gv_pair_slice` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +19.5 ps at WC and +709.4 ps at BC, hold +31.2 ps at BC and +65.2 ps at WC, TNS 0, 0 DRC violations; 11,246 cells with taps and clock tree, 1,323.1 um2, 41.1 % utilization, 31,453 um of wire; 40 min and 3.65 GB peak on 2 threads of a loaded machine. Laid out before the budget change, when its routed timing gave +138.7 ps of setup slack at WC: its inputs now arrive later by the insertion delay of its first flop | `make pnr UNIT=gv_pair_slice`, timing again with `make pnr-sta-gv_pair_slice` |
 | `gv_lane_rx` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +383.5 ps at WC and +879.7 ps at BC, hold +46.0 ps at BC and +92.0 ps at WC, TNS 0, 0 DRC violations; 10,096 cells with taps and clock tree, 1,494.4 um2, 44.7 % utilization, 42,316 um of wire; 1 h 30 min and 4.11 GB peak on 2 threads of a loaded machine, with the flow's own hold repair (before `syn/cts_repair.tcl`), which it passed | `make pnr UNIT=gv_lane_rx`, timing again with `make pnr-sta-gv_lane_rx` |
@@ -401,9 +401,10 @@ cells, and `gv_score` grows with the number of lanes.
   section 6), and every active-low synchronous reset is mapped as a library
   gate in front of its flop (`syn/cells_dff.v`). The fourth attempt, on the
   netlist of the first form of that mapping, matched the configuration and
-  ran into the traffic past the earlier failing edge with no mismatch, and was
-  stopped before its end. The fault checks on that netlist did not finish
-  (results), so no run yet shows that the test catches a netlist fault. The
+  ran into the traffic with no mismatch printed, and was stopped before its
+  end. The accept-path fault check on that netlist stopped at edge 10,247, and
+  the trigger-bit check did not finish (results), so no run yet shows that the
+  test catches a netlist fault. The
   netlist of the current mapping has not been simulated.
 - `make synth` of the 8-lane build misses setup before placement with the
   reset gates, after two attempts: best -2,287.0 ps at WC over 944 endpoints.
