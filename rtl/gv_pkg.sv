@@ -643,4 +643,30 @@ package gv_pkg;
     return dec;
   endfunction
 
+  // Carry-save tree of 3:2 compressors over a number of operands. Every level
+  // turns each group of three rows into two, and the rows of all levels are
+  // numbered in one array, level after level.
+  function automatic int unsigned csa_level_rows(input int unsigned operands,
+                                                 input int unsigned level);
+    int unsigned rows;
+    rows = operands;
+    for (int unsigned l = 0; l < level; l++) rows -= rows / 3;
+    return rows;
+  endfunction
+
+  function automatic int unsigned csa_depth(input int unsigned operands);
+    int unsigned depth;
+    depth = 0;
+    while (csa_level_rows(operands, depth) > 2) depth++;
+    return depth;
+  endfunction
+
+  function automatic int unsigned csa_level_offset(input int unsigned operands,
+                                                   input int unsigned level);
+    int unsigned offset;
+    offset = 0;
+    for (int unsigned l = 0; l < level; l++) offset += csa_level_rows(operands, l);
+    return offset;
+  endfunction
+
 endpackage

@@ -76,30 +76,9 @@ module gv_tree_node
   // Carry-save tree shape
   // ===========================================================================
 
-  function automatic int unsigned level_rows(input int unsigned level);
-    int unsigned rows;
-    rows = OPERANDS;
-    for (int unsigned l = 0; l < level; l++) rows -= rows / 3;
-    return rows;
-  endfunction
-
-  function automatic int unsigned tree_depth();
-    int unsigned depth;
-    depth = 0;
-    while (level_rows(depth) > 2) depth++;
-    return depth;
-  endfunction
-
-  function automatic int unsigned level_offset(input int unsigned level);
-    int unsigned offset;
-    offset = 0;
-    for (int unsigned l = 0; l < level; l++) offset += level_rows(l);
-    return offset;
-  endfunction
-
-  localparam int unsigned DEPTH = tree_depth();
-  localparam int unsigned ROWS = level_offset(DEPTH) + 2;
-  localparam int unsigned LAST = level_offset(DEPTH);
+  localparam int unsigned DEPTH = csa_depth(OPERANDS);
+  localparam int unsigned ROWS = csa_level_offset(OPERANDS, DEPTH) + 2;
+  localparam int unsigned LAST = csa_level_offset(OPERANDS, DEPTH);
 
   // ===========================================================================
   // Select stage register
@@ -155,10 +134,10 @@ module gv_tree_node
 
   // 3:2 compressor levels
   for (genvar v = 0; v < DEPTH; v++) begin : g_level
-    localparam int unsigned IN0 = level_offset(v);
-    localparam int unsigned OUT0 = level_offset(v + 1);
-    localparam int unsigned GROUPS = level_rows(v) / 3;
-    localparam int unsigned SPARE = level_rows(v) % 3;
+    localparam int unsigned IN0 = csa_level_offset(OPERANDS, v);
+    localparam int unsigned OUT0 = csa_level_offset(OPERANDS, v + 1);
+    localparam int unsigned GROUPS = csa_level_rows(OPERANDS, v) / 3;
+    localparam int unsigned SPARE = csa_level_rows(OPERANDS, v) % 3;
 
     for (genvar g = 0; g < GROUPS; g++) begin : g_group
       logic [NODE_SUM_W-1:0] a;
