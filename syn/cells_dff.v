@@ -20,6 +20,13 @@ module $_SDFF_PP1_
 // thousands of flops behind it, so it stays in the logic that ABC maps and
 // buffers.
 
+// A library gate is no load that ABC can see, and an enable that yosys takes
+// for a reset can reach a thousand gates. Each reset gate therefore takes its
+// reset through its own kept buffer or inverter, which ABC maps as an output
+// of its own and buffers by fanout. The keep stops opt_merge from joining
+// them again. This costs one cell per flop, a buffer or a copy of the gate
+// that drives the reset.
+
 module \$_DFF_P_ (
   input  D,
   input  C,
@@ -38,11 +45,18 @@ module \$_SDFF_PN0_ (
   input  R,
   output Q
 );
+  wire reset_n;
   wire gated;
+
+  (* keep *)
+  \$_BUF_ reset_buffer (
+    .A(R),
+    .Y(reset_n)
+  );
 
   AND2x2_ASAP7_75t_R reset_gate (
     .A(D),
-    .B(R),
+    .B(reset_n),
     .Y(gated)
   );
 
@@ -62,6 +76,7 @@ module \$_SDFF_PN1_ (
   wire reset;
   wire gated;
 
+  (* keep *)
   \$_NOT_ reset_invert (
     .A(R),
     .Y(reset)
