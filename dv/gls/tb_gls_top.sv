@@ -455,55 +455,164 @@ module tb_gls_top;
   // SRAM preload
   // ===========================================================================
 
-  // With GV_PRELOAD the tree-level and leaf macros are loaded from the images
-  // of the trace, and their table writes are left out of the configuration.
-  // The include file holds one loop per macro, from the design's hierarchy.
-  localparam integer RAM_IMAGE_WORDS = 8 * 2 * 4 * 256;
-  localparam integer RAM_MACROS = 8 * 2 * 5;
+  // With GV_PRELOAD the configuration's table writes to the RAM levels (3 to
+  // 5) and the leaf rows are collected into images and left out of the
+  // configuration. The include file holds one loop per macro, from the
+  // design's hierarchy, that copies its rows and columns of an image.
+  localparam integer IMAGE_TABLES = 4;
+  localparam integer IMAGE_WORDS = 256;
+  localparam integer RAM_IMAGE_WORDS = 8 * 2 * IMAGE_TABLES * IMAGE_WORDS;
 
-  reg     [31:0] ram_image [0:RAM_IMAGE_WORDS-1];
-  reg            preload;
-  integer        preloaded;
+  // Table window of section 14.5
+  localparam integer LANE_BASE = 'h40000;
+  localparam integer LANE_STRIDE = 'h2000;
+  localparam integer LEAF_OFFSET = 1024;
+  localparam integer CLASS_OFFSET = 1280;
+  localparam integer REG_BANK_SEL = 'h14;
+  localparam integer REG_SWAP_CTRL = 'h18;
 
-  task automatic preload_rams;
-    string  dir;
-    integer index;
+  // Image word: sibling pair {right, left} of 56-bit nodes {dflt, fa, fb, wa,
+  // wb, threshold}, as gv_lane_tables stores it, or a leaf row in bits 31:0
+  reg     [127:0] ram_image         [0:RAM_IMAGE_WORDS-1];
+  reg             transfer_preloaded[  0:MAX_TRANSFERS-1];
+  reg             preload;
+  integer         preloaded;
+  integer         preload_macros;
+  integer         preload_writes;
+
+  // Image index of a lane table word, or -1 for a word that stays on APB
+  function automatic integer image_index(input reg [19:0] addr, input integer bank);
+    integer offset;
+    integer lane;
+    integer heap;
+    integer level;
+    integer node;
     begin
-      preload   = 1'b0;
-      preloaded = 0;
+      image_index = -1;
+      offset      = (addr - LANE_BASE) / 4;
+      lane        = offset / 2048;
+      offset      = offset % 2048;
+      heap        = (offset % 128) / 2;
+      level       = (heap >= 31) ? 5 : (heap >= 15) ? 4 : (heap >= 7) ? 3 : 0;
+      node        = heap + 1 - (1 << level);
+      if (addr >= LANE_BASE && addr < LANE_BASE + 8 * LANE_STRIDE && addr[1:0] == 2'b00) begin
+        if (offset < LEAF_OFFSET && level >= 3 && heap < 63) begin
+          image_index = ((lane * 2 + bank) * IMAGE_TABLES + level - 3) * IMAGE_WORDS +
+                        (offset / 128) * (1 << (level - 1)) + node / 2;
+        end else if (offset >= LEAF_OFFSET && offset < CLASS_OFFSET) begin
+          image_index = ((lane * 2 + bank) * IMAGE_TABLES + 3) * IMAGE_WORDS + offset - LEAF_OFFSET;
+        end
+      end
+    end
+  endfunction
+
+  // Node word merged into its side of the pair, as the host write does
+  function automatic logic [127:0] merge_word(input reg [127:0] image, input reg [19:0] addr,
+                                              input reg [31:0] data);
+    reg     [55:0] node;
+    reg            right;
+    integer        offset;
+    integer        heap;
+    begin
+      offset = ((addr - LANE_BASE) / 4) % 2048;
+      heap   = (offset % 128) / 2;
+      right  = ((heap + 1) % 2) == 1;
+      node   = right ? image[111:56] : image[55:0];
+      if (offset >= LEAF_OFFSET) begin
+        merge_word = {96'd0, data};
+      end else begin
+        if (offset % 2 == 1) begin
+          node[55]   = data[31];
+          node[24:0] = data[24:0];
+        end else begin
+          node[54:48] = data[6:0];
+          node[47:41] = data[14:8];
+          node[40:33] = data[23:16];
+          node[32:25] = data[31:24];
+        end
+        merge_word = image;
+        if (right) merge_word[111:56] = node;
+        else merge_word[55:0] = node;
+      end
+    end
+  endfunction
+
+  // The host window addresses the inactive bank. A configuration that reads a
+  // preloaded table or runs a swap would see the preload at the wrong time,
+  // so the preload refuses it. Refused table writes stay on APB.
+  task automatic collect_images;
+    reg     [TRANSFER_W-1:0] line;
+    reg                      bank_sel;
+    reg                      accepted;
+    integer                  index;
+    integer                  slot;
+    begin
+      for (index = 0; index < RAM_IMAGE_WORDS; index = index + 1) ram_image[index] = '0;
+      for (index = 0; index < MAX_TRANSFERS; index = index + 1) transfer_preloaded[index] = 1'b0;
+      bank_sel       = 1'b0;
+      preload_writes = 0;
+      index          = 0;
+      while (index < transfer_count && !transfers[index][135]) begin
+        line     = transfers[index];
+        accepted = line[133] && !line[132];
+        slot     = image_index(line[123:104], !bank_sel);
+        if (line[134] && line[123:104] == REG_BANK_SEL) begin
+          if (!line[133]) fail($sformatf("transfer %0d: BANK_SEL write of unknown outcome", index));
+          if (accepted) bank_sel = line[72];
+        end else if (line[134] && line[123:104] == REG_SWAP_CTRL && !(line[133] && line[132])) begin
+          fail($sformatf("transfer %0d: SWAP_CTRL write in the configuration", index));
+        end else if (slot >= 0 && !line[134]) begin
+          fail($sformatf("transfer %0d: read of a preloaded table", index));
+        end else if (slot >= 0 && accepted && line[71:68] == 4'hF) begin
+          ram_image[slot]           = merge_word(ram_image[slot], line[123:104], line[103:72]);
+          transfer_preloaded[index] = 1'b1;
+          preload_writes            = preload_writes + 1;
+        end else if (slot >= 0 && !line[133]) begin
+          fail($sformatf("transfer %0d: table write of unknown outcome", index));
+        end
+        index = index + 1;
+      end
+    end
+  endtask
+
+  task automatic collect_preload;
+    begin
+      preload        = 1'b0;
+      preloaded      = 0;
+      preload_macros = 0;
+      preload_writes = 0;
 `ifdef GV_PRELOAD
       preload = 1'b1;
-      if (!$value$plusargs("trace=%s", dir)) fail("no +trace=DIR");
-      load_image({dir, "/rams.memh"});
-      `include "preload.svh"
-      if (preloaded != RAM_MACROS)
-        fail($sformatf("%0d macros preloaded, expected %0d", preloaded, RAM_MACROS));
-      $display("preload: %0d macros", preloaded);
+      collect_images();
 `endif
     end
   endtask
 
-  task automatic load_image(input string path);
-    integer fd;
+  // The macros are loaded when the configuration ends. Before the first reset
+  // edge the lane tables can write a RAM from their unknown request state,
+  // which a load at time 0 would not survive.
+  task automatic preload_rams;
+    integer index;
     begin
-      fd = $fopen(path, "r");
-      if (fd == 0) fail($sformatf("cannot open %0s", path));
-      $fclose(fd);
-      $readmemh(path, ram_image);
-      if ((^ram_image[RAM_IMAGE_WORDS-1]) === 1'bx) fail($sformatf("%0s is short", path));
+`ifdef GV_PRELOAD
+      `include "preload.svh"
+      if (preloaded == 0 || preloaded != preload_macros)
+        fail($sformatf("%0d macros preloaded, expected %0d", preloaded, preload_macros));
+      $display("preload: %0d macros from %0d table writes", preloaded, preload_writes);
+`endif
     end
   endtask
 
-  // Configuration ends when every transfer before the traffic is done
   task automatic skip_preloaded;
     begin
       while (preload && apb_phase == APB_IDLE && transfer_index < transfer_count &&
-             !transfers[transfer_index][135] && transfers[transfer_index][67]) begin
+             transfer_preloaded[transfer_index]) begin
         transfer_index = transfer_index + 1;
       end
     end
   endtask
 
+  // Configuration ends when every transfer before the traffic is done
   function automatic logic configured();
     begin
       configured = i_rst_n === 1'b1 && apb_phase == APB_IDLE &&
@@ -533,7 +642,7 @@ module tb_gls_top;
     traffic_on     = 1'b0;
     i_rst_n        = 1'b0;
     load_trace();
-    preload_rams();
+    collect_preload();
 
     // The traffic part starts at the edge after the configuration, which
     // becomes its first traced edge whatever the configuration took here
@@ -543,6 +652,7 @@ module tb_gls_top;
       if (traffic_on) begin
         trace_edge = trace_edge + 1;
       end else if (edge_number > 0 && configured()) begin
+        preload_rams();
         traffic_on = 1'b1;
         trace_edge = traffic_start;
         $display("configuration done at edge %0d, traffic from trace edge %0d", edge_number,

@@ -19,6 +19,7 @@ BUILD = Path(os.environ.get("GV_BUILD_DIR", ROOT / "build")) / "gls"
 RTL_F = ROOT / "rtl" / "gv.f"
 ASAP7_F = ROOT / "rtl" / "gv_asap7.f"
 CONFIG = ROOT / "syn" / "config.mk"
+DFF_MAP = ROOT / "syn" / "cells_dff.v"
 UNITS = ROOT / "dv" / "gls" / "units.txt"
 RESET = ROOT / "dv" / "gls" / "reset.txt"
 
@@ -150,7 +151,7 @@ class Variant:
 
     def stamp(self):
         digest = hashlib.sha256()
-        for path in file_list(RTL_F) + file_list(ASAP7_F) + [CONFIG]:
+        for path in file_list(RTL_F) + file_list(ASAP7_F) + [CONFIG, DFF_MAP]:
             digest.update(path.read_bytes())
         digest.update(repr(self.params).encode())
         return digest.hexdigest()
@@ -168,7 +169,7 @@ class Variant:
         stamp_file.unlink(missing_ok=True)
         top_params = " ".join(f"{key} {value}" for key, value in self.params)
         cmd = ["make", "--no-print-directory", "-f", str(FLOW_HOME / "Makefile"),
-               f"DESIGN_CONFIG={CONFIG}", f"DESIGN_NAME={self.module}",
+               f"DESIGN_CONFIG={CONFIG}", f"GV_UNIT={self.module}", f"DESIGN_NAME={self.module}",
                f"DESIGN_NICKNAME={self.name}", f"VERILOG_TOP_PARAMS={top_params}",
                f"WORK_HOME={self.dir / 'flow'}", "synth"]
         step.log = self.dir / "flow.log"
@@ -432,7 +433,17 @@ TOP_LANES = 8
 TOP_MEMORY_GB = 12
 TOP_MACRO = re.compile(r"u_model_bank\.g_lane\[(\d+)\]\.u_tables\."
                        r"(?:g_ram_level\[(\d)\]\.g_bank\[(\d)\]|g_leaf_bank\[(\d)\])\."
-                       r"u_ram\.g_macro\.g_row\[(\d+)\]\.g_column\[0\]\.g_(64x25|256x32)\.u_macro$")
+                       r"u_ram\.g_macro\.g_row\[(\d+)\]\.g_column\[(\d+)\]\.g_(\d+)x(\d+)\.u_macro$")
+
+# RAM arrays of gv_lane_tables in the order of the testbench image: the
+# sibling-pair tables of levels 3 to 5 (112-bit pairs) and the leaf rows
+TOP_TABLES = [("g_ram_level[3]", 32, 112), ("g_ram_level[4]", 64, 112), ("g_ram_level[5]", 128, 112),
+              ("g_leaf_bank", 256, 32)]
+TOP_IMAGE_WORDS = 256
+TOP_IMAGE_BITS = 128
+
+# Macro shapes of the ASAP7 RAM wrapper (gv_ram_1rw), depth and width
+RAM_SHAPES = [(2048, 39), (256, 256), (256, 32), (128, 64), (64, 28), (64, 25)]
 INSTANCE_LINE = re.compile(r"^\s+(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
 
 
@@ -443,31 +454,66 @@ def top_arguments():
     return rows[0][2:]
 
 
-def preload_include(macros, path):
-    """One loop per tree-level or leaf macro, loading it from the trace's RAM image.
+def ram_shape(depth, width):
+    """Macro shape that gv_ram_1rw picks for an array, by the wrapper's own rule."""
+    divide = max((d for d, _ in RAM_SHAPES if depth % d == 0), default=0)
+    hold = min((d for d, _ in RAM_SHAPES if d >= depth), default=0)
+    pick_depth = divide or hold
+    fitting = [w for d, w in RAM_SHAPES if d == pick_depth and w <= width]
+    if fitting:
+        return pick_depth, max(fitting)
+    return pick_depth, min(w for d, w in RAM_SHAPES if d == pick_depth)
 
-    macros holds (instance names from gv_top down, macro type) pairs.
+
+def preload_include(macros, path):
+    """One loop per tree-table macro, loading its slice of the testbench's table image.
+
+    macros holds (instance names from gv_top down, macro type) pairs. Every
+    table of every lane and bank must be tiled by its macros, or the preload
+    would leave part of a table to x.
     """
     lines = []
-    seen = set()
+    seen = {}
     for names, kind in macros:
         joined = ".".join(name.lstrip("\\") for name in names)
         found = TOP_MACRO.search(joined)
-        if not found or not kind.endswith(found.group(6)):
+        if not found:
             continue
-        lane, level, bank, leaf_bank, row, shape = found.groups()
+        lane, level, bank, leaf_bank, row, column, depth, width = found.groups()
+        if kind != f"fakeram7_{depth}x{width}":
+            raise RuntimeError(f"macro {joined} is a {kind}")
         table = 3 if level is None else int(level) - 3
-        bank = int(leaf_bank if level is None else bank)
-        depth, width = (64, 25) if shape == "64x25" else (256, 32)
-        key = (int(lane), bank, table, int(row))
-        if key in seen or int(lane) >= TOP_LANES:
+        lane, bank, row, column = int(lane), int(leaf_bank if level is None else bank), int(row), int(column)
+        depth, width = int(depth), int(width)
+        key = (lane, bank, table, row, column)
+        if key in seen or lane >= TOP_LANES or not 0 <= table < len(TOP_TABLES):
             raise RuntimeError(f"unexpected macro {joined}")
-        seen.add(key)
-        base = ((int(lane) * 2 + bank) * 4 + table) * 256 + int(row) * depth
+        seen[key] = (depth, width)
+        low = column * width
+        if row * depth + depth > TOP_IMAGE_WORDS or low + width > TOP_IMAGE_BITS:
+            raise RuntimeError(f"macro {joined} lies outside the table image")
+        base = ((lane * 2 + bank) * len(TOP_TABLES) + table) * TOP_IMAGE_WORDS + row * depth
         reference = ".".join(name + " " if name.startswith("\\") else name for name in names)
         lines.append(f"for (index = 0; index < {depth}; index = index + 1) "
-                     f"u_dut.{reference}.u_model.mem_r[index] = ram_image[{base} + index][{width - 1}:0];")
+                     f"u_dut.{reference}.u_model.mem_r[index] = "
+                     f"ram_image[{base} + index][{low + width - 1}:{low}];")
         lines.append("preloaded = preloaded + 1;")
+
+    # Every word and bit of every table is held by exactly one macro
+    for lane in range(TOP_LANES):
+        for bank in range(2):
+            for table, (name, words, bits) in enumerate(TOP_TABLES):
+                shapes = {seen[key] for key in seen if key[:3] == (lane, bank, table)}
+                if len(shapes) != 1:
+                    raise RuntimeError(f"lane {lane} bank {bank} {name}: macros of {len(shapes)} shapes")
+                depth, width = shapes.pop()
+                tiles = {(row, column) for row in range(-(-words // depth))
+                         for column in range(-(-bits // width))}
+                found = {key[3:] for key in seen if key[:3] == (lane, bank, table)}
+                if found != tiles:
+                    raise RuntimeError(f"lane {lane} bank {bank} {name}: macros {sorted(found)}, "
+                                       f"expected {sorted(tiles)}")
+    lines.append(f"preload_macros = {len(seen)};")
     path.write_text("\n".join(lines) + "\n")
     return len(seen)
 
@@ -477,14 +523,15 @@ def rtl_macros():
     macros = []
     for lane in range(TOP_LANES):
         prefix = ["u_model_bank", f"g_lane[{lane}]", "u_tables"]
-        for bank in range(2):
-            for level, rows, shape in ((3, 1, "64x25"), (4, 2, "64x25"), (5, 1, "256x32")):
-                for row in range(rows):
-                    macros.append((prefix + [f"g_ram_level[{level}]", f"g_bank[{bank}]", "u_ram", "g_macro",
-                                             f"g_row[{row}]", "g_column[0]", f"g_{shape}", "u_macro"],
-                                   f"fakeram7_{shape}"))
-            macros.append((prefix + [f"g_leaf_bank[{bank}]", "u_ram", "g_macro", "g_row[0]", "g_column[0]",
-                                     "g_256x32", "u_macro"], "fakeram7_256x32"))
+        for name, words, bits in TOP_TABLES:
+            depth, width = ram_shape(words, bits)
+            for bank in range(2):
+                scope = [name, f"g_bank[{bank}]"] if name != "g_leaf_bank" else [f"{name}[{bank}]"]
+                for row in range(-(-words // depth)):
+                    for column in range(-(-bits // width)):
+                        names = ["u_ram", "g_macro", f"g_row[{row}]", f"g_column[{column}]",
+                                 f"g_{depth}x{width}", "u_macro"]
+                        macros.append((prefix + scope + names, f"fakeram7_{depth}x{width}"))
     return macros
 
 
@@ -755,10 +802,6 @@ def main():
                         help="run log of the netlist without the fault, when it runs in another build folder")
     opts = parser.parse_args()
 
-    if not (FLOW_HOME / "Makefile").exists():
-        print("error: FLOW_HOME does not point to the flow")
-        return 1
-
     variants = {}
     tests = {}
     for row in read_list(UNITS):
@@ -775,10 +818,12 @@ def main():
         variants.setdefault(key, Variant(*key))
         resets.append((variants[key], checks))
 
-    # The top-level test runs by default, the check of its mutant on request
-    top_names = {"top"} | set(MUTANTS)
+    # The top-level test runs by default, the check of its mutant on request.
+    # T=top_rtl stops after the trace and the testbench on the RTL.
+    top_names = {"top", "top_rtl"} | set(MUTANTS)
     run_top = not opts.test or "top" in opts.test
     run_mutants = [name for name in MUTANTS if opts.test and name in opts.test]
+    run_rtl = bool(opts.test) and "top_rtl" in opts.test
     if opts.test:
         unknown = set(opts.test) - set(tests) - {v.module for v, _ in resets} - top_names
         if unknown:
@@ -789,6 +834,11 @@ def main():
                   any(v in group for group in tests.values())]
     needed = {id(v): v for group in tests.values() for v in group}
     needed.update({id(v): v for v, _ in resets})
+
+    flow_found = bool(os.environ.get("FLOW_HOME")) and (FLOW_HOME / "Makefile").exists()
+    if (needed or run_top or run_mutants) and not flow_found:
+        print("error: FLOW_HOME does not point to the flow")
+        return 1
 
     # Synthesis runs are small and many, simulation builds are large, so each
     # has its own pool and a test starts as soon as its netlists are written.
@@ -839,7 +889,7 @@ def main():
 
     # The whole netlist alone, after every other build has finished
     # The trace is written once and replayed on the netlist and on its mutant
-    if run_top or run_mutants:
+    if run_top or run_mutants or run_rtl:
         trace_steps = top_trace(opts.top_timeout)
         steps += trace_steps
         if all(step.ok for step in trace_steps):

@@ -39,8 +39,13 @@ struct BankContrast {
 
 class SwapTest {
  public:
+  // A hook set before, such as the tree check of +nodes, keeps running
   explicit SwapTest(Bench& bench) : bench_(bench), random_(bench.options().seed * 131 + 7) {
-    bench_.setResultHook([this](const gv::EventResult& x) { checkBank(x); });
+    const auto previous = bench_.resultHook();
+    bench_.setResultHook([this, previous](const gv::EventResult& x) {
+      if (previous) previous(x);
+      checkBank(x);
+    });
   }
 
   Bench&    bench() { return bench_; }

@@ -573,6 +573,7 @@ class Bench {
   }
   LaneDriver& lane(int l) { return lanes_[l]; }
   void setResultHook(std::function<void(const gv::EventResult&)> hook) { result_hook_ = std::move(hook); }
+  const std::function<void(const gv::EventResult&)>& resultHook() const { return result_hook_; }
   const RuleChecker& ruleChecker() const { return rule_check_; }
 
   bool markerScheduledAt(uint64_t e) const {
