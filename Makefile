@@ -21,9 +21,10 @@ TOP       := gv_top
 WAIVERS   := rtl/lint/verilator.vlt
 
 # Shipped builds and their parameters
-BUILDS         := default min
+BUILDS         := default min lanes8
 PARAMS_default :=
 PARAMS_min     := PAIRWISE_EN=0 SPY_EN=0 MULTICLASS_EN=0
+PARAMS_lanes8  := TREE_LANES=8
 
 # Slang flags, each with its reason
 #   -Wextra  : the extra warning group on top of the default set

@@ -157,8 +157,31 @@ were met as well and some node ignored an invalid unused feature.
 In every traffic test the lane skews are drawn from 0 to 16 clocks, with lane 0
 at 0 and lane 7 at 16, and the markers are 8 clocks apart unless stated. The
 tests other than the swap and trigger rule tests (section 3.1) are listed below.
-The build is the minimum build when the name contains ``_min``, otherwise the
-default build.
+Each test runs in one of three builds, given in the second column of
+``dv/top/tests.txt``. The default build (32 tree lanes) runs the tests of full
+occupancy, latency, scoring, the oblique and mixed ensembles, the table window
+and the lane blocks, swaps at both latency limits and a spy freeze. The minimum
+build runs the tests whose names contain ``_min``. The 8-lane build, with every
+option of the default build and TREE_LANES = 8, runs the tests whose behaviour
+does not depend on the lane count: the trigger rules, the rate counters, the
+spy edges and its reset, DAQ back-pressure, the swap scenarios other than
+``swap_58``, ``swap_255``, ``swap_table`` and ``swap_min``, and the edge tests
+other than the table and lane block tests. It loads a quarter of the table
+words over the host port, which is most of a short test's clocks, and it is
+the build that ``make pnr`` lays out and that the netlist test runs. Its
+lanes take the trees of the first eight lane blocks of each ensemble. These
+are the 8-lane tests.
+
+``rules_*`` (except ``rules_min``), ``rate_boundary``, ``rate_boundary_random``,
+``spy_full_255``, ``spy_edges``, ``spy_reset``, ``physics_daq_*``,
+``latency_255_daq_block``, ``degraded_daq_*``, ``reset_daq_stall``,
+``swap_marker``, ``swap_first``, ``swap_wrap``, ``swap_corrupt``,
+``swap_disable``, ``swap_cancel``, ``swap_reset``, ``swap_stall``,
+``edge_latency``, ``edge_status``, ``edge_spacing``, ``edge_restart``,
+``edge_restart_255``, ``edge_cnt_clr``, ``edge_counter_edges``, ``edge_align``,
+``edge_objects``, ``edge_prescale_swap``, ``edge_prescale_swap_255``,
+``edge_spy_degraded``, ``edge_daq_water``, ``edge_skew_max``,
+``edge_skew_max_clean``, ``edge_rate_reset`` and ``edge_reset_apb``.
 
 =====================  =========================================================
 Test                   Content
@@ -776,12 +799,15 @@ Build time and peak memory of every step go to ``build/gls/summary.txt``.
 The top-level test runs the ``gls`` scenario of the C++ harness
 (``dv/gls/top_test.txt``) on the 8-lane netlist, with the library's own flop
 models, which start at x. Reset is held low for 2 clocks. Both banks are
-loaded and the run constants written over APB, the run is enabled, and 210
-events follow at one every 8 clocks on all eight lanes. About one event in ten
-has a CRC error or a late frame on one lane, and a late frame takes the place of
-the frames it overlaps, so its lane is on time again after it. The DAQ sink
-takes beats at random, and a swap is armed a few tags ahead of the newest event
-under traffic.
+loaded and the run constants written over APB, with LATENCY at its minimum of
+58, the run is enabled, and 210 events follow at one every 8 clocks on all
+eight lanes. Both banks hold oblique ensembles of depth six, bank 0 one with an
+even share of axis and oblique nodes and bank 1 one of oblique nodes only, and
+the harness evaluates every event again from the tables of its bank
+(``+nodes=mixed``). About one event in ten has a CRC error or a late frame on
+one lane, and a late frame takes the place of the frames it overlaps, so its
+lane is on time again after it. The DAQ sink takes beats at random, and a swap
+is armed a few tags ahead of the newest event under traffic.
 
 The harness cannot drive the netlist itself, because Verilator needs 20 to 32
 kB per cell (section 5.2). It runs the scenario on the 8-lane RTL instead and,
@@ -801,17 +827,39 @@ the first edge of reset on. It stops at the first mismatch, and its cycle
 watchdog fails the test. The same testbench runs on the RTL in Verilator first,
 so a fault of the trace or the testbench shows before the netlist is built.
 
-Loading both banks over APB takes about 65,000 clocks, and 11,264 of its 12,952
-table writes go to the SRAM macros (tree levels 3 to 5 and the leaf rows). At
-the speed of Icarus on this netlist (section 5.3) that alone would take several
-hours, so the testbench preloads the 80 tree-level and leaf macro models of both
-banks from images that the harness collects from its own table writes, and
-writes only the flop tables over APB (1,688 words: levels 0 to 2, the class
-numbers and the model-wide tables of both banks). The configuration then takes
-10,168 clocks, on the netlist as on the RTL bench, and the whole test 12,100.
-Edges of the traffic part count from its first edge, so a shorter
-configuration moves no expected edge. Nothing that the test observes depends on
-absolute time, because BOUNDARY stays 0.
+Loading both banks over APB takes about 126,000 clocks in the harness, and 18,432 of
+its 21,016 table writes go to the SRAM macros (tree levels 3 to 5 and the leaf
+rows). At the speed of Icarus on this netlist (section 5.3) that alone would
+take many hours, so the testbench preloads the 176 tree-level and leaf macro
+models of both banks and writes only the flop tables over APB (2,584 words:
+levels 0 to 2, the class numbers and the model-wide tables of both banks). It
+collects the images itself from the configuration writes of the trace, each
+for the bank that is inactive at the write, merges every node word into its
+sibling pair as the lane tables store it, and leaves those writes out of the
+configuration. The macros are loaded when the configuration ends, because the
+lane tables can write a RAM in the clocks before their request state is reset.
+A configuration that reads a preloaded table or writes SWAP_CTRL fails the
+test, because the preload cannot follow it. The macros of one lane and bank are
+listed below.
+
+=============  =========  ======  ======
+Table          Array      Macro   Macros
+=============  =========  ======  ======
+Level 3 pairs  32 x 112   64x28   4
+Level 4 pairs  64 x 112   64x28   4
+Level 5 pairs  128 x 112  128x64  2
+Leaf rows      256 x 32   256x32  1
+=============  =========  ======  ======
+
+``dv/scripts/gls.py`` finds the macros by their instance names, in the netlist
+as in the RTL, and fails when they do not tile every table of every lane and
+bank. The configuration then takes 15,544 clocks on the RTL bench and the
+whole test 17,477. The test of release 1.0 (LATENCY 57, axis ensembles, one
+word per node and 80 macros) took 10,168 and 12,100. Edges of the traffic part
+count from its first edge, so a shorter configuration moves no expected edge.
+Nothing that the test observes depends on absolute time, because BOUNDARY stays
+0. ``make gls T=top_rtl`` stops after the trace and the RTL bench, and needs no
+netlist.
 
 ``make gls T=top_mutant`` and ``make gls T=top_mutant_raw`` run the same test
 on copies of the netlist with one fault each, an inverter on the D pin of one
@@ -910,7 +958,10 @@ gv_csr (8 lanes)                      54,176     16             553             
 gv_top (8 lanes)                      1,041,372  689            10,252          144       pass
 ====================================  =========  =============  ==============  ========  ========
 
-The top-level test (section 5.1) has run three times on the 8-lane netlist
+The netlist runs below are of release 1.0 and its test (section 5.1). The
+test of this release has run on the RTL bench only.
+
+The top-level test has run three times on the 8-lane netlist of release 1.0
 and has not passed. The first run, on a loaded machine, was stopped after 45
 minutes. The second, on the netlist of the RTL before the version constant of
 release 1.0 (1,016,876 cells), matched every APB response of the 10,168-clock
@@ -1079,9 +1130,9 @@ Points                         Reason
 gv_sort.sv 28 to 58            Constant functions group_size, group_base, group_lead and
                                group_lead0. They are called only in localparam declarations
                                of the generate blocks, which are evaluated at elaboration.
-gv_score.sv 33 to 65           Constant functions acc_width, level_rows, tree_depth and
-                               level_offset, called only for ACC_W, DEPTH, ROWS, LAST and the
-                               genvar localparams of the carry-save tree
+gv_score.sv 33                 Constant function acc_width, called only for ACC_W
+gv_tree_node.sv 31 to 34       Constant function sum_bias, called only for SUM_BIAS
+gv_ram_1rw.sv 40 to 65         Constant function pick_shape, called only for SHAPE
 gv_unpack.sv 19 to 23          Constant function slot_type, called only for the genvar
                                localparam SLOT_TYPE
 gv_mass_term.sv 28             Segment guard. In the sinh instance the 7-bit segment number
@@ -1091,7 +1142,9 @@ gv_mass_term.sv 28             Segment guard. In the sinh instance the 7-bit seg
                                of mutant M31 shows the same bound.
 =============================  ==============================================================
 
-Every other line and branch point of the RTL is reached.
+The carry-save plan of ``gv_score`` and ``gv_tree_node`` is a set of
+functions of ``gv_pkg``, in which Verilator places no points. Every other line
+and branch point of the RTL is reached.
 
 6.4 Signals that never toggle
 -----------------------------

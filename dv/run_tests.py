@@ -27,12 +27,16 @@ WAIVERS = "rtl/lint/verilator.vlt"
 
 BUILD_PARAMS = {
     "default": {"PAIRWISE_EN": 1, "SPY_EN": 1, "MULTICLASS_EN": 1},
-    "min": {"PAIRWISE_EN": 0, "SPY_EN": 0, "MULTICLASS_EN": 0},
+    "min":     {"PAIRWISE_EN": 0, "SPY_EN": 0, "MULTICLASS_EN": 0},
+    "lanes8":  {"TREE_LANES": 8, "PAIRWISE_EN": 1, "SPY_EN": 1, "MULTICLASS_EN": 1},
 }
 
+# Verilator groups its C++ into as many files as build jobs, which put the
+# whole evaluation of the 32 tree lanes into one file that compiled for a
+# quarter of an hour and that any mutant recompiled. Each file is compiled alone.
 VERILATOR_COMMON = [
     "verilator", "--assert", "--x-assign", "unique", "--x-initial", "unique",
-    "-Wno-lint", "-Wno-style",
+    "-Wno-lint", "-Wno-style", "--output-groups", "0",
 ]
 
 # Coverage builds add line, toggle and user cover points and the bound cover
@@ -40,12 +44,13 @@ VERILATOR_COMMON = [
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-toggle", "--coverage-user"]
 
 # Toggle points make every run over the 32 tree lanes several times slower, so
-# the top-level harness of both builds and the tree unit testbench collect line
+# the top-level harness of every build and the tree unit testbench collect line
 # and cover points only. Toggle figures come from the other unit testbenches.
 LINE_COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 TOP_COVERAGE_FLAGS = {
     "default": LINE_COVERAGE_FLAGS,
     "min":     LINE_COVERAGE_FLAGS,
+    "lanes8":  LINE_COVERAGE_FLAGS,
 }
 UNIT_COVERAGE_FLAGS = {"tree": LINE_COVERAGE_FLAGS}
 COVER_SOURCES = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "cover").glob("*.sv"))
