@@ -280,12 +280,12 @@ synth-sta-%:
 # UNIT=<module> lays out one unit, with the parameters the 8-lane gv_top gives it.
 PNR_DIR   := $(BUILD_DIR)/pnr
 PNR_LANES := 8
-PNR_UNITS := gv_lane_slice gv_pair_slice gv_score gv_menu_feat_cut gv_menu_score_trig \
+PNR_UNITS := gv_tree_lane gv_lane_tables gv_pair_slice gv_score gv_menu_feat_cut gv_menu_score_trig \
              gv_final gv_feat gv_sort gv_unpack gv_lane_rx gv_link_events gv_readout gv_csr \
              gv_model_bank_tables gv_model_bank_window gv_swap gv_side_band
 
 # Unit parameters, name and value pairs
-PNR_PARAMS_gv_lane_slice        := MULTICLASS_EN 1
+PNR_PARAMS_gv_lane_tables       := MULTICLASS_EN 1
 PNR_PARAMS_gv_score             := TREE_LANES $(PNR_LANES) MULTICLASS_EN 1
 PNR_PARAMS_gv_feat              := PAIRWISE_EN 0
 PNR_PARAMS_gv_lane_rx           := LANE 0
@@ -294,10 +294,11 @@ PNR_PARAMS_gv_model_bank_tables := MULTICLASS_EN 1
 PNR_PARAMS_gv_model_bank_window := TREE_LANES $(PNR_LANES) MULTICLASS_EN 1
 
 # Pin pitch in routing tracks where the pins, at the default two tracks, need a
-# larger die than the cells. The lane slice has 13,237 pins, which need a die
-# perimeter of about 1,270 um at two tracks and 635 um at one, and gv_unpack
-# 7,114 pins, 683 um at two tracks.
-PNR_PINS_gv_lane_slice      := 1
+# larger die than the cells. The tree lane has about 13,000 pins (six feature
+# copies and the table read ports), which need a die perimeter of about
+# 1,250 um at two tracks and 625 um at one, and gv_unpack 7,114 pins, 683 um at
+# two tracks.
+PNR_PINS_gv_tree_lane       := 1
 PNR_PINS_gv_menu_feat_cut   := 1
 PNR_PINS_gv_menu_score_trig := 1
 PNR_PINS_gv_unpack          := 1
@@ -307,17 +308,18 @@ PNR_PINS_gv_feat            := 1
 # and trigger part of gv_menu 12,970, more than one track on M4 and M5 holds
 # at the die that their cells need.
 PNR_PIN_LAYERS_gv_feat             := 4
+PNR_PIN_LAYERS_gv_tree_lane        := 4
 PNR_PIN_LAYERS_gv_menu_score_trig := 4
 
 # Core utilization in percent where the pins, not the cells, set the die
-PNR_UTIL_gv_lane_slice := 27
+PNR_UTIL_gv_tree_lane  := 27
 PNR_UTIL_gv_unpack     := 20
 PNR_UTIL_gv_final      := 30
 PNR_UTIL_gv_feat       := 35
 
 # Macro halo in um, x and y. At 2 um the macro placer left a 1.8 um channel
 # between two lane table macros, narrower than the 5.4 um pitch of the M5 grid.
-PNR_HALO_gv_lane_slice := 6 6
+PNR_HALO_gv_lane_tables := 6 6
 
 PNR_MAKE  = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(abspath syn/config.mk) SYN_LANES=$(PNR_LANES) \

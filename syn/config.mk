@@ -17,7 +17,7 @@ GV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # The slices and the side band join parts of different units for layout only
 export VERILOG_FILES := $(addprefix $(GV_ROOT)/,$(filter %.sv,$(shell sed -e 's://.*::' $(GV_ROOT)/rtl/gv.f))) \
-                        $(GV_ROOT)/syn/gv_lane_slice.sv $(GV_ROOT)/syn/gv_pair_slice.sv \
+                        $(GV_ROOT)/syn/gv_pair_slice.sv \
                         $(GV_ROOT)/syn/gv_menu_score_trig.sv $(GV_ROOT)/syn/gv_side_band.sv
 export VERILOG_DEFINES    = -D GV_ASAP7
 export VERILOG_TOP_PARAMS = $(GV_PARAMS)

@@ -127,10 +127,11 @@ sta::redirect_file_end
 # only when it arrives at the receiving unit within that delay. The units of
 # the 8-lane gv_top are given below as instance paths, one pattern per member
 # instance. A wrapper unit of syn/ has several members, which share a group
-# per index (the tree lane, the pair or the bank). The caller asks for this
-# section with GV_UNIT_BUDGETS for the build that make pnr lays out.
+# per index (the pair). The caller asks for this section with GV_UNIT_BUDGETS
+# for the build that make pnr lays out.
 set unit_members {
-  gv_lane_slice        {{^g_lane\[(\d+)\]\.u_tree_lane$} {^u_model_bank\.g_lane\[(\d+)\]\.u_tables$}}
+  gv_tree_lane         {{^g_lane\[(\d+)\]\.u_tree_lane$}}
+  gv_lane_tables       {{^u_model_bank\.g_lane\[(\d+)\]\.u_tables$}}
   gv_pair_slice        {{^u_feat/g_pair\.u_pair\.g_pair\[(\d+)\]\.u_(?:entry|mass)$}}
   gv_score             {{^u_score$}}
   gv_menu_feat_cut     {{^u_menu\.u_feat_cut$}}

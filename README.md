@@ -108,9 +108,9 @@ grows when more jobs share the cores.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | The Verible format check, Verilator `-Wall` and slang on the default build and on the build without the pairwise unit, the spy buffer and multi-class scoring, each also with the ASAP7 macro mapping, and a check that the generated mass-squared table package matches its generator |
-| `make test` | Unit testbenches and top-level harness tests on fixed seeds, from random initial state, with assertions on. The top-level harness and the tree unit test run the RAM wrappers on the ASAP7 macro models |
-| `make coverage` | The tests of `make test` with Verilator line, toggle and cover-point coverage (line and cover points only in the top-level harness of both builds and in the tree unit testbench, where toggle points make the runs over the tree lanes several times slower), merged, with each RTL file's figures. It fails on a test failure, on a cover point with no hit and on a file under 90% of its lines whose unreached lines are not listed with a reason (`dv/coverage/exclusions.txt`) |
+| `make lint` | The Verible format check, Verilator `-Wall` and slang on the default build, on the build without the pairwise unit, the spy buffer and multi-class scoring, and on the 8-lane build, each also with the ASAP7 macro mapping, and a check that the generated mass-squared table package matches its generator |
+| `make test` | Unit testbenches and top-level harness tests on fixed seeds, from random initial state, with assertions on. The top-level tests run in three builds: the default build, the minimum build and the 8-lane build, which runs the tests that do not depend on the lane count (test plan, section 3). The top-level harness and the tree unit test run the RAM wrappers on the ASAP7 macro models |
+| `make coverage` | The tests of `make test` with Verilator line, toggle and cover-point coverage (line and cover points only in the top-level harness of every build and in the tree unit testbench, where toggle points make the runs over the tree lanes several times slower), merged, with each RTL file's figures. It fails on a test failure, on a cover point with no hit and on a file under 90% of its lines whose unreached lines are not listed with a reason (`dv/coverage/exclusions.txt`) |
 | `make elab` | Yosys `read_slang` of both builds, failing on any latch, combinational loop, undriven or multiply driven net, and on any path through logic from an event or lane input to an output port |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt`, each found by its text and applied to a copy. A row closed by a proof is proved again only when an input of the proof has changed since it was recorded in `dv/mutants/proved.tsv` |
 | `make formal` | SymbiYosys proofs of the swap, the APB refusals, the readout FIFO, the menu pending queue, the trigger rule counts, the latency line and the lane frame stores, and a simulation sweep of the node compare of `gv_tree_node` over every weight pair at the key and threshold limits, which no solver decided as a proof (`dv/formal`, test plan section 4) |
@@ -146,7 +146,8 @@ violation, and on a missing or unreadable report. The work directory is
 
 | Unit | Parameters | Contents |
 |---|---|---|
-| `gv_lane_slice` | `MULTICLASS_EN=1` | One `gv_tree_lane` with its six `gv_tree_node` and its `gv_lane_tables` with 22 macros, joined by `syn/gv_lane_slice.sv` for layout only |
+| `gv_tree_lane` | | One tree lane with its six `gv_tree_node`, pins at one track on four layers |
+| `gv_lane_tables` | `MULTICLASS_EN=1` | The tables of one tree lane, with 22 macros and a 6 um macro halo |
 | `gv_pair_slice` | | One pair: its `gv_pair_entry` (deltas and level copies) with its `gv_pair_mass`, joined by `syn/gv_pair_slice.sv` |
 | `gv_score` | `TREE_LANES=8`, `MULTICLASS_EN=1` | |
 | `gv_menu_feat_cut` | | The feature cuts of `gv_menu` and their pending results |
@@ -170,7 +171,8 @@ modules with no unit hold instances and wiring only.
 | Module | Unit |
 |---|---|
 | `gv_top`, `gv_link_align`, `gv_pair`, `gv_model_bank`, `gv_menu` | none (instances and wiring) |
-| `gv_tree_lane`, `gv_tree_node`, `gv_lane_tables`, and `gv_ram_1rw` under them | `gv_lane_slice`, one per tree lane |
+| `gv_tree_lane`, `gv_tree_node` | `gv_tree_lane`, one per tree lane |
+| `gv_lane_tables`, and `gv_ram_1rw` under it | `gv_lane_tables`, one per tree lane |
 | `gv_pair_entry`, `gv_pair_mass`, `gv_mass_term` | `gv_pair_slice`, one per pair |
 | `gv_score` | `gv_score` |
 | `gv_menu_feat_cut` | `gv_menu_feat_cut` |
