@@ -24,6 +24,15 @@ BUILD reads major version 1, minor version 1 and natural latency 58.
 - The class sums of `gv_tree_lane` are reset. Behaviour at the ports is
   unchanged. A netlist simulation started from x no longer keeps x in them.
 - The port budget after the clock tree takes its delays from the SDC.
+- Every reset gate of the library mapping takes its reset through its own kept
+  buffer, so that synthesis buffers the reset nets.
+- The carry-save rows of the score and node adders are planned once, by
+  constant functions of gv_pkg.
+- The tests that do not depend on the lane count run in an 8-lane build, which
+  is also linted and elaborated.
+- The netlist test runs the oblique ensembles at LATENCY 58 and preloads every
+  pair-table and leaf macro; `make gls T=top_rtl` runs its RTL half.
+- `gv_tree_lane` and `gv_lane_tables` are laid out as two units.
 - The test and mutant runners take their own job slot back while they wait
   for a jobserver token, so a two-core CI run keeps both cores busy.
 

@@ -111,7 +111,7 @@ grows when more jobs share the cores.
 | `make lint` | The Verible format check, Verilator `-Wall` and slang on the default build, on the build without the pairwise unit, the spy buffer and multi-class scoring, and on the 8-lane build, each also with the ASAP7 macro mapping, and a check that the generated mass-squared table package matches its generator |
 | `make test` | Unit testbenches and top-level harness tests on fixed seeds, from random initial state, with assertions on. The top-level tests run in three builds: the default build, the minimum build and the 8-lane build, which runs the tests that do not depend on the lane count (test plan, section 3). The top-level harness and the tree unit test run the RAM wrappers on the ASAP7 macro models |
 | `make coverage` | The tests of `make test` with Verilator line, toggle and cover-point coverage (line and cover points only in the top-level harness of every build and in the tree unit testbench, where toggle points make the runs over the tree lanes several times slower), merged, with each RTL file's figures. It fails on a test failure, on a cover point with no hit and on a file under 90% of its lines whose unreached lines are not listed with a reason (`dv/coverage/exclusions.txt`) |
-| `make elab` | Yosys `read_slang` of both builds, failing on any latch, combinational loop, undriven or multiply driven net, and on any path through logic from an event or lane input to an output port |
+| `make elab` | Yosys `read_slang` of the default, minimum and 8-lane builds, failing on any latch, combinational loop, undriven or multiply driven net, and on any path through logic from an event or lane input to an output port |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt`, each found by its text and applied to a copy. A row closed by a proof is proved again only when an input of the proof has changed since it was recorded in `dv/mutants/proved.tsv` |
 | `make formal` | SymbiYosys proofs of the swap, the APB refusals, the readout FIFO, the menu pending queue, the trigger rule counts, the latency line and the lane frame stores, and a simulation sweep of the node compare of `gv_tree_node` over every weight pair at the key and threshold limits, which no solver decided as a proof (`dv/formal`, test plan section 4) |
 | `make test-full` | The 200,000-event physics run and the long forms of eleven traffic tests that `make test` runs shorter (`dv/top/tests_full.txt`, outside CI) |
@@ -222,7 +222,8 @@ splits has not been synthesized in the block.
 
 | Unit | Instances | Cells each |
 |---|---|---|
-| `gv_lane_slice` (`gv_tree_lane` 30,570 and `gv_lane_tables` 20,688 with 10 macros) | 8 | 51,258 |
+| `gv_tree_lane` | 8 | 30,570 |
+| `gv_lane_tables` (10 macros) | 8 | 20,688 |
 | `gv_pair_slice` (`gv_pair_entry` 1,254 and `gv_pair_mass` 9,227) | 24 | 10,481 |
 | `gv_csr` with `gv_rate` and `gv_spy` (28 macros) | 1 | 53,377 |
 | `gv_menu_feat_cut` | 1 | 39,016 |
@@ -289,8 +290,8 @@ cells, and `gv_score` grows with the number of lanes.
 - The tree lane with oblique splits has not been synthesized, timed or laid
   out. The synthesis, timing, netlist and layout figures in this README are of
   the RTL before oblique splits. Each lane now evaluates two feature selects
-  and two products per level, so `gv_lane_slice` will be roughly twice the
-  51,258 cells that it had, and its layout, which had no routed figure before,
+  and two products per level, so `gv_tree_lane` will be roughly twice the
+  30,570 cells that it had, and its layout, which had no routed figure before,
   needs more memory than the units laid out so far.
 - The node compare of `gv_tree_node` is not proved. SymbiYosys with bitwuzla,
   boolector and yices and ABC's pdr each ran 300 s on it against the plain
@@ -298,9 +299,12 @@ cells, and `gv_score` grows with the number of lanes.
   multiply. `make formal` runs instead an exhaustive simulation sweep of every
   weight pair against the key and threshold limits and random values (test
   plan, section 4.5).
-- The netlist test preloads no RAM macro of the new pair tables: its preload
-  image is all zero and the test loads every table over APB, which makes a
-  run of the oblique netlist longer than the runs listed here.
+- The netlist test of the oblique RTL (`dv/gls/top_test.txt`: LATENCY 58 and
+  an oblique ensemble in each bank) preloads every one of the 176 pair-table
+  and leaf macros of the 8-lane build from its configuration. Its RTL half
+  passes (`make gls T=top_rtl`: 17,477 edges, the configuration ends at edge
+  15,544; harness build 1,230 s on a loaded machine). Its netlist half has not
+  run, because no 8-lane netlist of the oblique RTL has been made yet.
 - The mixed ensemble of the 200,000-event run (`hybrid_uniform_s20`) vetoes
   about half of its events, so its accepts come from the other half only.
 - The CI time of release 1.1 has not been measured, and its margin is at risk.
@@ -327,7 +331,8 @@ cells, and `gv_score` grows with the number of lanes.
   `gv_unpack` and `gv_score` meet setup and hold at both corners after detailed route with
   no router DRC violation. The
   other units have no routed figure:
-  - `gv_lane_slice` and `gv_final`: two or more attempts each, listed below.
+  - `gv_tree_lane` and `gv_lane_tables`, laid out until now together as the
+    lane slice, and `gv_final`: two or more attempts each, listed below.
   - `gv_feat` (19,608 cells): the first two runs stopped at pin placement
     (PPL-0024, 14,280 pins; the second was 16 positions short at one track on
     four layers), and the third, at 35 % utilization, met hold after the clock
@@ -375,14 +380,17 @@ cells, and `gv_score` grows with the number of lanes.
   `gv_readout`, `gv_swap`, `gv_side_band`, `gv_link_events`,
   `gv_model_bank_window`) were repaired for hold against the ideal clock edge,
   with more buffers than the budget needs, and timed again with it after route.
-- The lane slice (`gv_lane_slice`) has no routed figure after three attempts.
+- The lane slice, `gv_tree_lane` and `gv_lane_tables` laid out together, has
+  no routed figure after three attempts, all of the RTL before oblique splits.
   At 40 % utilization its 13,237 pins did not fit the die edge (PPL-0024), and
   at 6 % the power grid could not cover the 1.8 um channels that the macro
   placer left between macros with a 2 um halo (PDN-0179). The third attempt,
   with pins at one track, a 6 um macro halo and 27 % utilization, passed pin
   placement and the power grid and reached detailed placement after about
-  3 hours on 3 threads of a loaded machine, and was stopped there. No fourth
-  attempt was made.
+  3 hours on 3 threads of a loaded machine, and was stopped there. The two
+  modules are now separate `make pnr` units (`UNIT=gv_tree_lane` with pins at
+  one track on four layers and 27 % utilization, `UNIT=gv_lane_tables` with
+  the 6 um halo), and neither has been laid out yet.
 - `gv_final` (26,594 cells after synthesis) has no routed figure after two
   attempts. The first, at 40 % utilization, was stopped in detailed route
   1 h 43 min after its start with 8,742 router violations left after the
@@ -414,7 +422,14 @@ cells, and `gv_score` grows with the number of lanes.
   one inverter in `gv_csr` drives 936 loads (in the first attempt the lane
   counter clear drove 1,696 reset gates, -4,876.5 ps). Placement repair
   buffers such nets, but no run has shown it. `make synth` therefore fails its
-  timing check. Hold is met (+1.8 ps at BC).
+  timing check. Hold is met (+1.8 ps at BC). Each reset gate now takes its
+  reset through its own kept buffer (`syn/cells_dff.v`), so that ABC sees the
+  loads and buffers the reset net. This is shown on two units synthesized
+  alone with the 8-lane parameters through the flow and `syn/sta.tcl`, not by
+  a make target: `gv_csr` went from -2,682.0 ps to +441.9 ps at WC (hold
+  +0.6 ps at BC, 55,666 to 61,682 cells) and `gv_final` from +488.0 ps to
+  +500.2 ps (27,505 to 29,106 cells). The block has not been synthesized with
+  it yet.
 - Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, because
   the interface specification (section 16) makes them low while reset is low.
   These paths are timed before placement, and the reset buffer tree will take
