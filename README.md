@@ -287,12 +287,16 @@ cells, and `gv_score` grows with the number of lanes.
 
 ## Known issues
 
-- The tree lane with oblique splits has not been synthesized, timed or laid
-  out. The synthesis, timing, netlist and layout figures in this README are of
-  the RTL before oblique splits. Each lane now evaluates two feature selects
-  and two products per level, so `gv_tree_lane` will be roughly twice the
-  30,570 cells that it had, and its layout, which had no routed figure before,
-  needs more memory than the units laid out so far.
+- The tree lane with oblique splits is synthesized in the 8-lane build only
+  (`make synth-lanes-8`, with the reset-gate buffering): 1,555,947 cells,
+  301,818.4 um2 and 206 macros in all, `gv_tree_lane` 64,053 cells and
+  `gv_lane_tables` 51,230 cells with 22 macros per lane; setup +408.1 ps at WC,
+  hold +1.8 ps at BC, no failing endpoint, every unit output into another unit
+  within the 562.8 ps input delay except the listed SWAP_CTRL refusal; flow run
+  39 min 55 s at 4.36 GB peak, alone beside one CI run. The 32-lane build, the
+  netlist test and the layout of the oblique tree lane have not been run, and
+  the other synthesis and layout figures in this README are of the RTL before
+  oblique splits.
 - The node compare of `gv_tree_node` is not proved. SymbiYosys with bitwuzla,
   boolector and yices and ABC's pdr each ran 300 s on it against the plain
   expression without a result, because the Booth rows do not match a plain
