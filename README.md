@@ -420,13 +420,13 @@ cells, and `gv_score` grows with the number of lanes.
   the trigger-bit check did not finish (results), so no run yet shows that the
   test catches a netlist fault. The
   netlist of the current mapping has not been simulated.
-- `make synth` of the 8-lane build misses setup before placement with the
-  reset gates, after two attempts: best -2,287.0 ps at WC over 944 endpoints.
+- `make synth` of the 8-lane build missed setup before placement with the
+  reset gates before the reset-gate buffering, which now meets it (above). The
+  32-lane build has not been synthesized with it. Before, after two attempts: best -2,287.0 ps at WC over 944 endpoints.
   The synthesis does not buffer, and with the reset outside the mapped logic
   one inverter in `gv_csr` drives 936 loads (in the first attempt the lane
   counter clear drove 1,696 reset gates, -4,876.5 ps). Placement repair
-  buffers such nets, but no run has shown it. `make synth` therefore fails its
-  timing check. Hold is met (+1.8 ps at BC). Each reset gate now takes its
+  buffers such nets. `make synth` of both builds has not been run since. Hold is met (+1.8 ps at BC). Each reset gate now takes its
   reset through its own kept buffer (`syn/cells_dff.v`), so that ABC sees the
   loads and buffers the reset net. This is shown on two units synthesized
   alone with the 8-lane parameters through the flow and `syn/sta.tcl`, not by
