@@ -311,8 +311,9 @@ cells, and `gv_score` grows with the number of lanes.
   run, because no 8-lane netlist of the oblique RTL has been made yet.
 - The mixed ensemble of the 200,000-event run (`hybrid_uniform_s20`) vetoes
   about half of its events, so its accepts come from the other half only.
-- The CI time of release 1.1 has not been measured, and its margin is at risk.
-  The figures above are of release 1.0. Oblique splits roughly double the
+- One `.ci/run` of a clean clone of release 1.1 passed on eight cores beside
+  the 8-lane synthesis in 24 min 58 s (`make ci`: 1,485 s wall, 8,607 s user,
+  2.87 GB peak); its time on two cores has not been measured. Earlier: Oblique splits roughly double the
   logic of the 32 tree lanes that every top-level harness simulates: on a
   loaded machine the coverage builds of the two top-level harnesses took
   17 min 0 s and 14 min 27 s, and one `.ci/run` of a clean clone, beside a
