@@ -217,8 +217,8 @@ clock tree, repair runs from `syn/cts_repair.tcl` without the flow's cap of 20 %
 added buffers.
 
 Each unit had these cells per instance in the last `make synth` of the 8-lane
-build, which was of the RTL before oblique splits. The tree lane with oblique
-splits has not been synthesized in the block.
+build of the RTL before oblique splits. The 8-lane synthesis of the RTL with
+oblique splits is given in the known issues.
 
 | Unit | Instances | Cells each |
 |---|---|---|
@@ -293,9 +293,9 @@ cells, and `gv_score` grows with the number of lanes.
   `gv_lane_tables` 51,230 cells with 22 macros per lane; setup +408.1 ps at WC,
   hold +1.8 ps at BC, no failing endpoint, every unit output into another unit
   within the 562.8 ps input delay except the listed SWAP_CTRL refusal; flow run
-  39 min 55 s at 4.36 GB peak, alone beside one CI run. The 32-lane build, the
-  netlist test and the layout of the oblique tree lane have not been run, and
-  the other synthesis and layout figures in this README are of the RTL before
+  39 min 55 s at 4.36 GB peak, with one CI run and nothing else beside it.
+  The 32-lane build, the netlist test and the layout of the oblique tree lane
+  have not been run, and the other synthesis and layout figures in this README are of the RTL before
   oblique splits.
 - The node compare of `gv_tree_node` is not proved. SymbiYosys with bitwuzla,
   boolector and yices and ABC's pdr each ran 300 s on it against the plain
@@ -313,7 +313,8 @@ cells, and `gv_score` grows with the number of lanes.
   about half of its events, so its accepts come from the other half only.
 - One `.ci/run` of a clean clone of release 1.1 passed on eight cores beside
   the 8-lane synthesis in 24 min 58 s (`make ci`: 1,485 s wall, 8,607 s user,
-  2.87 GB peak); its time on two cores has not been measured. Earlier: Oblique splits roughly double the
+  2.87 GB peak); its time on two cores has not been measured. Before that
+  run, with the figures of release 1.0: oblique splits roughly double the
   logic of the 32 tree lanes that every top-level harness simulates: on a
   loaded machine the coverage builds of the two top-level harnesses took
   17 min 0 s and 14 min 27 s, and one `.ci/run` of a clean clone, beside a
@@ -421,20 +422,19 @@ cells, and `gv_score` grows with the number of lanes.
   the trigger-bit check did not finish (results), so no run yet shows that the
   test catches a netlist fault. The
   netlist of the current mapping has not been simulated.
-- `make synth` of the 8-lane build missed setup before placement with the
-  reset gates before the reset-gate buffering, which now meets it (above). The
-  32-lane build has not been synthesized with it. Before, after two attempts: best -2,287.0 ps at WC over 944 endpoints.
-  The synthesis does not buffer, and with the reset outside the mapped logic
-  one inverter in `gv_csr` drives 936 loads (in the first attempt the lane
-  counter clear drove 1,696 reset gates, -4,876.5 ps). Placement repair
-  buffers such nets. `make synth` of both builds has not been run since. Hold is met (+1.8 ps at BC). Each reset gate now takes its
-  reset through its own kept buffer (`syn/cells_dff.v`), so that ABC sees the
-  loads and buffers the reset net. This is shown on two units synthesized
-  alone with the 8-lane parameters through the flow and `syn/sta.tcl`, not by
-  a make target: `gv_csr` went from -2,682.0 ps to +441.9 ps at WC (hold
-  +0.6 ps at BC, 55,666 to 61,682 cells) and `gv_final` from +488.0 ps to
-  +500.2 ps (27,505 to 29,106 cells). The block has not been synthesized with
-  it yet.
+- `make synth` of the 32-lane build has not been run with the reset gates.
+  The 8-lane build missed setup before placement with the reset gates in two
+  attempts (best -2,287.0 ps at WC over 944 endpoints; hold +1.8 ps at BC),
+  because the synthesis does not buffer and, with the reset outside the mapped
+  logic, one inverter in `gv_csr` drove 936 loads (in the first attempt the
+  lane counter clear drove 1,696 reset gates, -4,876.5 ps). Each reset gate now
+  takes its reset through its own kept buffer (`syn/cells_dff.v`), so that ABC
+  sees the loads and buffers the reset net, and the 8-lane build meets setup
+  with it (first item above). Before that run it was shown on two units
+  synthesized alone with the 8-lane parameters through the flow and
+  `syn/sta.tcl`, not by a make target: `gv_csr` went from -2,682.0 ps to
+  +441.9 ps at WC (hold +0.6 ps at BC, 55,666 to 61,682 cells) and `gv_final`
+  from +488.0 ps to +500.2 ps (27,505 to 29,106 cells).
 - Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, because
   the interface specification (section 16) makes them low while reset is low.
   These paths are timed before placement, and the reset buffer tree will take
