@@ -8,6 +8,8 @@ import sys
 from pathlib import Path
 
 MACRO_RE = re.compile(r"^(fakeram|fakeregfile)")
+# Library flops and latches of ASAP7 (DFF*, SDF*, DHL*, DLL*, ASYNC_DFF*)
+FLOP_RE = re.compile(r"^(ASYNC_)?(DFF|SDF|DHL|DLL)\w*_ASAP7_75t_[RLS]$")
 PATHS_SHOWN = 5
 
 
@@ -95,22 +97,25 @@ def find_module(modules, name):
 
 
 def totals(modules, name, memo):
-    """Cells, area and macros of one instance of a module, submodules included."""
+    """Cells, area, macros and flops of one instance of a module, submodules
+    included."""
     if name in memo:
         return memo[name]
     module = modules[name]
     cells = module["cells"]
     area = module["chip_area"]
     macros = sum(n for t, n in module["types"].items() if MACRO_RE.match(t))
+    flops = sum(n for t, n in module["types"].items() if FLOP_RE.match(t))
     for sub, count in module["subs"].items():
         key = find_module(modules, sub)
         if key is None:
             raise ReportError(f"submodule {sub} of {name} has no section")
-        sub_cells, sub_area, sub_macros = totals(modules, key, memo)
+        sub_cells, sub_area, sub_macros, sub_flops = totals(modules, key, memo)
         cells += count * sub_cells
         area += count * sub_area
         macros += count * sub_macros
-    memo[name] = (cells, area, macros)
+        flops += count * sub_flops
+    memo[name] = (cells, area, macros, flops)
     return memo[name]
 
 
@@ -133,8 +138,9 @@ def print_hierarchy(modules, top):
         cells = max(f[0] for f in figures)
         area = max(f[1] for f in figures)
         macros = max(f[2] for f in figures)
+        flops = max(f[3] for f in figures)
         total = parents * sum(f[0] for f in figures)
-        rows.append((depth, unit_name(names[0]), parents * len(names), cells, area, macros, total))
+        rows.append((depth, unit_name(names[0]), parents * len(names), cells, area, macros, flops, total))
         children = {}
         for sub, number in modules[names[0]]["subs"].items():
             key = find_module(modules, sub)
@@ -144,10 +150,10 @@ def print_hierarchy(modules, top):
 
     walk([top], 1, 0)
     print(f"  {'unit':<28} {'inst':>5} {'cells/inst':>11} {'area/inst um2':>14} "
-          f"{'macros/inst':>11} {'cells total':>12}")
-    for depth, name, count, cells, area, macros, total in rows:
+          f"{'macros/inst':>11} {'flops/inst':>10} {'cells total':>12}")
+    for depth, name, count, cells, area, macros, flops, total in rows:
         print(f"  {'  ' * depth + name:<28} {count:>5} {cells:>11,} {area:>14,.1f} "
-              f"{macros:>11} {total:>12,}")
+              f"{macros:>11} {flops:>10,} {total:>12,}")
     return memo[top]
 
 
@@ -445,12 +451,14 @@ def report_build(build):
     top = find_module(modules, "gv_top")
     if top is None:
         raise ReportError(f"{stat}: no gv_top section")
-    cells, area, macros = print_hierarchy(modules, top)
+    cells, area, macros, flops = print_hierarchy(modules, top)
+    if flops == 0:
+        raise ReportError(f"{stat}: no flop cell type found")
     if "cells" not in hierarchy or "chip_area" not in hierarchy:
         raise ReportError(f"{stat}: design hierarchy totals missing")
     if hierarchy["cells"][0] != cells or abs(hierarchy["chip_area"] - area) > 0.001 * area:
         raise ReportError(f"{stat}: summed cells and area differ from the hierarchy totals")
-    print(f"  total {cells:,} cells, {area:,.1f} um2, {macros} macros")
+    print(f"  total {cells:,} cells, {area:,.1f} um2, {macros} macros, {flops:,} flops")
 
     check = read(sta / "check.rpt").strip()
     if check:
@@ -474,6 +482,9 @@ def report_build(build):
         for slack, start, end in paths[:PATHS_SHOWN]:
             print(f"    {slack:8.1f}  {start}  ->  {end}")
     print(f"  worst hold path at BC: {hold[0][0]:.1f}  {hold[0][1]}  ->  {hold[0][2]}")
+    combine = parse_paths(sta / "combine.rpt")
+    print(f"  worst path through a tree node combine stage at WC: {combine[0][0]:.1f}  "
+          f"{combine[0][1]}  ->  {combine[0][2]}")
 
     groups = {}
     for slack, start, end in near:

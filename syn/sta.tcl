@@ -83,6 +83,25 @@ report_checks -path_delay max -scenes WC -from [all_registers -clock_pins] \
   -to [all_registers -data_pins] -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout capacitance slew} -digits 1 > $out/reg_to_reg.rpt
 
+# Worst path from the select stage registers of a tree node (weights, keys
+# and threshold) through its combine stage, wherever the node's hierarchy
+# went in synthesis. No such register leaves the report without a path, which
+# report.py reads as a failure.
+set node_regs {}
+foreach reg [all_registers -cells] {
+  if {[regexp {u_node.*(weight_[ab]_r|key_[ab]_r|thr_r)} [get_full_name $reg]]} {
+    lappend node_regs $reg
+  }
+}
+if {[llength $node_regs] > 0} {
+  report_checks -path_delay max -scenes WC -from $node_regs -group_path_count 1 \
+    -endpoint_path_count 1 -fields {fanout capacitance slew} -digits 1 > $out/combine.rpt
+} else {
+  set file [open $out/combine.rpt w]
+  puts $file "no select stage register of a tree node found"
+  close $file
+}
+
 # Endpoints below the margin at the slow corner, worst path each
 set margin 400
 sta::redirect_file_begin $out/near.rpt

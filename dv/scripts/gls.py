@@ -10,6 +10,7 @@ import re
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -576,6 +577,11 @@ def memory_available_gb():
     return 0.0
 
 
+def passed_log(log, marker="TEST PASSED"):
+    """A kept run log passed when the marker is on its last line."""
+    return log.exists() and marker in last_line(log)
+
+
 def passed(step, marker="TEST PASSED"):
     """A run passes only with the marker on its last line."""
     if step.ok and marker not in last_line(step.log):
@@ -588,16 +594,42 @@ TOP_OUT = BUILD / "top"
 TOP_TRACE = TOP_OUT / "trace"
 
 
+# Files that the trace and the testbench on the RTL are made from
+TRACE_INPUTS = ["rtl", "dv/top", "dv/gls", "dv/scripts", "sw"]
+
+
+def trace_stamp():
+    """Digest of every file that the trace and its RTL check read."""
+    digest = hashlib.sha256()
+    for folder in TRACE_INPUTS:
+        for path in sorted((ROOT / folder).rglob("*")):
+            if path.is_file() and "__pycache__" not in path.parts:
+                digest.update(str(path.relative_to(ROOT)).encode())
+                digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
 def top_trace(timeout):
-    """Trace of the test from the harness on the RTL, checked by the testbench on the RTL."""
+    """Trace of the test from the harness on the RTL, checked by the testbench on the RTL.
+    A trace whose RTL check passed from the same files is used again."""
     out, trace = TOP_OUT, TOP_TRACE
     trace.mkdir(parents=True, exist_ok=True)
     steps = []
+    stamp_file = out / "trace.stamp"
+    stamp = trace_stamp()
 
     def done(step):
         steps.append(step)
         report(step)
         return step.ok
+
+    if stamp_file.exists() and stamp_file.read_text().strip() == stamp:
+        step = Step("reuse", "top trace and RTL check", out / "rtl" / "run.log")
+        step.ok = passed_log(step.log)
+        step.detail = "passed from the same files" if step.ok else "the RTL check of the kept trace did not pass"
+        done(step)
+        return steps
+    stamp_file.unlink(missing_ok=True)
 
     # Harness on the 8-lane RTL
     harness = out / "harness"
@@ -645,18 +677,32 @@ def top_trace(timeout):
     step = Step("run", "top bench on RTL", rtl / "run.log")
     measure(step, [str(rtl / "obj" / "tb_gls_top"), f"+trace={trace}", "+verilator+rand+reset+2"], timeout)
     passed(step)
-    done(step)
+    if done(step):
+        stamp_file.write_text(stamp + "\n")
     return steps
 
 
-def top_netlist(netlist, timeout, mutant=None, clean_log=None):
-    """The testbench on the netlist, or on a copy with the fault of one MUTANTS entry."""
+def top_netlist(netlist, timeout, mutant=None, clean_log=None, after=None):
+    """The testbench on the netlist, or on a copy with the fault of one MUTANTS entry.
+    A fault copy is built after the event after is set, when one is given."""
+    if after is not None:
+        after.wait()
+    try:
+        return top_netlist_steps(netlist, timeout, mutant, clean_log)
+    finally:
+        if mutant is None:
+            TOP_CLEAN_BUILT.set()
+
+
+def top_netlist_steps(netlist, timeout, mutant, clean_log):
     out, trace = TOP_OUT, TOP_TRACE
     steps = []
 
     def done(step):
         steps.append(step)
         report(step)
+        if mutant is None and step.kind == "iverilog":
+            TOP_CLEAN_BUILT.set()
         return step.ok
 
     gate = out / (mutant or "netlist")
@@ -671,16 +717,18 @@ def top_netlist(netlist, timeout, mutant=None, clean_log=None):
     count = preload_include(netlist_macros(netlist, "gv_top"), gate / "preload.svh")
     cells = count_cells(netlist)
     step.name = f"top netlist ({cells} cells, {count} macros)"
-    free = memory_available_gb()
-    if free < TOP_MEMORY_GB:
-        step.detail = f"{free:.1f} GB available, the build needs about {TOP_MEMORY_GB} GB"
-        done(step)
-        return steps
-    cmd = ["iverilog", "-g2012", "-gno-specify", "-DSYNTHESIS", "-DGV_PRELOAD", f"-I{gate}",
-           "-o", str(gate / "sim.vvp"), "-s", "tb_gls_top"]
-    cmd += [str(CELLS / name) for name in ICARUS_CELLS]
-    cmd += [str(path) for path in file_list(ASAP7_F)] + [str(netlist), str(TOP_BENCH)]
-    measure(step, cmd, timeout)
+    # One netlist build at a time: each takes about 10 GB, a run about 4 GB
+    with TOP_BUILD_LOCK:
+        free = memory_available_gb()
+        if free < TOP_MEMORY_GB:
+            step.detail = f"{free:.1f} GB available, the build needs about {TOP_MEMORY_GB} GB"
+            done(step)
+            return steps
+        cmd = ["iverilog", "-g2012", "-gno-specify", "-DSYNTHESIS", "-DGV_PRELOAD", f"-I{gate}",
+               "-o", str(gate / "sim.vvp"), "-s", "tb_gls_top"]
+        cmd += [str(CELLS / name) for name in ICARUS_CELLS]
+        cmd += [str(path) for path in file_list(ASAP7_F)] + [str(netlist), str(TOP_BENCH)]
+        measure(step, cmd, timeout)
     if not done(step):
         return steps
     step = Step("run", f"top netlist {mutant}" if mutant else "top netlist", gate / "run.log")
@@ -727,6 +775,9 @@ MUTANTS = {
     "top_mutant_raw": ("gv_menu_trig", "o_raw[5]", "D"),
 }
 MISMATCH_EDGE = re.compile(r"MISMATCH at edge (\d+)")
+TOP_BUILD_LOCK = threading.Lock()
+# Set once the netlist without a fault has been built, or has failed to build
+TOP_CLEAN_BUILT = threading.Event()
 PROGRESS_EDGE = re.compile(r"^edge (\d+)$", re.M)
 PIN_LINE = re.compile(r"^(\s*\.(\w+)\()(.*)(\),?\s*)$")
 
@@ -893,11 +944,21 @@ def main():
         trace_steps = top_trace(opts.top_timeout)
         steps += trace_steps
         if all(step.ok for step in trace_steps):
+            # The netlist and its fault copies run side by side, built one at a
+            # time; each fault copy waits for the run without the fault to pass
+            # its first mismatch
             if run_top:
-                steps += top_netlist(opts.top_netlist.resolve(), opts.top_timeout)
-            for name in run_mutants:
-                steps += top_netlist(opts.top_netlist.resolve(), opts.top_timeout, mutant=name,
-                                     clean_log=opts.clean_log)
+                (TOP_OUT / "netlist" / "run.log").unlink(missing_ok=True)
+            with ThreadPoolExecutor(max_workers=1 + len(run_mutants)) as pool:
+                netlist_runs = []
+                if run_top:
+                    netlist_runs.append(pool.submit(top_netlist, opts.top_netlist.resolve(), opts.top_timeout))
+                for name in run_mutants:
+                    netlist_runs.append(pool.submit(top_netlist, opts.top_netlist.resolve(), opts.top_timeout,
+                                                    mutant=name, clean_log=opts.clean_log,
+                                                    after=TOP_CLEAN_BUILT if run_top else None))
+                for run in netlist_runs:
+                    steps += run.result()
 
     summary = BUILD / "summary.txt"
     with open(summary, "w") as out:

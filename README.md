@@ -119,7 +119,7 @@ grows when more jobs share the cores.
 | `make agreement` | Accept bits of top-level runs against a float64 evaluation over 105,000 events on ten ensembles, 85,000 of them with oblique nodes: onnxruntime's tree ensemble on axis-only ensembles, and a NumPy evaluation of the unrounded features in key units (`dv/scripts/oblique_eval.py`) on all, checked equal to onnxruntime's scores on the axis-only ones (outside CI; `make test` runs 6,300) |
 | `make synth` | Synthesis of the 32-lane and 8-lane builds in the stock ASAP7 flow from `syn/config.mk` and `syn/constraint.sdc`, setup at the slow (WC) and hold at the fast (BC) corner at 533 MHz, every combinational port to port path, and cells, area and macros per unit (outside CI). It fails on negative slack, on a port to port path that starts at `i_evt_marker`, `i_evt_tag` or a lane input or has no stated reason, and on an output of a layout unit of the 8-lane build that reaches another unit later than the input delay of the SDC with no stated reason |
 | `make pnr` | Layout of the 8-lane build unit by unit to detailed route, from the same config and SDC, with routed timing at both corners (outside CI). `make pnr UNIT=<module>` lays out one unit |
-| `make gls` | One top-level test on the 8-lane netlist of `make synth` in Icarus, with every expected value from the C++ reference model, the synthesized netlists of single units under their own testbenches in Verilator, and from x through reset in Icarus (outside CI, over an hour). `T=top` runs the top-level test alone, and `T=top_mutant` and `T=top_mutant_raw` run it on a copy of the netlist with one deliberate fault each |
+| `make gls` | One top-level test on the 8-lane netlist of `make synth` in Icarus, with every expected value from the C++ reference model, the synthesized netlists of single units under their own testbenches in Verilator, and from x through reset in Icarus (outside CI, over an hour). `T=top` runs the top-level test alone, and `T=top_mutant` and `T=top_mutant_raw` run it on a copy of the netlist with one deliberate fault each; several names (`T="top top_mutant top_mutant_raw"`) run side by side, built one at a time. The trace and its check on the RTL are made again only when a file they read has changed |
 
 `make test T=<name>` runs one test and `make lint-units` lints each module alone.
 `.ci/run` installs ccache, installs the Python packages into `build/venv`, checks the tools
