@@ -431,7 +431,7 @@ def reset_test(variant, checks, timeout):
 TOP_TEST = ROOT / "dv" / "gls" / "top_test.txt"
 TOP_BENCH = ROOT / "dv" / "gls" / "tb_gls_top.sv"
 TOP_LANES = 8
-TOP_MEMORY_GB = 12
+TOP_MEMORY_GB = 16
 TOP_MACRO = re.compile(r"u_model_bank\.g_lane\[(\d+)\]\.u_tables\."
                        r"(?:g_ram_level\[(\d)\]\.g_bank\[(\d)\]|g_leaf_bank\[(\d)\])\."
                        r"u_ram\.g_macro\.g_row\[(\d+)\]\.g_column\[(\d+)\]\.g_(\d+)x(\d+)\.u_macro$")

@@ -198,10 +198,10 @@ later than the input delay, unless `syn/report.py` lists it with a reason. It
 lists the SWAP_CTRL refusal of `gv_swap` only, an APB path that the interface
 specification makes combinational. The synthesis of the whole block keeps every
 unit instance as a module of its own for this check (`SYNTH_KEEP_MODULES` in
-`syn/config.mk`). In the last `make synth` of the 8-lane build every other unit
-output arrived within 367.6 ps of the 562.8 ps input delay, and the worst whole
-path between two units, from `gv_sort` into the pT product of `gv_pair_mass`,
-had +477.5 ps of setup slack at WC.
+`syn/config.mk`). In the last `make synth-lanes-8` every other unit output
+arrived within 496.1 ps of the 562.8 ps input delay, and the worst whole path
+between two units, from `gv_sort` into the pT product of `gv_pair_mass`, had
++408.1 ps of setup slack at WC.
 
 Once a unit's clock tree is built, its port delays count from the clock at its
 own register clock pin that the clock reaches first (`syn/io_budget.tcl`), in
@@ -216,30 +216,34 @@ budget (`make pnr-sta-<unit>`), and the figures below are those. After the
 clock tree, repair runs from `syn/cts_repair.tcl` without the flow's cap of 20 %
 added buffers.
 
-Each unit had these cells per instance in the last `make synth` of the 8-lane
-build of the RTL before oblique splits. The 8-lane synthesis of the RTL with
-oblique splits is given in the known issues.
+The table below gives each unit of the 8-lane build of release 1.1 per
+instance, from `make synth-lanes-8` and `syn/report.py`. Where the instances
+of a unit differ after synthesis, the largest is given. Flops count the library
+flip-flop cells, and the synchronous reset gate in front of a flop counts as
+logic. The 32-lane build of release 1.1 has not been synthesized (known
+issues).
 
-| Unit | Instances | Cells each |
-|---|---|---|
-| `gv_tree_lane` | 8 | 30,570 |
-| `gv_lane_tables` (10 macros) | 8 | 20,688 |
-| `gv_pair_slice` (`gv_pair_entry` 1,254 and `gv_pair_mass` 9,227) | 24 | 10,481 |
-| `gv_csr` with `gv_rate` and `gv_spy` (28 macros) | 1 | 53,377 |
-| `gv_menu_feat_cut` | 1 | 39,016 |
-| `gv_menu_score_trig` (`gv_menu_score_cut` 19,303 and `gv_menu_trig` 17,704) | 1 | 37,007 |
-| `gv_model_bank_tables` | 2 | 34,050 |
-| `gv_sort` | 1 | 27,773 |
-| `gv_final` | 1 | 26,594 |
-| `gv_feat` own logic | 1 | 19,608 |
-| `gv_lane_rx` | 8 | 8,364 |
-| `gv_unpack` | 1 | 7,320 |
-| `gv_score` | 1 | 6,160 |
-| `gv_readout` (2 macros) | 1 | 2,139 |
-| `gv_side_band` (two `gv_delay`, of 3 and 1,025 cells) | 1 | 1,028 |
-| `gv_model_bank_window` | 1 | 1,534 |
-| `gv_swap` | 1 | 766 |
-| `gv_link_events` | 1 | 755 |
+| Unit | Instances | Cells each | Area each (um2) | Flops each | Macros each |
+|---|---|---|---|---|---|
+| `gv_tree_lane` | 8 | 64,053 | 6,088.6 | 639 | 0 |
+| `gv_lane_tables` | 8 | 51,230 | 9,622.7 | 6,669 | 22 |
+| `gv_pair_slice` (`gv_pair_entry` and `gv_pair_mass`) | 24 | 10,510 | 1,280.5 | 575 | 0 |
+| `gv_csr` with `gv_rate` and `gv_spy` | 1 | 60,251 | 99,727.2 | 10,055 | 28 |
+| `gv_model_bank_tables` | 2 | 41,447 | 5,614.4 | 7,472 | 0 |
+| `gv_menu_feat_cut` | 1 | 39,466 | 3,846.5 | 539 | 0 |
+| `gv_menu_score_trig` (`gv_menu_score_cut` and `gv_menu_trig`) | 1 | 37,456 | 3,953.0 | 212 | 0 |
+| `gv_final` | 1 | 29,225 | 3,372.6 | 2,520 | 0 |
+| `gv_sort` | 1 | 27,123 | 5,206.0 | 8,564 | 0 |
+| `gv_feat` own logic | 1 | 19,651 | 3,268.3 | 5,645 | 0 |
+| `gv_unpack` | 1 | 11,844 | 2,044.0 | 3,468 | 0 |
+| `gv_lane_rx` | 8 | 8,446 | 1,351.8 | 1,953 | 0 |
+| `gv_score` | 1 | 6,140 | 873.4 | 392 | 0 |
+| `gv_readout` | 1 | 2,108 | 834.6 | 327 | 2 |
+| `gv_model_bank_window` | 1 | 1,577 | 252.3 | 399 | 0 |
+| `gv_side_band` (three `gv_delay`) | 1 | 1,282 | 408.6 | 1,066 | 0 |
+| `gv_link_events` | 1 | 1,027 | 146.9 | 195 | 0 |
+| `gv_swap` | 1 | 858 | 102.2 | 61 | 0 |
+| Block (`gv_top`) | 1 | 1,555,947 | 301,818.4 | 136,275 | 206 |
 
 ## Measured results
 
@@ -256,13 +260,14 @@ The figures below were measured by the make target named with each.
 | Cover points | every point of the test plan hit | Release 1.0: 117 of 117 hit. Release 1.1 lists 136. In the partial run of the coverage row every one of the 19 new node points was hit (the sum limits 3,218 and 2,295 times); the points that only the default build's top-level runs reach were not measured | `make coverage` |
 | Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 11 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue (31 s), rule counts (4 rules, W up to 256, 92 s), latency line (LATENCY_MAX 255, LATENCY 58 to 255, 217 s) and lane frame stores (full size, a start word never finds more than three of the four slots taken) proved unbounded; times from the last `make ci` of release 1.0 on two cores. In release 1.1 the 11 tasks passed again and the node sweep of `gv_tree_node` passed (65,536 weight pairs, 134 cases each, 42 s with its build) in `make formal` on a loaded machine | `make formal` |
 | Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | Release 1.0: 110 rows: 98 killed, 10 proved equivalent by unbounded eqy proofs, 2 waived (M22, M107). In the last `make ci` all 110 rows passed in 53.6 min on two cores, beside the other checks, printed as 98 of 110 killed, 10 proved equivalent and 2 survived, both waived, the proofs taken from the proof record. Release 1.1 has 124 rows (109 by test, 15 by proof, M22 and M107 waived): each new and re-targeted row was run alone, every test row killed and every proof passed, and the proof record was taken again; one complete `make mutants` of this release has not been run (`dv/mutants/README.md`) | `make mutants` |
-| Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | +395.1 ps, register to register from `gv_sort` through the pair entry to the pT product of `gv_pair_mass`; TNS 0. The reset paths to the output ports that interface section 16 requires have +427.1 ps or more. No path runs from an event or lane input to an output port | `make synth` |
-| Fast-corner hold slack, 32-lane build, before placement | not negative | +1.5 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
-| Cells, area and macros, 32-lane build | | 2,263,720 cells, 400,702 um2, 350 macros; synthesis 3 h 05 min and 6.17 GB peak on a machine shared with the 8-lane synthesis, layouts and test runs | `make synth` |
-| Slow-corner setup slack at 533 MHz, 8-lane build, before placement | not negative | Missed after two attempts with every active-low synchronous reset mapped as a library gate in front of its flop (`syn/cells_dff.v`): best -2,287.0 ps, TNS -1,856,858.5 ps over 944 endpoints, from `o_rd_valid` of `gv_link_events` through one inverter in `gv_csr` that drives 936 loads in the spy counters. The first attempt, with every synchronous reset as a gate, missed by -4,876.5 ps (the lane counter clear of `gv_csr` driving 1,696 reset gates). Before the mapping: +420.7 ps. Both runs are of the RTL before oblique splits | `make synth` |
-| Fast-corner hold slack, 8-lane build, before placement | not negative | +1.8 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
-| Unit outputs into other units, 8-lane build | not later than the 30 % input delay (562.8 ps), or listed with a reason | Worst arrival 368.5 ps (`gv_sort` into `gv_feat`). Listed: the SWAP_CTRL refusal of `gv_swap` into `gv_csr` at 656.3 ps, whole-path slack +488.5 ps. 1,997 pins held constant by tie cells are left out | `make synth` |
-| Cells, area and macros, 8-lane build | | 1,026,351 cells, 231,030.2 um2, 110 macros; synthesis 1 h 13 min 29 s and 3.02 GB peak, on a machine shared with a netlist simulation and test runs. The first attempt: 1,022,428 cells, 230,734.4 um2, 53 min 16 s and 3.02 GB | `make synth` |
+| Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | Of the RTL before release 1.0, without oblique splits or the reset gates: +395.1 ps, register to register from `gv_sort` through the pair entry to the pT product of `gv_pair_mass`; TNS 0. The reset paths to the output ports that interface section 16 requires have +427.1 ps or more. No path runs from an event or lane input to an output port | `make synth` |
+| Fast-corner hold slack, 32-lane build, before placement | not negative | Of the RTL before release 1.0: +1.5 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
+| Cells, area and macros, 32-lane build | | Of the RTL before release 1.0: 2,263,720 cells, 400,702 um2, 350 macros; synthesis 3 h 05 min and 6.17 GB peak on a machine shared with the 8-lane synthesis, layouts and test runs | `make synth` |
+| Slow-corner setup slack at 533 MHz, 8-lane build, before placement | not negative | +408.1 ps, register to register from `gv_sort` into the pT product of `gv_pair_mass`; TNS 0, no failing endpoint, no endpoint below +400 ps. The reset paths to the output ports that interface section 16 requires have +462.9 ps or more. No path runs from an event or lane input to an output port. Release 1.1 with every active-low synchronous reset a library gate behind its own kept buffer (`syn/cells_dff.v`); the same figures as the run before it from the same RTL. Before the kept buffers the reset gates missed by -2,287.0 ps (known issues) | `make synth-lanes-8` |
+| Fast-corner hold slack, 8-lane build, before placement | not negative | +1.8 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth-lanes-8` |
+| Worst path through a tree node's combine stage, 8-lane build, before placement | not negative | +694.8 ps at WC, from a weight register of the level-5 node of lane 1 through its Booth rows, carry-save tree and sign into the leaf address register `leaf_r` (1,162.2 ps of arrival in the 1,876 ps period) | `make synth-lanes-8` (`combine.rpt`) |
+| Unit outputs into other units, 8-lane build | not later than the 30 % input delay (562.8 ps), or listed with a reason | Worst arrival 496.1 ps (`gv_lane_tables` into `gv_model_bank_window`); `gv_tree_lane` 440.6 ps into its lane tables. Listed: the SWAP_CTRL refusal of `gv_swap` into `gv_csr` at 724.5 ps, whole-path slack +484.0 ps. 2,157 pins held constant by tie cells are left out | `make synth-lanes-8` |
+| Cells, area, flops and macros, 8-lane build | | 1,555,947 cells, 301,818.4 um2, 136,275 flops, 206 macros (per unit in the layout section); flow 49 min 50 s at 4.36 GB peak, and 54 min 37 s at 6.65 GB with the timing, beside one CI run held to two cores, a netlist harness build and small proof runs. The run before it of the same RTL: 39 min 55 s and 4.36 GB beside one CI run | `make synth-lanes-8` |
 | Netlist simulation | the netlist passes one top-level test and leaves reset from x with every control output known | Not passed. Top-level test on the 8-lane netlist of the first synthesis attempt above (RTL before oblique splits with the event fields reset, every synchronous reset a library gate, 1,022,318 cells) in Icarus: every APB response of the configuration (10,168 clocks) matched, and the run went on into the traffic with no mismatch printed for about an hour, but had not printed its next progress line (edge 12,000, of about 12,100) when it was stopped unfinished. Build 375.8 s and 10.4 GB, run 3.5 GB. Fault checks on copies of that netlist: `T=top_mutant` (an inverter on the D pin of `line_accept_r[0]` in `gv_final`, built in 403.5 s and 10.4 GB; its first build was stopped by the out-of-memory killer beside the second synthesis) stopped at edge 10,247 with accept 1 where the model expected 0 (tag 0xff70), which counts only once the clean run passes that edge, so it is not shown; `T=top_mutant_raw` (one on trigger bit 5 of `gv_menu_trig`, built in 654.8 s and 10.4 GB) was stopped unfinished. `gv_final` synthesized alone and reset from x in Icarus keeps none of its 1,024 prescale counter bits x with the reset gates, and 9 without them. From earlier netlists: final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1, and ten unit netlists and the whole 8-lane netlist leave reset from x in Icarus with their control outputs known | `make gls` |
 | `gv_score` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +432.7 ps at WC and +910.6 ps at BC, hold +24.2 ps at BC and +33.1 ps at WC, TNS 0, 0 DRC violations; 7,910 cells with taps and clock tree, 1,001.1 um2, 45.3 % utilization, 25,243 um of wire; 1 h 15 min and 2.83 GB peak on 2 threads at low priority on a loaded machine, laid out with the port budget of `syn/io_budget.tcl` | `make pnr UNIT=gv_score` |
 | `gv_pair_slice` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +19.5 ps at WC and +709.4 ps at BC, hold +31.2 ps at BC and +65.2 ps at WC, TNS 0, 0 DRC violations; 11,246 cells with taps and clock tree, 1,323.1 um2, 41.1 % utilization, 31,453 um of wire; 40 min and 3.65 GB peak on 2 threads of a loaded machine. Laid out before the budget change, when its routed timing gave +138.7 ps of setup slack at WC: its inputs now arrive later by the insertion delay of its first flop | `make pnr UNIT=gv_pair_slice`, timing again with `make pnr-sta-gv_pair_slice` |
@@ -274,12 +279,12 @@ The figures below were measured by the make target named with each.
 | `gv_model_bank_window` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +701.2 ps at WC and +1,040.2 ps at BC, hold +47.0 ps at BC and +93.2 ps at WC, TNS 0, 0 DRC violations; 3,061 cells with 610 hold buffers, 355.4 um2, 58.5 % utilization, 9,197 um of wire; 29 min and 3.14 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-64.2 ps left) | `make pnr UNIT=gv_model_bank_window`, timing again with `make pnr-sta-gv_model_bank_window` |
 | `gv_unpack` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +729.9 ps at WC and +1,039.6 ps at BC, hold +20.4 ps at BC and +27.9 ps at WC, TNS 0, 0 DRC violations; 19,146 cells with taps, clock tree and 3,391 hold buffers, 2,507.3 um2, 31.3 % utilization, 184,381 um of wire; 1 h 39 min and 7.28 GB peak on 2 threads at low priority beside a CI run, laid out with the port budget of `syn/io_budget.tcl`. The sixth attempt; the earlier ones are in the known issues | `make pnr UNIT=gv_unpack` |
 
-The 8-lane build was synthesized from the RTL before oblique splits, with the
-event fields reset and every active-low synchronous reset mapped as a library
-gate in front of its flop (`syn/cells_dff.v`). The layout figures below predate
-that mapping. The 32-lane build was synthesized from the RTL before release
-1.0. Both synthesis runs shared the machine with other runs,
-so their run times are longer than on an idle machine.
+The 8-lane build was synthesized from the RTL of release 1.1, with oblique
+splits, the event fields reset and every active-low synchronous reset mapped
+as a library gate behind its own kept buffer (`syn/cells_dff.v`). The layout
+figures predate that mapping and oblique splits. The 32-lane build was
+synthesized from the RTL before release 1.0. Every synthesis run shared the
+machine with other runs, so its run time is longer than on an idle machine.
 
 The cells of each unit of the 8-lane build are listed in the layout section.
 In the 32-lane build the 32 tree lanes and their lane tables take most of the
