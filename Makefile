@@ -160,7 +160,8 @@ mutants:
 # The .sby files name their package copies under build/formal, so the proofs
 # keep that folder whatever BUILD_DIR is.
 FORMAL_DIR  := build/formal
-FORMAL_JOBS := swap.prove swap.cover apb.prove apb.cover rules.prove latency.prove readout.prove readout.cover menu.prove align.prove align.cover
+FORMAL_JOBS := swap.prove swap.cover apb.prove apb.cover rules.prove latency.prove readout.prove readout.cover menu.prove align.prove align.cover \
+               $(addprefix node.,rows range bias operands level0 level1 level2 level3 level4 prefix compare capture)
 SBY         := sby
 
 # Package constants reduced for a job, as NAME=VALUE
@@ -189,8 +190,8 @@ formal-job-%:
 # Package constants of a task, from FORMAL_PKG_<job>.<task> or FORMAL_PKG_<job>
 formal-job-%: FORMAL_PKG = $(or $(FORMAL_PKG_$*),$(FORMAL_PKG_$(word 1,$(subst ., ,$*))))
 
-# The node compare is checked by simulation over every weight pair instead,
-# because no solver decides its products against the plain sum within minutes
+# The node compare is also checked by simulation over every weight pair, since
+# the sweep drives the ports and so covers the steps of the proof on paper
 NODE_SWEEP_DIR  := $(FORMAL_DIR)/node
 NODE_SWEEP_SEED := 1
 

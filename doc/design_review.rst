@@ -468,7 +468,8 @@ and the interface specification were changed as listed.
      - The threshold is 25 bits, which already expresses always-left
        (16,777,215) and always-right (-16,777,216), and the compare is the
        sign of a 26-bit difference, which cannot overflow.
-     - ``make formal`` sweep of the node compare over every weight pair at
-       the key and threshold limits (test plan, section 4.5), the tree unit
+     - ``make formal`` proof of the node compare (tasks node.range and
+       node.compare) and its sweep over every weight pair at the key and
+       threshold limits (test plan, section 4.5), the tree unit
        test's limit nodes, and top-level test ``physics_oblique`` on the
        corner-value ensemble.

@@ -585,11 +585,15 @@ apb      gv_csr,         A refused access returns zero in PRDATA, writes no     
                          command or swap command (a swap refusal sets only CODE).
                          Misaligned, strobed, unmapped and read-only accesses are
                          refused.
+node     gv_tree_node    The lemmas of the combine stage and of the register stage    full size
+                         that join into the direction of interface section 8.1,
+                         with the default rule (section 4.5).
 =======  ==============  ===========================================================  ================================
 
 The results are listed below. The times are those of one run of ``make
 formal`` on the shared machine under a load of about 6 to 15, and the two
-alignment tasks were timed in a run of their own. They are a guide only.
+alignment tasks were timed in a run of their own. The node tasks were timed one
+at a time, each held to one core. They are a guide only.
 ``make formal`` runs every task.
 
 ===============  ======================================  ========  ========  ===
@@ -606,7 +610,19 @@ apb.prove        k-induction, depth 8 (yices)            PASS      2 s       yes
 apb.cover        cover, depth 12 (yices)                 PASS      4 s       yes
 align.prove      k-induction, depth 4 (yices)            PASS      10 s      yes
 align.cover      cover, depth 40 (yices)                 PASS      13 s      yes
-node             weight sweep in simulation (4.5)        PASS      42 s      yes
+node.rows        k-induction, depth 1 (yices)            PASS      7 s       yes
+node.range       k-induction, depth 1 (yices)            PASS      1 s       yes
+node.bias        k-induction, depth 1 (yices)            PASS      1 s       yes
+node.operands    k-induction, depth 1 (yices)            PASS      2 s       yes
+node.level0      PDR                                     PASS      45 s      yes
+node.level1      PDR                                     PASS      25 s      yes
+node.level2      PDR                                     PASS      5 s       yes
+node.level3      PDR                                     PASS      4 s       yes
+node.level4      PDR                                     PASS      2 s       yes
+node.prefix      k-induction, depth 1 (yices)            PASS      1 s       yes
+node.compare     k-induction, depth 1 (yices)            PASS      11 s      yes
+node.capture     k-induction, depth 2 (yices)            PASS      2 s       yes
+node sweep       weight sweep in simulation (4.5)        PASS      42 s      yes
 ===============  ======================================  ========  ========  ===
 
 The cover tasks reach the cases that the proofs are about (a commit meeting a
@@ -726,25 +742,114 @@ align       ``gv_lane_rx`` a_fill_count, a_fill_slots, a_fill_owned,
 apb         ``gv_csr`` a_rdata_zero, a_read_err_is_slverr,
             a_refused_writes_nothing, a_refused_keeps_state,
             a_swap_refuse_with_cmd, and the csr testbench's refusal checks
+node        ``gv_tree_node`` a_right, in the node sweep (section 4.5) and in
+            every test that builds a tree lane
 ==========  ===================================================================
 
 4.5 Node compare
 ----------------
 
-The combine stage of a tree node (``gv_tree_node``) is checked against the
-plain expression of the interface specification (section 8.1) by an exhaustive
-sweep in simulation, not by a proof. A SymbiYosys harness that compared the
-direction one clock after each select with wa * ka + wb * kb >= threshold and
-the default rule, as a bounded check of two steps from an arbitrary state, would
-be a full proof for a unit with one register stage. No engine decided it: smtbmc
-with bitwuzla, yices and boolector and abc pdr each ran 300 s without a result,
-because the solver must match the unit's partial products against a plain
-multiply.
+The combine stage of ``gv_tree_node`` adds ten rows of NODE_SUM_W (26) bits
+modulo 2\ :sup:`26`: four radix-4 Booth rows of each weight times its key, the
+inverted threshold and a bias. Five levels of 3:2 compressors reduce them to
+two rows (``save_sum`` and ``save_carry``), and a generate and propagate prefix
+gives bit 25 of their sum. The unit goes right when that bit is clear, unless
+the default is taken. A single proof of the direction against wa * ka + wb * kb
+>= threshold did not finish in 300 s with any engine, because the solver must
+match the Booth rows against a plain multiply.
 
-``make formal`` therefore builds ``dv/formal/node/tb_tree_node.sv`` with
-Verilator and runs it on a fixed seed. The testbench drives the unit through
-its ports only, so it does not depend on where the unit places its register.
-Every pair of weights (65,536) meets 134 cases:
+The compare is therefore proved as the lemmas below, one task of the node job
+each. The harness reads the unit's own registers and rows by hierarchical name,
+so the RTL is proved as written. The unit has no reset, and the harness drives
+every input freely at every edge. A task asserts its own lemma and removes the
+others. Except for a_capture, each lemma is a statement about the registered
+values, proved for any register contents and so at every clock. A cut signal
+takes any value, so a lemma proved with a cut holds whatever drives it.
+
+The lemmas use the following symbols, for weight x (a or b) as registered.
+Row sums are modulo 2\ :sup:`26`.
+
+==========  =================================================================
+Symbol      Meaning
+==========  =================================================================
+w, k        Weight (signed 8-bit) and key (unsigned 16-bit) of the feature
+n(j)        w[2j + 1], the negate bit of Booth digit j, with n(-1) = 0
+d(j)        w[2j - 1] + w[2j] - 2 w[2j + 1], Booth digit j, with w[-1] = 0
+O           2\ :sup:`17` + 2\ :sup:`19` + 2\ :sup:`21` + 2\ :sup:`23`, the
+            offsets that stand for the sign extension of the four rows
+t           2\ :sup:`6` when w is negative, else 0
+P           w * k, exact
+S(v)        Sum of the rows of level v, v = 0 to 5, with S(5) = save_sum +
+            save_carry
+==========  =================================================================
+
+Each task, its lemma and its cut signals are listed below.
+
+==========  ===============================================================  ========================
+Task        Lemma                                                            Cut
+==========  ===============================================================  ========================
+rows        a_digit: row j of weight x equals (2\ :sup:`17` + d(j) k -       none
+            n(j)) 4\ :sup:`j` + n(j - 1) 4\ :sup:`j-1`, for j = 0 to 3 and
+            both weights. a_digit_sum: d(0) + 4 d(1) + 16 d(2) + 64 d(3) =
+            w.
+range       a_range: both products lie in -128 * 65535 to 127 * 65535.       none
+bias        a_bias: the threshold row plus the bias row equals t(a) + t(b)   none
+            less threshold and 2 O.
+operands    a_operands: S(0), added in row order, equals the sum of the      every row
+            four rows of weight a, the four of weight b and the threshold
+            and bias rows, added in that grouping.
+level0 to   a_level: S(v) = S(v + 1).                                        the inputs of level v's
+level4                                                                       compressors
+prefix      a_prefix: ``sum_negative`` is bit 25 of S(5).                    save_sum, save_carry
+compare     a_compare: o_right = take_dflt_r ? dflt_right_r : (P(a) + P(b)   every row,
+            >= threshold), given every lemma above and a_booth as            ``sum_negative``, both
+            assumptions.                                                     products
+capture     a_capture: one clock after an edge with i_en, the registers      none
+            hold that edge's weights, keys, threshold and dflt, and
+            take_dflt_r holds whether a feature with a non-zero weight was
+            invalid.
+==========  ===============================================================  ========================
+
+In the compare task the solver joins the lemmas. Every row, the sign and both
+products are free there, so it uses only what the other lemmas state: S(0)
+equals P(a) + P(b) - threshold modulo 2\ :sup:`26` by a_booth, a_bias and
+a_operands, and S(5) equals S(0) by the five levels. By a_range that difference
+lies in -33,554,175 to 33,423,106, inside the 26-bit signed range, so bit 25 of
+S(5) is its sign, and a_prefix makes ``sum_negative`` that bit.
+
+Three steps are an argument on paper, not a solver result.
+
+* a_booth states that the four rows of weight x sum to P + O - t. It follows
+  from a_digit and a_digit_sum: the n(j - 1) terms cancel every n(j) but the top
+  one, which is t, and the digit terms sum to k (d(0) + 4 d(1) + 16 d(2) +
+  64 d(3)) = k w. No solver proved a_booth itself. Bitwuzla ran 600 s and
+  yices 120 s on it without a result, and a case split over the 256 weights in
+  one task ran past 300 s with yices and past 150 s with bitwuzla. The compare
+  task assumes it.
+* Using proved lemmas as assumptions in the compare task is sound because each
+  was proved in its own task for any value of its cut signals, and none of
+  those tasks assumes another lemma.
+* a_capture and a_compare together give the rule of interface section 8.1 at
+  the port: one clock after an edge with i_en, o_right is the direction of
+  that edge's node and features. This is a substitution of equal values. A
+  task that asserted it directly did not finish in 200 s, because the solver
+  must match two multiplies of equal operands.
+
+The levels use abc pdr, which decided them faster than smtbmc with yices
+(level 0 in 45 s against 63 s on one core). Bitwuzla and z3 did not decide level
+0 within two minutes. The other tasks use smtbmc with yices. Every task has a
+time-out of 120 s, and one that runs out fails the target. Each fault of the
+following list, made one at a time in a copy of the unit, failed the task named
+with it: a wrong Booth digit (rows), a wrong carry term (level1), a wrong
+prefix span (prefix), the sign of weight b left out of the bias (bias), the
+threshold row without its sign bit (bias), a default rule on the wrong weight
+(capture) and an inverted sign (compare).
+
+``make formal`` also keeps the exhaustive sweep in simulation that came before
+the proofs, because it drives the unit through its ports only and so covers
+the three steps above. ``dv/formal/node/tb_tree_node.sv`` is built with
+Verilator and run on a fixed seed. Every pair of weights (65,536) meets 134
+cases:
 
 * each of the 16 pairs of the keys 0, 1, 65534 and 65535 and four random key
   pairs, with the threshold one below, at and one above the exact sum, at one

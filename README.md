@@ -113,7 +113,7 @@ grows when more jobs share the cores.
 | `make coverage` | The tests of `make test` with Verilator line, toggle and cover-point coverage (line and cover points only in the top-level harness of every build and in the tree unit testbench, where toggle points make the runs over the tree lanes several times slower), merged, with each RTL file's figures. It fails on a test failure, on a cover point with no hit and on a file under 90% of its lines whose unreached lines are not listed with a reason (`dv/coverage/exclusions.txt`) |
 | `make elab` | Yosys `read_slang` of the default, minimum and 8-lane builds, failing on any latch, combinational loop, undriven or multiply driven net, and on any path through logic from an event or lane input to an output port |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt`, each found by its text and applied to a copy. A row closed by a proof is proved again only when an input of the proof has changed since it was recorded in `dv/mutants/proved.tsv` |
-| `make formal` | SymbiYosys proofs of the swap, the APB refusals, the readout FIFO, the menu pending queue, the trigger rule counts, the latency line and the lane frame stores, and a simulation sweep of the node compare of `gv_tree_node` over every weight pair at the key and threshold limits, which no solver decided as a proof (`dv/formal`, test plan section 4) |
+| `make formal` | SymbiYosys proofs of the swap, the APB refusals, the readout FIFO, the menu pending queue, the trigger rule counts, the latency line, the lane frame stores and the node compare of `gv_tree_node` in twelve lemma tasks, and a simulation sweep of the node compare over every weight pair at the key and threshold limits (`dv/formal`, test plan section 4) |
 | `make test-full` | The 200,000-event physics run and the long forms of eleven traffic tests that `make test` runs shorter (`dv/top/tests_full.txt`, outside CI) |
 | `make mass` | The mass-squared codes of the pairwise unit against NumPy float64 over more than a million pairs (outside CI) |
 | `make agreement` | Accept bits of top-level runs against a float64 evaluation over 105,000 events on ten ensembles, 85,000 of them with oblique nodes: onnxruntime's tree ensemble on axis-only ensembles, and a NumPy evaluation of the unrounded features in key units (`dv/scripts/oblique_eval.py`) on all, checked equal to onnxruntime's scores on the axis-only ones (outside CI; `make test` runs 6,300) |
@@ -254,7 +254,7 @@ The figures below were measured by the make target named with each.
 | Fixed-point accept against a float64 evaluation | at least 99.8% of events | 105,000 of 105,000 events agree (100.000%) over ten ensembles, 85,000 of them on ensembles with oblique nodes (oblique-only, mixed, corner values and the boosted ensemble with 126 two-feature nodes), no disagreement; 1,031 s on a loaded machine | `make agreement` |
 | Line and branch coverage | at least 90% of the RTL's lines and branches, every exclusion with a reason | Release 1.0: 928 of 962 points (96.5%), every RTL file at 100% of its reachable points, 34 points excluded (constant functions evaluated only at elaboration, and the mass segment guard that the index cannot reach); toggle 173,918 of 176,328 bits (98.6%), collected without the default build's top-level runs (test plan, section 6.1). Release 1.1 has not had one complete `make coverage` run. In a run of its unit tests and minimum-build top-level tests (the default build's harness build was stopped before it ran), `gv_tree_lane`, `gv_tree_node`, `gv_lane_tables`, `gv_model_bank_window` and `gv_ram_1rw` reached all of their points except the constant functions of the last two, which run only at elaboration and are now listed in the exclusions | `make coverage` |
 | Cover points | every point of the test plan hit | Release 1.0: 117 of 117 hit. Release 1.1 lists 136. In the partial run of the coverage row every one of the 19 new node points was hit (the sum limits 3,218 and 2,295 times); the points that only the default build's top-level runs reach were not measured | `make coverage` |
-| Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 11 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue (31 s), rule counts (4 rules, W up to 256, 92 s), latency line (LATENCY_MAX 255, LATENCY 58 to 255, 217 s) and lane frame stores (full size, a start word never finds more than three of the four slots taken) proved unbounded; times from the last `make ci` of release 1.0 on two cores. In release 1.1 the 11 tasks passed again and the node sweep of `gv_tree_node` passed (65,536 weight pairs, 134 cases each, 42 s with its build) in `make formal` on a loaded machine | `make formal` |
+| Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 11 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue (31 s), rule counts (4 rules, W up to 256, 92 s), latency line (LATENCY_MAX 255, LATENCY 58 to 255, 217 s) and lane frame stores (full size, a start word never finds more than three of the four slots taken) proved unbounded; times from the last `make ci` of release 1.0 on two cores. In release 1.1 the 11 tasks passed again and the node sweep of `gv_tree_node` passed (65,536 weight pairs, 134 cases each, 42 s with its build) in `make formal` on a loaded machine. The 12 lemma tasks of the node compare pass, each within 45 s on one core and 106 s in all (test plan, section 4.5) | `make formal` |
 | Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | Release 1.0: 110 rows: 98 killed, 10 proved equivalent by unbounded eqy proofs, 2 waived (M22, M107). In the last `make ci` all 110 rows passed in 53.6 min on two cores, beside the other checks, printed as 98 of 110 killed, 10 proved equivalent and 2 survived, both waived, the proofs taken from the proof record. Release 1.1 has 124 rows (109 by test, 15 by proof, M22 and M107 waived): each new and re-targeted row was run alone, every test row killed and every proof passed, and the proof record was taken again; one complete `make mutants` of this release has not been run (`dv/mutants/README.md`) | `make mutants` |
 | Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | +395.1 ps, register to register from `gv_sort` through the pair entry to the pT product of `gv_pair_mass`; TNS 0. The reset paths to the output ports that interface section 16 requires have +427.1 ps or more. No path runs from an event or lane input to an output port | `make synth` |
 | Fast-corner hold slack, 32-lane build, before placement | not negative | +1.5 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
@@ -297,12 +297,16 @@ cells, and `gv_score` grows with the number of lanes.
   The 32-lane build, the netlist test and the layout of the oblique tree lane
   have not been run, and the other synthesis and layout figures in this README are of the RTL before
   oblique splits.
-- The node compare of `gv_tree_node` is not proved. SymbiYosys with bitwuzla,
-  boolector and yices and ABC's pdr each ran 300 s on it against the plain
-  expression without a result, because the Booth rows do not match a plain
-  multiply. `make formal` runs instead an exhaustive simulation sweep of every
-  weight pair against the key and threshold limits and random values (test
-  plan, section 4.5).
+- The node compare of `gv_tree_node` is proved in twelve lemma tasks (test
+  plan, section 4.5): the Booth rows digit by digit, the threshold and bias rows,
+  each carry-save level, the sign prefix, the register stage, and the direction
+  against wa * ka + wb * kb >= threshold with the default rule, given the other
+  lemmas. Three joining steps are an argument on paper, not a solver result:
+  that the four rows of a weight sum to the weight times the key (bitwuzla
+  did not decide it in 600 s), that proved lemmas may be assumed in the joining
+  task, and that the register stage and the registered compare give the rule at
+  the ports. `make formal` keeps the exhaustive sweep over every weight pair,
+  which checks the ports directly.
 - The netlist test of the oblique RTL (`dv/gls/top_test.txt`: LATENCY 58 and
   an oblique ensemble in each bank) preloads every one of the 176 pair-table
   and leaf macros of the 8-lane build from its configuration. Its RTL half
