@@ -35,6 +35,12 @@ BUILD reads major version 1, minor version 1 and natural latency 58.
 - `gv_tree_lane` and `gv_lane_tables` are laid out as two units.
 - The test and mutant runners take their own job slot back while they wait
   for a jobserver token, so a two-core CI run keeps both cores busy.
+- The node compare of `gv_tree_node` is proved in twelve lemma tasks of
+  `make formal`, beside its weight sweep.
+- `make gls` runs the netlist and its fault copies side by side, and makes the
+  trace again only when a file it reads has changed.
+- `syn/report.py` gives flops per unit and the worst path through a tree node's
+  combine stage.
 
 ## 1.0
 
