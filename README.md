@@ -95,12 +95,15 @@ with few cores runs them more slowly but never runs more jobs than cores
 against the wall-clock limits of the tests and proofs (`CI_JOBS` sets the slot
 count).
 
-`.ci/run` of a clean clone with an empty home directory, held to two cores of
-an eight-core machine (`taskset -c 0,1`) while the other six ran layouts and
-netlist simulations, passed in 1 h 41 min 29 s of wall time and 198.7
-CPU-minutes (11,484 s user and 440 s system), within CI's 120 minutes and
+`.ci/run` of a clean clone of release 1.1 with an empty home directory, held
+to two cores of an eight-core machine (`taskset -c 0,1`) while the other six
+ran the 8-lane synthesis, netlist simulations and small proof runs, passed in
+1 h 30 min 25 s of wall time (`make ci` 5,407 s) and 177.5 CPU-minutes
+(10,090 s user and 560 s system) at 2.86 GB peak, within CI's 120 minutes and
 under the budget of 200 CPU-minutes. That run was of the commit before the
-waived mutant row M107 moved to `-O1`, which took its row from 429 s to 108 s.
+twelve node lemma tasks joined `make formal`, which took 50 s in all on an
+unloaded machine. In release 1.0 the same held run took 1 h 41 min 29 s and
+198.7 CPU-minutes.
 The last CI run of the previous main, on eight cores with nothing else
 running, took 25 min 20 s. `.ci/run` of the final commit, held to six cores
 beside one layout, passed in 36 min 35 s and 209.7 CPU-minutes, since CPU time
@@ -256,10 +259,10 @@ The figures below were measured by the make target named with each.
 | Sustained rate, one event every 8 clocks | 200,000 events, none dropped | 200,000 events on a mixed axis and oblique ensemble (`hybrid_uniform_s20`, 72,049,908 oblique node evaluations), none dropped, every decision and record matched, in 731 s. In the same `make test-full` nine of the eleven long traffic forms passed and the two of the minimum build (`physics_min`, `physics_min_daq_block`) did not run, because their harness build, at low priority on a loaded machine, passed the 900 s build limit. Release 1.0: 12 of 12 in 8 min 27 s | `make test-full` |
 | Mass-squared relative error, both pT above 8 LSB | at most 2^-7 | 2^-9.68 (1.22e-3) worst over 1,039,050 pairs, every code bit-exact to the specification | `make mass` |
 | Fixed-point accept against a float64 evaluation | at least 99.8% of events | 105,000 of 105,000 events agree (100.000%) over ten ensembles, 85,000 of them on ensembles with oblique nodes (oblique-only, mixed, corner values and the boosted ensemble with 126 two-feature nodes), no disagreement; 1,031 s on a loaded machine | `make agreement` |
-| Line and branch coverage | at least 90% of the RTL's lines and branches, every exclusion with a reason | Release 1.0: 928 of 962 points (96.5%), every RTL file at 100% of its reachable points, 34 points excluded (constant functions evaluated only at elaboration, and the mass segment guard that the index cannot reach); toggle 173,918 of 176,328 bits (98.6%), collected without the default build's top-level runs (test plan, section 6.1). Release 1.1 has not had one complete `make coverage` run. In a run of its unit tests and minimum-build top-level tests (the default build's harness build was stopped before it ran), `gv_tree_lane`, `gv_tree_node`, `gv_lane_tables`, `gv_model_bank_window` and `gv_ram_1rw` reached all of their points except the constant functions of the last two, which run only at elaboration and are now listed in the exclusions | `make coverage` |
-| Cover points | every point of the test plan hit | Release 1.0: 117 of 117 hit. Release 1.1 lists 136. In the partial run of the coverage row every one of the 19 new node points was hit (the sum limits 3,218 and 2,295 times); the points that only the default build's top-level runs reach were not measured | `make coverage` |
+| Line and branch coverage | at least 90% of the RTL's lines and branches, every exclusion with a reason | Release 1.1: 996 of 1,039 points (95.9%), every RTL file at 100% of its reachable points, 43 points excluded (constant functions evaluated only at elaboration, and the mass segment guard that the index cannot reach); toggle 171,191 of 174,736 bits (98.0%), collected without the top-level runs and the tree unit test (test plan, section 6.1); in the held two-core CI run above. Release 1.0: 928 of 962 points (96.5%) | `make coverage` |
+| Cover points | every point of the test plan hit | Release 1.1: 136 of 136 hit, in the held two-core CI run above. Release 1.0: 117 of 117 | `make coverage` |
 | Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 11 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue (31 s), rule counts (4 rules, W up to 256, 92 s), latency line (LATENCY_MAX 255, LATENCY 58 to 255, 217 s) and lane frame stores (full size, a start word never finds more than three of the four slots taken) proved unbounded; times from the last `make ci` of release 1.0 on two cores. In release 1.1 the 11 tasks passed again and the node sweep of `gv_tree_node` passed (65,536 weight pairs, 134 cases each, 42 s with its build) in `make formal` on a loaded machine. The 12 lemma tasks of the node compare pass, each within 45 s on one core and 106 s in all (test plan, section 4.5) | `make formal` |
-| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | Release 1.0: 110 rows: 98 killed, 10 proved equivalent by unbounded eqy proofs, 2 waived (M22, M107). In the last `make ci` all 110 rows passed in 53.6 min on two cores, beside the other checks, printed as 98 of 110 killed, 10 proved equivalent and 2 survived, both waived, the proofs taken from the proof record. Release 1.1 has 124 rows (109 by test, 15 by proof, M22 and M107 waived): each new and re-targeted row was run alone, every test row killed and every proof passed, and the proof record was taken again; one complete `make mutants` of this release has not been run (`dv/mutants/README.md`) | `make mutants` |
+| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | Release 1.1: 124 rows, all passed in 44.2 minutes in the held two-core CI run above, beside the other checks: 109 killed by their tests and 15 proved equivalent, the proofs taken from the proof record, none survived. M22 and M107, still named in `dv/mutants/waivers.txt`, were killed by the tree testbench on its first seed. Release 1.0: 110 rows, 98 killed, 10 proved, 2 waived | `make mutants` |
 | Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | Of the RTL before release 1.0, without oblique splits or the reset gates: +395.1 ps, register to register from `gv_sort` through the pair entry to the pT product of `gv_pair_mass`; TNS 0. The reset paths to the output ports that interface section 16 requires have +427.1 ps or more. No path runs from an event or lane input to an output port | `make synth` |
 | Fast-corner hold slack, 32-lane build, before placement | not negative | Of the RTL before release 1.0: +1.5 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
 | Cells, area and macros, 32-lane build | | Of the RTL before release 1.0: 2,263,720 cells, 400,702 um2, 350 macros; synthesis 3 h 05 min and 6.17 GB peak on a machine shared with the 8-lane synthesis, layouts and test runs | `make synth` |
@@ -320,24 +323,18 @@ cells, and `gv_score` grows with the number of lanes.
   run, because no 8-lane netlist of the oblique RTL has been made yet.
 - The mixed ensemble of the 200,000-event run (`hybrid_uniform_s20`) vetoes
   about half of its events, so its accepts come from the other half only.
-- One `.ci/run` of a clean clone of release 1.1 passed on eight cores beside
-  the 8-lane synthesis in 24 min 58 s (`make ci`: 1,485 s wall, 8,607 s user,
-  2.87 GB peak); its time on two cores has not been measured. Before that
-  run, with the figures of release 1.0: oblique splits roughly double the
-  logic of the 32 tree lanes that every top-level harness simulates: on a
-  loaded machine the coverage builds of the two top-level harnesses took
-  17 min 0 s and 14 min 27 s, and one `.ci/run` of a clean clone, beside a
-  netlist simulation, the agreement run and the 200,000-event run on the same
-  eight cores, passed lint and formal but its default harness build did not
-  finish within the runner's 30-minute build limit, and the run was stopped.
-  With toggle points, the minimum build's top-level runs took 740 to 900 s
-  each on that machine, so toggle coverage is now collected only by the unit
-  testbenches other than the tree testbench (test plan, section 6.1).
-- 533 MHz is shown before placement only, and only for earlier netlists. The
-  8-lane netlist of the RTL of release 1.0 with reset class sums and the 32-lane
-  netlist of the RTL before release 1.0 met setup (+420.7 ps and +395.1 ps)
-  and hold (+1.5 ps at BC on both) at both corners (`make synth`), with the
-  flow's own flop mapping. The hold margin, from a read address flop of
+- Oblique splits roughly double the logic of the tree lanes that every
+  top-level harness simulates. With toggle points, the minimum build's
+  top-level runs took 740 to 900 s each on a loaded machine, so toggle
+  coverage is collected only by the unit testbenches other than the tree
+  testbench (test plan, section 6.1). The held two-core CI run of release 1.1
+  took 1 h 30 min 25 s of CI's 120 minutes, and one `.ci/run` on eight cores
+  beside the 8-lane synthesis took 24 min 58 s (`make ci`: 1,485 s wall,
+  8,607 s user, 2.87 GB peak).
+- 533 MHz is shown before placement only. The 8-lane netlist of release 1.1
+  (`make synth-lanes-8`) and the 32-lane netlist of the RTL before release 1.0
+  (`make synth`) met setup (+408.1 ps and +395.1 ps) and hold (+1.8 ps and
+  +1.5 ps at BC) at both corners. The hold margin, from a read address flop of
   `gv_readout` into its RAM macro, is with an ideal clock, and only the units
   listed below have been timed after layout.
 - The block is not laid out whole, so the release check of routed timing and
@@ -455,9 +452,11 @@ cells, and `gv_score` grows with the number of lanes.
   therefore costs a run of the proofs that read it. The longest, the pairwise
   row M31, took 11 minutes on three cores, and M68, whose proof reads every RTL
   file, about 7.5 minutes on two (`dv/mutants/run.py --record-proofs`).
-- Mutant row M107 is waived. A proof at the level of `gv_model_bank` has to keep
-  the lane RAMs as flops, and a reduced run with two lanes exceeded 3.5 GB in
-  one partition and was stopped.
+- Mutant rows M22 and M107 are still named in `dv/mutants/waivers.txt`, which
+  also builds them at `-O1`, although the tree testbench killed both in the
+  last complete run. Neither is proved equivalent. A proof of M107 at the
+  level of `gv_model_bank` has to keep the lane RAMs as flops, and a reduced
+  run with two lanes exceeded 3.5 GB in one partition and was stopped.
 - `gv_menu` and `gv_model_bank` are split into parts for layout. The split is
   shown equal to the units before it by the unit and top-level tests and, for
   `gv_menu`, by its equal flop count (751), not by an equivalence proof: an eqy
