@@ -309,12 +309,15 @@ checked by a test are never cached and run in every `make mutants`.
 ## 5. Results
 
 The table holds 124 rows, of which 109 are checked by a test and 15 by a proof.
-The last complete `make mutants` was run on the table of 110 rows, before rows
-M112 to M127, inside `make ci` by `.ci/run` on two cores beside the other
-checks. All 110 rows passed in 53.6 minutes: 98 killed by their tests, the 10
-proof rows proved (each taken from the proof record, its inputs unchanged),
-and the two waived rows M22 and M107 survived. The run prints these counts and
-names each survivor with its waiver.
+The last complete `make mutants` was run on the table of 124 rows, inside
+`make ci` by `.ci/run` on two cores beside the other checks. All 124 rows
+passed in 44.2 minutes: 109 killed by their tests and the 15 proof rows proved
+(each taken from the proof record, its inputs unchanged). No row survived. The
+tree testbench killed M22 and M107 on its first seed, although `waivers.txt`
+still names both. The run before it, on the table of 110 rows, passed in
+53.6 minutes with 98 rows killed, 10 proved and M22 and M107 surviving under
+their waivers. The run prints these counts and names each survivor with its
+waiver.
 
 Rows M115 to M127 and the rows that moved with the oblique splits (M71, M78
 and M110) were run by id. Of the test rows, M115 and M118 were killed by
