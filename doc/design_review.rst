@@ -376,8 +376,8 @@ timed at 533 MHz. Each was shown with the failing case in the first column.
        select is merged into next-state gates where those x fields do not
        cancel.
      - low
-     - Not made. Resetting the event information on its way to ``gv_final``
-       is the likely fix (README, known issues).
+     - Made with row 27: the bank, run-start and tag fields are reset at
+       every register they pass (design notes, section 6).
      - ``make gls T=top`` (test plan, section 5.3).
    * - 27
      - ``gv_final`` synthesized alone with the flow's own flop mapping and
@@ -394,9 +394,11 @@ timed at 533 MHz. Each was shown with the failing case in the first column.
        (design notes, section 6).
      - ``gv_final`` alone with the new mapping keeps no x bit after reset,
        also with bank, run start and prescales x until the first event.
-       ``make gls T=top`` on the 8-lane netlist with the first form of the
-       mapping (test plan, section 5.3). The mapping misses setup before
-       placement in ``make synth`` (README, known issues).
+       ``make gls T=top`` on the 8-lane netlist of release 1.1 from
+       ``make synth-lanes-8``, with each reset gate behind its own kept
+       buffer, passed all 210 events, and its two fault copies failed at
+       edges 15,624 and 15,627 (test plan, section 5.3). That netlist meets
+       setup and hold before placement.
 
 5. Review of oblique splits
 ===========================

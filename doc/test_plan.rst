@@ -1063,8 +1063,8 @@ gv_csr (8 lanes)                      54,176     16             553             
 gv_top (8 lanes)                      1,041,372  689            10,252          144       pass
 ====================================  =========  =============  ==============  ========  ========
 
-The netlist runs below are of release 1.0 and its test (section 5.1). The
-test of this release has run on the RTL bench only.
+The first four top-level runs below are of release 1.0 and its test, and the
+fifth is of this release.
 
 The top-level test has run three times on the 8-lane netlist of release 1.0
 and has not passed. The first run, on a loaded machine, was stopped after 45
@@ -1124,6 +1124,18 @@ and 10.4 GB), are given in the README. That netlist misses setup before placemen
 (``make synth``, README known issues), and the netlist with active-high
 clears left in the logic that ABC maps (1,026,351 cells) has not been
 simulated.
+
+The fifth run is on the 8-lane netlist of this release (1,555,741 cells), with
+every reset gate behind its own kept buffer, and passed. Its configuration
+ended at edge 15,544, and every decision and DAQ record of the 210 events
+matched up to the end of the test at edge 17,477. The Icarus build took
+315.5 s and 15.4 GB, and the run 2 h 12 min 49 s and 5.2 GB. The two fault
+copies ran beside it on the same netlist. ``T=top_mutant`` inverts the D pin
+of ``line_accept_r[0]`` in ``gv_final`` and failed at edge 15,624, where the
+first event's decision came out rejected. ``T=top_mutant_raw`` inverts the D
+pin of trigger bit 5 in ``gv_menu_trig`` and failed at edge 15,627, on beat 0
+of the first DAQ record. Each build took about 15.4 GB, so the builds ran one
+at a time, and each run 5.2 GB.
 
 No unit netlist has failed its testbench or its reset check. The final, menu,
 score, sort and link_align runs predate the change of the RAM models to random

@@ -271,7 +271,7 @@ The figures below were measured by the make target named with each.
 | Worst path through a tree node's combine stage, 8-lane build, before placement | not negative | +694.8 ps at WC, from a weight register of the level-5 node of lane 1 through its Booth rows, carry-save tree and sign into the leaf address register `leaf_r` (1,162.2 ps of arrival in the 1,876 ps period) | `make synth-lanes-8` (`combine.rpt`) |
 | Unit outputs into other units, 8-lane build | not later than the 30 % input delay (562.8 ps), or listed with a reason | Worst arrival 496.1 ps (`gv_lane_tables` into `gv_model_bank_window`); `gv_tree_lane` 440.6 ps into its lane tables. Listed: the SWAP_CTRL refusal of `gv_swap` into `gv_csr` at 724.5 ps, whole-path slack +484.0 ps. 2,157 pins held constant by tie cells are left out | `make synth-lanes-8` |
 | Cells, area, flops and macros, 8-lane build | | 1,555,947 cells, 301,818.4 um2, 136,275 flops, 206 macros (per unit in the layout section); flow 49 min 50 s at 4.36 GB peak, and 54 min 37 s at 6.65 GB with the timing, beside one CI run held to two cores, a netlist harness build and small proof runs. The run before it of the same RTL: 39 min 55 s and 4.36 GB beside one CI run | `make synth-lanes-8` |
-| Netlist simulation | the netlist passes one top-level test and leaves reset from x with every control output known | Not passed. Top-level test on the 8-lane netlist of the first synthesis attempt above (RTL before oblique splits with the event fields reset, every synchronous reset a library gate, 1,022,318 cells) in Icarus: every APB response of the configuration (10,168 clocks) matched, and the run went on into the traffic with no mismatch printed for about an hour, but had not printed its next progress line (edge 12,000, of about 12,100) when it was stopped unfinished. Build 375.8 s and 10.4 GB, run 3.5 GB. Fault checks on copies of that netlist: `T=top_mutant` (an inverter on the D pin of `line_accept_r[0]` in `gv_final`, built in 403.5 s and 10.4 GB; its first build was stopped by the out-of-memory killer beside the second synthesis) stopped at edge 10,247 with accept 1 where the model expected 0 (tag 0xff70), which counts only once the clean run passes that edge, so it is not shown; `T=top_mutant_raw` (one on trigger bit 5 of `gv_menu_trig`, built in 654.8 s and 10.4 GB) was stopped unfinished. `gv_final` synthesized alone and reset from x in Icarus keeps none of its 1,024 prescale counter bits x with the reset gates, and 9 without them. From earlier netlists: final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1, and ten unit netlists and the whole 8-lane netlist leave reset from x in Icarus with their control outputs known | `make gls` |
+| Netlist simulation | the netlist passes one top-level test and leaves reset from x with every control output known | Passed. Top-level test on the 8-lane netlist of release 1.1 (`make synth-lanes-8`, 1,555,741 cells, 176 pair-table and leaf macros preloaded) in Icarus: reset from x with every control output known from the edge after the first reset edge, both oblique ensembles and the run constants over APB (configuration ended at edge 15,544), then 210 events at one every 8 clocks on all eight lanes with CRC errors, late lanes and a swap armed on a tag; every decision matched at its exact edge and every DAQ record the C++ model, 17,477 edges. Build 315.5 s and 15.4 GB, run 2 h 12 min 49 s and 5.2 GB beside the two fault copies and a CI run. Fault checks on copies of the same netlist, one deliberate test bug each: `T=top_mutant` (an inverter on the D pin of `line_accept_r[0]` in `gv_final`) failed at edge 15,624 with accept 0 where the model expected 1 for the first event (tag 0xff70), and `T=top_mutant_raw` (one on trigger bit 5 of `gv_menu_trig`) failed at edge 15,627 on beat 0 of the first DAQ record (0x...8faf against 0x...8f8f), both before the clean run's end; builds 308.3 s and 259.6 s at 15.4 GB, runs 73 min 15 s and 74 min 23 s at 5.2 GB. From earlier netlists: final, readout, menu, score, sort, link_align and spy pass their own testbenches on seed 1, and ten unit netlists leave reset from x in Icarus with their control outputs known | `make gls T="top top_mutant top_mutant_raw"`, and `T=top_mutant` again by `dv/scripts/gls.py --test top_mutant` (known issues) |
 | `gv_score` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +432.7 ps at WC and +910.6 ps at BC, hold +24.2 ps at BC and +33.1 ps at WC, TNS 0, 0 DRC violations; 7,910 cells with taps and clock tree, 1,001.1 um2, 45.3 % utilization, 25,243 um of wire; 1 h 15 min and 2.83 GB peak on 2 threads at low priority on a loaded machine, laid out with the port budget of `syn/io_budget.tcl` | `make pnr UNIT=gv_score` |
 | `gv_pair_slice` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +19.5 ps at WC and +709.4 ps at BC, hold +31.2 ps at BC and +65.2 ps at WC, TNS 0, 0 DRC violations; 11,246 cells with taps and clock tree, 1,323.1 um2, 41.1 % utilization, 31,453 um of wire; 40 min and 3.65 GB peak on 2 threads of a loaded machine. Laid out before the budget change, when its routed timing gave +138.7 ps of setup slack at WC: its inputs now arrive later by the insertion delay of its first flop | `make pnr UNIT=gv_pair_slice`, timing again with `make pnr-sta-gv_pair_slice` |
 | `gv_lane_rx` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +383.5 ps at WC and +879.7 ps at BC, hold +46.0 ps at BC and +92.0 ps at WC, TNS 0, 0 DRC violations; 10,096 cells with taps and clock tree, 1,494.4 um2, 44.7 % utilization, 42,316 um of wire; 1 h 30 min and 4.11 GB peak on 2 threads of a loaded machine, with the flow's own hold repair (before `syn/cts_repair.tcl`), which it passed | `make pnr UNIT=gv_lane_rx`, timing again with `make pnr-sta-gv_lane_rx` |
@@ -295,16 +295,11 @@ cells, and `gv_score` grows with the number of lanes.
 
 ## Known issues
 
-- The tree lane with oblique splits is synthesized in the 8-lane build only
-  (`make synth-lanes-8`, with the reset-gate buffering): 1,555,947 cells,
-  301,818.4 um2 and 206 macros in all, `gv_tree_lane` 64,053 cells and
-  `gv_lane_tables` 51,230 cells with 22 macros per lane; setup +408.1 ps at WC,
-  hold +1.8 ps at BC, no failing endpoint, every unit output into another unit
-  within the 562.8 ps input delay except the listed SWAP_CTRL refusal; flow run
-  39 min 55 s at 4.36 GB peak, with one CI run and nothing else beside it.
-  The 32-lane build, the netlist test and the layout of the oblique tree lane
-  have not been run, and the other synthesis and layout figures in this README are of the RTL before
-  oblique splits.
+- Release 1.1, with oblique splits, is synthesized in the 8-lane build only
+  (`make synth-lanes-8`, results). The 32-lane build of release 1.1 and the
+  layouts of its tree lane (`make pnr UNIT=gv_tree_lane` and
+  `UNIT=gv_lane_tables`) have not been run, and the 32-lane synthesis and
+  layout figures in this README are of the RTL before oblique splits.
 - The node compare of `gv_tree_node` is proved in twelve lemma tasks (test
   plan, section 4.5): the Booth rows digit by digit, the threshold and bias rows,
   each carry-save level, the sign prefix, the register stage, and the direction
@@ -315,12 +310,20 @@ cells, and `gv_score` grows with the number of lanes.
   task, and that the register stage and the registered compare give the rule at
   the ports. `make formal` keeps the exhaustive sweep over every weight pair,
   which checks the ports directly.
-- The netlist test of the oblique RTL (`dv/gls/top_test.txt`: LATENCY 58 and
-  an oblique ensemble in each bank) preloads every one of the 176 pair-table
-  and leaf macros of the 8-lane build from its configuration. Its RTL half
-  passes (`make gls T=top_rtl`: 17,477 edges, the configuration ends at edge
-  15,544; harness build 1,230 s on a loaded machine). Its netlist half has not
-  run, because no 8-lane netlist of the oblique RTL has been made yet.
+- The netlist test (`dv/gls/top_test.txt`) preloads every one of the 176
+  pair-table and leaf macros of the 8-lane build from its configuration
+  through their simulation models, so their APB writes are not simulated on
+  the netlist. It runs one seed, and its Icarus build takes 15.4 GB, so at
+  most one build can run at a time on a 23 GB machine. In the passing run,
+  `make gls T="top top_mutant top_mutant_raw"` started the second fault build
+  while the other two runs were still loading, because its memory check came
+  before they had grown. That build was stopped before the machine ran out of
+  memory, so the make target exited with one failed step, and `T=top_mutant`
+  was built and run again alone beside the other two, with a 16 GB swap file
+  for its build. The check now asks for 16 GB free before a build, but it
+  still reads the memory free at that moment, before a run that has just
+  started has grown, so on a 23 GB machine the fault copies are safer run
+  after the netlist without the fault, with `--clean-log` naming its log.
 - The mixed ensemble of the 200,000-event run (`hybrid_uniform_s20`) vetoes
   about half of its events, so its accepts come from the other half only.
 - Oblique splits roughly double the logic of the tree lanes that every
@@ -412,22 +415,15 @@ cells, and `gv_score` grows with the number of lanes.
   first iteration of detailed route after 55 min of routing, at 9.8 GB, with
   5,264 violations at 90 % of that iteration, beside four other layouts and a
   netlist simulation on a 23 GB machine.
-- The top-level test on the synthesized 8-lane netlist (`make gls T=top`) has
-  not passed after four attempts. The third stopped at beat 1 of the second
+- The top-level test on the 8-lane netlist passed only on its fifth attempt
+  (results, test plan section 5.3). The third stopped at beat 1 of the second
   DAQ record with x in the prescaled bits, because the bank and run-start
-  fields of the event stayed x until the first event and, with `gv_final`
-  synthesized alone, 9 of its 1,024 prescale counter bits stayed x through
-  reset even with every input known: synthesis merged the synchronous reset
-  and the hold into gates that read the old bit on two paths. The event fields
-  that select state are now reset wherever they are registered (design notes,
-  section 6), and every active-low synchronous reset is mapped as a library
-  gate in front of its flop (`syn/cells_dff.v`). The fourth attempt, on the
-  netlist of the first form of that mapping, matched the configuration and
-  ran into the traffic with no mismatch printed, and was stopped before its
-  end. The accept-path fault check on that netlist stopped at edge 10,247, and
-  the trigger-bit check did not finish (results), so no run yet shows that the
-  test catches a netlist fault. The
-  netlist of the current mapping has not been simulated.
+  fields of the event stayed x until the first event and synthesis merged the
+  synchronous reset and hold of the prescale counters into gates that read the
+  old bit on two paths. The event fields that select state are now reset
+  wherever they are registered (design notes, section 6), and every
+  active-low synchronous reset is mapped as a library gate in front of its
+  flop (`syn/cells_dff.v`).
 - `make synth` of the 32-lane build has not been run with the reset gates.
   The 8-lane build missed setup before placement with the reset gates in two
   attempts (best -2,287.0 ps at WC over 944 endpoints; hold +1.8 ps at BC),
