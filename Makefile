@@ -119,13 +119,13 @@ lint-units: check-files
 # =============================================================================
 
 test:
-	$(PYTHON) dv/run_tests.py $(foreach t,$(T),--test $(t))
+	$(PYTHON) dv/run_tests.py $(if $(T),--test $(T))
 
 # The tests of make test with line, toggle and user coverage, merged and
 # checked against the line target, the exclusions and the cover point list.
 # A run of one test (T=name) is reported but fails the cover point check.
 coverage:
-	$(PYTHON) dv/run_tests.py --coverage $(foreach t,$(T),--test $(t))
+	$(PYTHON) dv/run_tests.py --coverage $(if $(T),--test $(T))
 	$(PYTHON) dv/scripts/coverage_report.py $(BUILD_DIR)/coverage/coverage.dat | tee $(BUILD_DIR)/coverage/report.txt
 
 # The 200,000-event physics run and the long traffic runs, outside the per-commit CI
