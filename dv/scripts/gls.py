@@ -584,7 +584,7 @@ def passed_log(log, marker="TEST PASSED"):
 
 def passed(step, marker="TEST PASSED"):
     """A run passes only with the marker on its last line."""
-    if step.ok and marker not in last_line(step.log):
+    if step.ok and not passed_log(step.log, marker):
         step.ok = False
         step.detail = f"no {marker} on the last line"
     return step.ok
