@@ -36,8 +36,7 @@ CCACHE_DIR = Path(os.environ.get("GV_BUILD_DIR", ROOT / "build")) / "ccache"
 # fails within seconds of its first seed, so its build is most of its time, and
 # even the top-level rows, whose tests run four times slower at -O0, spend less
 # in all. A waived row survives, so it runs every seed of its testbench and is
-# built at -O1. Both waived rows run the tree testbench, five times slower at
-# -O0.
+# built at -O1, where the tree testbench runs five times faster than at -O0.
 CXX_OPT = "-O0"
 CXX_OPT_WAIVED = "-O1"
 

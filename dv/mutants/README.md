@@ -155,8 +155,8 @@ The builds of the rows differ from those of `make test` in two ways, to keep
   of its first seed, so the build is most of a row's time. The top-level tests run
   about four times slower at `-O0`, which still costs less than the build
   saves. A waived row runs every seed of its testbench, so every row named in
-  `waivers.txt` is built at `-O1`. Both, M22 and M107, run the tree testbench,
-  five times slower at `-O0`.
+  `waivers.txt` is built at `-O1`, at which the tree testbench runs five times
+  faster than at `-O0`. The file names no row at present (section 5).
 - Every compile goes through ccache, with its cache in `build/ccache` and the
   repository as its base folder, so that the copies share their hits. `.ci/run`
   installs ccache. Without it on the path the rows still run, with a note that
@@ -313,11 +313,40 @@ The last complete `make mutants` was run on the table of 124 rows, inside
 `make ci` by `.ci/run` on two cores beside the other checks. All 124 rows
 passed in 44.2 minutes: 109 killed by their tests and the 15 proof rows proved
 (each taken from the proof record, its inputs unchanged). No row survived. The
-tree testbench killed M22 and M107 on its first seed, although `waivers.txt`
-still names both. The run before it, on the table of 110 rows, passed in
+tree testbench killed M22 and M107 on its first seed, while `waivers.txt` still
+named both. The run before it, on the table of 110 rows, passed in
 53.6 minutes with 98 rows killed, 10 proved and M22 and M107 surviving under
 their waivers. The run prints these counts and names each survivor with its
 waiver.
+
+M22 and M107 are killed by two assertions of `gv_model_bank_window` that came
+with the oblique splits, not by a difference at the block's ports.
+
+- M22 sets the host leaf-read flag of `gv_lane_tables` at reset. In the first
+  clock after reset the lane's read data then carries the leaf RAM output,
+  which the macro model makes random after an idle clock, and
+  `a_lane_rdata_quiet` fails. The window registers that value as response
+  data while the response valid is low, and the register block passes table
+  data to the APB port only with the valid.
+- M107 also loads a lane's copy of the host request in clocks without a
+  request, whenever the idle request address decodes to that lane. Because
+  the tree testbench drives random fields on an idle request, the copy changes
+  in the clock after the lane request and `a_lane_req_held` fails. The lane
+  tables take their own copy of the request for the merge write, so they never
+  read the changed one.
+
+The tree testbench was also run on a copy of each mutant with its failing
+assertion taken out, and it passed all three seeds for both. Within that
+testbench these assertions are therefore the only check that catches either
+row. No top-level test was run on them. Both rows were then taken out of `waivers.txt`, which
+now holds no row, and run by id at `-O0`, the build of a row without a waiver.
+The next table gives that run, two rows at a time with a compiler cache that
+started empty. M107 shares the tree build and started when M22 had finished.
+
+| Row | Killed by | Run | Where | Wall time |
+|---|---|---|---|---|
+| M22 | `a_lane_rdata_quiet` | `tree`, seed 1 | Lane 0 of the 4-lane single-class bench, first clock after the power-up reset | 30 s, tree build included |
+| M107 | `a_lane_req_held` | `tree`, seed 1 | Lane 0 of the 8-lane bench | 21 s |
 
 Rows M115 to M127 and the rows that moved with the oblique splits (M71, M78
 and M110) were run by id. Of the test rows, M115 and M118 were killed by
