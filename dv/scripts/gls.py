@@ -87,6 +87,17 @@ class Step:
         self.detail = ""
 
 
+# Steps with an expected peak in GB, and the session of each once it has started
+GROWING = {}
+GROWING_LOCK = threading.Lock()
+
+
+def expect(step, peak_gb):
+    """Count the memory of step from now until its command has ended."""
+    with GROWING_LOCK:
+        GROWING[step] = [peak_gb, None]
+
+
 def measure(step, cmd, timeout, cwd=ROOT, env=None):
     """Run cmd under GNU time into step.log and keep its wall time and peak memory."""
     usage = step.log.with_suffix(".time")
@@ -95,12 +106,17 @@ def measure(step, cmd, timeout, cwd=ROOT, env=None):
         proc = subprocess.Popen([TIME, "-v", "-o", str(usage)] + cmd, cwd=cwd, env=env,
                                 stdout=out, stderr=subprocess.STDOUT,
                                 stdin=subprocess.DEVNULL, start_new_session=True)
+        with GROWING_LOCK:
+            if step in GROWING:
+                GROWING[step][1] = proc.pid
         try:
             code = proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(proc.pid, signal.SIGKILL)
             proc.wait()
             code = None
+    with GROWING_LOCK:
+        GROWING.pop(step, None)
     step.seconds = time.monotonic() - start
     if usage.exists():
         found = re.search(r"Maximum resident set size \(kbytes\): (\d+)", usage.read_text())
@@ -432,6 +448,10 @@ TOP_TEST = ROOT / "dv" / "gls" / "top_test.txt"
 TOP_BENCH = ROOT / "dv" / "gls" / "tb_gls_top.sv"
 TOP_LANES = 8
 TOP_MEMORY_GB = 16
+
+# Measured peaks of the 8-lane netlist steps in GB, by step kind
+TOP_PEAK_GB = {"iverilog": 15.4, "run": 5.2}
+
 TOP_MACRO = re.compile(r"u_model_bank\.g_lane\[(\d+)\]\.u_tables\."
                        r"(?:g_ram_level\[(\d)\]\.g_bank\[(\d)\]|g_leaf_bank\[(\d)\])\."
                        r"u_ram\.g_macro\.g_row\[(\d+)\]\.g_column\[(\d+)\]\.g_(\d+)x(\d+)\.u_macro$")
@@ -577,6 +597,27 @@ def memory_available_gb():
     return 0.0
 
 
+def session_resident_gb(session):
+    """Resident memory of every process in a session."""
+    pages = 0
+    for stat in Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        if int(fields[3]) == session:
+            pages += int(fields[21])
+    return pages * os.sysconf("SC_PAGE_SIZE") / 1024.0 ** 3
+
+
+def memory_to_come_gb():
+    """Memory that the counted steps will still take, each up to its expected peak."""
+    with GROWING_LOCK:
+        counted = [tuple(entry) for entry in GROWING.values()]
+    return sum(max(0.0, peak - (session_resident_gb(session) if session else 0.0))
+               for peak, session in counted)
+
+
 def passed_log(log, marker="TEST PASSED"):
     """A kept run log passed when the marker is on its last line."""
     return log.exists() and marker in last_line(log)
@@ -717,21 +758,33 @@ def top_netlist_steps(netlist, timeout, mutant, clean_log):
     count = preload_include(netlist_macros(netlist, "gv_top"), gate / "preload.svh")
     cells = count_cells(netlist)
     step.name = f"top netlist ({cells} cells, {count} macros)"
-    # One netlist build at a time: each takes about 10 GB, a run about 4 GB
+    run = Step("run", f"top netlist {mutant}" if mutant else "top netlist", gate / "run.log")
+
+    # One netlist build at a time. Every build and run already started is
+    # counted at its expected peak less its resident set, because a run that
+    # has just started has not yet grown.
     with TOP_BUILD_LOCK:
-        free = memory_available_gb()
+        available, to_come = memory_available_gb(), memory_to_come_gb()
+        free = available - to_come
         if free < TOP_MEMORY_GB:
-            step.detail = f"{free:.1f} GB available, the build needs about {TOP_MEMORY_GB} GB"
+            step.detail = (f"{available:.1f} GB available, {to_come:.1f} GB of it still expected by running "
+                           f"steps, the build needs about {TOP_MEMORY_GB} GB")
             done(step)
             return steps
         cmd = ["iverilog", "-g2012", "-gno-specify", "-DSYNTHESIS", "-DGV_PRELOAD", f"-I{gate}",
                "-o", str(gate / "sim.vvp"), "-s", "tb_gls_top"]
         cmd += [str(CELLS / name) for name in ICARUS_CELLS]
         cmd += [str(path) for path in file_list(ASAP7_F)] + [str(netlist), str(TOP_BENCH)]
+        expect(step, TOP_PEAK_GB[step.kind])
         measure(step, cmd, timeout)
+
+        # The run is counted before the lock is released, because the next
+        # build may check before the run has started
+        if step.ok:
+            expect(run, TOP_PEAK_GB[run.kind])
     if not done(step):
         return steps
-    step = Step("run", f"top netlist {mutant}" if mutant else "top netlist", gate / "run.log")
+    step = run
     # Line-buffered, so the progress lines of a run of about an hour reach the log
     measure(step, ["stdbuf", "-oL", "vvp", "-n", str(gate / "sim.vvp"), f"+trace={trace}"], timeout)
     if mutant:

@@ -262,7 +262,7 @@ The figures below were measured by the make target named with each.
 | Line and branch coverage | at least 90% of the RTL's lines and branches, every exclusion with a reason | Release 1.1: 996 of 1,039 points (95.9%), every RTL file at 100% of its reachable points, 43 points excluded (constant functions evaluated only at elaboration, and the mass segment guard that the index cannot reach); toggle 171,191 of 174,736 bits (98.0%), collected without the top-level runs and the tree unit test (test plan, section 6.1); in the held two-core CI run above. Release 1.0: 928 of 962 points (96.5%) | `make coverage` |
 | Cover points | every point of the test plan hit | Release 1.1: 136 of 136 hit, in the held two-core CI run above. Release 1.0: 117 of 117 | `make coverage` |
 | Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 11 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue (31 s), rule counts (4 rules, W up to 256, 92 s), latency line (LATENCY_MAX 255, LATENCY 58 to 255, 217 s) and lane frame stores (full size, a start word never finds more than three of the four slots taken) proved unbounded; times from the last `make ci` of release 1.0 on two cores. In release 1.1 the 11 tasks passed again and the node sweep of `gv_tree_node` passed (65,536 weight pairs, 134 cases each, 42 s with its build) in `make formal` on a loaded machine. The 12 lemma tasks of the node compare pass, each within 45 s on one core and 106 s in all (test plan, section 4.5) | `make formal` |
-| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | Release 1.1: 124 rows, all passed in 44.2 minutes in the held two-core CI run above, beside the other checks: 109 killed by their tests and 15 proved equivalent, the proofs taken from the proof record, none survived. M22 and M107, still named in `dv/mutants/waivers.txt`, were killed by the tree testbench on its first seed. Release 1.0: 110 rows, 98 killed, 10 proved, 2 waived | `make mutants` |
+| Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | Release 1.1: 124 rows, all passed in 44.2 minutes in the held two-core CI run above, beside the other checks: 109 killed by their tests and 15 proved equivalent, the proofs taken from the proof record, none survived. M22 and M107, then still named in `dv/mutants/waivers.txt`, were killed by the tree testbench on its first seed, by assertions of the table window, and are no longer waived (mutant notes, section 5). Release 1.0: 110 rows, 98 killed, 10 proved, 2 waived | `make mutants` |
 | Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | Of the RTL before release 1.0, without oblique splits or the reset gates: +395.1 ps, register to register from `gv_sort` through the pair entry to the pT product of `gv_pair_mass`; TNS 0. The reset paths to the output ports that interface section 16 requires have +427.1 ps or more. No path runs from an event or lane input to an output port | `make synth` |
 | Fast-corner hold slack, 32-lane build, before placement | not negative | Of the RTL before release 1.0: +1.5 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
 | Cells, area and macros, 32-lane build | | Of the RTL before release 1.0: 2,263,720 cells, 400,702 um2, 350 macros; synthesis 3 h 05 min and 6.17 GB peak on a machine shared with the 8-lane synthesis, layouts and test runs | `make synth` |
@@ -320,10 +320,15 @@ cells, and `gv_score` grows with the number of lanes.
   before they had grown. That build was stopped before the machine ran out of
   memory, so the make target exited with one failed step, and `T=top_mutant`
   was built and run again alone beside the other two, with a 16 GB swap file
-  for its build. The check now asks for 16 GB free before a build, but it
-  still reads the memory free at that moment, before a run that has just
-  started has grown, so on a 23 GB machine the fault copies are safer run
-  after the netlist without the fault, with `--clean-log` naming its log.
+  for its build. The check before a build now subtracts what every build and
+  run started by the same `make gls` will still grow by, counted at its
+  measured peak (15.4 GB for a build, 5.2 GB for a run) less its resident
+  set. On a 23 GB machine one fault copy can then be built beside the run
+  without the fault, and the second fails its memory check with both figures
+  in its step detail. Runs of another `make gls` are not counted, so the
+  second fault copy is run after the first two have finished, with
+  `--clean-log` naming the log of the run without the fault. The new check
+  has not yet been used in a netlist run.
 - The mixed ensemble of the 200,000-event run (`hybrid_uniform_s20`) vetoes
   about half of its events, so its accepts come from the other half only.
 - Oblique splits roughly double the logic of the tree lanes that every
@@ -448,11 +453,6 @@ cells, and `gv_score` grows with the number of lanes.
   therefore costs a run of the proofs that read it. The longest, the pairwise
   row M31, took 11 minutes on three cores, and M68, whose proof reads every RTL
   file, about 7.5 minutes on two (`dv/mutants/run.py --record-proofs`).
-- Mutant rows M22 and M107 are still named in `dv/mutants/waivers.txt`, which
-  also builds them at `-O1`, although the tree testbench killed both in the
-  last complete run. Neither is proved equivalent. A proof of M107 at the
-  level of `gv_model_bank` has to keep the lane RAMs as flops, and a reduced
-  run with two lanes exceeded 3.5 GB in one partition and was stopped.
 - `gv_menu` and `gv_model_bank` are split into parts for layout. The split is
   shown equal to the units before it by the unit and top-level tests and, for
   `gv_menu`, by its equal flop count (751), not by an equivalence proof: an eqy
