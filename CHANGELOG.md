@@ -41,6 +41,9 @@ BUILD reads major version 1, minor version 1 and natural latency 58.
   trace again only when a file it reads has changed.
 - `syn/report.py` gives flops per unit and the worst path through a tree node's
   combine stage.
+- Before a netlist build, `make gls` counts what its builds and runs already
+  started will still take, up to their measured peaks.
+- No mutant row is waived.
 
 ## 1.0
 
