@@ -85,6 +85,11 @@ class Build:
         self.message = ""
 
 
+def shown(path):
+    """A path as printed, relative to the repository when it lies inside it."""
+    return path.relative_to(ROOT) if path.is_relative_to(ROOT) else path
+
+
 def read_list(path):
     """Non-empty lines of a text file, with # comments removed."""
     if not path.exists():
@@ -396,7 +401,7 @@ def main():
         state = "ok" if build.ok else build.message
         if opts.coverage and build.ok:
             state += f" ({resources(build.dir / 'time.txt')})"
-        print(f"BUILD  {build.name}: {state}  [{(build.dir / 'build.log').relative_to(ROOT)}]",
+        print(f"BUILD  {build.name}: {state}  [{shown(build.dir / 'build.log')}]",
               flush=True)
 
     def report_run(run, passed, reason, elapsed):
@@ -410,7 +415,7 @@ def main():
         results[run.label] = state
         detail = f"  {reason}" if reason else ""
         log = run.log if run.log.exists() else run.build.dir / "build.log"
-        print(f"{state:5}  {run.label} ({elapsed:.1f} s){detail}  [{log.relative_to(ROOT)}]",
+        print(f"{state:5}  {run.label} ({elapsed:.1f} s){detail}  [{shown(log)}]",
               flush=True)
 
     with ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -471,7 +476,7 @@ def merge_coverage(runs):
         print(result.stdout + result.stderr)
         print("error: verilator_coverage could not merge the coverage data")
         return False
-    print(f"merged {len(files)} coverage data files into {merged.relative_to(ROOT)}")
+    print(f"merged {len(files)} coverage data files into {shown(merged)}")
     return True
 
 
