@@ -447,7 +447,11 @@ c+2    Free for the next request
 
 The lane registers the request's bank, address, word select and data in clock
 c, so the merge does not rely on the window holding them. A reset in clock c+1
-does not stop the write, because its enable was registered in clock c. Every
+does not stop the write, because its enable was registered in clock c. A reset
+at the edge that closes clock c clears that enable, so the RAM levels drop the
+write while the flop levels, the leaf rows and the model-wide tables, which
+write at that edge, take it. The interface specification leaves the outcome of
+an abandoned table write open (section 18). Every
 host read returns its word in clock c+1 (``node_word`` of the addressed node
 for a node read), and ``o_host_rdata`` is zero in every clock that does not
 follow a read. Assertions check that no host request follows another in the

@@ -1095,5 +1095,5 @@ BOUNDARY write and a boundary                 The boundary happens, the new peri
 SPY FREEZE and a marker                       The marker's event is captured
 Two flags on one frame                        Each rule of section 5.2 sets one flag. Flags from several frames combine.
 Two frames for one event on a lane            The lane is not good and gets the tag flag (rule 3c)
-Reset and any transfer                        The transfer is abandoned with no response
+Reset and any transfer                        The transfer is abandoned with no response. An abandoned table write may or may not have written its word, so the host writes it again after reset
 ============================================  ==================================================
