@@ -265,7 +265,7 @@ synth-sta-%:
 	GV_LIBS_WC="$$($(FLOW_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	GV_LIBS_BC="$$($(FLOW_MAKE) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
 	GV_TOP=gv_top \
-	GV_UNIT_BUDGETS=$(if $(filter $*,$(PNR_LANES)),1,0) \
+	GV_UNIT_BUDGETS=1 \
 	GV_NETLIST=$(SYN_DIR)/lanes_$*/flow/results/asap7/gv_top_$*/base/1_2_yosys.v \
 	GV_SDC=syn/constraint.sdc \
 	GV_REPORTS=$(SYN_DIR)/lanes_$*/sta \

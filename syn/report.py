@@ -283,7 +283,6 @@ UNIT_REASONS = (
      "SWAP_CTRL refusal, decided in the completing clock from the swap state as it stands "
      "after the wait-state edge (interface specification, sections 13.2 and 14.1)"),
 )
-UNIT_BUILD = "8"
 
 
 def parse_units(path):
@@ -475,8 +474,7 @@ def report_build(build):
 
     print_summary(summary)
     ports_ok = check_port_paths(sta / "port_paths.rpt")
-    if lanes == UNIT_BUILD:
-        ports_ok = check_units(sta / "units.rpt") and ports_ok
+    ports_ok = check_units(sta / "units.rpt") and ports_ok
     for title, paths in (("worst setup paths", setup), ("worst register to register paths", internal)):
         print(f"  {title}:")
         for slack, start, end in paths[:PATHS_SHOWN]:

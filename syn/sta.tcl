@@ -144,10 +144,10 @@ sta::redirect_file_end
 # Every make pnr unit is laid out with the input delay of the SDC on its
 # inputs, so a path from one unit into another is covered by the two layouts
 # only when it arrives at the receiving unit within that delay. The units of
-# the 8-lane gv_top are given below as instance paths, one pattern per member
-# instance. A wrapper unit of syn/ has several members, which share a group
-# per index (the pair). The caller asks for this section with GV_UNIT_BUDGETS
-# for the build that make pnr lays out.
+# gv_top are given below as instance paths, one pattern per member instance.
+# A wrapper unit of syn/ has several members, which share a group per index
+# (the pair). The caller asks for this section with GV_UNIT_BUDGETS, in every
+# synthesized build, because both builds have the same unit boundaries.
 set unit_members {
   gv_tree_lane         {{^g_lane\[(\d+)\]\.u_tree_lane$}}
   gv_lane_tables       {{^u_model_bank\.g_lane\[(\d+)\]\.u_tables$}}
