@@ -1093,7 +1093,12 @@ Every active-low synchronous reset is mapped as a library gate in front of its
 flop (``syn/cells_dff.v``, the flop map of ``syn/config.mk``), so that
 synthesis cannot merge it into the next-state logic. An active-high clear is a
 signal of the logic, often with thousands of flops behind it, and stays in the
-logic that ABC maps. With the flow's own mapping, 9 of
+logic that ABC maps. Where a register clears to its reset value on such a
+signal as well, synthesis merges the reset into the clear, so about 1,770 flops
+of ``gv_csr_counters``, ``gv_readout`` and ``gv_spy`` take their reset through
+the mapped logic. Their values are data read over APB, except the held count of
+the spy, whose one control use is masked while FROZEN is 0 after reset. With the
+flow's own mapping, 9 of
 the 1,024 prescale counter bits of ``gv_final``, synthesized alone, stayed x
 through reset in Icarus with every input known.
 

@@ -907,8 +907,9 @@ SWAP_STATUS.ARMED and DRAIN read as STATUS bits 3 and 4.
 
 LATENCY, BANK_SEL, VETO, ACCEPT and RULE0 to RULE3 are run constants. A write to
 one of them is refused when CTRL.RUN_EN is 1, when STATUS.BUSY is 1, or when a
-swap is draining, so these values never change under an event. LATENCY values
-outside 58 to 255 and enabled rules with W = 0 or W > 256 are refused as well.
+swap is draining, so these values never change under an event. A LATENCY write
+whose whole word, bits 31:8 included, is outside 58 to 255 and enabled rules
+with W = 0 or W > 256 are refused as well.
 
 14.4 Address map
 ----------------
