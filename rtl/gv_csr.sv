@@ -671,7 +671,9 @@ module gv_csr
   // at the completing edge, so the master must hold the transfer, as APB asks
   a_master_holds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_psel && !o_pready |=> i_psel && i_penable && $stable({i_paddr, i_pwrite, i_pwdata, i_pstrb}));
+    i_psel && !o_pready |=> i_psel && i_penable && $stable(
+    {i_paddr, i_pwrite, i_pwdata, i_pstrb}
+  ));
 
   a_ready_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable);
