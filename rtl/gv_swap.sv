@@ -96,9 +96,12 @@ module gv_swap
   // A marker at the completing edge of an accepted arm is already armed
   assign after_armed = at_or_after(i_evt_tag, tag_r);
   assign after_cmd = at_or_after(i_evt_tag, i_cmd.tag);
-  assign evt_new = armed_r ? after_armed : (arm_ok && after_cmd);
   assign evt_bank = i_bank_sel ^ evt_new;
   assign o_evt_bank = evt_bank_r;
+
+  // The tag is valid only with the marker, so the compare is qualified by an
+  // opening marker to keep an undriven tag between markers out of the bank.
+  assign evt_new = marker_open && (armed_r ? after_armed : (arm_ok && after_cmd));
 
   // Second of two in-sequence events at or after the armed tag, one edge after
   // its marker. It is formed from the marker at the marker edge and registered,
