@@ -66,8 +66,10 @@ gv_csr_counters         Event, accept, marker and lane error counters and their
                         read selection (under gv_csr)
 gv_rate                 64 rate counters, boundary snapshots (under gv_csr)
 gv_spy                  512-entry spy buffer (under gv_csr)
-gv_delay                Fixed delay line with a reset valid bit, for the event
-                        side band between the feature hold and the lane results
+gv_side_band            Event side band between the feature hold and the lane
+                        results
+gv_delay                Fixed delay line with a reset valid bit (three under
+                        gv_side_band)
 gv_top                  Wiring only
 ======================  ========================================================
 
@@ -122,12 +124,12 @@ the address at 33 may come straight from the start pulse.
 
 Every edge after the tree lanes is one constant of ``gv_pkg``: LEAF_AT (53),
 SCORE_AT (55), MENU_AT and RATE_AT (56), FINAL_AT (57) and NATURAL_LATENCY
-(58). The event side band of ``gv_top`` is delayed by LEAF_AT - FEAT_AT from
-the feature hold, ``gv_spy`` waits FINAL_AT - READ_AT from the aligned read for
-the record, the feature cuts of ``gv_menu`` wait SCORE_AT - FEAT_AT, and
-``gv_final`` places the decision LATENCY - FINAL_AT after the record. The reset
-value and the smallest write of LATENCY and the natural latency in BUILD are
-NATURAL_LATENCY. Assertions in ``gv_top`` check each of these edges against
+(58). The event side band (``gv_side_band``) is delayed by LEAF_AT - FEAT_AT
+from the feature hold, ``gv_spy`` waits FINAL_AT - READ_AT from the aligned
+read for the record, the feature cuts of ``gv_menu`` wait SCORE_AT - FEAT_AT,
+and ``gv_final`` places the decision LATENCY - FINAL_AT after the record. The
+reset value and the smallest write of LATENCY and the natural latency in BUILD
+are NATURAL_LATENCY. Assertions in ``gv_top`` check each of these edges against
 the open strobe and that every lane result reaches ``gv_score`` in the clock of
 its event's side band. An assertion in ``gv_spy`` checks that every record
 written into an entry carries the tag and bank of the entry's input half.
@@ -1121,9 +1123,9 @@ Tag        Frame match of each lane receiver, which places the frame and sets
 
 Bank and run start are reset in the open-event entries of ``gv_link_events``,
 in ``gv_unpack``, in every stage of ``gv_sort``, in the held event and copy 0
-of ``gv_feat``, in the side-band delay line of ``gv_top`` (``u_leaf_ctrl``,
-with ``RESET_DATA`` set), in both stages of ``gv_score`` and in
-``gv_menu_score_cut``. The sequence flag and the lane flags go only into the
+of ``gv_feat``, in the bank and run-start delay line of ``gv_side_band``
+(``u_leaf_ctrl``, with ``RESET_DATA`` set), in both stages of ``gv_score`` and
+in ``gv_menu_score_cut``. The sequence flag and the lane flags go only into the
 record and the spy, and are not reset. ``gv_top`` asserts that bank and run
 start are 0 at every stage until the first event after reset.
 

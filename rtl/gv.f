@@ -20,6 +20,7 @@ rtl/gv_model_bank_tables.sv
 rtl/gv_model_bank.sv
 rtl/gv_tree_node.sv
 rtl/gv_tree_lane.sv
+rtl/gv_side_band.sv
 rtl/gv_score.sv
 rtl/gv_menu_feat_cut.sv
 rtl/gv_menu_score_cut.sv

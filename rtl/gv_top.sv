@@ -321,59 +321,13 @@ module gv_top
   end
 
   // Event side band from the feature hold to the lane results
-  logic      hold_first;
-  logic      hold_first_data;
-  logic      leaf_valid;
-  evt_info_t leaf_data;
-  logic      leaf_ctrl_valid;
-  logic      leaf_bank;
-  logic      leaf_run_first;
-
-  gv_delay #(
-    .WIDTH(1),
-    .DEPTH(FEAT_AT - START_AT)
-  ) u_hold_first (
+  gv_side_band u_side_band (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_valid(tree_start),
-    .i_data (1'b0),
-    .o_valid(hold_first),
-    .o_data (hold_first_data)
+    .i_start(tree_start),
+    .i_info (feat_info),
+    .o_info (leaf_info)
   );
-
-  gv_delay #(
-    .WIDTH($bits(evt_info_t)),
-    .DEPTH(LEAF_AT - FEAT_AT)
-  ) u_leaf_info (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(hold_first),
-    .i_data (feat_info),
-    .o_valid(leaf_valid),
-    .o_data (leaf_data)
-  );
-
-  // The bank and run-start bits select and clear state in the score, menu
-  // and final units, so they are reset with the valid bit.
-  gv_delay #(
-    .WIDTH     (2),
-    .DEPTH     (LEAF_AT - FEAT_AT),
-    .RESET_DATA(1'b1)
-  ) u_leaf_ctrl (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(hold_first),
-    .i_data ({feat_info.bank, feat_info.run_first}),
-    .o_valid(leaf_ctrl_valid),
-    .o_data ({leaf_bank, leaf_run_first})
-  );
-
-  always_comb begin
-    leaf_info           = leaf_data;
-    leaf_info.valid     = leaf_valid;
-    leaf_info.bank      = leaf_bank;
-    leaf_info.run_first = leaf_run_first;
-  end
 
   // ===========================================================================
   // Scores, menu and decision
@@ -454,7 +408,7 @@ module gv_top
 
   // Open-event side outputs used by later units
   logic unused_open;
-  assign unused_open = ^{open_first, open_seq_ok, hold_first_data, leaf_ctrl_valid};
+  assign unused_open = ^{open_first, open_seq_ok};
 
   // ===========================================================================
   // Assertions

@@ -15,10 +15,10 @@ export PLATFORM        = asap7
 
 GV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-# The slices and the side band join parts of different units for layout only
+# The slices join parts of different units for layout only
 export VERILOG_FILES := $(addprefix $(GV_ROOT)/,$(filter %.sv,$(shell sed -e 's://.*::' $(GV_ROOT)/rtl/gv.f))) \
                         $(GV_ROOT)/syn/gv_pair_slice.sv \
-                        $(GV_ROOT)/syn/gv_menu_score_trig.sv $(GV_ROOT)/syn/gv_side_band.sv
+                        $(GV_ROOT)/syn/gv_menu_score_trig.sv
 export VERILOG_DEFINES    = -D GV_ASAP7
 export VERILOG_TOP_PARAMS = $(GV_PARAMS)
 export SDC_FILE           = $(GV_ROOT)/syn/constraint.sdc
@@ -54,7 +54,7 @@ export SYNTH_KEEP_MODULES = \
   gv_model_bank_tables$$gv_top.u_model_bank.g_bank[0].u_tables \
   gv_model_bank_tables$$gv_top.u_model_bank.g_bank[1].u_tables \
   gv_model_bank_window$$gv_top.u_model_bank.u_window gv_swap$$gv_top.u_model_bank.u_swap \
-  gv_delay$$gv_top.u_hold_first gv_delay$$gv_top.u_leaf_info gv_delay$$gv_top.u_leaf_ctrl
+  gv_side_band$$gv_top.u_side_band
 endif
 
 # Macros instantiated by the RAM wrappers, one platform shape per name

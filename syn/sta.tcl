@@ -166,7 +166,7 @@ set unit_members {
   gv_model_bank_tables {{^u_model_bank\.g_bank\[(\d+)\]\.u_tables$}}
   gv_model_bank_window {{^u_model_bank\.u_window$}}
   gv_swap              {{^u_model_bank\.u_swap$}}
-  gv_side_band         {{^u_(?:hold_first|leaf_info|leaf_ctrl)$}}
+  gv_side_band         {{^u_side_band$}}
 }
 
 # Kept instances that hold units but are no unit themselves. The wrappers

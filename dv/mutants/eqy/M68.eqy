@@ -20,7 +20,7 @@
 
 # Gold from the repository, started after one reset cycle
 [gold]
-read_slang ../../../rtl/gv_pkg.sv ../../../rtl/gv_mass_pkg.sv ../../../rtl/common/gv_delay.sv ../../../rtl/common/gv_ram_1r1w.sv ../../../rtl/common/gv_ram_1rw.sv ../../../rtl/gv_lane_rx.sv ../../../rtl/gv_link_events.sv ../../../rtl/gv_link_align.sv ../../../rtl/gv_unpack.sv ../../../rtl/gv_sort.sv ../../../rtl/gv_mass_term.sv ../../../rtl/gv_pair_mass.sv ../../../rtl/gv_pair_entry.sv ../../../rtl/gv_pair.sv ../../../rtl/gv_feat.sv ../../../rtl/gv_lane_tables.sv ../../../rtl/gv_swap.sv ../../../rtl/gv_model_bank_window.sv ../../../rtl/gv_model_bank_tables.sv ../../../rtl/gv_model_bank.sv ../../../rtl/gv_tree_node.sv ../../../rtl/gv_tree_lane.sv ../../../rtl/gv_score.sv ../../../rtl/gv_menu_feat_cut.sv ../../../rtl/gv_menu_score_cut.sv ../../../rtl/gv_menu_trig.sv ../../../rtl/gv_menu.sv ../../../rtl/gv_final.sv ../../../rtl/gv_rate.sv ../../../rtl/gv_spy.sv ../../../rtl/gv_readout.sv ../../../rtl/gv_csr_pkg.sv ../../../rtl/gv_csr_decode.sv ../../../rtl/gv_csr_counters.sv ../../../rtl/gv_csr.sv ../../../rtl/gv_top.sv --top gv_top --best-effort-hierarchy
+read_slang ../../../rtl/gv_pkg.sv ../../../rtl/gv_mass_pkg.sv ../../../rtl/common/gv_delay.sv ../../../rtl/common/gv_ram_1r1w.sv ../../../rtl/common/gv_ram_1rw.sv ../../../rtl/gv_lane_rx.sv ../../../rtl/gv_link_events.sv ../../../rtl/gv_link_align.sv ../../../rtl/gv_unpack.sv ../../../rtl/gv_sort.sv ../../../rtl/gv_mass_term.sv ../../../rtl/gv_pair_mass.sv ../../../rtl/gv_pair_entry.sv ../../../rtl/gv_pair.sv ../../../rtl/gv_feat.sv ../../../rtl/gv_lane_tables.sv ../../../rtl/gv_swap.sv ../../../rtl/gv_model_bank_window.sv ../../../rtl/gv_model_bank_tables.sv ../../../rtl/gv_model_bank.sv ../../../rtl/gv_tree_node.sv ../../../rtl/gv_tree_lane.sv ../../../rtl/gv_side_band.sv ../../../rtl/gv_score.sv ../../../rtl/gv_menu_feat_cut.sv ../../../rtl/gv_menu_score_cut.sv ../../../rtl/gv_menu_trig.sv ../../../rtl/gv_menu.sv ../../../rtl/gv_final.sv ../../../rtl/gv_rate.sv ../../../rtl/gv_spy.sv ../../../rtl/gv_readout.sv ../../../rtl/gv_csr_pkg.sv ../../../rtl/gv_csr_decode.sv ../../../rtl/gv_csr_counters.sv ../../../rtl/gv_csr.sv ../../../rtl/gv_top.sv --top gv_top --best-effort-hierarchy
 hierarchy -top gv_top
 setattr -mod -set keep_hierarchy 1 gv_tree_lane* gv_model_bank* gv_lane_rx* gv_pair* gv_delay* gv_score* gv_menu* gv_final* gv_readout* gv_rate* gv_csr_counters* gv_csr_decode* gv_ram_1rw*
 flatten
@@ -32,7 +32,7 @@ sim -clock i_clk -resetn i_rst_n -n 1 -w gv_top
 
 # Gate from the mutated copy, the working directory
 [gate]
-read_slang rtl/gv_pkg.sv rtl/gv_mass_pkg.sv rtl/common/gv_delay.sv rtl/common/gv_ram_1r1w.sv rtl/common/gv_ram_1rw.sv rtl/gv_lane_rx.sv rtl/gv_link_events.sv rtl/gv_link_align.sv rtl/gv_unpack.sv rtl/gv_sort.sv rtl/gv_mass_term.sv rtl/gv_pair_mass.sv rtl/gv_pair_entry.sv rtl/gv_pair.sv rtl/gv_feat.sv rtl/gv_lane_tables.sv rtl/gv_swap.sv rtl/gv_model_bank_window.sv rtl/gv_model_bank_tables.sv rtl/gv_model_bank.sv rtl/gv_tree_node.sv rtl/gv_tree_lane.sv rtl/gv_score.sv rtl/gv_menu_feat_cut.sv rtl/gv_menu_score_cut.sv rtl/gv_menu_trig.sv rtl/gv_menu.sv rtl/gv_final.sv rtl/gv_rate.sv rtl/gv_spy.sv rtl/gv_readout.sv rtl/gv_csr_pkg.sv rtl/gv_csr_decode.sv rtl/gv_csr_counters.sv rtl/gv_csr.sv rtl/gv_top.sv --top gv_top --best-effort-hierarchy
+read_slang rtl/gv_pkg.sv rtl/gv_mass_pkg.sv rtl/common/gv_delay.sv rtl/common/gv_ram_1r1w.sv rtl/common/gv_ram_1rw.sv rtl/gv_lane_rx.sv rtl/gv_link_events.sv rtl/gv_link_align.sv rtl/gv_unpack.sv rtl/gv_sort.sv rtl/gv_mass_term.sv rtl/gv_pair_mass.sv rtl/gv_pair_entry.sv rtl/gv_pair.sv rtl/gv_feat.sv rtl/gv_lane_tables.sv rtl/gv_swap.sv rtl/gv_model_bank_window.sv rtl/gv_model_bank_tables.sv rtl/gv_model_bank.sv rtl/gv_tree_node.sv rtl/gv_tree_lane.sv rtl/gv_side_band.sv rtl/gv_score.sv rtl/gv_menu_feat_cut.sv rtl/gv_menu_score_cut.sv rtl/gv_menu_trig.sv rtl/gv_menu.sv rtl/gv_final.sv rtl/gv_rate.sv rtl/gv_spy.sv rtl/gv_readout.sv rtl/gv_csr_pkg.sv rtl/gv_csr_decode.sv rtl/gv_csr_counters.sv rtl/gv_csr.sv rtl/gv_top.sv --top gv_top --best-effort-hierarchy
 hierarchy -top gv_top
 setattr -mod -set keep_hierarchy 1 gv_tree_lane* gv_model_bank* gv_lane_rx* gv_pair* gv_delay* gv_score* gv_menu* gv_final* gv_readout* gv_rate* gv_csr_counters* gv_csr_decode* gv_ram_1rw*
 flatten

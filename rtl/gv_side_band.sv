@@ -1,0 +1,89 @@
+// =============================================================================
+// gv_side_band.sv : event side band from feature hold to lane results
+// =============================================================================
+
+module gv_side_band
+  import gv_pkg::*;
+(
+  input  logic      i_clk,
+  input  logic      i_rst_n,
+  input  logic      i_start,
+  input  evt_info_t i_info,
+  output evt_info_t o_info
+);
+
+  logic      hold_first;
+  logic      hold_first_data;
+  logic      leaf_valid;
+  evt_info_t leaf_data;
+  logic      leaf_ctrl_valid;
+  logic      leaf_bank;
+  logic      leaf_run_first;
+
+  // ===========================================================================
+  // Delay lines
+  // ===========================================================================
+
+  gv_delay #(
+    .WIDTH(1),
+    .DEPTH(FEAT_AT - START_AT)
+  ) u_hold_first (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_start),
+    .i_data (1'b0),
+    .o_valid(hold_first),
+    .o_data (hold_first_data)
+  );
+
+  gv_delay #(
+    .WIDTH($bits(evt_info_t)),
+    .DEPTH(LEAF_AT - FEAT_AT)
+  ) u_leaf_info (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(hold_first),
+    .i_data (i_info),
+    .o_valid(leaf_valid),
+    .o_data (leaf_data)
+  );
+
+  // The bank and run-start bits select and clear state in the score, menu
+  // and final units, so they are reset with the valid bit.
+  gv_delay #(
+    .WIDTH     (2),
+    .DEPTH     (LEAF_AT - FEAT_AT),
+    .RESET_DATA(1'b1)
+  ) u_leaf_ctrl (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(hold_first),
+    .i_data ({i_info.bank, i_info.run_first}),
+    .o_valid(leaf_ctrl_valid),
+    .o_data ({leaf_bank, leaf_run_first})
+  );
+
+  // ===========================================================================
+  // Merge
+  // ===========================================================================
+
+  always_comb begin
+    o_info           = leaf_data;
+    o_info.valid     = leaf_valid;
+    o_info.bank      = leaf_bank;
+    o_info.run_first = leaf_run_first;
+  end
+
+  logic unused_side;
+  assign unused_side = ^{hold_first_data, leaf_ctrl_valid};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_ctrl_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leaf_ctrl_valid == leaf_valid);
+`endif
+
+endmodule

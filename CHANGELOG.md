@@ -47,6 +47,9 @@ BUILD reads major version 1, minor version 1 and natural latency 58.
 - The tag compare of the event bank in `gv_swap` is qualified by a marker
   that opens an event. The bank at every marker is unchanged, and a tag left
   undriven between markers no longer makes it x in a 4-state simulation.
+- The side band from the feature hold to the lane results is the RTL module
+  `gv_side_band`, instantiated in `gv_top`, and is laid out as it ships. Its
+  layout-only copy, whose valid output was the delayed data bit, is gone.
 
 ## 1.0
 

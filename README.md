@@ -166,7 +166,7 @@ violation, and on a missing or unreadable report. The work directory is
 | `gv_model_bank_tables` | `MULTICLASS_EN=1` | The model-wide tables of one bank of `gv_model_bank`. Both banks are instances of this unit, which differ only in the constant of the bank compare |
 | `gv_model_bank_window` | `TREE_LANES=8`, `MULTICLASS_EN=1` | The table window of `gv_model_bank` |
 | `gv_swap` | | The swap of `gv_model_bank` |
-| `gv_side_band` | | The two event side-band delay lines of `gv_top`, joined by `syn/gv_side_band.sv` |
+| `gv_side_band` | | The event side band of `gv_top`, three `gv_delay` lines from the feature hold to the lane results |
 
 Every RTL module of the 8-lane build is laid out in the unit listed below. The
 modules with no unit hold instances and wiring only.
@@ -191,7 +191,7 @@ modules with no unit hold instances and wiring only.
 | `gv_model_bank_tables` | `gv_model_bank_tables`, one per bank |
 | `gv_model_bank_window` | `gv_model_bank_window` |
 | `gv_swap` | `gv_swap` |
-| `gv_delay` (both instances in `gv_top`) | `gv_side_band` |
+| `gv_side_band`, and `gv_delay` under it | `gv_side_band` |
 
 Every output of a unit that feeds another unit is driven by a register, with
 at most a select or an enable gate behind it, so the 30 % port delays of the
@@ -278,7 +278,7 @@ The figures below were measured by the make target named with each.
 | `gv_readout` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +351.7 ps at WC and +553.6 ps at BC, hold +29.1 ps at BC and +104.2 ps at WC, TNS 0, 0 DRC violations; 4,468 cells with 1,411 hold buffers, 461.5 um2 of cells and 561.8 um2 of its 2 macros, 47.3 % utilization, 16,988 um of wire; 31 min and 2.14 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-77.2 ps left) | `make pnr UNIT=gv_readout`, timing again with `make pnr-sta-gv_readout` |
 | `gv_swap` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +165.0 ps at WC and +483.0 ps at BC, hold +60.5 ps at BC and +111.4 ps at WC, TNS 0, 0 DRC violations; 981 cells with taps and clock tree, 105.3 um2, 45.9 % utilization, 2,358 um of wire; 29 min and 1.24 GB peak on 2 threads of a loaded machine | `make pnr UNIT=gv_swap`, timing again with `make pnr-sta-gv_swap` |
 | `gv_link_events` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +748.2 ps at WC and +1,060.0 ps at BC, hold +45.0 ps at BC and +90.1 ps at WC, TNS 0, 0 DRC violations; 1,103 cells, 148.7 um2, 48.0 % utilization, 2,851 um of wire; 8 min and 1.29 GB peak on 2 threads of a loaded machine | `make pnr UNIT=gv_link_events`, timing again with `make pnr-sta-gv_link_events` |
-| `gv_side_band` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +1,042.9 ps at WC and +1,190.0 ps at BC, hold +29.3 ps at BC and +57.3 ps at WC, TNS 0, 0 DRC violations; 1,855 cells with 412 hold buffers, 416.1 um2, 47.6 % utilization, 2,228 um of wire; 25 min and 1.77 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-79.3 ps left) | `make pnr UNIT=gv_side_band`, timing again with `make pnr-sta-gv_side_band` |
+| `gv_side_band` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +1,042.9 ps at WC and +1,190.0 ps at BC, hold +29.3 ps at BC and +57.3 ps at WC, TNS 0, 0 DRC violations; 1,855 cells with 412 hold buffers, 416.1 um2, 47.6 % utilization, 2,228 um of wire; 25 min and 1.77 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-79.3 ps left). Laid out from a layout-only copy of the three lines, whose valid output was the delayed data bit rather than the reset valid that the RTL module now drives | `make pnr UNIT=gv_side_band`, timing again with `make pnr-sta-gv_side_band` |
 | `gv_model_bank_window` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +701.2 ps at WC and +1,040.2 ps at BC, hold +47.0 ps at BC and +93.2 ps at WC, TNS 0, 0 DRC violations; 3,061 cells with 610 hold buffers, 355.4 um2, 58.5 % utilization, 9,197 um of wire; 29 min and 3.14 GB peak on 2 threads of a loaded machine. The first run stopped in the flow's hold repair at its buffer cap (-64.2 ps left) | `make pnr UNIT=gv_model_bank_window`, timing again with `make pnr-sta-gv_model_bank_window` |
 | `gv_unpack` of the 8-lane build at 533 MHz after detailed route | no negative setup or hold slack at WC and BC, no router DRC violation | setup +729.9 ps at WC and +1,039.6 ps at BC, hold +20.4 ps at BC and +27.9 ps at WC, TNS 0, 0 DRC violations; 19,146 cells with taps, clock tree and 3,391 hold buffers, 2,507.3 um2, 31.3 % utilization, 184,381 um of wire; 1 h 39 min and 7.28 GB peak on 2 threads at low priority beside a CI run, laid out with the port budget of `syn/io_budget.tcl`. The sixth attempt; the earlier ones are in the known issues | `make pnr UNIT=gv_unpack` |
 

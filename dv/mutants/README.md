@@ -129,6 +129,9 @@ What changed in the table since the rows were drawn, in one place:
   now closed by a proof (section 4). M35, M72 and the other moved rows were not
   survivors when they left. Of the rows of the oblique splits, M116, M117,
   M122, M124 and M126 are equivalent to the RTL and closed by proofs.
+- Moved with their logic: M69, M71 and M112, when the three side-band delay
+  lines of `gv_top` became the module `gv_side_band`. Each keeps its id, test,
+  text and fault, now in that file.
 
 ## 2. Running the rows
 
