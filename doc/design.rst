@@ -131,8 +131,12 @@ and ``gv_final`` places the decision LATENCY - FINAL_AT after the record. The
 reset value and the smallest write of LATENCY and the natural latency in BUILD
 are NATURAL_LATENCY. Assertions in ``gv_top`` check each of these edges against
 the open strobe and that every lane result reaches ``gv_score`` in the clock of
-its event's side band. An assertion in ``gv_spy`` checks that every record
-written into an entry carries the tag and bank of the entry's input half.
+its event's side band. They also check that each decision leaves at exactly the
+marker edge plus the LATENCY in force, with its event's tag, and that the
+feature cuts, the base score, the score cuts and trigger bits and the prescales
+each take the bank chosen at their event's marker. An assertion in ``gv_spy``
+checks that every record written into an entry carries the tag and bank of the
+entry's input half.
 
 3. Unit interfaces
 ==================

@@ -415,16 +415,51 @@ module gv_top
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // Opened events, one bit per clock since the open, for the edge checks
+  // Opened events and the bank chosen at their markers, one bit per clock
+  // since the open, for the edge and bank checks
   logic [FINAL_AT-1:1] open_hist_r;
+  logic [FINAL_AT-1:1] bank_hist_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_hist_r <= '0;
+      bank_hist_r <= '0;
     end else begin
       open_hist_r <= {open_hist_r[FINAL_AT-2:1], open};
+      bank_hist_r <= {bank_hist_r[FINAL_AT-2:1], evt_bank};
     end
   end
+
+  // Opened events and their tags by clock, over the longest LATENCY. The
+  // history is cleared when LATENCY changes, because every event in it was
+  // decided under the old value before the write was accepted.
+  localparam int unsigned DEC_HIST = 1 << LATENCY_W;
+
+  logic [LATENCY_W-1:0]            dec_pos_r;
+  logic [LATENCY_W-1:0]            dec_latency_r;
+  logic [ DEC_HIST-1:0]            dec_open_r;
+  logic [ DEC_HIST-1:0][TAG_W-1:0] dec_tag_r;
+  logic [LATENCY_W-1:0]            dec_due_pos;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_pos_r     <= '0;
+      dec_latency_r <= LATENCY_W'(NATURAL_LATENCY);
+      dec_open_r    <= '0;
+    end else begin
+      if (latency != dec_latency_r) dec_open_r <= '0;
+      dec_open_r[dec_pos_r] <= open;
+      dec_pos_r             <= dec_pos_r + 1'b1;
+      dec_latency_r         <= latency;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    dec_tag_r[dec_pos_r] <= open_tag;
+  end
+
+  // Entry of the event opened LATENCY - 1 clocks ago, so marked LATENCY ago
+  assign dec_due_pos = dec_pos_r - (dec_latency_r - 1'b1);
 
   // Every lane result meets its event's side band at gv_score
   a_lane_result_aligned :
@@ -457,6 +492,33 @@ module gv_top
   a_record_after_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     aligned.info.valid |-> ##(FINAL_AT - READ_AT) rec_valid);
+
+  // One decision at exactly marker + LATENCY, with the tag of its event
+  a_decision_edge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dec_valid == dec_open_r[dec_due_pos]);
+
+  a_decision_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dec_valid |-> (o_dec_tag == dec_tag_r[dec_due_pos]));
+
+  // Every stage that selects by bank takes the bank of its event's marker
+  for (genvar pos = 0; pos < MARKER_SPACING; pos++) begin : g_hold_bank
+    a_feat_cut_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) open_hist_r[FEAT_AT-1+pos] |->
+      feat_info.valid && (feat_info.bank == bank_hist_r[FEAT_AT-1+pos]));
+  end
+
+  a_base_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    open_hist_r[LEAF_AT-1] |-> (leaf_info.bank == bank_hist_r[LEAF_AT-1]));
+
+  a_cut_trig_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    open_hist_r[SCORE_AT-1] |-> (score_info.bank == bank_hist_r[SCORE_AT-1]));
+
+  a_prescale_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    open_hist_r[MENU_AT-1] |-> (menu_info.bank == bank_hist_r[MENU_AT-1]));
 
   a_lanes_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (&lane_valid) || !(|lane_valid));

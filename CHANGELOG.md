@@ -50,6 +50,10 @@ BUILD reads major version 1, minor version 1 and natural latency 58.
 - The side band from the feature hold to the lane results is the RTL module
   `gv_side_band`, instantiated in `gv_top`, and is laid out as it ships. Its
   layout-only copy, whose valid output was the delayed data bit, is gone.
+- `gv_top` asserts that every decision leaves at exactly its marker edge plus
+  LATENCY with its event's tag, and that the feature cuts, the base score, the
+  score cuts and trigger bits and the prescales take the bank chosen at their
+  event's marker.
 
 ## 1.0
 
