@@ -185,7 +185,7 @@ module gv_lane_tables
       assign merge_en = host_merge_r[k] && (host_bank_r == 1'(b));
 
       // The tree read wins the port. The host never addresses a bank that events
-      // read, and the assertion below checks it.
+      // read, which a_port_free checks.
       gv_ram_1rw #(
         .DEPTH(WORDS),
         .WIDTH(PAIR_W)
@@ -197,11 +197,6 @@ module gv_lane_tables
         .i_wdata(merged),
         .o_rdata(ram_pair[k][b])
       );
-
-`ifndef SYNTHESIS
-      a_port_free :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tree_en && (host_en || merge_en)));
-`endif
     end
 
     always_ff @(posedge i_clk) begin
@@ -238,11 +233,6 @@ module gv_lane_tables
       .i_wdata(i_host_wdata[ROW_W-1:0]),
       .o_rdata(ram_row[b])
     );
-
-`ifndef SYNTHESIS
-    a_port_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tree_en && host_en));
-`endif
   end
 
   always_ff @(posedge i_clk) begin
@@ -312,6 +302,21 @@ module gv_lane_tables
   // A merge owns the RAM port in the clock after its request
   a_host_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) host_req |=> !host_req);
+
+  // Tree reads and host accesses never meet on a RAM port
+  for (genvar k = FLOP_LEVELS; k < LEVELS; k++) begin : g_chk_ram
+    for (genvar b = 0; b < 2; b++) begin : g_bank
+      a_port_free :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) !(g_ram_level[k].g_bank[b].tree_en &&
+        (g_ram_level[k].g_bank[b].host_en || g_ram_level[k].g_bank[b].merge_en)));
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_chk_leaf
+    a_port_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(g_leaf_bank[b].tree_en && g_leaf_bank[b].host_en));
+  end
 `endif
 
 endmodule

@@ -161,8 +161,9 @@ module gv_model_bank_window
     logic                   host_node_word_r;
     logic [     WORD_W-1:0] host_wdata_r;
 
-    // The copy holds through the clock after the lane request, where a node
-    // write of a RAM level writes back its merged pair.
+    // The lane tables keep their own copy of the request for the merge write.
+    // This copy also holds through the clock after the lane request, which
+    // a_lane_req_held checks.
     always_ff @(posedge i_clk) begin
       if (i_tbl_req.valid && dec_lane[l]) begin
         host_write_r     <= i_tbl_req.write;

@@ -243,7 +243,10 @@ module gv_swap
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n); a_flight_max :
+  default disable iff (!i_rst_n);
+
+  // Flight count and bank positions
+  a_flight_max :
   assert property (flight_r <= FLIGHT_W'(FLIGHT_MAX));
 
   a_decision_in_flight :
