@@ -44,6 +44,16 @@ BUILD reads major version 1, minor version 1 and natural latency 58.
 - Before a netlist build, `make gls` counts what its builds and runs already
   started will still take, up to their measured peaks.
 - No mutant row is waived.
+- The tag compare of the event bank in `gv_swap` is qualified by a marker
+  that opens an event. The bank at every marker is unchanged, and a tag left
+  undriven between markers no longer makes it x in a 4-state simulation.
+- The side band from the feature hold to the lane results is the RTL module
+  `gv_side_band`, instantiated in `gv_top`, and is laid out as it ships. Its
+  layout-only copy, whose valid output was the delayed data bit, is gone.
+- `gv_top` asserts that every decision leaves at exactly its marker edge plus
+  LATENCY with its event's tag, and that the feature cuts, the base score, the
+  score cuts and trigger bits and the prescales take the bank chosen at their
+  event's marker.
 
 ## 1.0
 
