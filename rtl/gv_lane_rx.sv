@@ -13,7 +13,7 @@ module gv_lane_rx
   input  logic                                           i_valid,
   input  logic                                           i_start,
   input  logic        [     LANE_W-1:0]                  i_data,
-  // Marker qualifiers, entries open to the checked trailer, read at the next edge, read now
+  // Marker qualifiers and open events
   input  logic                                           i_marker,
   input  logic                                           i_open_ready,
   input  logic        [OPEN_EVENTS-1:0]                  i_alloc_sel,
@@ -389,11 +389,11 @@ module gv_lane_rx
   always_comb begin
     inc_nxt = '0;
     inc_nxt[LCNT_ABSENT] = rd_flags_r.absent;
-    inc_nxt[LCNT_CRC] = rd_flags_r.crc;
-    inc_nxt[LCNT_TAG] = rd_flags_r.tag;
-    inc_nxt[LCNT_SKEW] = rd_flags_r.skew;
-    inc_nxt[LCNT_STRAY] = in_run_r & (orphan | (crc_ok & stray_frame));
-    inc_nxt[LCNT_TRUNC] = in_run_r & truncate;
+    inc_nxt[LCNT_CRC]    = rd_flags_r.crc;
+    inc_nxt[LCNT_TAG]    = rd_flags_r.tag;
+    inc_nxt[LCNT_SKEW]   = rd_flags_r.skew;
+    inc_nxt[LCNT_STRAY]  = in_run_r & (orphan | (crc_ok & stray_frame));
+    inc_nxt[LCNT_TRUNC]  = in_run_r & truncate;
   end
 
   assign o_inc = inc_r;
@@ -466,13 +466,11 @@ module gv_lane_rx
 
   default disable iff (!i_rst_n);
 
-  logic [FRAME_SLOTS-1:0] slot_taken;
   logic [FRAME_SLOTS-1:0] slot_filling;
   logic [FRAME_SLOTS-1:0][OPEN_EVENTS-1:0] slot_refs;
 
   always_comb begin
     for (int f = 0; f < FRAME_SLOTS; f++) begin
-      slot_taken[f]   = slot_state_r[f] != SLOT_FREE;
       slot_filling[f] = slot_state_r[f] == SLOT_FILL;
       for (int k = 0; k < OPEN_EVENTS; k++) begin
         slot_refs[f][k] = held_r[k] & (held_slot_r[k] == SLOT_W'(f));
@@ -480,17 +478,11 @@ module gv_lane_rx
     end
   end
 
-  a_slot_count :
-  assert property ($countones(slot_taken) <= FRAME_SLOTS);
-
   // Filling slots are the frame in progress and the frame awaiting its verdict
   a_fill_count :
   assert property ($countones(slot_filling) == 32'(busy_r) + 32'(vd_valid_r));
 
   // A start word with no frame in progress finds a free slot
-  a_store_room :
-  assert property (start_word && !busy_r |-> slot_free != '0);
-
   a_alloc_free :
   assert property (start_word && !busy_r |-> slot_free[new_slot]);
 
