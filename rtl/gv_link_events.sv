@@ -300,8 +300,9 @@ module gv_link_events
   a_ready_is_gap :
   assert property (open_ready_r == (gap_r == '0));
 
-  a_open_max :
-  assert property ($countones(ev_open_r) <= OPEN_EVENTS);
+  // An event is open from its open strobe for AGE_OPEN clocks
+  a_open_count :
+  assert property ($countones(ev_open_r) == $countones({o_open, open_hist_r[AGE_OPEN-2:0]}));
 
   a_read_single :
   assert property (o_rd_valid |=> !o_rd_valid);
