@@ -89,9 +89,11 @@ module gv_mass_term
 
   always_ff @(posedge i_clk) mant_exp_r <= entry_r.exp;
 
-  a_arg_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> (SIN ? (i_arg <= MASS_ARG_W'(2048)) : 1'b1));
+  // The sinh table covers every argument, so only the sin term has a range
+  if (SIN) begin : g_sin_check
+    a_arg_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_arg <= MASS_ARG_W'(2048));
+  end
 
   a_sum_sign :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[0] |-> !sum[SUM_W-1]);
