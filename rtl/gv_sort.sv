@@ -206,13 +206,6 @@ module gv_sort
         end
       end
     end
-
-`ifndef SYNTHESIS
-    for (genvar r = 0; r < LEAD; r++) begin : g_sel_check
-      a_sel_onehot :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[1] |-> $onehot(sel_r[r]));
-    end
-`endif
   end
 
   // ===========================================================================
@@ -269,25 +262,37 @@ module gv_sort
 
     // Leading objects: valid exactly when enough objects are, and in pT order
     for (genvar r = 0; r < LEAD; r++) begin : g_rank
-      localparam int unsigned AHEAD = (r > 0) ? r - 1 : 0;
+      logic lead_valid;
 
-      logic        lead_valid;
-      logic        ahead_valid;
-      logic [15:0] lead_pt;
-      logic [15:0] ahead_pt;
-
-      assign lead_valid  = o_sorted.lead[LEAD0+r].valid;
-      assign ahead_valid = o_sorted.lead[LEAD0+AHEAD].valid;
-      assign lead_pt     = o_sorted.lead[LEAD0+r].pt;
-      assign ahead_pt    = o_sorted.lead[LEAD0+AHEAD].pt;
+      assign lead_valid = o_sorted.lead[LEAD0+r].valid;
 
       a_lead_valid :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_info.valid |-> (lead_valid == (out_count[g] > COUNT_W'(r))));
 
-      a_lead_order :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_info.valid && lead_valid |-> (ahead_valid && (ahead_pt >= lead_pt)));
+      if (r > 0) begin : g_order
+        logic        ahead_valid;
+        logic [15:0] lead_pt;
+        logic [15:0] ahead_pt;
+
+        assign ahead_valid = o_sorted.lead[LEAD0+r-1].valid;
+        assign lead_pt     = o_sorted.lead[LEAD0+r].pt;
+        assign ahead_pt    = o_sorted.lead[LEAD0+r-1].pt;
+
+        a_lead_order :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          o_info.valid && lead_valid |-> (ahead_valid && (ahead_pt >= lead_pt)));
+      end
+    end
+
+    // Exactly one object per leading rank
+    for (genvar r = 0; r < LEAD; r++) begin : g_sel_check
+      logic [N-1:0] sel;
+
+      assign sel = g_group[g].sel_r[r];
+
+      a_sel_onehot :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[1] |-> $onehot(sel));
     end
   end
 `endif
