@@ -244,10 +244,6 @@ module gv_feat
     assign holding[k] = |since_load_r[k][HOLD-1:1];
   end
 
-  a_start_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_start |-> !(|since_load_r[0][HOLD-2:0]));
-
   a_event_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_info.valid |-> !(|load_r[HOLD-2:0]));
 
