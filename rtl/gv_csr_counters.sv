@@ -42,7 +42,7 @@ module gv_csr_counters
   assign marker_inc[MCNT_IDLE]    = i_marker_idle;
   assign marker_inc[MCNT_TAG_SEQ] = i_tag_seq;
 
-  // The increment only selects, because STRAY and TRUNC arrive late in the clock
+  // Saturating increment
   function automatic logic [WORD_W-1:0] sat_inc(input logic [WORD_W-1:0] value, input logic inc);
     return (inc && !(&value)) ? value + WORD_W'(1) : value;
   endfunction
@@ -100,6 +100,14 @@ module gv_csr_counters
     a_marker_held_full :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (&marker_cnt_r[c]) && !i_clr |=> (&marker_cnt_r[c]));
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_check
+    for (genvar c = 0; c < N_LCNT; c++) begin : g_counter
+      a_lane_held_full :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (&lane_cnt_r[l][c]) && !i_clr |=> (&lane_cnt_r[l][c]));
+    end
   end
 `endif
 
