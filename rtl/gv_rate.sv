@@ -98,7 +98,10 @@ module gv_rate
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n); a_hit_at_one :
+  default disable iff (!i_rst_n);
+
+  // Period count
+  a_hit_at_one :
   assert property (hit_r == (left_r == ONE));
 
   a_stopped_quiet :

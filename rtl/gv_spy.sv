@@ -321,7 +321,10 @@ module gv_spy
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n); a_one_state :
+  default disable iff (!i_rst_n);
+
+  // Capture state
+  a_one_state :
   assert property ($onehot({running_r, freezing_r, frozen_r}));
 
   a_freeze_while_running :
