@@ -461,6 +461,37 @@ cells, and `gv_score` grows with the number of lanes.
 - The counters are not tested at their wrap or saturation at the top level,
   because 2^32 increments do not fit in a simulation run. The register unit
   test forces the counters near their limits.
+- A design review of the RTL found no fault against the interface
+  specification and left these points open.
+  - Fanout and wire that only the 32-lane build or a layout of the whole
+    block would show: the tree start flop drives the level-0 read of every
+    lane, the six feature copies of `gv_feat` reach every lane, the host read
+    data leaves each lane's tables through logic into the window's OR of all
+    lanes (496.1 ps of the 562.8 ps input delay in the 8-lane build), the
+    score adder of `gv_score` takes 65 operands per class in the 32-lane
+    build, the event bank bit selects about 6,300 menu bits and 1,024
+    prescale bits, and the pT of each of the two leading jets reaches 8 pair
+    multipliers straight from the sort register (the worst path of the block
+    before placement). The spy capture enable takes a late unit input in front
+    of 3,712 flops, and the commit of `gv_swap` is formed through a chain of
+    two tag compares that can never set it (a false path with +165.0 ps after
+    route).
+  - Assertions that restate the assignment above them: `a_write_or_read`
+    (`gv_model_bank_tables`), `a_refuse_with_cmd` and `a_one_outcome`
+    (`gv_swap`), `a_rule_flag` (`gv_final`) and `a_raw_idle`
+    (`gv_menu_trig`). The check that a captured open reaches the spy's input
+    write is made in `gv_top` only, because the register block testbench
+    sends opens with no aligned read behind them.
+  - `o_open_first` and `o_open_seq_ok` of `gv_link_align` reach nothing in
+    `gv_top`. They are kept for the unit testbench and mutant rows M102 and
+    M103. The first line of `gv_side_band` delays a constant data bit.
+  - House style: most comments explain rather than label, `gv_lane_rx` and
+    `gv_link_events` declare types of their own instead of taking them from a
+    package, registered output ports of `gv_link_events` and `gv_mass_term`
+    have no `_r`, `gv_lane_rx` uses `vd_` for verdict, `dec_` stands for both
+    decode and decision, and `node_word` and `node_merge` of `gv_pkg` place
+    the split-word fields at bare bit positions, in localparam columns that
+    the formatter does not align.
 - The reference model and the RTL are both written from the interface
   specification, so a misreading that both share would not be found. The
   pairwise unit test compares the RTL with a Python reference
