@@ -44,6 +44,7 @@ BUILD reads major version 1, minor version 1 and natural latency 58.
 - Before a netlist build, `make gls` counts what its builds and runs already
   started will still take, up to their measured peaks.
 - No mutant row is waived.
+- `make synth` times the unit outputs into other units in both builds.
 - The tag compare of the event bank in `gv_swap` is qualified by a marker
   that opens an event. The bank at every marker is unchanged, and a tag left
   undriven between markers no longer makes it x in a 4-state simulation.

@@ -196,7 +196,7 @@ modules with no unit hold instances and wiring only.
 Every output of a unit that feeds another unit is driven by a register, with
 at most a select or an enable gate behind it, so the 30 % port delays of the
 SDC budget every path between units (design notes, section 5). `make synth`
-times the arrival of each such output in the 8-lane netlist and fails on one
+times the arrival of each such output in both netlists and fails on one
 later than the input delay, unless `syn/report.py` lists it with a reason. It
 lists the SWAP_CTRL refusal of `gv_swap` only, an APB path that the interface
 specification makes combinational. The synthesis of the whole block keeps every
@@ -223,8 +223,7 @@ The table below gives each unit of the 8-lane build of release 1.1 per
 instance, from `make synth-lanes-8` and `syn/report.py`. Where the instances
 of a unit differ after synthesis, the largest is given. Flops count the library
 flip-flop cells, and the synchronous reset gate in front of a flop counts as
-logic. The 32-lane build of release 1.1 has not been synthesized (known
-issues).
+logic. A second table below gives the 32-lane build.
 
 | Unit | Instances | Cells each | Area each (um2) | Flops each | Macros each |
 |---|---|---|---|---|---|
@@ -248,6 +247,20 @@ issues).
 | `gv_swap` | 1 | 858 | 102.2 | 61 | 0 |
 | Block (`gv_top`) | 1 | 1,555,947 | 301,818.4 | 136,275 | 206 |
 
+The table below gives the 32-lane build of release 1.1 in the same way, from
+`make synth-lanes-32` and `syn/report.py`. The units whose size does not
+depend on the number of lanes are within 1 % of their 8-lane figures and
+are left out.
+
+| Unit | Instances | Cells each | Area each (um2) | Flops each | Macros each |
+|---|---|---|---|---|---|
+| `gv_tree_lane` | 32 | 64,144 | 6,091.9 | 639 | 0 |
+| `gv_lane_tables` | 32 | 51,340 | 9,626.3 | 6,669 | 22 |
+| `gv_csr` with `gv_rate` and `gv_spy` | 1 | 60,445 | 99,729.4 | 10,055 | 28 |
+| `gv_score` | 1 | 20,635 | 2,779.5 | 400 | 0 |
+| `gv_model_bank_window` | 1 | 5,742 | 908.2 | 1,455 | 0 |
+| Block (`gv_top`) | 1 | 4,336,236 | 680,685.2 | 312,731 | 734 |
+
 ## Measured results
 
 The figures below were measured by the make target named with each.
@@ -263,9 +276,11 @@ The figures below were measured by the make target named with each.
 | Cover points | every point of the test plan hit | Release 1.1: 136 of 136 hit, in the held two-core CI run above. Release 1.0: 117 of 117 | `make coverage` |
 | Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 11 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue (31 s), rule counts (4 rules, W up to 256, 92 s), latency line (LATENCY_MAX 255, LATENCY 58 to 255, 217 s) and lane frame stores (full size, a start word never finds more than three of the four slots taken) proved unbounded; times from the last `make ci` of release 1.0 on two cores. In release 1.1 the 11 tasks passed again and the node sweep of `gv_tree_node` passed (65,536 weight pairs, 134 cases each, 42 s with its build) in `make formal` on a loaded machine. The 12 lemma tasks of the node compare pass, each within 45 s on one core and 106 s in all (test plan, section 4.5) | `make formal` |
 | Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | Release 1.1: 124 rows, all passed in 44.2 minutes in the held two-core CI run above, beside the other checks: 109 killed by their tests and 15 proved equivalent, the proofs taken from the proof record, none survived. M22 and M107, then still named in `dv/mutants/waivers.txt`, were killed by the tree testbench on its first seed, by assertions of the table window, and are no longer waived (mutant notes, section 5). Release 1.0: 110 rows, 98 killed, 10 proved, 2 waived | `make mutants` |
-| Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | Of the RTL before release 1.0, without oblique splits or the reset gates: +395.1 ps, register to register from `gv_sort` through the pair entry to the pT product of `gv_pair_mass`; TNS 0. The reset paths to the output ports that interface section 16 requires have +427.1 ps or more. No path runs from an event or lane input to an output port | `make synth` |
-| Fast-corner hold slack, 32-lane build, before placement | not negative | Of the RTL before release 1.0: +1.5 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth` |
-| Cells, area and macros, 32-lane build | | Of the RTL before release 1.0: 2,263,720 cells, 400,702 um2, 350 macros; synthesis 3 h 05 min and 6.17 GB peak on a machine shared with the 8-lane synthesis, layouts and test runs | `make synth` |
+| Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | Release 1.1: +397.3 ps, register to register from `gv_sort` into the pT product of `gv_pair_mass`; TNS 0, no failing endpoint, one endpoint below +400 ps. The reset paths to the output ports that interface section 16 requires have +405.0 ps or more. No path runs from an event or lane input to an output port | `make synth-lanes-32` |
+| Fast-corner hold slack, 32-lane build, before placement | not negative | Release 1.1: +1.8 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth-lanes-32` |
+| Worst path through a tree node's combine stage, 32-lane build, before placement | not negative | +669.0 ps at WC, from a weight register of the level-5 node of lane 30 into its leaf address register `leaf_r` | `make synth-lanes-32` (`combine.rpt`) |
+| Unit outputs into other units, 32-lane build | not later than the 30 % input delay (562.8 ps), or listed with a reason | Not met. The level-0 read enable, bank and address outputs of every `gv_tree_lane` reach its lane tables at 572.1 to 611.7 ps (159 pins, whole-path slack +881.7 ps or more), most likely because the tree start from `gv_feat` fans out to every lane (known issues). Every other unit within 488.6 ps (`gv_lane_tables` into `gv_model_bank_window`); the listed SWAP_CTRL refusal at 655.5 ps, whole-path slack +530.1 ps. 2,637 pins held constant by tie cells are left out | `make synth-lanes-32` |
+| Cells, area, flops and macros, 32-lane build | | Release 1.1: 4,336,236 cells, 680,685.2 um2, 312,731 flops, 734 macros (per unit in the layout section); flow 2 h 01 min 50 s at 11.54 GB peak, and 2 h 21 min 08 s at 17.65 GB with the timing, beside a CI run, unit and top-level test runs and mutant proofs. Release 1.0 before the reset gates: 2,263,720 cells, 400,702 um2, 350 macros in 3 h 05 min at 6.17 GB | `make synth-lanes-32` |
 | Slow-corner setup slack at 533 MHz, 8-lane build, before placement | not negative | +408.1 ps, register to register from `gv_sort` into the pT product of `gv_pair_mass`; TNS 0, no failing endpoint, no endpoint below +400 ps. The reset paths to the output ports that interface section 16 requires have +462.9 ps or more. No path runs from an event or lane input to an output port. Release 1.1 with every active-low synchronous reset a library gate behind its own kept buffer (`syn/cells_dff.v`); the same figures as the run before it from the same RTL. Before the kept buffers the reset gates missed by -2,287.0 ps (known issues) | `make synth-lanes-8` |
 | Fast-corner hold slack, 8-lane build, before placement | not negative | +1.8 ps at BC, from a read address flop of `gv_readout` into its RAM macro; +2.6 ps at WC; TNS 0 at both | `make synth-lanes-8` |
 | Worst path through a tree node's combine stage, 8-lane build, before placement | not negative | +694.8 ps at WC, from a weight register of the level-5 node of lane 1 through its Booth rows, carry-save tree and sign into the leaf address register `leaf_r` (1,162.2 ps of arrival in the 1,876 ps period) | `make synth-lanes-8` (`combine.rpt`) |
@@ -286,20 +301,32 @@ The 8-lane build was synthesized from the RTL of release 1.1, with oblique
 splits, the event fields reset and every active-low synchronous reset mapped
 as a library gate behind its own kept buffer (`syn/cells_dff.v`). The layout
 figures predate that mapping and oblique splits. The 32-lane build was
-synthesized from the RTL before release 1.0. Every synthesis run shared the
-machine with other runs, so its run time is longer than on an idle machine.
+synthesized from the same RTL. Neither build has been synthesized since the
+side band became the RTL module `gv_side_band` (the same three lines), since
+the marker qualifier of the event bank in `gv_swap` (one gate), or since the
+assertion and comment changes that followed the design review. Every
+synthesis run shared the machine with other runs, so its run time is longer
+than on an idle machine.
 
-The cells of each unit of the 8-lane build are listed in the layout section.
-In the 32-lane build the 32 tree lanes and their lane tables take most of the
-cells, and `gv_score` grows with the number of lanes.
+The cells of each unit of both builds are listed in the layout section. In
+the 32-lane build the 32 tree lanes and their lane tables take 85 % of the
+cells, and `gv_score` and the table window grow with the number of lanes.
 
 ## Known issues
 
-- Release 1.1, with oblique splits, is synthesized in the 8-lane build only
-  (`make synth-lanes-8`, results). The 32-lane build of release 1.1 and the
-  layouts of its tree lane (`make pnr UNIT=gv_tree_lane` and
-  `UNIT=gv_lane_tables`) have not been run, and the 32-lane synthesis and
-  layout figures in this README are of the RTL before oblique splits.
+- In the 32-lane build of release 1.1 (`make synth-lanes-32`, one attempt)
+  the level-0 read outputs of every `gv_tree_lane` (read enable, bank and the
+  low three address bits) reach its lane tables at up to 611.7 ps, later than
+  the 562.8 ps input delay with which `gv_lane_tables` is laid out, so the two
+  layouts would not cover that path. The 8-lane build gives 440.6 ps for the
+  same outputs. The likely cause, read from the RTL and not yet traced in the
+  netlist, is the tree start, one flop of `gv_feat` whose net reaches the
+  level-0 address select of all 32 lanes. The whole paths meet setup by
+  +881.7 ps. The fix
+  planned in the RTL is a start flop of its own in each lane, loaded one clock
+  earlier, with no change in latency. The layouts of the tree lane
+  (`make pnr UNIT=gv_tree_lane` and `UNIT=gv_lane_tables`) have not been run,
+  and the layout figures in this README are of the RTL before oblique splits.
 - The node compare of `gv_tree_node` is proved in twelve lemma tasks (test
   plan, section 4.5): the Booth rows digit by digit, the threshold and bias rows,
   each carry-save level, the sign prefix, the register stage, and the direction
@@ -339,10 +366,10 @@ cells, and `gv_score` grows with the number of lanes.
   took 1 h 30 min 25 s of CI's 120 minutes, and one `.ci/run` on eight cores
   beside the 8-lane synthesis took 24 min 58 s (`make ci`: 1,485 s wall,
   8,607 s user, 2.87 GB peak).
-- 533 MHz is shown before placement only. The 8-lane netlist of release 1.1
-  (`make synth-lanes-8`) and the 32-lane netlist of the RTL before release 1.0
-  (`make synth`) met setup (+408.1 ps and +395.1 ps) and hold (+1.8 ps and
-  +1.5 ps at BC) at both corners. The hold margin, from a read address flop of
+- 533 MHz is shown before placement only. The 8-lane and 32-lane netlists of
+  release 1.1 (`make synth-lanes-8` and `make synth-lanes-32`) met setup
+  (+408.1 ps and +397.3 ps) and hold (+1.8 ps at BC in both) at both
+  corners. The hold margin, from a read address flop of
   `gv_readout` into its RAM macro, is with an ideal clock, and only the units
   listed below have been timed after layout.
 - The block is not laid out whole, so the release check of routed timing and
@@ -429,19 +456,14 @@ cells, and `gv_score` grows with the number of lanes.
   wherever they are registered (design notes, section 6), and every
   active-low synchronous reset is mapped as a library gate in front of its
   flop (`syn/cells_dff.v`).
-- `make synth` of the 32-lane build has not been run with the reset gates.
-  The 8-lane build missed setup before placement with the reset gates in two
+- The 8-lane build missed setup before placement with the reset gates in two
   attempts (best -2,287.0 ps at WC over 944 endpoints; hold +1.8 ps at BC),
   because the synthesis does not buffer and, with the reset outside the mapped
   logic, one inverter in `gv_csr` drove 936 loads (in the first attempt the
   lane counter clear drove 1,696 reset gates, -4,876.5 ps). Each reset gate now
   takes its reset through its own kept buffer (`syn/cells_dff.v`), so that ABC
-  sees the loads and buffers the reset net, and the 8-lane build meets setup
-  with it (first item above). Before that run it was shown on two units
-  synthesized alone with the 8-lane parameters through the flow and
-  `syn/sta.tcl`, not by a make target: `gv_csr` went from -2,682.0 ps to
-  +441.9 ps at WC (hold +0.6 ps at BC, 55,666 to 61,682 cells) and `gv_final`
-  from +488.0 ps to +500.2 ps (27,505 to 29,106 cells).
+  sees the loads and buffers the reset net, and both builds meet setup with
+  it (results).
 - Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, because
   the interface specification (section 16) makes them low while reset is low.
   These paths are timed before placement, and the reset buffer tree will take
