@@ -272,8 +272,8 @@ The figures below were measured by the make target named with each.
 | Sustained rate, one event every 8 clocks | 200,000 events, none dropped | 200,000 events on a mixed axis and oblique ensemble (`hybrid_uniform_s20`, 72,049,908 oblique node evaluations), none dropped, every decision and record matched, in 731 s. In the same `make test-full` nine of the eleven long traffic forms passed and the two of the minimum build (`physics_min`, `physics_min_daq_block`) did not run, because their harness build, at low priority on a loaded machine, passed the 900 s build limit. Release 1.0: 12 of 12 in 8 min 27 s | `make test-full` |
 | Mass-squared relative error, both pT above 8 LSB | at most 2^-7 | 2^-9.68 (1.22e-3) worst over 1,039,050 pairs, every code bit-exact to the specification | `make mass` |
 | Fixed-point accept against a float64 evaluation | at least 99.8% of events | 105,000 of 105,000 events agree (100.000%) over ten ensembles, 85,000 of them on ensembles with oblique nodes (oblique-only, mixed, corner values and the boosted ensemble with 126 two-feature nodes), no disagreement; 1,031 s on a loaded machine | `make agreement` |
-| Line and branch coverage | at least 90% of the RTL's lines and branches, every exclusion with a reason | Release 1.1: 996 of 1,039 points (95.9%), every RTL file at 100% of its reachable points, 43 points excluded (constant functions evaluated only at elaboration, and the mass segment guard that the index cannot reach); toggle 171,191 of 174,736 bits (98.0%), collected without the top-level runs and the tree unit test (test plan, section 6.1); in the held two-core CI run above. Release 1.0: 928 of 962 points (96.5%) | `make coverage` |
-| Cover points | every point of the test plan hit | Release 1.1: 136 of 136 hit, in the held two-core CI run above. Release 1.0: 117 of 117 | `make coverage` |
+| Line and branch coverage | at least 90% of the RTL's lines and branches, every exclusion with a reason | Release 1.1: 1,000 of 1,043 points (95.9%), every RTL file at 100% of its reachable points, 43 points excluded (constant functions evaluated only at elaboration, and the mass segment guard that the index cannot reach); toggle 171,175 of 174,720 bits (98.0%), collected without the top-level runs and the tree unit test (test plan, section 6.1); in the last `.ci/run`, on eight cores. The held two-core CI run before the review changes gave 996 of 1,039 points. Release 1.0: 928 of 962 points (96.5%) | `make coverage` |
+| Cover points | every point of the test plan hit | Release 1.1: 136 of 136 hit, in the last `.ci/run` and in the held two-core CI run above. Release 1.0: 117 of 117 | `make coverage` |
 | Formal proofs (SymbiYosys) | unbounded where possible, a bounded proof states its depth | The 11 tasks of `make formal` pass: swap (tags of 4 bits, 4 events in flight), APB refusals, readout (4 records), menu queue (31 s), rule counts (4 rules, W up to 256, 92 s), latency line (LATENCY_MAX 255, LATENCY 58 to 255, 217 s) and lane frame stores (full size, a start word never finds more than three of the four slots taken) proved unbounded; times from the last `make ci` of release 1.0 on two cores. In release 1.1 the 11 tasks passed again and the node sweep of `gv_tree_node` passed (65,536 weight pairs, 134 cases each, 42 s with its build) in `make formal` on a loaded machine. The 12 lemma tasks of the node compare pass, each within 45 s on one core and 106 s in all (test plan, section 4.5) | `make formal` |
 | Mutants (deliberate test bugs) | 30 one-line faults, at most two waived | Release 1.1: 124 rows, all passed in 44.2 minutes in the held two-core CI run above, beside the other checks: 109 killed by their tests and 15 proved equivalent, the proofs taken from the proof record, none survived. M22 and M107, then still named in `dv/mutants/waivers.txt`, were killed by the tree testbench on its first seed, by assertions of the table window, and are no longer waived (mutant notes, section 5). Release 1.0: 110 rows, 98 killed, 10 proved, 2 waived | `make mutants` |
 | Slow-corner setup slack at 533 MHz, 32-lane build, before placement | not negative | Release 1.1: +397.3 ps, register to register from `gv_sort` into the pT product of `gv_pair_mass`; TNS 0, no failing endpoint, one endpoint below +400 ps. The reset paths to the output ports that interface section 16 requires have +405.0 ps or more. No path runs from an event or lane input to an output port | `make synth-lanes-32` |
@@ -363,9 +363,10 @@ cells, and `gv_score` and the table window grow with the number of lanes.
   top-level runs took 740 to 900 s each on a loaded machine, so toggle
   coverage is collected only by the unit testbenches other than the tree
   testbench (test plan, section 6.1). The held two-core CI run of release 1.1
-  took 1 h 30 min 25 s of CI's 120 minutes, and one `.ci/run` on eight cores
-  beside the 8-lane synthesis took 24 min 58 s (`make ci`: 1,485 s wall,
-  8,607 s user, 2.87 GB peak).
+  took 1 h 30 min 25 s of CI's 120 minutes, before the assertions that the
+  design review added, and has not been measured since. The last `.ci/run`,
+  on eight cores beside the 32-lane synthesis, took 32 min 26 s (`make ci`:
+  1,935 s wall, 9,760 s user, 2.87 GB peak).
 - 533 MHz is shown before placement only. The 8-lane and 32-lane netlists of
   release 1.1 (`make synth-lanes-8` and `make synth-lanes-32`) met setup
   (+408.1 ps and +397.3 ps) and hold (+1.8 ps at BC in both) at both
