@@ -484,8 +484,10 @@ cells, and `gv_score` and the table window grow with the number of lanes.
 - The counters are not tested at their wrap or saturation at the top level,
   because 2^32 increments do not fit in a simulation run. The register unit
   test forces the counters near their limits.
-- A design review of the RTL found no fault against the interface
-  specification and left these points open.
+- A design review of the RTL, every module except the two-port RAM wrapper
+  and the macro models, found no fault against the interface specification.
+  It led to the changes of release 1.1 after the synthesis runs (results) and
+  left these points open.
   - Fanout and wire that only the 32-lane build or a layout of the whole
     block would show: the tree start flop drives the level-0 read of every
     lane, the six feature copies of `gv_feat` reach every lane, the host read
