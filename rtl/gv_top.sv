@@ -406,7 +406,7 @@ module gv_top
     .o_drops     (daq_drops)
   );
 
-  // Open-event side outputs used by later units
+  // Open-event outputs that no unit reads
   logic unused_open;
   assign unused_open = ^{open_first, open_seq_ok};
 
