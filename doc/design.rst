@@ -650,7 +650,7 @@ bits of the 8-lane build's class-1 sums x through the first event without it
      output logic                                   o_done,        // o_dec_valid without the reset gate
      output logic                                   o_accepted,    // o_dec_accept without the reset gate
      output logic                                   o_rec_valid,   // present at 57
-     output dec_rec_t                               o_rec,
+     output decision_rec_t                               o_rec,
      output logic [EVT_NUM_W-1:0]                   o_rec_number,
      output logic                                   o_busy         // from the edge after the open strobe
    );
@@ -726,7 +726,7 @@ together as one unit, ``gv_menu_score_trig`` (``syn/gv_menu_score_trig.sv``).
      input  logic                          i_spy_valid,   // present at 25
      input  spy_in_t                       i_spy_in,
      input  logic                          i_rec_valid,   // present at 57
-     input  dec_rec_t                      i_rec,
+     input  decision_rec_t                      i_rec,
      input  logic [EVT_NUM_W-1:0]          i_rec_number,
      output logic [DAQ_COUNT_W-1:0]        o_water_high,
      output logic [DAQ_COUNT_W-1:0]        o_water_low,
@@ -906,7 +906,7 @@ accepts.
      input  logic                   i_clk,
      input  logic                   i_rst_n,
      input  logic                   i_rec_valid,    // present at 57
-     input  dec_rec_t               i_rec,          // holds until the next record
+     input  decision_rec_t               i_rec,          // holds until the next record
      input  logic [EVT_NUM_W-1:0]   i_rec_number,
      input  logic [DAQ_COUNT_W-1:0] i_water_high,   // DAQ_WATER, acts at the next edge
      input  logic [DAQ_COUNT_W-1:0] i_water_low,

@@ -44,7 +44,7 @@ module gv_csr
   input  logic                                      i_spy_valid,
   input  spy_in_t                                   i_spy_in,
   input  logic                                      i_rec_valid,
-  input  dec_rec_t                                  i_rec,
+  input  decision_rec_t                                  i_rec,
   input  logic        [  EVT_NUM_W-1:0]             i_rec_number,
   output logic        [DAQ_COUNT_W-1:0]             o_water_high,
   output logic        [DAQ_COUNT_W-1:0]             o_water_low,

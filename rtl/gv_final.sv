@@ -22,7 +22,7 @@ module gv_final
   output logic                                                  o_done,
   output logic                                                  o_accepted,
   output logic                                                  o_rec_valid,
-  output dec_rec_t                                              o_rec,
+  output decision_rec_t                                              o_rec,
   output logic      [EVT_NUM_W-1:0]                             o_rec_number,
   output logic                                                  o_busy
 );
@@ -165,7 +165,7 @@ module gv_final
   // Record
   // ===========================================================================
 
-  dec_rec_t rec_nxt;
+  decision_rec_t rec_nxt;
 
   always_comb begin
     rec_nxt            = '0;
@@ -182,7 +182,7 @@ module gv_final
   end
 
   logic                     rec_valid_r;
-  dec_rec_t                 rec_r;
+  decision_rec_t                 rec_r;
   logic     [EVT_NUM_W-1:0] rec_number_r;
   logic     [EVT_NUM_W-1:0] rec_count_r;
 

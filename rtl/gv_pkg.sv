@@ -8,11 +8,16 @@ package gv_pkg;
   // Input lanes and frames
   // ===========================================================================
 
-  localparam int unsigned LANES = 8;
+  localparam int unsigned OBJ_LANES = 8;
+  localparam int unsigned TRACK_LANES = 4;
+  localparam int unsigned LANES = OBJ_LANES + TRACK_LANES;
+  localparam int unsigned TRACK_LANE0 = OBJ_LANES;
+  localparam int unsigned LANE_ID_W = 4;
   localparam int unsigned LANE_W = 64;
   localparam int unsigned FRAME_WORDS = 8;
   localparam int unsigned OBJ_WORDS = 7;
-  localparam int unsigned SLOTS = LANES * OBJ_WORDS;
+  localparam int unsigned SLOTS = OBJ_LANES * OBJ_WORDS;
+  localparam int unsigned N_TRACKS = TRACK_LANES * OBJ_WORDS;
   localparam int unsigned FRAME_SLOTS = 4;
   localparam int unsigned OPEN_EVENTS = 4;
   localparam int unsigned TAG_W = 16;
@@ -27,6 +32,12 @@ package gv_pkg;
   localparam int unsigned TRAILER_LAST = 23;
   localparam int unsigned READ_AT = 25;
   localparam int unsigned UNPACK_AT = 26;
+  localparam int unsigned TRACK_USE_AT = 26;
+  localparam int unsigned BIN_SUM_AT = 28;
+  localparam int unsigned WINDOW_AT = 29;
+  localparam int unsigned PEAK_AT = 31;
+  localparam int unsigned ASSOC_AT = 32;
+  localparam int unsigned VERTEX_AT = 33;
   localparam int unsigned SORT_AT = 29;
   localparam int unsigned START_AT = 33;
   localparam int unsigned FEAT_AT = 34;
@@ -44,8 +55,9 @@ package gv_pkg;
     OBJ_JET  = 3'd1,
     OBJ_EGAM = 3'd2,
     OBJ_MUON = 3'd3,
-    OBJ_TAU  = 3'd4,
-    OBJ_SUM  = 3'd5
+    OBJ_TAU   = 3'd4,
+    OBJ_SUM   = 3'd5,
+    OBJ_TRACK = 3'd6
   } obj_type_e;
 
   typedef struct packed {
@@ -58,11 +70,24 @@ package gv_pkg;
   } obj_word_t;
 
   typedef struct packed {
-    logic [15:0] tag;
-    logic [2:0]  lane;
-    logic [28:0] reserved;
-    logic [15:0] crc;
+    logic [15:0]          tag;
+    logic [LANE_ID_W-1:0] lane;
+    logic [27:0]          reserved;
+    logic [15:0]          crc;
   } trailer_t;
+
+  // Track word quality field: z0 in 0.1 mm codes, stubs, chi2 class, charge
+  localparam int unsigned Z0_W = 12;
+  localparam int unsigned STUBS_W = 3;
+  localparam int unsigned CHI2_W = 3;
+
+  typedef struct packed {
+    logic                     reserved;
+    logic                     charge_neg;
+    logic [CHI2_W-1:0]        chi2;
+    logic [STUBS_W-1:0]       stubs;
+    logic signed [Z0_W-1:0]   z0;
+  } track_qual_t;
 
   // Fixed slot map, slot = 7 * lane + word
   localparam int unsigned N_JETS = 16;
@@ -94,6 +119,20 @@ package gv_pkg;
     logic absent;
   } lane_flags_t;
 
+  // Vertex summary for the decision record, zero until the feature hold
+  localparam int unsigned Z_BINS = 64;
+  localparam int unsigned Z_BIN_W = 6;
+  localparam int unsigned TRACK_WEIGHT_W = 10;
+  localparam int unsigned BIN_SUM_W = 15;
+  localparam int unsigned WINDOW_SUM_W = 17;
+  localparam int unsigned TRACK_COUNT_W = 5;
+
+  typedef struct packed {
+    logic signed [Z0_W-1:0]    z_pv;
+    logic [WINDOW_SUM_W-1:0]   peak;
+    logic [TRACK_COUNT_W-1:0]  assoc_count;
+  } vertex_sum_t;
+
   // Event side band, travels with every event
   typedef struct packed {
     logic                    valid;
@@ -102,13 +141,15 @@ package gv_pkg;
     logic                    seq_err;
     logic                    run_first;
     lane_flags_t [LANES-1:0] lane_flags;
+    vertex_sum_t             vertex;
   } evt_info_t;
 
   // Aligned read, one clock per event
   typedef struct packed {
-    evt_info_t                    info;
-    logic [LANES-1:0]             lane_good;
-    logic [SLOTS-1:0][LANE_W-1:0] words;
+    evt_info_t                       info;
+    logic [LANES-1:0]                lane_good;
+    logic [SLOTS-1:0][LANE_W-1:0]    words;
+    logic [N_TRACKS-1:0][LANE_W-1:0] tracks;
   } aligned_evt_t;
 
   // ===========================================================================
@@ -156,8 +197,8 @@ package gv_pkg;
   // Feature vector
   // ===========================================================================
 
-  localparam int unsigned N_FEAT = 128;
-  localparam int unsigned FEAT_IDX_W = 7;
+  localparam int unsigned N_FEAT = 144;
+  localparam int unsigned FEAT_IDX_W = 8;
   localparam int unsigned KEY_W = 16;
   localparam int unsigned LEVELS = 6;
 
@@ -166,6 +207,22 @@ package gv_pkg;
   localparam int unsigned F_SUM0 = 44;
   localparam int unsigned F_DERIVED0 = 52;
   localparam int unsigned F_PAIR0 = 56;
+  localparam int unsigned F_TRACK0 = 128;
+  localparam int unsigned N_TRACK_FEAT = 16;
+
+  // Track entry offsets from F_TRACK0. Offsets 14 and 15 are never valid.
+  localparam int unsigned TF_ZPV = 0;
+  localparam int unsigned TF_PEAK = 1;
+  localparam int unsigned TF_ASSOC_N = 2;
+  localparam int unsigned TF_ASSOC_PT = 3;
+  localparam int unsigned TF_USABLE_N = 4;
+  localparam int unsigned TF_USABLE_PT = 5;
+  localparam int unsigned TF_LEAD0 = 6;
+  localparam int unsigned TF_LEAD1 = 10;
+  localparam int unsigned LEAD_PT = 0;
+  localparam int unsigned LEAD_ETA = 1;
+  localparam int unsigned LEAD_PHI = 2;
+  localparam int unsigned LEAD_DZ = 3;
 
   localparam int unsigned F_HT_LEAD = 52;
   localparam int unsigned F_PT_LEPTON = 53;
@@ -191,6 +248,20 @@ package gv_pkg;
   } feat_t;
 
   typedef feat_t [N_FEAT-1:0] feat_vec_t;
+  typedef feat_t [N_TRACK_FEAT-1:0] track_feat_t;
+
+  // Track selection and association of one bank
+  localparam int unsigned ETA_REGIONS = 4;
+  localparam int unsigned ETA_BOUND_W = 12;
+  localparam int unsigned ASSOC_WIN_W = 12;
+
+  typedef struct packed {
+    logic [STUBS_W-1:0]                            min_stubs;
+    logic [CHI2_W-1:0]                             max_chi2;
+    logic [TRACK_WEIGHT_W-1:0]                     weight_clip;
+    logic [ETA_REGIONS-2:0][ETA_BOUND_W-1:0]       eta_bound;
+    logic [ETA_REGIONS-1:0][ASSOC_WIN_W-1:0]       assoc_window;
+  } track_params_t;
 
   typedef struct packed {
     logic [3:0] a;
@@ -293,11 +364,27 @@ package gv_pkg;
   localparam int unsigned NODE_WORD_SPLIT = 0;
   localparam int unsigned NODE_WORD_THR = 1;
 
+  // Field positions in the host words
+  localparam int unsigned WORD_FIDX_A = 0;
+  localparam int unsigned WORD_FIDX_B = 8;
+  localparam int unsigned WORD_WEIGHT_A = 16;
+  localparam int unsigned WORD_WEIGHT_B = 24;
+  localparam int unsigned WORD_THR = 0;
+  localparam int unsigned WORD_DFLT = 31;
+
   function automatic logic [31:0] node_word(input node_t node, input logic half);
+    logic [31:0] word;
+    word = '0;
     if (half == 1'(NODE_WORD_THR)) begin
-      return {node.dflt_right, 6'd0, node.thr};
+      word[WORD_THR+:NODE_THR_W] = node.thr;
+      word[WORD_DFLT]            = node.dflt_right;
+    end else begin
+      word[WORD_FIDX_A+:FEAT_IDX_W] = node.fidx_a;
+      word[WORD_FIDX_B+:FEAT_IDX_W] = node.fidx_b;
+      word[WORD_WEIGHT_A+:WEIGHT_W] = node.weight_a;
+      word[WORD_WEIGHT_B+:WEIGHT_W] = node.weight_b;
     end
-    return {node.weight_b, node.weight_a, 1'b0, node.fidx_b, 1'b0, node.fidx_a};
+    return word;
   endfunction
 
   function automatic node_t node_merge(input node_t node, input logic half,
@@ -305,13 +392,13 @@ package gv_pkg;
     node_t merged;
     merged = node;
     if (half == 1'(NODE_WORD_THR)) begin
-      merged.dflt_right = word[31];
-      merged.thr        = word[NODE_THR_W-1:0];
+      merged.thr        = word[WORD_THR+:NODE_THR_W];
+      merged.dflt_right = word[WORD_DFLT];
     end else begin
-      merged.fidx_a   = word[FEAT_IDX_W-1:0];
-      merged.fidx_b   = word[8+:FEAT_IDX_W];
-      merged.weight_a = word[16+:WEIGHT_W];
-      merged.weight_b = word[24+:WEIGHT_W];
+      merged.fidx_a   = word[WORD_FIDX_A+:FEAT_IDX_W];
+      merged.fidx_b   = word[WORD_FIDX_B+:FEAT_IDX_W];
+      merged.weight_a = word[WORD_WEIGHT_A+:WEIGHT_W];
+      merged.weight_b = word[WORD_WEIGHT_B+:WEIGHT_W];
     end
     return merged;
   endfunction
@@ -358,10 +445,11 @@ package gv_pkg;
     logic [8:0] max_accepts;
   } rule_t;
 
-  // Decision record, three 128-bit beats
+  // Decision record, four 128-bit beats
   typedef struct packed {
     logic [TAG_W-1:0]        tag;
     lane_flags_t [LANES-1:0] lane_flags;
+    vertex_sum_t             vertex;
     logic [N_RULES-1:0]      rule_veto;
     logic                    seq_err;
     logic                    bank;
@@ -370,9 +458,9 @@ package gv_pkg;
     logic [N_TRIG-1:0]       raw;
     logic [N_TRIG-1:0]       prescaled;
     scores_t                 scores;
-  } dec_rec_t;
+  } decision_rec_t;
 
-  localparam int unsigned REC_BEATS = 3;
+  localparam int unsigned REC_BEATS = 4;
   localparam int unsigned DAQ_W = 128;
   localparam int unsigned EVT_NUM_W = 32;
 
@@ -385,21 +473,24 @@ package gv_pkg;
   localparam int unsigned RATE_AT = 56;
   localparam int unsigned SPY_ENTRIES = 512;
   localparam int unsigned SPY_ENTRY_W = 9;
-  localparam int unsigned SPY_WORD_W = 7;
   localparam int unsigned SPY_HELD_W = 11;
-  localparam int unsigned SPY_WORDS = 126;
+  localparam int unsigned SPY_WORD_W = 8;
+  localparam int unsigned SPY_WORDS = 188;
   localparam int unsigned SPY_WORD_TAG = 112;
   localparam int unsigned SPY_WORD_FLAGS = 113;
   localparam int unsigned SPY_WORD_REC0 = 114;
-  localparam int unsigned SPY_STRIDE = 'h200;
+  localparam int unsigned SPY_WORD_TRACK_FLAGS = 130;
+  localparam int unsigned SPY_WORD_TRACK0 = 132;
+  localparam int unsigned SPY_STRIDE = 'h400;
 
   // Input half of a spy entry, taken from the aligned read
   typedef struct packed {
-    logic                         seq_err;
-    logic                         bank;
-    logic [TAG_W-1:0]             tag;
-    lane_flags_t [LANES-1:0]      lane_flags;
-    logic [SLOTS-1:0][LANE_W-1:0] words;
+    logic                            seq_err;
+    logic                            bank;
+    logic [TAG_W-1:0]                tag;
+    lane_flags_t [LANES-1:0]         lane_flags;
+    logic [SLOTS-1:0][LANE_W-1:0]    words;
+    logic [N_TRACKS-1:0][LANE_W-1:0] tracks;
   } spy_in_t;
 
   // ===========================================================================
@@ -434,6 +525,21 @@ package gv_pkg;
   localparam int unsigned TBL_CUT0 = 'hC040;
   localparam int unsigned TBL_TRIG0 = 'hC100;
   localparam int unsigned TBL_PRESCALE0 = 'hC200;
+  localparam int unsigned TBL_TRACK0 = 'hC300;
+  localparam int unsigned TBL_TRACK_WORDS = 8;
+  localparam int unsigned TBL_TRACK_SELECT = 0;
+  localparam int unsigned TBL_TRACK_BOUND0 = 1;
+  localparam int unsigned TBL_TRACK_WINDOW0 = 4;
+
+  // Field positions of the track selection word
+  localparam int unsigned WORD_MIN_STUBS = 0;
+  localparam int unsigned WORD_MAX_CHI2 = 4;
+  localparam int unsigned WORD_WEIGHT_CLIP = 16;
+
+  // Field positions of the cut word
+  localparam int unsigned WORD_CUT_INDEX = 0;
+  localparam int unsigned WORD_CUT_SRC = 8;
+  localparam int unsigned WORD_CUT_OP = 9;
 
   // A model-wide table word, decoded from its word address
   typedef struct packed {
@@ -445,6 +551,7 @@ package gv_pkg;
     logic                   trig_hi;
     logic                   trig_mode;
     logic                   prescale;
+    logic                   track;
     logic [NODE_ADDR_W-1:0] addr;
   } tbl_global_t;
 
@@ -485,7 +592,7 @@ package gv_pkg;
   localparam logic [19:0] TABLE_BASE = 20'h10000;
   localparam logic [19:0] TABLE_END = 20'h7FFFF;
   localparam logic [19:0] SPY_BASE = 20'h80000;
-  localparam logic [19:0] SPY_END = 20'hBFFFF;
+  localparam logic [19:0] SPY_END = 20'hFFFFF;
 
   localparam logic [31:0] ID_VALUE = 32'h4756_4254;
 
@@ -552,13 +659,13 @@ package gv_pkg;
 
   // Record beat b of a decision record, with its event number
   function automatic logic [DAQ_W-1:0] rec_beat(
-    input dec_rec_t rec, input logic [EVT_NUM_W-1:0] number, input int unsigned beat);
+    input decision_rec_t rec, input logic [EVT_NUM_W-1:0] number, input int unsigned beat);
     logic [DAQ_W-1:0] data;
     data = '0;
     case (beat)
       0: begin
         data[127:112] = rec.tag;
-        data[111:80]  = rec.lane_flags;
+        data[111:80]  = rec.lane_flags[OBJ_LANES-1:0];
         data[79:76]   = rec.rule_veto;
         data[75]      = rec.seq_err;
         data[74]      = rec.bank;
@@ -571,10 +678,16 @@ package gv_pkg;
         data[95:64]  = 32'(signed'(rec.scores[0]));
         data[127:96] = 32'(signed'(rec.scores[1]));
       end
-      default: begin
+      2: begin
         data[31:0]  = 32'(signed'(rec.scores[2]));
         data[63:32] = 32'(signed'(rec.scores[3]));
         data[95:64] = number;
+      end
+      default: begin
+        data[15:0]  = rec.lane_flags[LANES-1:TRACK_LANE0];
+        data[27:16] = rec.vertex.z_pv;
+        data[48:32] = rec.vertex.peak;
+        data[60:56] = rec.vertex.assoc_count;
       end
     endcase
     return data;
@@ -587,6 +700,20 @@ package gv_pkg;
 
   function automatic logic [KEY_W-1:0] phi_key(input logic [11:0] phi);
     return {4'b0000, phi};
+  endfunction
+
+  function automatic logic [KEY_W-1:0] z0_key(input logic [Z0_W-1:0] z0);
+    return {4'b0000, ~z0[Z0_W-1], z0[Z0_W-2:0]};
+  endfunction
+
+  // z0 bin of 64 codes, bin 0 from -2048
+  function automatic logic [Z_BIN_W-1:0] z0_bin(input logic [Z0_W-1:0] z0);
+    return {~z0[Z0_W-1], z0[Z0_W-2:Z0_W-Z_BIN_W]};
+  endfunction
+
+  // Centre code of a z0 bin, -2016 to 2016
+  function automatic logic [Z0_W-1:0] bin_centre(input logic [Z_BIN_W-1:0] bin);
+    return {~bin[Z_BIN_W-1], bin[Z_BIN_W-2:0], 1'b1, 5'd0};
   endfunction
 
   // Wrapped |delta-phi| in phi LSB, 0 to 2048
@@ -613,11 +740,13 @@ package gv_pkg;
     logic        [TBL_ADDR_W-1:0] cut_rel;
     logic        [TBL_ADDR_W-1:0] trig_rel;
     logic        [TBL_ADDR_W-1:0] prescale_rel;
+    logic        [TBL_ADDR_W-1:0] track_rel;
 
     base_rel     = word - TBL_ADDR_W'(TBL_BASE_SCORE0);
     cut_rel      = word - TBL_ADDR_W'(TBL_CUT0);
     trig_rel     = word - TBL_ADDR_W'(TBL_TRIG0);
     prescale_rel = word - TBL_ADDR_W'(TBL_PRESCALE0);
+    track_rel    = word - TBL_ADDR_W'(TBL_TRACK0);
 
     dec          = '0;
     if (32'(base_rel) < N_CLASS) begin
@@ -639,6 +768,10 @@ package gv_pkg;
       dec.mapped   = 1'b1;
       dec.prescale = 1'b1;
       dec.addr     = NODE_ADDR_W'(prescale_rel[INDEX_W-1:0]);
+    end else if (32'(track_rel) < TBL_TRACK_WORDS) begin
+      dec.mapped = 1'b1;
+      dec.track  = 1'b1;
+      dec.addr   = NODE_ADDR_W'(track_rel[$clog2(TBL_TRACK_WORDS)-1:0]);
     end
     return dec;
   endfunction

@@ -8,7 +8,7 @@ module gv_readout
   input  logic                       i_clk,
   input  logic                       i_rst_n,
   input  logic                       i_rec_valid,
-  input  dec_rec_t                   i_rec,
+  input  decision_rec_t                   i_rec,
   input  logic     [  EVT_NUM_W-1:0] i_rec_number,
   input  logic     [DAQ_COUNT_W-1:0] i_water_high,
   input  logic     [DAQ_COUNT_W-1:0] i_water_low,

@@ -11,7 +11,7 @@ module gv_spy
   input  logic                       i_in_valid,
   input  spy_in_t                    i_in,
   input  logic                       i_rec_valid,
-  input  dec_rec_t                   i_rec,
+  input  decision_rec_t                   i_rec,
   input  logic     [  EVT_NUM_W-1:0] i_rec_number,
   input  logic                       i_freeze,
   input  logic                       i_release,

@@ -112,7 +112,7 @@ module gv_top
   logic                                                                         dec_done;
   logic                                                                         dec_accepted;
   logic                                                                         rec_valid;
-  dec_rec_t                                                                     rec;
+  decision_rec_t                                                                     rec;
   logic          [ EVT_NUM_W-1:0]                                               rec_number;
 
   // Spy view of the aligned read

@@ -33,7 +33,7 @@ module gv_readout_formal
   logic     [          1:0] gap_r;
   logic     [          1:0] symbol_r;
   logic                     rec_valid;
-  dec_rec_t                 rec;
+  decision_rec_t                 rec;
   logic     [EVT_NUM_W-1:0] rec_number;
 
   always_ff @(posedge i_clk) begin

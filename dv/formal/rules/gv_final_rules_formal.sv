@@ -64,7 +64,7 @@ module gv_final_rules_formal
   logic                     dec_accept;
   logic     [    TAG_W-1:0] dec_tag;
   logic                     rec_valid;
-  dec_rec_t                 rec;
+  decision_rec_t                 rec;
   logic     [EVT_NUM_W-1:0] rec_number;
   logic                     busy;
 

@@ -36,7 +36,7 @@ module tb_csr_dut
   input  logic                                       spy_valid = 1'b0,
   input  spy_in_t                                    spy_in = '0,
   input  logic                                       rec_valid = 1'b0,
-  input  dec_rec_t                                   rec = '0,
+  input  decision_rec_t                                   rec = '0,
   input  logic         [  EVT_NUM_W-1:0]             rec_number = '0,
   output logic         [DAQ_COUNT_W-1:0]             water_high,
   output logic         [DAQ_COUNT_W-1:0]             water_low,

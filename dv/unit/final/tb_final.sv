@@ -33,7 +33,7 @@ module tb_final;
     evt_info_t         info;
     scores_t           scores;
     logic [N_TRIG-1:0] raw;
-    dec_rec_t          rec;
+    decision_rec_t          rec;
   } event_t;
 
   // ===========================================================================
@@ -55,7 +55,7 @@ module tb_final;
   logic                                                  dec_accept;
   logic      [    TAG_W-1:0]                             dec_tag;
   logic                                                  rec_valid;
-  dec_rec_t                                              rec;
+  decision_rec_t                                              rec;
   logic                                                  busy;
   logic                                                  done;
   logic                                                  accepted;

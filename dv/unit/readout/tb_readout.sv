@@ -44,7 +44,7 @@ module tb_readout;
   logic                       clk;
   logic                       rst_n;
   logic                       rec_valid;
-  dec_rec_t                   rec;
+  decision_rec_t                   rec;
   logic     [  EVT_NUM_W-1:0] rec_number;
   logic     [DAQ_COUNT_W-1:0] water_high;
   logic     [DAQ_COUNT_W-1:0] water_low;
@@ -83,7 +83,7 @@ module tb_readout;
   // ===========================================================================
 
   // Beat layout of the decision record, written out field by field
-  function automatic logic [DAQ_W-1:0] model_beat(input dec_rec_t r, input logic [31:0] number,
+  function automatic logic [DAQ_W-1:0] model_beat(input decision_rec_t r, input logic [31:0] number,
                                                   input int b);
     logic [DAQ_W-1:0] data;
     data = '0;
@@ -290,7 +290,7 @@ module tb_readout;
       rec_valid = 1'b0;
       if (phase < PHASES && !in_reset && (n >= next_record || n == after_reset)) begin
         rec_valid = 1'b1;
-        rec = dec_rec_t'({
+        rec = decision_rec_t'({
           $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
         });
         number = ($urandom_range(0, 9) == 0) ? $urandom : number + 1;

@@ -32,7 +32,7 @@ module tb_spy;
   logic                     in_valid;
   spy_in_t                  in_data;
   logic                     rec_valid;
-  dec_rec_t                 rec;
+  decision_rec_t                 rec;
   logic     [EVT_NUM_W-1:0] rec_number;
 
   initial clk = 1'b0;
@@ -59,7 +59,7 @@ module tb_spy;
   typedef struct {
     longint             marker;
     spy_in_t            in;
-    dec_rec_t           rec;
+    decision_rec_t           rec;
     bit [EVT_NUM_W-1:0] number;
     bit                 captured;
     int                 entry;
@@ -75,10 +75,10 @@ module tb_spy;
     return spy_in_t'(bits[$bits(spy_in_t)-1:0]);
   endfunction
 
-  function automatic dec_rec_t random_rec();
-    bit [$bits(dec_rec_t)+31:0] bits;
-    for (int b = 0; b < $bits(dec_rec_t); b += 32) bits[b+:32] = rnd();
-    return dec_rec_t'(bits[$bits(dec_rec_t)-1:0]);
+  function automatic decision_rec_t random_rec();
+    bit [$bits(decision_rec_t)+31:0] bits;
+    for (int b = 0; b < $bits(decision_rec_t); b += 32) bits[b+:32] = rnd();
+    return decision_rec_t'(bits[$bits(decision_rec_t)-1:0]);
   endfunction
 
   function automatic event_t new_event(input longint marker);
@@ -126,7 +126,7 @@ module tb_spy;
   endfunction
 
   // Record beat from the record table of the interface specification
-  function automatic bit [127:0] beat(input dec_rec_t r, input bit [31:0] number, input int b);
+  function automatic bit [127:0] beat(input decision_rec_t r, input bit [31:0] number, input int b);
     bit [127:0] d;
     d = '0;
     case (b)
