@@ -21,10 +21,11 @@ TOP       := gv_top
 WAIVERS   := rtl/lint/verilator.vlt
 
 # Shipped builds and their parameters
-BUILDS         := default min lanes8
+BUILDS         := default min lanes8 notrack
 PARAMS_default :=
 PARAMS_min     := PAIRWISE_EN=0 SPY_EN=0 MULTICLASS_EN=0
 PARAMS_lanes8  := TREE_LANES=8
+PARAMS_notrack := TRACK_EN=0
 
 # Slang flags, each with its reason
 #   -Wextra  : the extra warning group on top of the default set
