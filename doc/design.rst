@@ -1160,3 +1160,377 @@ decision registers                of the line entries         while the count is
 ``gv_readout`` FIFO and           Record                      Not reset. Record data, read only
 ``gv_csr`` spy                                                behind the record valid
 ================================  ==========================  =================================
+
+7. Sign-off
+===========
+
+The full-size 32-lane build and the 8-lane build are synthesized and timed
+whole by ``make synth``. The 8-lane build is laid out unit by unit by ``make
+pnr``, and its netlist runs one top-level test in ``make gls`` (test plan,
+section 5). These targets run outside CI in the stock ASAP7 flow of
+OpenROAD-flow-scripts, from ``syn/config.mk`` and ``syn/constraint.sdc``. The
+SDC sets one clock of 1,876 ps (533 MHz) and puts the same port delays on every
+non-clock port of whatever design it is read for, a maximum of 562.8 ps (30 %
+of the period) and a minimum of 20 ps. Every run below shared the machine with
+other runs, so its run time is longer than on an idle machine.
+
+7.1 Synthesis and timing
+------------------------
+
+Both builds were synthesized from the RTL of release 1.1, with oblique splits,
+the event fields reset and every active-low synchronous reset mapped as a
+library gate behind its own kept buffer (``syn/cells_dff.v``). Neither build
+has been synthesized since the side band became the RTL module
+``gv_side_band`` (the same three lines), since the marker qualifier of the
+event bank in ``gv_swap`` (one gate), or since the assertion and comment
+changes that followed the design review. Every unit instance stays a module of
+its own (``SYNTH_KEEP_MODULES`` in ``syn/config.mk``), so that ``syn/sta.tcl``
+can time each unit output that enters another unit (section 5).
+
+``make synth`` fails on negative slack, on a port to port path that starts at
+``i_evt_marker``, ``i_evt_tag`` or a lane input or has no stated reason, and on
+a unit output of the 8-lane build that arrives later than the input delay with
+no stated reason. ``syn/report.py`` lists one such output, the SWAP_CTRL
+refusal of ``gv_swap``, which the interface specification makes combinational
+on the APB path. The timing of both builds before placement is given below,
+from ``make synth-lanes-8`` and ``make synth-lanes-32``. TNS is 0 at both
+corners in both builds, and no path runs from an event or lane input to an
+output port.
+
+======================  ==============================  ==============================
+Figure                  8-lane build                    32-lane build
+======================  ==============================  ==============================
+Setup slack at WC       +408.1 ps, none below +400 ps   +397.3 ps, one endpoint below
+                                                        +400 ps
+Worst setup path        ``gv_sort`` into the pT         The same
+                        product of ``gv_pair_mass``
+Hold slack at BC        +1.8 ps                         +1.8 ps
+Hold slack at WC        +2.6 ps                         +2.6 ps
+Worst hold path         A read address flop of          The same
+                        ``gv_readout`` into its RAM
+                        macro
+Reset to output ports   +462.9 ps or more               +405.0 ps or more
+Node combine stage      +694.8 ps at WC, level-5 node   +669.0 ps at WC, level-5 node
+                        of lane 1, 1,162.2 ps of        of lane 30
+                        arrival
+Tree lane outputs       440.6 ps into the lane tables   572.1 to 611.7 ps into the
+                                                        lane tables on 159 pins,
+                                                        whole-path slack +881.7 ps or
+                                                        more
+Other unit outputs      Latest 496.1 ps,                Latest 488.6 ps,
+                        ``gv_lane_tables`` into         ``gv_lane_tables`` into
+                        ``gv_model_bank_window``        ``gv_model_bank_window``
+SWAP_CTRL refusal       724.5 ps, whole-path slack      655.5 ps, whole-path slack
+                        +484.0 ps                       +530.1 ps
+Tied pins left out      2,157                           2,637
+======================  ==============================  ==============================
+
+The reset paths to the output ports are those that the interface specification
+(section 16) requires. The node combine stage path runs from a weight register
+through the Booth rows, the carry-save tree and the sign into the leaf address
+register ``leaf_r`` (``combine.rpt``). The unit output arrivals leave out the
+pins that tie cells hold constant. The tree lane outputs of the 32-lane build
+are the level-0 read enable, bank and low three address bits, and they miss the
+input delay (README, known issues).
+
+The size and run time of each build are given below. Flops count the library
+flip-flop cells, and the synchronous reset gate in front of a flop counts as
+logic.
+
+================  ======================  ==========================
+Figure            8-lane build            32-lane build
+================  ======================  ==========================
+Cells             1,555,947               4,336,236
+Area (um2)        301,818.4               680,685.2
+Flops             136,275                 312,731
+Macros            206                     734
+Flow              49 min 50 s, 4.36 GB    2 h 01 min 50 s, 11.54 GB
+Flow and timing   54 min 37 s, 6.65 GB    2 h 21 min 08 s, 17.65 GB
+================  ======================  ==========================
+
+Each unit of the 8-lane build is given below per instance, from ``make
+synth-lanes-8`` and ``syn/report.py``. Where the instances of a unit differ
+after synthesis, the largest is given.
+
+==========================================  =========  ==========  ===========  =========  ======
+Unit                                        Instances  Cells       Area (um2)   Flops      Macros
+==========================================  =========  ==========  ===========  =========  ======
+``gv_tree_lane``                            8          64,053      6,088.6      639        0
+``gv_lane_tables``                          8          51,230      9,622.7      6,669      22
+``gv_pair_slice``                           24         10,510      1,280.5      575        0
+``gv_csr`` with ``gv_rate`` and ``gv_spy``  1          60,251      99,727.2     10,055     28
+``gv_model_bank_tables``                    2          41,447      5,614.4      7,472      0
+``gv_menu_feat_cut``                        1          39,466      3,846.5      539        0
+``gv_menu_score_trig``                      1          37,456      3,953.0      212        0
+``gv_final``                                1          29,225      3,372.6      2,520      0
+``gv_sort``                                 1          27,123      5,206.0      8,564      0
+``gv_feat`` own logic                       1          19,651      3,268.3      5,645      0
+``gv_unpack``                               1          11,844      2,044.0      3,468      0
+``gv_lane_rx``                              8          8,446       1,351.8      1,953      0
+``gv_score``                                1          6,140       873.4        392        0
+``gv_readout``                              1          2,108       834.6        327        2
+``gv_model_bank_window``                    1          1,577       252.3        399        0
+``gv_side_band``                            1          1,282       408.6        1,066      0
+``gv_link_events``                          1          1,027       146.9        195        0
+``gv_swap``                                 1          858         102.2        61         0
+Block (``gv_top``)                          1          1,555,947   301,818.4    136,275    206
+==========================================  =========  ==========  ===========  =========  ======
+
+The 32-lane build is given below in the same way, from ``make synth-lanes-32``.
+The units whose size does not depend on the number of lanes are within 1 % of
+their 8-lane figures and are left out. The 32 tree lanes and their lane tables
+take 85 % of the cells, and ``gv_score`` and the table window grow with the
+number of lanes.
+
+==========================================  =========  ==========  ===========  =========  ======
+Unit                                        Instances  Cells       Area (um2)   Flops      Macros
+==========================================  =========  ==========  ===========  =========  ======
+``gv_tree_lane``                            32         64,144      6,091.9      639        0
+``gv_lane_tables``                          32         51,340      9,626.3      6,669      22
+``gv_csr`` with ``gv_rate`` and ``gv_spy``  1          60,445      99,729.4     10,055     28
+``gv_score``                                1          20,635      2,779.5      400        0
+``gv_model_bank_window``                    1          5,742       908.2        1,455      0
+Block (``gv_top``)                          1          4,336,236   680,685.2    312,731    734
+==========================================  =========  ==========  ===========  =========  ======
+
+7.2 Layout method
+-----------------
+
+The 8-lane build is far more than one run of the flow can route, so ``make
+pnr`` lays it out unit by unit. Each unit is the design of one run of the flow,
+with the parameters that the 8-lane ``gv_top`` gives it and the configuration
+and SDC of ``make synth``. After detailed route the flow extracts the
+parasitics, ``syn/sta.tcl`` times the routed netlist at WC and BC, and
+``syn/pnr_report.py`` reports cells, area, utilization, macros, wirelength,
+router DRC count, setup and hold slack at both corners, run time and peak
+memory. A unit fails on negative setup or hold slack at either corner, on any
+router DRC violation and on a missing or unreadable report. ``make pnr
+UNIT=<module>`` lays out one unit in ``build/pnr/<unit>/``, and ``make
+pnr-sta-<unit>`` times a routed unit again.
+
+Once a unit's clock tree is built, every port delay counts from the clock at
+the unit's first register clock pin (``syn/io_budget.tcl``, section 5), in the
+flow and in the routed timing. Timing repair after the clock tree then runs
+from ``syn/cts_repair.tcl`` without the flow's cap of 20 % added buffers,
+because a unit whose inputs go straight into flops can need more than that to
+meet hold against the 20 ps minimum input delay. Hold repair aims 20 ps above
+zero, so that routing detours do not undo it.
+
+``make pnr`` runs the units below in this order, timing-critical first.
+
+========================  ==================  ====================================
+Unit                      Parameters          Contents
+========================  ==================  ====================================
+``gv_tree_lane``                              One tree lane with its six
+                                              ``gv_tree_node``
+``gv_lane_tables``        MULTICLASS_EN=1     The tables of one tree lane, with 22
+                                              macros
+``gv_pair_slice``                             One pair, its ``gv_pair_entry``
+                                              (deltas and level copies) with its
+                                              ``gv_pair_mass``, joined by
+                                              ``syn/gv_pair_slice.sv``
+``gv_score``              TREE_LANES=8,
+                          MULTICLASS_EN=1
+``gv_menu_feat_cut``                          The feature cuts of ``gv_menu`` and
+                                              their pending results
+``gv_menu_score_trig``                        The score cuts and trigger bits of
+                                              ``gv_menu``, joined by
+                                              ``syn/gv_menu_score_trig.sv``
+``gv_final``
+``gv_feat``               PAIRWISE_EN=0       Own logic only, the pairwise entries
+                                              being laid out in ``gv_pair_slice``
+``gv_sort``
+``gv_unpack``
+``gv_lane_rx``            LANE=0              One of the eight lane receivers of
+                                              ``gv_link_align``
+``gv_link_events``                            The marker rules, open events and
+                                              read fields of ``gv_link_align``
+``gv_readout``                                With its two macros
+``gv_csr``                TREE_LANES=8, all   With ``gv_rate`` and ``gv_spy`` (28
+                          options on          macros)
+``gv_model_bank_tables``  MULTICLASS_EN=1     The model-wide tables of one bank.
+                                              Both banks are instances of this
+                                              unit and differ only in the constant
+                                              of the bank compare
+``gv_model_bank_window``  TREE_LANES=8,       The table window of
+                          MULTICLASS_EN=1     ``gv_model_bank``
+``gv_swap``                                   The swap of ``gv_model_bank``
+``gv_side_band``                              The event side band of ``gv_top``,
+                                              three ``gv_delay`` lines from the
+                                              feature hold to the lane results
+========================  ==================  ====================================
+
+Every unit is placed at 40 % core utilization and a placement density of 0.55,
+with its pins two tracks apart on M4 and M5 and a 2 um macro halo. The pin
+pitch and pin layers are changed where the pins at the default would need a
+larger die than the cells, and the utilization where the pins and not the cells
+set the die. At a 2 um halo the macro placer left a 1.8 um channel between two
+lane table macros, narrower than the 5.4 um pitch of the M5 power grid, so the
+lane tables take a 6 um halo. The units with settings of their own are given
+below (``PNR_*`` in the Makefile).
+
+======================  ==================  ==========  ===============  =========
+Unit                    Pin pitch (tracks)  Pin layers  Utilization (%)  Halo (um)
+======================  ==================  ==========  ===============  =========
+``gv_tree_lane``        1                   M4 to M7    27               2
+``gv_lane_tables``      2                   M4, M5      40               6
+``gv_menu_feat_cut``    1                   M4, M5      40               2
+``gv_menu_score_trig``  1                   M4 to M7    40               2
+``gv_final``            2                   M4, M5      30               2
+``gv_feat``             1                   M4 to M7    35               2
+``gv_unpack``           1                   M4, M5      20               2
+======================  ==================  ==========  ===============  =========
+
+7.3 Modules and layout units
+----------------------------
+
+Every RTL module of the 8-lane build is laid out in the unit given below.
+``gv_top``, ``gv_link_align``, ``gv_pair``, ``gv_model_bank`` and ``gv_menu``
+hold instances and wiring only and have no unit of their own.
+
+======================================================  ======================================
+Module                                                  Layout unit
+======================================================  ======================================
+``gv_tree_lane``, ``gv_tree_node``                      ``gv_tree_lane``, one per tree lane
+``gv_lane_tables`` with its ``gv_ram_1rw``              ``gv_lane_tables``, one per tree lane
+``gv_pair_entry``, ``gv_pair_mass``, ``gv_mass_term``   ``gv_pair_slice``, one per pair
+``gv_score``                                            ``gv_score``
+``gv_menu_feat_cut``                                    ``gv_menu_feat_cut``
+``gv_menu_score_cut``, ``gv_menu_trig``                 ``gv_menu_score_trig``
+``gv_final``                                            ``gv_final``
+``gv_feat``                                             ``gv_feat``
+``gv_sort``                                             ``gv_sort``
+``gv_unpack``                                           ``gv_unpack``
+``gv_lane_rx``                                          ``gv_lane_rx``, one per input lane
+``gv_link_events``                                      ``gv_link_events``
+``gv_readout`` with its ``gv_ram_1r1w``                 ``gv_readout``
+``gv_csr``, ``gv_csr_decode``, ``gv_csr_counters``      ``gv_csr``
+``gv_rate``, ``gv_spy`` with its ``gv_ram_1rw``         ``gv_csr``
+``gv_model_bank_tables``                                ``gv_model_bank_tables``, one per bank
+``gv_model_bank_window``                                ``gv_model_bank_window``
+``gv_swap``                                             ``gv_swap``
+``gv_side_band`` with its ``gv_delay``                  ``gv_side_band``
+======================================================  ======================================
+
+7.4 Routed units
+----------------
+
+The units below meet setup and hold at WC and BC after detailed route, with TNS
+0 and no router DRC violation (``make pnr UNIT=<unit>``). They were laid out
+from the RTL before oblique splits and the reset gate mapping. ``gv_score`` and
+``gv_unpack`` were laid out with the port budget of ``syn/io_budget.tcl``. The
+others were repaired for hold against the ideal clock edge, with more buffers
+than the budget needs, and their routed netlists were timed again with the
+budget (``make pnr-sta-<unit>``), which gives the figures below.
+
+========================  =============  =============  ============  ============
+Unit                      Setup WC (ps)  Setup BC (ps)  Hold BC (ps)  Hold WC (ps)
+========================  =============  =============  ============  ============
+``gv_score``              +432.7         +910.6         +24.2         +33.1
+``gv_pair_slice``         +19.5          +709.4         +31.2         +65.2
+``gv_lane_rx``            +383.5         +879.7         +46.0         +92.0
+``gv_readout``            +351.7         +553.6         +29.1         +104.2
+``gv_swap``               +165.0         +483.0         +60.5         +111.4
+``gv_link_events``        +748.2         +1,060.0       +45.0         +90.1
+``gv_side_band``          +1,042.9       +1,190.0       +29.3         +57.3
+``gv_model_bank_window``  +701.2         +1,040.2       +47.0         +93.2
+``gv_unpack``             +729.9         +1,039.6       +20.4         +27.9
+========================  =============  =============  ============  ============
+
+The size and run of each routed unit are given below. Cells include taps, the
+clock tree and hold buffers, and every run took 2 threads of a loaded machine,
+those of ``gv_score`` and ``gv_unpack`` at low priority.
+
+========================  =======  ==========  ===============  =========  ==========  =========
+Unit                      Cells    Area (um2)  Utilization (%)  Wire (um)  Run time    Peak (GB)
+========================  =======  ==========  ===============  =========  ==========  =========
+``gv_score``              7,910    1,001.1     45.3             25,243     1 h 15 min  2.83
+``gv_pair_slice``         11,246   1,323.1     41.1             31,453     40 min      3.65
+``gv_lane_rx``            10,096   1,494.4     44.7             42,316     1 h 30 min  4.11
+``gv_readout``            4,468    461.5       47.3             16,988     31 min      2.14
+``gv_swap``               981      105.3       45.9             2,358      29 min      1.24
+``gv_link_events``        1,103    148.7       48.0             2,851      8 min       1.29
+``gv_side_band``          1,855    416.1       47.6             2,228      25 min      1.77
+``gv_model_bank_window``  3,061    355.4       58.5             9,197      29 min      3.14
+``gv_unpack``             19,146   2,507.3     31.3             184,381    1 h 39 min  7.28
+========================  =======  ==========  ===============  =========  ==========  =========
+
+``gv_readout``, ``gv_side_band``, ``gv_model_bank_window`` and ``gv_unpack``
+carry 1,411, 412, 610 and 3,391 hold buffers. The area of ``gv_readout`` leaves
+out its two macros (561.8 um2). ``gv_lane_rx`` passed the flow's own hold
+repair, which it ran before ``syn/cts_repair.tcl`` existed. The inputs of
+``gv_pair_slice`` arrive later under the budget by the insertion delay of its
+first flop, which lowers its setup slack at WC. ``gv_side_band`` was
+laid out from a layout-only copy of its three lines, whose valid output was the
+delayed data bit rather than the reset valid bit that the RTL module drives.
+
+7.5 Units without a routed figure
+---------------------------------
+
+The units below have no routed figure. Each line gives the furthest step of
+the best attempt and why that attempt stopped. The cells are those of the
+attempt's own synthesis.
+
+========================  =======  ====================================  ============================
+Unit                      Cells    Best attempt                          How it ended
+========================  =======  ====================================  ============================
+``gv_tree_lane``                   Not laid out as a unit. The lane      Stopped after about 3 hours
+                                   slice of both units, before oblique   on 3 threads of a loaded
+                                   splits, reached detailed placement    machine
+                                   with pins at one track, a 6 um halo
+                                   and 27 % utilization
+``gv_lane_tables``                 As ``gv_tree_lane``                   As ``gv_tree_lane``
+``gv_final``              26,594   Hold met after the clock tree with    Out-of-memory killer at 9.8
+                                   2,641 buffers, 5,264 violations at    GB, beside four other
+                                   90 % of the first detailed route      layouts and a netlist
+                                   iteration                             simulation
+``gv_feat``               19,608   Hold met after the clock tree with    Out-of-memory killer at 9.4
+                                   11,469 buffers, 4,102 violations at   GB, beside other runs
+                                   60 % of the first detailed route
+                                   iteration
+``gv_sort``               27,773   Hold met after the clock tree with    Stopped at 12.5 GB to free
+                                   8,135 buffers, 47 min into the first  memory for the netlist test
+                                   detailed route pass
+``gv_menu_feat_cut``      39,016   No hold buffers needed after the      Stopped at 8.0 GB to free
+                                   clock tree, 10 % of the first         memory for the netlist test
+                                   detailed route pass
+``gv_menu_score_trig``    37,007   Detailed placement, with pins on      Stopped to free memory for
+                                   four layers                           other runs
+``gv_csr``                53,377   Global placement, with 28 macros      Stopped to free memory for
+                                                                         other runs
+``gv_model_bank_tables``  34,050   Not laid out from the current RTL     Not run
+========================  =======  ====================================  ============================
+
+7.6 Netlist simulation
+----------------------
+
+``make gls T="top top_mutant top_mutant_raw"`` ran the top-level test (test
+plan, section 5.1) in Icarus on the 8-lane netlist of ``make synth-lanes-8``
+(1,555,741 cells, 176 pair-table and leaf macros preloaded), side by side with
+two copies of it that carry one deliberate fault each. The netlist left reset
+from x with every control output known from the edge after the first reset
+edge. Its configuration ended at edge 15,544, and every decision of the 210
+events matched the C++ reference model at its exact edge, as did every DAQ
+record, up to the end of the test at edge 17,477. Both fault copies stopped on
+a mismatch before that end. The three runs are given below.
+
+==================  ================  =======================  ========================================
+Run                 Build             Run time                 Result
+==================  ================  =======================  ========================================
+``top``             315.5 s, 15.4 GB  2 h 12 min 49 s, 5.2 GB  Passed
+``top_mutant``      308.3 s, 15.4 GB  73 min 15 s, 5.2 GB      Failed at edge 15,624 with accept 0
+                                                               where the model expected 1 for the first
+                                                               event (tag 0xff70)
+``top_mutant_raw``  259.6 s, 15.4 GB  74 min 23 s, 5.2 GB      Failed at edge 15,627 on beat 0 of the
+                                                               first DAQ record (0x...8faf against
+                                                               0x...8f8f)
+==================  ================  =======================  ========================================
+
+Before each netlist build, ``make gls`` takes from the free memory what every
+build and run that it has already started will still grow by, counted at the
+peaks above (15.4 GB for a build, 5.2 GB for a run) less its resident set. On a
+23 GB machine one fault copy can then be built beside the run without the
+fault, and the second fails its memory check with both figures in its step
+detail. Runs of another ``make gls`` are not counted, so the second fault copy
+is run after the first two have finished, with ``--clean-log`` naming the log
+of the run without the fault.

@@ -56,6 +56,39 @@ BUILD reads major version 1, minor version 1 and natural latency 58.
   score cuts and trigger bits and the prescales take the bank chosen at their
   event's marker.
 
+Runs of this release, in more detail than the README gives them:
+
+- `.ci/run` of a clean clone with an empty home directory, held to two cores of
+  an eight-core machine (`taskset -c 0,1`) while the other six ran the 8-lane
+  synthesis, netlist simulations and small proof runs, passed in 1 h 30 min
+  25 s of wall time (`make ci` 5,407 s) and 177.5 CPU-minutes (10,090 s user
+  and 560 s system) at 2.86 GB peak. It ran on the commit before the twelve
+  node lemma tasks joined `make formal`, which took 50 s in all on an unloaded
+  machine, and before the design review's assertions. In it `make coverage`
+  gave 996 of 1,039 points and 136 of 136 cover points, and `make mutants`
+  passed all 124 rows in 44.2 minutes.
+- The last `.ci/run`, on eight cores beside the 32-lane synthesis, took
+  32 min 26 s (`make ci` 1,935 s of wall time and 9,760 s user, 2.87 GB peak).
+- The `make synth-lanes-8` run before the last, from the same RTL, took
+  39 min 55 s at 4.36 GB beside one CI run and gave the same timing.
+- Before each reset gate took its reset through its own kept buffer, the
+  8-lane build missed setup before placement in two attempts (best -2,287.0 ps
+  at WC over 944 endpoints, hold +1.8 ps at BC), because synthesis does not
+  buffer and, with the reset outside the mapped logic, one inverter in `gv_csr`
+  drove 936 loads. In the first attempt the lane counter clear drove 1,696
+  reset gates (-4,876.5 ps).
+- The top-level test on the 8-lane netlist passed on its fifth run, the first
+  on a netlist of this release (test plan, section 5.3).
+- In that passing `make gls T="top top_mutant top_mutant_raw"` the second
+  fault build started while the other two runs were still loading, because its
+  memory check came before they had grown. It was stopped before the machine
+  ran out of memory, so the target exited with one failed step, and
+  `T=top_mutant` was built and run again alone beside the other two
+  (`dv/scripts/gls.py --test top_mutant`), with a 16 GB swap file for its
+  build.
+- M22 and M107, waived in release 1.0, were killed by the tree testbench on its
+  first seed by assertions of the table window (mutant notes, section 5).
+
 ## 1.0
 
 First release. BUILD reads major version 1, minor version 0.
@@ -77,3 +110,85 @@ Open at this release, as the README's known issues give them: the block is
 laid out unit by unit and not every unit has a routed figure, the top-level
 test on the synthesized netlist has not passed, and the CI time targets are
 not shown.
+
+Figures measured on this release, or on the commits after it before oblique
+splits:
+
+- `make test-full` passed 12 of 12 runs in 8 min 27 s.
+- `make coverage` gave 928 of 962 points (96.5%) and 117 of 117 cover points.
+- In the last `make ci` on two cores the `make formal` proofs of the menu queue
+  took 31 s, the rule counts 92 s and the latency line (LATENCY 57 to 255)
+  217 s.
+- `make mutants` held 110 rows, 98 killed, 10 proved equivalent and 2 waived
+  (M22, M107).
+- `make synth-lanes-32` before the reset gates gave 2,263,720 cells,
+  400,702 um2 and 350 macros in 3 h 05 min at 6.17 GB.
+- `.ci/run` held to two cores, as for release 1.1, took 1 h 41 min 29 s and
+  198.7 CPU-minutes. The last CI run on eight cores with nothing else running
+  took 25 min 20 s, and `.ci/run` of the final commit, held to six cores beside
+  one layout, 36 min 35 s and 209.7 CPU-minutes, since CPU time grows when more
+  jobs share the cores.
+- The third run of the top-level netlist test stopped at beat 1 of the second
+  DAQ record with x in the prescaled bits, because the bank and run-start
+  fields of the event stayed x until the first event and synthesis merged the
+  synchronous reset and hold of the prescale counters into gates that read the
+  old bit on two paths (test plan, section 5.3). The event fields that select
+  state are now reset wherever they are registered (design notes, section 6).
+
+Layout attempts of the 8-lane build (`make pnr`), all from the RTL before
+oblique splits. Units counted their port delays from the ideal clock edge until
+`syn/io_budget.tcl`, while their flops sat 130 to 350 ps behind it after the
+clock tree.
+
+- The lane slice, `gv_tree_lane` and `gv_lane_tables` laid out together, had
+  three attempts. At 40 % utilization its 13,237 pins did not fit the die edge
+  (PPL-0024), and at 6 % the power grid could not cover the 1.8 um channels
+  that the macro placer left between macros with a 2 um halo (PDN-0179). The
+  third, with pins at one track, a 6 um macro halo and 27 % utilization, passed
+  pin placement and the power grid, reached detailed placement after about
+  3 hours on 3 threads of a loaded machine and was stopped there.
+- `gv_final` (26,594 cells) was stopped in its first attempt, at 40 %
+  utilization, 1 h 43 min after its start in detailed route with 8,742 router
+  violations left after the second iteration. The second, at 30 %
+  (`PNR_UTIL_gv_final`), met hold after the clock tree with 2,641 buffers under
+  the port budget before `syn/io_budget.tcl`, and the out-of-memory killer
+  stopped it in the first iteration of detailed route after 55 min of routing,
+  at 9.8 GB, with 5,264 violations at 90 % of that iteration, beside four other
+  layouts and a netlist simulation on a 23 GB machine.
+- `gv_feat` (19,608 cells) stopped at pin placement in its first two runs
+  (PPL-0024, 14,280 pins, the second 16 positions short at one track on four
+  layers). The third, at 35 % utilization, met hold after the clock tree with
+  11,469 buffers under the earlier port budget, and the out-of-memory killer
+  stopped it in the first iteration of detailed route at 9.4 GB, with 4,102
+  violations at 60 % of it, beside other runs.
+- `gv_sort` (27,773 cells) stopped in its first run in the hold repair after
+  the clock tree at the buffer limit (33,725 buffers, -154.8 ps left), against
+  inputs counted from the ideal clock edge while the tree put its flops 291 to
+  354 ps behind it. The second, with `syn/io_budget.tcl`, met hold with 8,135
+  buffers, finished global route and stopped at the start of detailed route
+  when the disk of the machine filled. The third met hold the same way and was
+  stopped in the first pass of detailed route after 47 minutes there, at
+  12.5 GB, so that the netlist test could run beside it.
+- `gv_unpack` (7,320 cells) stopped at pin placement in its first run, and in
+  the hold repair after the clock tree at the buffer limit (15,712 buffers,
+  -107.7 ps left) in the second and third, with inputs counted from the ideal
+  clock edge. The fourth, with `syn/io_budget.tcl`, met hold after the clock
+  tree with 3,391 buffers and was stopped in global route. The fifth met hold
+  the same way and reached the second optimization pass of detailed route with
+  285 violations after 1 h 40 min, where the out-of-memory killer stopped it at
+  7.2 GB beside two other layouts, a netlist simulation and a CI run. The sixth
+  was routed (design notes, section 7.4).
+- `gv_menu_feat_cut` (39,016 cells) met hold after the clock tree with 1,833
+  buffers in its first run, finished global route and stopped at the start of
+  detailed route when the disk filled. The second, with `syn/io_budget.tcl`,
+  needed no hold buffers after the clock tree and was stopped at 10 % of the
+  first pass of detailed route, at 8.0 GB, to leave memory to the netlist test.
+- `gv_menu_score_trig` (37,007 cells) stopped at pin placement in its first run
+  (12,970 pins on two layers), and the second, with its pins on four layers,
+  was stopped after detailed placement to leave memory to the others.
+- `gv_csr` (53,377 cells, 28 macros) was stopped in global placement to leave
+  memory to the others.
+- The first runs of `gv_readout`, `gv_side_band` and `gv_model_bank_window`
+  stopped in the flow's hold repair at its buffer cap (-77.2 ps, -79.3 ps and
+  -64.2 ps left). The routed timing of `gv_pair_slice` before the port budget
+  of `syn/io_budget.tcl` gave +138.7 ps of setup slack at WC.
