@@ -1030,7 +1030,7 @@ MASS_SIN_DIRECT   32       delta-phi bits 4:0, when bits 11:5 are zero
 5. Layout units and budgets
 ===========================
 
-``make pnr`` lays out the 8-lane build as the units that the README lists, each
+``make pnr`` lays out the 8-lane build as the units listed in section 7.2, each
 with the same SDC, so each unit sees an input delay and an output delay of 30 %
 of the period on every port. A path from one unit into another is covered by
 the two layouts only when it reaches the receiving unit within that input

@@ -326,8 +326,8 @@ timed at 533 MHz. Each was shown with the failing case in the first column.
        later than the input delay, unless it is listed with a reason and the
        slack of its whole path (only the SWAP_CTRL refusal of ``gv_swap``).
        The missing logic is laid out as ``gv_link_events``,
-       ``gv_pair_slice``, ``gv_menu_score_trig`` and ``gv_side_band``, and the
-       README maps every module to its unit.
+       ``gv_pair_slice``, ``gv_menu_score_trig`` and ``gv_side_band``, and
+       the design notes (section 7.3) map every module to its unit.
      - ``make synth`` on the 8-lane build (the arrival check). ``make pnr``
        of ``gv_link_events``, ``gv_side_band`` and ``gv_pair_slice`` meets
        setup and hold with no router DRC violation. ``gv_menu_score_trig``
