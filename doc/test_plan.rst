@@ -1118,9 +1118,11 @@ The fourth run is on the 8-lane netlist of the RTL with those resets, with
 every synchronous reset mapped as a gate (1,022,318 cells). Its Icarus build
 took 375.8 s and 10.4 GB. It matched every APB response of the configuration,
 which ended at edge 10,168, and ran on into the traffic with no mismatch
-printed 26 minutes later. Its end and the two fault checks on the same
-netlist (``T=top_mutant`` and ``T=top_mutant_raw``, the first built in 403.5 s
-and 10.4 GB) were not recorded. That netlist missed setup before placement
+printed 26 minutes later, and was stopped after about an hour of traffic,
+before its end. Of the two fault checks on the same netlist
+(``T=top_mutant`` and ``T=top_mutant_raw``, the first built in 403.5 s and
+10.4 GB), the first stopped at edge 10,247, before any decision it could
+show, and the second did not finish. That netlist missed setup before placement
 (``make synth``), and the netlist with active-high
 clears left in the logic that ABC maps (1,026,351 cells) has not been
 simulated.
