@@ -1121,8 +1121,8 @@ which ended at edge 10,168, and ran on into the traffic with no mismatch
 printed 26 minutes later, and was stopped after about an hour of traffic,
 before its end. Of the two fault checks on the same netlist
 (``T=top_mutant`` and ``T=top_mutant_raw``, the first built in 403.5 s and
-10.4 GB), the first stopped at edge 10,247, before any decision it could
-show, and the second did not finish. That netlist missed setup before placement
+10.4 GB), the first stopped at edge 10,247, which was not conclusive,
+and the second did not finish. That netlist missed setup before placement
 (``make synth``), and the netlist with active-high
 clears left in the logic that ABC maps (1,026,351 cells) has not been
 simulated.
