@@ -11,11 +11,12 @@ Gravina-BDT interface specification
 ===========
 
 Gravina-BDT is a fixed-latency boosted-decision-tree trigger processor. It receives
-the objects of one event on eight input lanes, checks and aligns them against the
-start-of-event marker, builds a 128-entry feature vector, evaluates 256 trees of
-depth six, forms up to four class scores and 64 trigger bits, and places the
-accept decision exactly LATENCY clocks after the event's marker. A new event can
-start every 8 clocks.
+one event on twelve input lanes, the objects on eight object lanes and 28 tracks
+on four track lanes, checks and aligns them against the start-of-event marker,
+finds the primary vertex of the tracks, builds a 144-entry feature vector,
+evaluates 256 trees of depth six, forms up to four class scores and 64 trigger
+bits, and places the accept decision exactly LATENCY clocks after the event's
+marker. A new event can start every 8 clocks.
 
 The block has one clock and one synchronous active-low reset. The main path has
 no backpressure. Only the DAQ stream can stall, and a stall there drops decision
@@ -46,9 +47,9 @@ i_clk              1      in   Core clock, 533 MHz on the reference flow
 i_rst_n            1      in   Synchronous reset, active low
 i_evt_marker       1      in   Start-of-event marker, one-clock pulse
 i_evt_tag          16     in   Event tag, valid with i_evt_marker
-i_lane_data        8x64   in   Lane words, lane l in bits 64l+63:64l
-i_lane_valid       8      in   Word valid, one bit per lane
-i_lane_start       8      in   First word of a frame, qualified by valid
+i_lane_data        12x64  in   Lane words, lane l in bits 64l+63:64l
+i_lane_valid       12     in   Word valid, one bit per lane
+i_lane_start       12     in   First word of a frame, qualified by valid
 o_dec_valid        1      out  Decision strobe, one per event
 o_dec_accept       1      out  Accept, qualified by o_dec_valid
 o_dec_tag          16     out  Tag of the decided event
@@ -82,11 +83,21 @@ TREE_LANES      32       Tree lanes, 8 trees each. 32 is the shipped value.
 PAIRWISE_EN     1        Pairwise feature entries (section 7.5)
 SPY_EN          1        512-event spy buffer (section 15)
 MULTICLASS_EN   1        Four class scores, otherwise one
+TRACK_EN        1        Track lanes 8 to 11 and the track entries (section 7.8)
 ==============  =======  ======================================================
 
-The shipped builds are the default build and the minimum build, which has
-PAIRWISE_EN, SPY_EN and MULTICLASS_EN set to 0. Section 17 lists what each option
-changes at the ports and registers.
+The default build is the shipped build. The four builds that are verified are
+listed below, and section 17 lists what each option changes at the ports and
+registers.
+
+==========  ==========  ===========  ======  =============  ========
+Build       TREE_LANES  PAIRWISE_EN  SPY_EN  MULTICLASS_EN  TRACK_EN
+==========  ==========  ===========  ======  =============  ========
+default     32          1            1       1              1
+8-lane      8           1            1       1              1
+minimum     32          0            0       0              1
+no-track    32          1            1       1              0
+==========  ==========  ===========  ======  =============  ========
 
 3. Events and markers
 =====================
@@ -142,24 +153,27 @@ The natural latency, the smallest LATENCY, is 58 clocks. LATENCY can be set from
 4.1 Frame format
 ----------------
 
-Each lane carries one frame of eight 64-bit words per event. Words 0 to 6 are
-object words and word 7 is the trailer. The first word has ``i_lane_start`` high.
-Words of a frame must carry ``i_lane_valid`` but need not be on consecutive
-clocks. An object word has the fields below.
+Each lane carries one frame of eight 64-bit words per event. Lanes 0 to 7 are
+object lanes and lanes 8 to 11 are track lanes, and both kinds use the same
+frame. Words 0 to 6 are object words, which carry tracks on a track lane, and
+word 7 is the trailer. The first word has ``i_lane_start`` high. Words of a
+frame must carry ``i_lane_valid`` but need not be on consecutive clocks. An
+object word has the fields below.
 
 =======  =======  =============================================================
 Bits     Field    Meaning
 =======  =======  =============================================================
 63       present  Object present
-62:60    type     1 jet, 2 e/gamma, 3 muon, 4 tau, 5 energy sum, others none
+62:60    type     1 jet, 2 e/gamma, 3 muon, 4 tau, 5 energy sum, 6 track,
+                  others none
 59:44    pt       Transverse momentum, unsigned, 1 LSB per unit
 43:32    eta      Pseudorapidity, two's complement, 1/256 per LSB
 31:20    phi      Azimuth, unsigned, 2*pi/4096 per LSB, wraps at 4096
 19:0     quality  Type-specific, see below
 =======  =======  =============================================================
 
-The quality field is laid out per type as follows. Bits 15:0 are the quality
-value used in the feature vector for every type.
+The quality field is laid out per type as follows. For the five object types,
+bits 15:0 are the quality value used in the feature vector.
 
 =========  ===================================================================
 Type       Quality bits
@@ -169,7 +183,12 @@ e/gamma    15:0 isolation, 16 track-matched (electron), 17 tight, 19:18 reserved
 muon       15:0 quality, 16 charge sign, 17 charge valid, 19:18 reserved
 tau        15:0 isolation, 16 isolated, 19:17 reserved
 sum        19:0 reserved
+track      11:0 z0, 14:12 stub count, 17:15 chi2 class, 18 charge (1 negative),
+           19 reserved
 =========  ===================================================================
+
+The z0 of a track is two's complement, 0.1 mm per LSB (-2048 to 2047). The stub
+count and the chi2 class are unsigned, 0 to 7.
 
 An energy sum word uses ``pt`` for its value and ``phi`` for the direction of the
 missing sums. The trailer holds the tag and the CRC.
@@ -178,10 +197,15 @@ missing sums. The trailer holds the tag and the CRC.
 Bits     Field     Meaning
 =======  ========  ============================================================
 63:48    tag       Event tag
-47:45    lane      Lane number of the sender
-44:16    reserved  Sent as zero, covered by the CRC
+47:44    lane      Lane number of the sender, 0 to 11
+43:16    reserved  Sent as zero, covered by the CRC
 15:0     crc       CRC-16 of the frame
 =======  ========  ============================================================
+
+Every lane sends its own number. In release 1.1 the lane field was bits 47:45
+and bit 44 was reserved, so an object lane n of release 1.1 sends 2n in the
+field of this release. Its frames then fail rule 2 of section 5.2 (tag flag and
+STRAY) on every lane except lane 0.
 
 4.2 CRC-16
 ----------
@@ -202,14 +226,14 @@ Word     Value
 0        0x90123F9C10000042
 1        0x900450C8F0000010
 2 to 6   0x0000000000000000
-7        0x1234400000002320
+7        0x1234200000007AF2
 =======  ==================
 
 4.3 Slot map
 ------------
 
-The slot of an object word is fixed by its lane and position, s = 7 * lane +
-word. Slots are typed as listed below.
+The slot of an object word on object lane l (0 to 7) is fixed by its position,
+s = 7 * l + word. Slots are typed as listed below.
 
 =========  ======  =========================================================
 Slots      Type    Order
@@ -226,7 +250,15 @@ ET (with direction), 3 missing HT (with direction), 4 electromagnetic ET, 5
 forward HT, 6 and 7 for the user.
 
 An object is valid when its ``present`` bit is set, its ``type`` equals the type
-of its slot, and its lane is good for the event (section 5.3).
+of its slot, and its lane is good for the event (section 5.3). A track word on an
+object lane is therefore an invalid object.
+
+4.4 Track numbering
+-------------------
+
+Track t (0 to 27) is word w of track lane l, with t = 7 * (l - 8) + w. The track
+words take no slot. They are read by the vertex (section 7.8) and captured by the
+spy buffer.
 
 5. Alignment
 ============
@@ -234,6 +266,7 @@ of its slot, and its lane is good for the event (section 5.3).
 5.1 Frame assembly
 ------------------
 
+The rules of this section apply to the object lanes and the track lanes alike.
 Each lane is assembled on its own, whether or not the run is enabled. A frame
 starts at the edge s at which its start word is sampled, and is complete at the
 edge t at which its eighth valid word (the trailer) is sampled.
@@ -277,9 +310,9 @@ and falls under rule 2 or, for another event with the same tag, rule 3.
 
 Event E is read at edge T\ :sub:`E` + 25, in one clock and whether or not any
 lane has delivered. A lane is good for E when E holds exactly one frame on it
-and E has no tag flag on it. The objects of a good lane are the words of that
-frame. The words of a lane that is not good are not used and every object from it
-is invalid.
+and E has no tag flag on it. The objects or tracks of a good lane are the words
+of that frame. The words of a lane that is not good are not used, and every
+object or track from it is invalid.
 
 The four flags of lane l for event E are reported only when the lane is not good
 (a good lane reports all four as zero). They are formed as follows.
@@ -310,7 +343,7 @@ a lane never stores more than three frames besides the one in progress, whatever
 its traffic, so every start word starts a frame.
 
 Event E's read also presents its tag, its bank (section 13) and the flags of all
-eight lanes. The flags are carried in the decision record (section 12).
+twelve lanes. The flags are carried in the decision record (section 12).
 
 6. Objects and sorting
 ======================
@@ -328,7 +361,7 @@ its type has fewer valid objects than its rank needs.
 7.1 Keys
 --------
 
-The feature vector has 128 entries. Each entry is a 16-bit unsigned key and a
+The feature vector has 144 entries. Each entry is a 16-bit unsigned key and a
 valid bit. Keys are ordered as the physical quantity, so every tree node and
 feature cut uses one unsigned 16-bit compare. An invalid entry has key 0. The
 encodings are listed below.
@@ -338,10 +371,12 @@ Quantity   Key
 =========  ==================================================================
 pT, sum    the 16-bit value
 eta        {4'b0, ~eta[11], eta[10:0]} (offset binary)
+z0         {4'b0, ~z0[11], z0[10:0]} (offset binary)
 phi        {4'b0, phi}
 quality    quality[15:0]
-count      the number of valid objects, 0 to 16
+count      the number of valid objects (0 to 16) or of tracks (0 to 28)
 deta       \|eta_a - eta_b\| in eta LSB, 0 to 4095
+dz         \|z0 - z_PV\| in z0 LSB, 0 to 4064
 dphi       wrapped \|phi_a - phi_b\| in phi LSB, 0 to 2048
 mass       the mass-squared code of section 7.6
 =========  ==================================================================
@@ -365,13 +400,14 @@ Entries    Content
 54         missing ET direction (phi of sum 2)
 55         missing HT direction (phi of sum 3)
 56 - 127   pair p (0 to 23): 56+3p deta, 57+3p dphi, 58+3p mass
+128 - 143  track group (section 7.9)
 =========  ==============================================================
 
 7.3 Valid rules
 ---------------
 
 * Entries 0 to 39 are valid when their leading object is valid.
-* Counts are always valid.
+* The counts of entries 40 to 43 are always valid.
 * Entry 44 + k is valid when sum slot k is valid. Entries 54 and 55 are valid
   when sum 2 and sum 3 are valid.
 * Entry 52 is the sum of the pT of the valid leading jets j0 to j3, and entry 53
@@ -379,6 +415,7 @@ Entries    Content
   (zero when no object is valid).
 * A pairwise entry is valid when both of its objects are valid and the build has
   the pairwise unit.
+* The entries of the track group are valid as section 7.9 gives.
 
 7.4 Pair table
 --------------
@@ -518,7 +555,102 @@ P\ :sub:`n` = 40000, X = 2270240000, x = 31 and T = 541, so e = 80 and m = 29.
 
 The feature vector of event E is complete 34 clocks after its marker and is
 used during the event's 8 clocks. It is not visible at the ports, except through
-feature cuts (section 9) and the spy buffer.
+feature cuts (section 9) and the spy buffer. The vertex summary also reaches
+the decision record (section 12.1).
+
+7.8 Vertex
+----------
+
+The vertex of an event is found from its 28 tracks (section 4.4) with the track
+parameters of the event's bank (section 14.5): MIN_STUBS, MAX_CHI2,
+WEIGHT_CLIP, ETA_BOUND[0] to ETA_BOUND[2] and ASSOC_WINDOW[0] to
+ASSOC_WINDOW[3]. Track t is usable when all of the following hold:
+
+* its ``present`` bit is set and its ``type`` is 6 (track);
+* its lane is good for the event (section 5.3);
+* its stub count is at least MIN_STUBS;
+* its chi2 class is at most MAX_CHI2.
+
+Each usable track falls into bin b(t) = (z0 + 2048) >> 6 (0 to 63, 64 z0 codes
+per bin) with the weight min(pT, WEIGHT_CLIP), which is at most 1023. The bin
+sum B[b] is the sum of the weights of the usable tracks in bin b.
+
+Window w (0 to 63) covers the bins w - 1, w and w + 1 that exist, so window 0
+covers bins 0 and 1 and window 63 covers bins 62 and 63. The window sum S[w] is
+the sum of the bin sums it covers. The offset o[w] names the bin of the window
+with the largest bin sum, the middle bin winning a tie and then the lower outer
+bin. With a bin outside 0 to 63 counted as B = 0, the offset is:
+
+* 0 when B[w] >= B[w - 1] and B[w] >= B[w + 1];
+* otherwise -1 when B[w - 1] >= B[w + 1];
+* otherwise +1.
+
+Window 0 therefore never takes offset -1, and window 63 never takes +1.
+
+The vertex window w* is the window with the largest window sum, the lowest
+window winning a tie, and the peak is S[w*]. The vertex exists when the peak is
+above zero. Its position is z_PV = -2048 + 64 (w* + o[w*]) + 32, the centre code
+of the bin that the offset names (-2016 to 2016). When the vertex does not
+exist, z_PV and the peak are 0. Note that a cluster in one bin b ties windows
+b - 1, b and b + 1, and window b - 1 wins with offset +1, so z_PV is still the
+centre of bin b.
+
+A usable track is associated when the vertex exists and \|z0 - z_PV\| <=
+ASSOC_WINDOW[r], where r is the eta region of the track: 0 when \|eta\| <
+ETA_BOUND[0], else 1 when \|eta\| < ETA_BOUND[1], else 2 when \|eta\| <
+ETA_BOUND[2], else 3. \|eta\| is the magnitude of the 12-bit two's complement
+eta (0 to 2048). The bounds are tested in this order and need not increase.
+
+The leading tracks lead0 and lead1 are the two usable tracks of highest pT. Of
+two tracks with equal pT the one with the lower track number wins. lead0 does
+not exist when no track is usable, and lead1 does not exist when fewer than two
+are.
+
+The examples below take WEIGHT_CLIP 200 and ASSOC_WINDOW[0] 40, with every track
+usable and at eta 0.
+
+=================================  =================  ==  ==  =====  ====  =====
+Usable tracks, pT at z0            Bin sums           w*  o   z_PV   Peak  Assoc
+=================================  =================  ==  ==  =====  ====  =====
+50 at 20                           B[32] 50           31  +1  32     50    1
+ten of 100 at 522 to 531, and 5    B[40] 1000,        39  +1  544    1005  10
+at 389                             B[38] 5
+300 at 2045, 2046 and 2047         B[63] 600          62  +1  2016   600   3
+80 at -500, and 80 at 700          B[24] 80,          23  +1  -480   80    1
+                                   B[42] 80
+=================================  =================  ==  ==  =====  ====  =====
+
+7.9 Track entries
+-----------------
+
+The track group holds the entries below. Keys follow section 7.1, and an invalid
+entry has key 0.
+
+=======  ======================  ================================  =============================
+Entry    Content                 Key                               Valid when
+=======  ======================  ================================  =============================
+128      z_PV                    z0 key of z_PV                    the vertex exists
+129      peak                    the peak, at most 28,644, so it   the vertex exists
+                                 never saturates
+130      associated count        0 to 28                           the vertex exists
+131      associated pT sum       sum of the pT of the associated   the vertex exists
+                                 tracks, saturating at 65535
+132      usable count            0 to 28                           at least one track is usable
+133      usable pT sum           sum of the pT of the usable       at least one track is usable
+                                 tracks, saturating at 65535
+134      lead0 pT                pT                                lead0 exists
+135      lead0 eta               eta key                           lead0 exists
+136      lead0 phi               phi key                           lead0 exists
+137      lead0 \|z0 - z_PV\|     dz, 0 to 4064                     lead0 and the vertex exist
+138      lead1 pT                pT                                lead1 exists
+139      lead1 eta               eta key                           lead1 exists
+140      lead1 phi               phi key                           lead1 exists
+141      lead1 \|z0 - z_PV\|     dz, 0 to 4064                     lead1 and the vertex exist
+142-143  none                    0                                 never
+=======  ======================  ================================  =============================
+
+Note that when no track is usable every entry of the group is invalid, so a node
+that uses one takes its default direction and a cut on one fails.
 
 8. Trees and scores
 ===================
@@ -534,19 +666,21 @@ node is an oblique split on up to two features and holds the fields below.
 =========  =====  ===========================================================
 Field      Bits   Meaning
 =========  =====  ===========================================================
-fa         7      Index of feature a, 0 to 127
-fb         7      Index of feature b, 0 to 127
+fa         8      Index of feature a, 0 to 255
+fb         8      Index of feature b, 0 to 255
 wa         8      Weight of feature a, two's complement, -128 to 127
 wb         8      Weight of feature b, two's complement, -128 to 127
 threshold  25     Two's complement, -16777216 to 16777215
 dflt       1      Direction when a used feature is invalid, 0 left, 1 right
 =========  =====  ===========================================================
 
-Evaluation starts at node 0 of level 0. At node n of level k, entries fa and fb
-of the feature vector are selected, with keys k\ :sub:`a` and k\ :sub:`b`
-(16-bit unsigned). A feature is used when its weight is not zero. An unused
-feature is ignored, valid or not. When a used feature is invalid, the path goes
-the dflt direction. Otherwise the path goes right when
+A node is 58 bits. Evaluation starts at node 0 of level 0. At node n of level
+k, entries fa and fb of the feature vector are selected, with keys
+k\ :sub:`a` and k\ :sub:`b` (16-bit unsigned). An index from 144 to 255
+selects an entry that is never valid and has key 0. A feature is used when its
+weight is not zero. An unused feature is ignored, valid or not. When a used
+feature is invalid, the path goes the dflt direction. Otherwise the path goes
+right when
 
     wa * k\ :sub:`a` + wb * k\ :sub:`b` >= threshold
 
@@ -559,7 +693,9 @@ leaf 2n (left) or 2n + 1 (right).
 An axis split on feature f with key threshold T (0 to 65535) is fa = f, wa = 1,
 fb = 0, wb = 0 and threshold T, which goes right exactly when the key is at
 least T. A model of release 1.0 maps onto this release node by node in this way,
-with its dflt unchanged, and then gives the same decisions.
+with its dflt unchanged, and then gives the same decisions. The node words of a
+release 1.1 model load unchanged, because bits 7 and 15 of its split words were
+zero (section 14.5).
 
 A tree of depth d < 6 is stored full. Its levels below d hold nodes that always
 go right (for example wa = wb = 0 and threshold -16777216), and its leaves are
@@ -586,13 +722,14 @@ The menu has 64 cuts and 64 trigger bits. A cut has the fields below.
 Field      Meaning
 =========  =================================================================
 src        0 score, 1 feature
-index      score number (bits 1:0) or feature index (bits 6:0)
+index      score number (bits 1:0) or feature index (bits 7:0)
 op         0 passes when value >= threshold, 1 when value < threshold
 threshold  24 bits. Signed for a score, bits 15:0 unsigned for a feature.
 =========  =================================================================
 
-A cut on a feature that is invalid fails for either op. A cut on score 1 to 3 in
-a build without multi-class scoring sees the value 0.
+A cut on a feature that is invalid fails for either op, and so does every cut on
+a feature index from 144 to 255. A cut on score 1 to 3 in a build without
+multi-class scoring sees the value 0.
 
 Trigger bit i has a 64-bit cut mask and a mode. In mode AND (0) the bit fires
 when every cut in its mask passes, and in mode OR (1) when any cut in its mask
@@ -650,15 +787,16 @@ the port. It never reorders, drops or repeats them.
 12.1 Record
 -----------
 
-Every event produces a decision record of three 128-bit beats, sent on the
-AXI4-Stream port in beat order with ``o_daq_tlast`` on beat 2. The fields are
+Every event produces a decision record of four 128-bit beats, sent on the
+AXI4-Stream port in beat order with ``o_daq_tlast`` on beat 3. The fields are
 listed below. Unlisted bits are zero.
 
 =====  =======  ==============================================================
 Beat   Bits     Field
 =====  =======  ==============================================================
 0      127:112  tag
-0      111:80   lane flags, lane l in 80+4l+3:80+4l as {skew, tag, crc, absent}
+0      111:80   flags of lanes 0 to 7, lane l in 80+4l+3:80+4l as {skew, tag,
+                crc, absent}
 0      79:76    rule flags, rule r in bit 76+r
 0      75       tag sequence flag
 0      74       bank
@@ -671,6 +809,11 @@ Beat   Bits     Field
 2      31:0     score 2, sign-extended
 2      63:32    score 3, sign-extended
 2      95:64    event number (events opened before it since reset, modulo 2^32)
+3      15:0     flags of lanes 8 to 11, lane 8+i in 4i+3:4i as {skew, tag, crc,
+                absent}
+3      27:16    z_PV (section 7.8), two's complement
+3      48:32    peak (section 7.8)
+3      60:56    associated count (section 7.8)
 =====  =======  ==============================================================
 
 12.2 Readout FIFO and busy
@@ -678,14 +821,14 @@ Beat   Bits     Field
 
 Records enter a FIFO of 32 records at edge T\ :sub:`E` + 57, when the event
 leaves gv_final. A record is held from that edge until the edge at which its
-beat 2 is taken (``o_daq_tvalid`` and ``i_daq_tready`` both high). A record that
+beat 3 is taken (``o_daq_tvalid`` and ``i_daq_tready`` both high). A record that
 arrives while 32 records are held is dropped whole and increments DAQ_DROPS at
-its arrival edge. A record whose beat 2 is taken at that same edge still counts
+its arrival edge. A record whose beat 3 is taken at that same edge still counts
 as held. Drops never affect decisions, and nothing in the readout can delay or
 change a decision.
 
-Records leave in arrival order, each as beats 0, 1 and 2, with ``o_daq_tlast``
-high on beat 2 only. Once ``o_daq_tvalid`` is high it stays high with stable
+Records leave in arrival order, each as beats 0 to 3, with ``o_daq_tlast``
+high on beat 3 only. Once ``o_daq_tvalid`` is high it stays high with stable
 ``o_daq_tdata`` and ``o_daq_tlast`` until ``i_daq_tready`` is sampled high. A
 record written into an empty FIFO is presented no later than edge T\ :sub:`E`
 + 60. While ``o_daq_tvalid`` is low, ``o_daq_tdata`` and ``o_daq_tlast`` are
@@ -704,9 +847,9 @@ time and acts from the next edge.
 ----------
 
 Every model table exists in two banks: nodes, leaves, class numbers, base scores,
-cuts, trigger masks and modes, and prescales. Each event is assigned one bank at
-its marker, and every lane, the menu and the prescales use that bank for the
-whole event, so no event mixes banks.
+cuts, trigger masks and modes, prescales, and the track parameters. Each event is
+assigned one bank at its marker, and every lane, the vertex, the menu and the
+prescales use that bank for the whole event, so no event mixes banks.
 
 The host reaches the tables through the table window (section 14.5), which always
 addresses the bank that is not active. The active bank is BANK_SEL, a run
@@ -849,7 +992,7 @@ bits act when written with 1 and read as 0, RC is a run constant (section 14.3).
 Offset  Name          Access  Reset       Fields
 ======  ============  ======  ==========  ============================================
 0x000   ID            RO      0x47564254  "GVBT"
-0x004   BUILD         RO      build       7:0 TREE_LANES, 8 PAIRWISE, 9 SPY, 10 MULTICLASS, 23:16 natural latency (58), 31:28 major version (1), 27:24 minor version (1)
+0x004   BUILD         RO      build       7:0 TREE_LANES, 8 PAIRWISE, 9 SPY, 10 MULTICLASS, 11 TRACK, 23:16 natural latency (58), 31:28 major version (1), 27:24 minor version (2)
 0x008   CTRL          RW      0           0 RUN_EN, 1 CNT_CLR (W1)
 0x00C   STATUS        RO      0           0 RUN_EN, 1 BUSY, 2 active bank, 3 swap armed, 4 swap drain, 5 the run is enabled and an event has opened in it
 0x010   LATENCY       RW RC   58          7:0 LATENCY, 58 to 255
@@ -874,12 +1017,12 @@ Offset  Name          Access  Reset       Fields
 0x100   MARKER_DROP   RO      0           markers closer than 8 clocks
 0x104   MARKER_IDLE   RO      0           markers while the run is disabled
 0x108   TAG_SEQ       RO      0           events with an out-of-sequence tag
-0x200   LANE l        RO      0           six counters at 0x200 + 0x20l: +0 ABSENT, +4 CRC, +8 TAG, +0xC SKEW, +0x10 STRAY, +0x14 TRUNC
+0x200   LANE l        RO      0           six counters at 0x200 + 0x20l (l = 0 to 11): +0 ABSENT, +4 CRC, +8 TAG, +0xC SKEW, +0x10 STRAY, +0x14 TRUNC
 0x400   RATE i        RO      0           snapshot of trigger bit i at 0x400 + 4i
 ======  ============  ======  ==========  ============================================
 
 Register bits outside the listed fields read as zero and are ignored on write.
-All counters are 32 bits. The error counters (0x100 to 0x2F4) saturate at
+All counters are 32 bits. The error counters (0x100 to 0x374) saturate at
 0xFFFFFFFF, the others wrap. CTRL.CNT_CLR clears the error counters, EVENTS,
 ACCEPTS and DAQ_DROPS. When a clear and an increment meet at one edge, the clear
 wins. STRAY and TRUNC count only when RUN_EN is 1 at the edge that samples the
@@ -922,7 +1065,7 @@ Range            Content
 0x00000-0x0FFFF  Registers (section 14.2)
 0x30000-0x3FFFF  Table window, model-wide tables of the inactive bank (section 14.5)
 0x40000-0x7FFFF  Table window, lane tables of the inactive bank (section 14.5)
-0x80000-0xBFFFF  Spy buffer, while frozen (section 15.2)
+0x80000-0xFFFFF  Spy buffer, while frozen (section 15.2)
 ===============  ==============================================================
 
 14.5 Table window
@@ -937,7 +1080,7 @@ laid out as follows.
 Offset         Content
 =============  ===============================================================
 128t + 2h      node of tree t (0 to 7) at heap index h = 2^k - 1 + n (0 to
-               62), split word: 6:0 fa, 14:8 fb, 23:16 wa, 31:24 wb
+               62), split word: 7:0 fa, 15:8 fb, 23:16 wa, 31:24 wb
 128t + 2h + 1  the same node's threshold word: 24:0 threshold, 31 dflt
 1024 + 32t     leaf row of tree t, level-5 node n: 15:0 leaf 2n (left), 31:16
 + n            leaf 2n + 1 (right)
@@ -958,12 +1101,19 @@ Word            Content
 ==============  =================================================================
 0xC000 + c      base score of class c (0 to 3), 23:0
 0xC040 + 2j     cut j threshold, 23:0
-0xC041 + 2j     cut j: 6:0 index, 7 src, 8 op
+0xC041 + 2j     cut j: 7:0 index, 8 src, 9 op
 0xC100 + 4i     trigger i mask bits 31:0
 0xC101 + 4i     trigger i mask bits 63:32
 0xC102 + 4i     trigger i: 0 mode
 0xC200 + i      prescale of trigger i, 15:0
+0xC300          track selection: 2:0 MIN_STUBS, 6:4 MAX_CHI2, 25:16 WEIGHT_CLIP
+0xC301 + r      ETA_BOUND[r] (r = 0 to 2), 11:0, unsigned, in eta LSB
+0xC304 + r      ASSOC_WINDOW[r] (r = 0 to 3), 11:0, unsigned, in z0 LSB
 ==============  =================================================================
+
+The words 0xC300 to 0xC307 are the track parameters of section 7.8. A cut word w
+of release 1.1 (6:0 index, 7 src, 8 op) is written in this release as
+(w & 0x7F) | ((w >> 7) & 1) << 8 | ((w >> 8) & 1) << 9.
 
 Every other word of byte addresses 0x10000 to 0x7FFFF is refused: 0x10000 to
 0x2FFFF, model-wide words not listed, lane blocks at or above TREE_LANES, offsets
@@ -997,9 +1147,9 @@ read when the two differ.
 ---------------
 
 The spy buffer keeps the last 512 events of the run: the aligned read of each
-event (56 object words, tag, lane flags, bank) and its decision record. Object
-words of a lane that is not good for the event read as zero, as at the aligned
-read. The n-th event captured since reset or the last release (n from 0) is
+event (56 object words, 28 track words, tag, lane flags, bank) and its decision
+record. Object and track words of a lane that is not good for the event read as
+zero, as at the aligned read. The n-th event captured since reset or the last release (n from 0) is
 entry n mod 512, so the buffer wraps and keeps the newest 512.
 
 Capture starts at reset. A write of SPY_CTRL.FREEZE that completes at edge f
@@ -1019,9 +1169,9 @@ a register read completing at T\ :sub:`E` + 26 or later includes it. FREEZE is r
 FREEZING nor FROZEN), RELEASE is refused unless FROZEN, and a write with both
 bits or neither is refused.
 
-Entry e (0 to 511) is at 0x80000 + 0x200 e and holds the words listed below.
-Spy reads are refused while not frozen, and so are reads of words 126 to 127 of
-an entry, of an entry not held, and every spy write. FROZEN and the entries held
+Entry e (0 to 511) is at 0x80000 + 0x400 e and holds the words listed below.
+Spy reads are refused while not frozen, and so are reads of word 131 and words
+188 to 255 of an entry, of an entry not held, and every spy write. FROZEN and the entries held
 are taken at the edge that samples the setup phase.
 
 ===========  =================================================================
@@ -1029,8 +1179,11 @@ Word         Content
 ===========  =================================================================
 0 - 111      object word s (0 to 55): word 2s bits 31:0, word 2s+1 bits 63:32
 112          15:0 tag, 16 bank, 17 tag sequence flag
-113          lane flags, as in record beat 0 bits 111:80
-114 - 125    record beat b word j at 114 + 4b + j (bits 32j+31:32j)
+113          flags of lanes 0 to 7, as in record beat 0 bits 111:80
+114 - 129    record beat b (0 to 3) word j at 114 + 4b + j (bits 32j+31:32j)
+130          15:0 flags of lanes 8 to 11, as in record beat 3 bits 15:0
+132 - 187    track word t (0 to 27): word 132 + 2t bits 31:0, word 133 + 2t
+             bits 63:32
 ===========  =================================================================
 
 16. Reset
@@ -1066,6 +1219,12 @@ SPY_EN           SPY_CTRL writes and spy window reads are refused, SPY_STATUS
 MULTICLASS_EN    Every tree is class 0. Scores 1 to 3 are zero, and the class
                  words and base scores 1 to 3 read zero and ignore writes.
                  BUILD.MULTICLASS is 0.
+TRACK_EN         Lanes 8 to 11 are not received. Their inputs are ignored, they
+                 hold no frame, their flags are zero wherever they appear and
+                 their counters read zero. Entries 128 to 143 are never valid.
+                 The table words 0xC300 to 0xC307 read zero and ignore writes.
+                 Record beat 3 and spy words 130 and 132 to 187 read zero.
+                 BUILD.TRACK is 0.
 TREE_LANES       Lane blocks at or above TREE_LANES are refused. Only trees below
                  8 TREE_LANES exist. BUILD.TREE_LANES gives the value.
 ===============  ==============================================================
@@ -1086,9 +1245,11 @@ Swap arm and a marker at the completing edge  The marker is not checked; it take
 Swap cancel and a marker at any of its edges  The marker is assigned with the swap still armed
 Swap cancel and a commit                      The commit wins, the cancel is refused (NOT_ARMED)
 RUN_EN write of 0 and a commit                The commit wins, CANCELLED stays clear
-FIFO full, a record and a beat-2 handshake    The record is dropped, the handshake frees its place
+FIFO full, a record and a beat-3 handshake    The record is dropped, the handshake frees its place
 Spy RELEASE and a marker                      The marker's event is captured into the cleared buffer
 Table access and a marker or tree read        No contact: the window bank is never read by events, except during a swap, when table access is refused
+Track parameter write and a marker            As for every table write: the window bank is never read by events, so the event uses its own bank's parameters
+Track parameter access and a swap             As for every table access: refused while ARMED or DRAIN is set at its setup edge
 Register read and a counter increment         The read returns the value before the increment
 CNT_CLR and a counter increment               The clear wins
 Boundary and a raw fire                       The fire counts in the new period
