@@ -23,19 +23,28 @@ gv_link_align           Marker rules, frame assembly, CRC and tag checks, lane
 gv_link_events          Marker rules, open events, read strobes and read fields
                         (under gv_link_align)
 gv_lane_rx              One lane's frame assembly, four frame stores, CRC and
-                        trailer checks, registered read (eight under
-                        gv_link_align)
+                        trailer checks, registered read (twelve under
+                        gv_link_align, eight when TRACK_EN is 0)
 gv_unpack               Slot map decode into typed objects with valid bits
 gv_sort                 Leading 4 jets, 2 e/gamma, 2 muons, 2 taus, all-pairs
                         compare then rank select, three stages
-gv_feat                 Feature vector, held copy per tree level
+gv_vertex               Vertex of the 28 tracks and the 16 track entries, eight
+                        stages from the aligned read, wiring of its three parts
+gv_vertex_hist          Usable tracks, z0 bins and weights, bin sums, window
+                        sums and offsets (under gv_vertex)
+gv_vertex_peak          Arg-max over the 64 windows, z_PV and peak (under
+                        gv_vertex)
+gv_vertex_assoc         Usable count and pT sum, leading tracks, association,
+                        track entry keys and vertex summary (under gv_vertex)
+gv_feat                 Feature vector with the track entries, held copy per
+                        tree level
 gv_model_bank           Both banks of every table, host window, per-lane read
                         ports, bank choice at the marker
 gv_model_bank_window    Window decode, request register, lane requests, response
                         (under gv_model_bank)
-gv_model_bank_tables    Base scores, cuts, triggers and prescales of one bank
-                        with their host writes and reads (two under
-                        gv_model_bank)
+gv_model_bank_tables    Base scores, cuts, triggers, prescales and track
+                        parameters of one bank with their host writes and reads
+                        (two under gv_model_bank)
 gv_lane_tables          One lane's node, leaf and class storage, both banks
 gv_swap                 Swap state, bank choice at the marker, commit, drain
                         (under gv_model_bank)
@@ -89,8 +98,14 @@ Lane input register, CRC fold             24
 Trailer verdict, flags updated            25 (used by the read)
 Aligned read, gv_link_align output        25 (see below)
 gv_unpack output                          26
+gv_vertex usable tracks, bins, weights    26
+gv_vertex bin sums, leading tracks        28
 gv_sort output (3 stages)                 29
+gv_vertex window sums and offsets         29
 gv_pair stages 1 to 4                     30 to 33
+gv_vertex z_PV and peak                   31
+gv_vertex association                     32
+gv_vertex track entries and summary       33
 gv_feat tree start pulse                  33
 gv_feat copy 0 holds the event            34 to 41
 gv_feat copy k holds the event            34+2k to 41+2k
@@ -105,10 +120,17 @@ gv_final decision and record              57
 o_dec_valid (natural latency)             58
 ========================================  ==========
 
-The aligned read is stable at edge T+25 and is registered by gv_unpack at that
-edge. It is driven through the slot select from registers present at T+25,
-which already merge the check of a trailer sampled at T+23, so that trailer
-still counts.
+The aligned read is stable at edge T+25 and is registered by gv_unpack and
+gv_vertex at that edge. It is driven through the slot select from registers
+present at T+25, which already merge the check of a trailer sampled at T+23, so
+that trailer still counts.
+
+gv_vertex delivers the track entries and the vertex summary at 33, the edge at
+which the pairwise entries are present, so gv_feat loads them into copy 0 at 34
+with the rest and no edge of the block moves. The vertex summary in the event
+information (``evt_info_t.vertex``) is zero from gv_link_align to the feature
+hold, where gv_feat writes it, and travels from there with the side band into
+the record.
 
 The root of tree t is read from address t. The node tables of levels 1 to 5
 hold sibling pairs, and the pair of level k is read from the address of its
@@ -133,10 +155,10 @@ are NATURAL_LATENCY. Assertions in ``gv_top`` check each of these edges against
 the open strobe and that every lane result reaches ``gv_score`` in the clock of
 its event's side band. They also check that each decision leaves at exactly the
 marker edge plus the LATENCY in force, with its event's tag, and that the
-feature cuts, the base score, the score cuts and trigger bits and the prescales
-each take the bank chosen at their event's marker. An assertion in ``gv_spy``
-checks that every record written into an entry carries the tag and bank of the
-entry's input half.
+feature cuts, the base score, the score cuts and trigger bits, the prescales
+and the track parameters of gv_vertex each take the bank chosen at their
+event's marker. An assertion in ``gv_spy`` checks that every record written
+into an entry carries the tag and bank of the entry's input half.
 
 3. Unit interfaces
 ==================
@@ -149,7 +171,9 @@ with every event. Widths come from ``gv_pkg``.
 
 .. code-block:: systemverilog
 
-   module gv_link_align (
+   module gv_link_align #(
+     parameter bit TRACK_EN = 1'b1
+   ) (
      input  logic                              i_clk,
      input  logic                              i_rst_n,
      input  logic                              i_run_en,
@@ -164,9 +188,7 @@ with every event. Widths come from ``gv_pkg``.
      output logic                              o_run_first,    // the next event is the first of the run
      output logic                              o_open,         // present at T+1
      output logic [TAG_W-1:0]                  o_open_tag,
-     output logic                              o_open_seq_ok,  // tag follows the previous event of the run
-     output logic                              o_open_first,   // first event of the run
-     output aligned_evt_t                      o_evt,          // present at T+25, info.valid one clock
+     output aligned_evt_t                      o_evt,          // present at T+25, objects and tracks
      output logic                              o_marker_drop,  // one-clock increment pulses
      output logic                              o_marker_idle,
      output logic                              o_tag_seq,
@@ -180,6 +202,12 @@ its unit on a register. ``i_evt_bank`` is the bank that gv_model_bank chose for
 the marker at the edge before, registered there, and is stored with the event
 at T+1. The increment pulses for STRAY and TRUNC are gated by ``i_run_en``.
 
+The lane ports are LANES (12) wide. Lanes 0 to 7 fill ``o_evt.words`` and lanes
+8 to 11 fill ``o_evt.tracks`` (track t = 7 (l - 8) + w), and ``lane_good`` and
+the flags cover all twelve. With TRACK_EN = 0 the receivers of lanes 8 to 11 are
+not instantiated, and their good bits, flags, words and counter pulses are tied
+to zero.
+
 The marker rules and the open events sit in ``gv_link_events``. The spacing
 rule leaves it only as the registered qualifier ``o_open_ready``, and each lane
 receiver and the swap unit form the open of a marker at its own edge as
@@ -191,7 +219,8 @@ at its own edge.
 Each lane receiver forms the read of event E one edge ahead, merging the
 verdict of a trailer checked in that clock, and registers the good bit, the
 four flags and a one-hot select of the frame store at T+24. The 56 object words
-reach gv_unpack through that select only, and the read stays at T+25.
+reach gv_unpack and the 28 track words reach gv_vertex through that select only,
+and the read stays at T+25.
 
 Each lane stores frames in four slots. A start word inside a frame takes the
 slot of the frame that it truncates. Any other start word finds at most three
@@ -232,17 +261,27 @@ Invalid objects leave gv_unpack with every field zero.
 .. code-block:: systemverilog
 
    module gv_feat #(
-     parameter bit PAIRWISE_EN = 1'b1
+     parameter bit PAIRWISE_EN = 1'b1,
+     parameter bit TRACK_EN    = 1'b1
    ) (
      input  logic                   i_clk,
      input  logic                   i_rst_n,
-     input  evt_info_t              i_info,      // present at 29
+     input  evt_info_t              i_info,        // present at 29
      input  sorted_evt_t            i_sorted,
-     output logic                   o_start,     // present at 33, one clock
+     input  track_feat_t            i_track_feat,  // present at 33, held to the next event's
+     input  vertex_sum_t            i_vertex,      // present at 33
+     output logic                   o_start,       // present at 33, one clock
      output logic                   o_start_bank,
-     output evt_info_t              o_info,      // present at 34, held to 41
-     output feat_vec_t [LEVELS-1:0] o_feat       // copy k holds 34+2k to 41+2k
+     output evt_info_t              o_info,        // present at 34, held to 41
+     output feat_vec_t [LEVELS-1:0] o_feat         // copy k holds 34+2k to 41+2k
    );
+
+The feature vector has N_FEAT (144) entries, and the six level copies are flops
+of 144 x 17 bits each. ``i_track_feat`` and ``i_vertex`` are sampled into the
+hold of copy 0 at 34 with the rest of the vector and reach every level copy in
+the same way. ``o_info.vertex`` carries ``i_vertex`` from the hold on. With
+TRACK_EN = 0 entries 128 to 143 are invalid and ``o_info.vertex`` is zero, and
+entries 142 and 143 are invalid in every build.
 
 3.4 gv_model_bank and gv_lane_tables
 ------------------------------------
@@ -251,7 +290,8 @@ Invalid objects leave gv_unpack with every field zero.
 
    module gv_model_bank #(
      parameter int unsigned TREE_LANES    = 32,
-     parameter bit          MULTICLASS_EN = 1'b1
+     parameter bit          MULTICLASS_EN = 1'b1,
+     parameter bit          TRACK_EN      = 1'b1
    ) (
      input  logic                                              i_clk,
      input  logic                                              i_rst_n,
@@ -286,7 +326,8 @@ Invalid objects leave gv_unpack with every field zero.
      output logic [1:0][N_CLASS-1:0][SCORE_W-1:0]              o_base,
      output cut_t [1:0][N_CUTS-1:0]                            o_cut,
      output trig_t [1:0][N_TRIG-1:0]                           o_trig,
-     output logic [1:0][N_TRIG-1:0][PRESCALE_W-1:0]            o_prescale
+     output logic [1:0][N_TRIG-1:0][PRESCALE_W-1:0]            o_prescale,
+     output track_params_t [1:0]                               o_track_params
    );
 
 Level 0 holds one root per tree, read at address t. Levels 1 to 5 hold sibling
@@ -310,8 +351,9 @@ gv_model_bank_window  Window decode, request register of the lane and response
                       register with the lane and table read data merged
 gv_model_bank_tables  One instance per bank: decode of the model-wide words,
                       a copy of the request's fields (bank hit, table, index,
-                      write data), the base scores, cuts, triggers and
-                      prescales of the bank, read data register
+                      write data), the base scores, cuts, triggers,
+                      prescales and track parameters of the bank, read data
+                      register
 ====================  =========================================================
 
 Each bank's tables decode the model-wide words from the request of gv_csr with
@@ -321,6 +363,13 @@ is for their bank. The read data of the bank that is not addressed is zero, so
 the banks and the lanes merge by OR into the response register of the window.
 That register makes a table access one clock longer than it was (four wait
 states). ``gv_model_bank`` itself holds instances and wiring only.
+
+The track parameters of a bank (``track_params_t``, words 0xC300 to 0xC307 of
+the table window) are flops of its ``gv_model_bank_tables``, written and read
+like the cuts and prescales, and leave ``gv_model_bank`` for both banks as
+``o_track_params``. gv_vertex selects them with the event's bank, as the menu
+selects its cuts. With TRACK_EN = 0 the flops are not built, and the eight
+words read zero and ignore writes.
 
 The window decodes the table word address of ``tbl_req_t`` (the byte address
 divided by 4) as listed below. Every other word is refused with the error bit
@@ -383,29 +432,35 @@ Each ``gv_lane_tables`` serves one lane, with the ports below.
      output logic [31:0]                                 o_host_rdata      // the clock after a read, else zero
    );
 
-Each lane keeps the tables listed below in each bank. A node is 56 bits and a
-sibling pair 112.
+Each lane keeps the tables listed below in each bank. A node is 58 bits (two
+8-bit feature indices, two 8-bit weights, a 25-bit threshold and the default
+direction) and a sibling pair 116. Macro counts marked "to confirm" are those of
+the wrapper rule below as it stands and are fixed when the pair tables' shapes
+are chosen again.
 
-=============  ==========  ==========================================  ========
+=============  ==========  ==========================================  ===============
 Table          Per bank    Storage                                     Macros
                                                                        per lane
-=============  ==========  ==========================================  ========
-Level 0 roots  8 x 56      flops                                       0
-Level 1 pairs  8 x 112     flops                                       0
-Level 2 pairs  16 x 112    flops                                       0
-Level 3 pairs  32 x 112    four ``fakeram7_64x28``, top address bit    8
-                           tied low
-Level 4 pairs  64 x 112    four ``fakeram7_64x28``                     8
-Level 5 pairs  128 x 112   two ``fakeram7_128x64``                     4
+=============  ==========  ==========================================  ===============
+Level 0 roots  8 x 58      flops                                       0
+Level 1 pairs  8 x 116     flops                                       0
+Level 2 pairs  16 x 116    flops                                       0
+Level 3 pairs  32 x 116    64-word macros, top address bit tied low,   10 (to confirm)
+                           five ``fakeram7_64x28`` columns by the
+                           present rule
+Level 4 pairs  64 x 116    64-word macros, five ``fakeram7_64x28``     10 (to confirm)
+                           columns by the present rule
+Level 5 pairs  128 x 116   two ``fakeram7_128x64``                     4
 Leaf rows      256 x 32    one ``fakeram7_256x32``                     2
 Classes        8 x 2       flops                                       0
-=============  ==========  ==========================================  ========
+=============  ==========  ==========================================  ===============
 
-The flop levels hold 3,136 bits per bank, so a lane keeps 6,272 node bits and
-32 class bits in flops. With the tree read registers of levels 0 to 2 (280
-bits) and the host request and read data registers, one ``gv_lane_tables``
-elaborates to 6,669 flops in Yosys, before synthesis. Level 3 uses half of each
-64-word macro rather than 3,584 flops per lane and bank.
+The flop levels hold 3,248 bits per bank, so a lane keeps 6,496 node bits and
+32 class bits in flops, with tree read registers of 290 bits for levels 0 to 2.
+With 56-bit nodes one ``gv_lane_tables`` elaborated to 6,669 flops in Yosys
+before synthesis, and that count has not been taken again for 58-bit nodes.
+Level 3 uses half of each 64-word macro rather than 3,712 flops per lane and
+bank.
 
 The RAM wrapper takes its macro from a table of the platform shapes that it
 can instantiate: ``fakeram7_2048x39``, ``256x256``, ``256x32``, ``128x64``,
@@ -417,24 +472,31 @@ array's word is taken, or else the narrowest. The word is split across columns
 of macros and the depth across rows. No array of the block takes
 ``fakeram7_64x25`` under this rule.
 
+Four 28-bit columns held a 112-bit pair, but they do not hold a 116-bit one, so
+the shapes of levels 3 and 4 are chosen again from the platform's list
+(``fakeram7_64x21``, ``64x25``, ``64x28``, ``64x256``, ``128x64``, ``256x32``,
+``256x34``, ``256x256`` and ``2048x39``). Level 5 still fits two
+``fakeram7_128x64``.
+
 The macros of both builds are counted below. The spy buffer and the readout
-FIFO are the same in both.
+FIFO are the same in both. The counts of levels 3 and 4 and of the spy inputs
+(section 3.9), and so the totals, are those of the present wrapper rule.
 
-======================  ==================  =========  ========
-Macro                   Use                 32 lanes   8 lanes
-======================  ==================  =========  ========
-``fakeram7_64x28``      Levels 3 and 4      512        128
-``fakeram7_128x64``     Level 5             128        32
-``fakeram7_256x32``     Leaf rows           64         16
-``fakeram7_2048x39``    Spy inputs          24         24
-``fakeram7_256x256``    Spy records         4          4
-``fakeregfile_128x64``  Readout FIFO        2          2
-Total                                       734        206
-======================  ==================  =========  ========
+======================  ==================  ================  ================
+Macro                   Use                 32 lanes          8 lanes
+======================  ==================  ================  ================
+``fakeram7_64x28``      Levels 3 and 4      640 (to confirm)  160 (to confirm)
+``fakeram7_128x64``     Level 5             128               32
+``fakeram7_256x32``     Leaf rows           64                16
+``fakeram7_2048x39``    Spy inputs          36 (to confirm)   36 (to confirm)
+``fakeram7_256x256``    Spy records         4                 4
+``fakeregfile_128x64``  Readout FIFO        2                 2
+Total                                       874 (to confirm)  250 (to confirm)
+======================  ==================  ================  ================
 
-The node flops of the lane tables are 200,704 bits in the 32-lane build and
-50,176 bits in the 8-lane build. These counts are those of the RTL and the
-wrapper rule. Synthesis of the pair tables has not been run.
+The node flops of the lane tables are 207,872 bits in the 32-lane build and
+51,968 bits in the 8-lane build. These counts follow from the node format and
+the wrapper rule. Synthesis of the 116-bit pair tables has not been run.
 
 A host write changes one 32-bit word of a node, merged into the stored node
 with ``node_merge`` of ``gv_pkg``. A flop level reads, merges and writes the
@@ -529,8 +591,10 @@ Stage    Present at    Work
 =======  ============  ==========================================================
 Read     33+t+2k       Root or pair address, bank and enable to the tables
 Select   34+t+2k       Child from the pair by level k-1's direction, entries fa
-                       and fb of feature copy k (two 128-to-1 selects of 17
-                       bits), default decision, load of the node's stage register
+                       and fb of feature copy k (two 144-entry selects of 17
+                       bits by 8-bit indices, 144 to 255 giving key 0 and
+                       invalid), default decision, load of the node's stage
+                       register
 Combine  35+t+2k       Product rows, carry-save tree, sign of the sum less the
                        threshold, default select, direction register (level 5
                        loads the leaf register instead)
@@ -576,7 +640,8 @@ arrive at the 562.8 ps input delay of the SDC and the pair at 220 ps, the
 macros' read delay. The combine path ends at ``o_right``, before the enable
 select and setup of the direction register. The whole lane has not been
 synthesized in this form, and ``make synth`` and ``make pnr`` have not been run
-on it.
+on it. The figures were taken with 128-entry feature copies and 7-bit indices,
+and have not been taken again for 144 entries.
 
 =======  ===========================================  =========  ==========
 Stage    Longest path                                 Arrival    Slack (WC)
@@ -650,7 +715,7 @@ bits of the 8-lane build's class-1 sums x through the first event without it
      output logic                                   o_done,        // o_dec_valid without the reset gate
      output logic                                   o_accepted,    // o_dec_accept without the reset gate
      output logic                                   o_rec_valid,   // present at 57
-     output decision_rec_t                               o_rec,
+     output decision_rec_t                          o_rec,
      output logic [EVT_NUM_W-1:0]                   o_rec_number,
      output logic                                   o_busy         // from the edge after the open strobe
    );
@@ -660,7 +725,8 @@ interval of section 3.1 of the interface specification. gv_csr ORs the two for
 STATUS.BUSY, so the open strobe does not pass through gv_final on its way.
 The port outputs ``o_dec_*`` carry the reset gate of section 16 of the interface
 specification, and the other units take ``o_done`` and ``o_accepted``, which
-are the same registers without it.
+are the same registers without it. The record (``decision_rec_t``) carries the
+flags of all twelve lanes and the vertex summary of its event's information.
 
 ``gv_menu`` is built from the three parts below, so that each fits one layout
 run. The split follows the cut results, and every register stays where it was
@@ -682,6 +748,9 @@ of its registers. The 64 cut results pass from ``gv_menu_score_cut`` to
 ``gv_menu_trig`` through logic in the same clock, so the two parts are laid out
 together as one unit, ``gv_menu_score_trig`` (``syn/gv_menu_score_trig.sv``).
 
+A feature cut selects its entry from the 144 entries of copy 0 by an 8-bit
+index, and a cut on an index from 144 to 255 fails.
+
 3.7 gv_csr
 ----------
 
@@ -691,7 +760,8 @@ together as one unit, ``gv_menu_score_trig`` (``syn/gv_menu_score_trig.sv``).
      parameter int unsigned TREE_LANES    = 32,
      parameter bit          PAIRWISE_EN   = 1'b1,
      parameter bit          SPY_EN        = 1'b1,
-     parameter bit          MULTICLASS_EN = 1'b1
+     parameter bit          MULTICLASS_EN = 1'b1,
+     parameter bit          TRACK_EN      = 1'b1
    ) (
      input  logic                          i_clk,
      input  logic                          i_rst_n,
@@ -726,7 +796,7 @@ together as one unit, ``gv_menu_score_trig`` (``syn/gv_menu_score_trig.sv``).
      input  logic                          i_spy_valid,   // present at 25
      input  spy_in_t                       i_spy_in,
      input  logic                          i_rec_valid,   // present at 57
-     input  decision_rec_t                      i_rec,
+     input  decision_rec_t                 i_rec,
      input  logic [EVT_NUM_W-1:0]          i_rec_number,
      output logic [DAQ_COUNT_W-1:0]        o_water_high,
      output logic [DAQ_COUNT_W-1:0]        o_water_low,
@@ -763,7 +833,11 @@ Byte addresses 0x10000 to 0x7FFFF go to the table window with ``PADDR[19:2]``
 as the word address, and the window refuses the words that the specification
 leaves unused. A table access takes four wait states. LATENCY resets to
 NATURAL_LATENCY, and a write below it is refused at the setup phase decode.
-BUILD reads BUILD_VERSION of ``gv_csr_pkg`` (1.1) and NATURAL_LATENCY.
+BUILD reads BUILD_VERSION of ``gv_csr_pkg`` (1.2), NATURAL_LATENCY and the
+build options, TRACK_EN in bit 11. The lane error counters cover the twelve
+lanes (0x200 to 0x374), and with TRACK_EN = 0 the counters of lanes 8 to 11 are
+not built and read zero. Byte addresses 0x80000 to 0xFFFFF go to the spy
+buffer, one entry per 0x400 bytes.
 
 3.8 New and extended units
 --------------------------
@@ -822,12 +896,13 @@ edges at which its signals are present.
   event number of the record present at 57 (records since reset).
 * ``gv_readout`` takes ``o_rec_valid``, ``o_rec`` and ``o_rec_number`` (present
   at 57), DAQ_WATER and CNT_CLR, drives the DAQ port, and returns the held
-  count, busy and DAQ_DROPS to ``gv_csr``. The beats are formed by
+  count, busy and DAQ_DROPS to ``gv_csr``. The four beats are formed by
   ``rec_beat`` of ``gv_pkg``.
 * ``gv_rate`` takes the raw bits with their strobe from ``gv_menu`` (present at
   56), the BOUNDARY value and its write strobe, and returns the RATE word
   selected by the read index and SNAP_SEQ.
-* ``gv_spy`` takes the aligned read as ``spy_in_t`` (present at 25), the open
+* ``gv_spy`` takes the aligned read as ``spy_in_t`` (present at 25, with the
+  28 track words and the flags of all twelve lanes), the open
   strobe (present at T+1), the record with its number (present at 57), and
   the FREEZE and RELEASE commands from ``gv_csr``. It returns SPY_STATUS and
   serves spy window reads with a fixed latency of at most four clocks.
@@ -848,21 +923,24 @@ on captured writes only and restart at RELEASE, which is accepted only while
 nothing captured is in flight.
 
 The two halves of an entry are written at different edges and sit in separate
-RAMs, listed below for the ASAP7 mapping of the RAM wrapper.
+RAMs, listed below for the ASAP7 mapping of the RAM wrapper. The input half
+holds 171 spy words per entry (words 0 to 113, 130 and 132 to 187), padded to
+172, and its shape and macro count are figures to confirm.
 
 ==============  =============  ================  ==============================
 RAM             Shape          Macros            Write
 ==============  =============  ================  ==============================
-Input half      2048 x 928     24 x 2048x39      Four rows per entry at T+26 to
-                                                 T+29 from a 3,712-bit stage
-Decision half   512 x 384      4 x 256x256       One row at T+57, straight from
+Input half      2048 x 1376    36 x 2048x39      Four rows per entry at T+26 to
+                               (to confirm)      T+29 from a 5,504-bit stage
+Decision half   512 x 512      4 x 256x256       One row at T+57, straight from
                                                  the record
 ==============  =============  ================  ==============================
 
-Row q of an input entry holds spy words 4j + q, so every spy word is read from
-one row. A spy read is registered in ``gv_csr`` (present at setup + 1), reads
-the RAM at that edge, is selected into the ``gv_spy`` output register and is
-registered again in ``gv_csr``, so it completes with three wait states. Writes
+Row q of an input entry holds every fourth input word from q on, so every spy
+word is read from one row. A spy read is registered in ``gv_csr`` (present at
+setup + 1), reads the RAM at that edge, is selected into the ``gv_spy`` output
+register and is registered again in ``gv_csr``, so it completes with three wait
+states. Writes
 and reads never meet on a port, because reads are served only while frozen.
 
 3.10 Trigger rules
@@ -906,7 +984,7 @@ accepts.
      input  logic                   i_clk,
      input  logic                   i_rst_n,
      input  logic                   i_rec_valid,    // present at 57
-     input  decision_rec_t               i_rec,          // holds until the next record
+     input  decision_rec_t          i_rec,          // holds until the next record
      input  logic [EVT_NUM_W-1:0]   i_rec_number,
      input  logic [DAQ_COUNT_W-1:0] i_water_high,   // DAQ_WATER, acts at the next edge
      input  logic [DAQ_COUNT_W-1:0] i_water_low,
@@ -921,15 +999,14 @@ accepts.
      output logic [CNT_W-1:0]       o_drops         // DAQ_DROPS
    );
 
-The records are kept in one RAM of 96 words of 128 bits behind
-``gv_ram_1r1w``, record slot k in words 3k to 3k + 2. On ASAP7 this maps to two
-``fakeregfile_128x64`` macros side by side, and words 96 to 127 are never
-addressed. Write and read pointers count words and wrap at 96, so no multiply is
-needed.
+The records are kept in one RAM of 128 words of 128 bits behind
+``gv_ram_1r1w``, record slot k in words 4k to 4k + 3. On ASAP7 this maps to two
+``fakeregfile_128x64`` macros side by side, every word of which is used. Write
+and read pointers count words and wrap at 128.
 
 ``o_rec`` and ``o_rec_number`` of gv_final hold from edge 57 until the next
 record, at least 8 clocks later. The readout writes beat 0 at the arrival edge
-and beats 1 and 2 at the next two edges straight from them, without a copy. A
+and beats 1 to 3 at the next three edges straight from them, without a copy. A
 record that finds 32 held is not written at all.
 
 Read data is taken at the edge after its read into a two-place output queue
@@ -944,13 +1021,72 @@ Edge    Step
 T+57    Record arrives, beat 0 written
 T+58    Beat 1 written, beat 0 read
 T+59    Beat 2 written, beat 0 into the head, beat 1 read
-T+60    Beat 0 presented, ``o_daq_tvalid`` high
+T+60    Beat 3 written, beat 0 presented, ``o_daq_tvalid`` high
 ======  ==============================================================
 
 A written beat is presented no more than three edges after its write unless the
 stream is stalled, and the unit test checks this bound on every beat. A RAM word
 is rewritten only for a new record, which needs fewer than 32 records held, so
 the slot it reuses was taken whole before.
+
+3.12 gv_vertex
+--------------
+
+.. code-block:: systemverilog
+
+   module gv_vertex (
+     input  logic                i_clk,
+     input  logic                i_rst_n,
+     input  aligned_evt_t        i_evt,           // present at 25
+     input  track_params_t [1:0] i_track_params,  // both banks, from gv_model_bank
+     output track_feat_t         o_track_feat,    // present at 33, held to the next event's
+     output vertex_sum_t         o_vertex         // present at 33
+   );
+
+gv_vertex applies the track selection, histogram, windows, arg-max and
+association of the interface specification (section 7.8) to the tracks,
+``lane_good`` and bank of the aligned read. It takes ``o_evt`` of
+gv_link_align and ``o_track_params`` of gv_model_bank, and drives
+``i_track_feat`` and ``i_vertex`` of gv_feat. The track parameters of the
+event's bank are selected at 26 by the bank of the aligned read. Its stages
+for a marker at edge 0 are listed below. Logic may move between them, but no
+stage may be added, and nothing in the unit divides, searches or loops over a
+RAM.
+
+======  ================  ========================================================
+Edge    Part              Step
+======  ================  ========================================================
+26      gv_vertex_hist    Usable bits with the event's bank parameters, z0 bins,
+                          weights min(pT, WEIGHT_CLIP), and the track fields
+                          registered for the association part
+27, 28  gv_vertex_hist    Bin sums, 64 sums of 28 masked weights, carry-save at
+                          27 and carry-propagate at 28 (15 bits)
+27, 28  gv_vertex_assoc   Usable count, usable pT sum and the two leading usable
+                          tracks by pT, the lower track number winning a tie
+29      gv_vertex_hist    Window sums (17 bits) and the offset of each window
+30, 31  gv_vertex_peak    Arg-max over the 64 window sums, the lower window kept
+                          on equal sums, carrying the offset; z_PV and peak
+32      gv_vertex_assoc   Eta region and association of every usable track,
+                          \|z0 - z_PV\| of the two leading tracks
+33      gv_vertex_assoc   Associated count and pT sum (saturating), the 16 keys
+                          and valid bits, and the vertex summary
+======  ================  ========================================================
+
+The three parts are laid out as units of their own, and every output of one
+part into another, or of gv_vertex into gv_feat, is a register. A part that
+grows past about 60,000 cells is split again, for example the bin sums by
+halves of the z0 range. The cell counts of the parts have not been measured.
+Only the valid bit of each stage is reset. The sums, the arg-max and the keys
+are data registers behind it.
+
+With TRACK_EN = 0 ``gv_top`` does not instantiate gv_vertex and ties
+``i_track_feat`` and ``i_vertex`` of gv_feat to zero, and the TRACK_EN of
+gv_feat keeps entries 128 to 143 invalid. An assertion in ``gv_top`` checks,
+like those of the other stages that select a bank, that gv_vertex uses the
+bank chosen at its event's marker. The parts assert that every offset is -1, 0
+or +1 and never points outside bins 0 to 63, that the chosen window's sum is
+not below any other, and that the associated count never exceeds the usable
+count.
 
 4. Pairwise unit
 ================
@@ -1129,8 +1265,10 @@ Bank and run start are reset in the open-event entries of ``gv_link_events``,
 in ``gv_unpack``, in every stage of ``gv_sort``, in the held event and copy 0
 of ``gv_feat``, in the bank and run-start delay line of ``gv_side_band``
 (``u_leaf_ctrl``, with ``RESET_DATA`` set), in both stages of ``gv_score`` and
-in ``gv_menu_score_cut``. The sequence flag and the lane flags go only into the
-record and the spy, and are not reset. ``gv_top`` asserts that bank and run
+in ``gv_menu_score_cut``. gv_vertex reads the bank only at 26, from the aligned
+read, whose fields are reset in ``gv_link_events``. The sequence flag, the lane
+flags and the vertex summary go only into the record and the spy, and are not
+reset. ``gv_top`` asserts that bank and run
 start are 0 at every stage until the first event after reset.
 
 The registers of this pattern, found by reading the RTL, are listed below with
