@@ -475,3 +475,61 @@ and the interface specification were changed as listed.
        threshold limits (test plan, section 4.5), the tree unit
        test's limit nodes, and top-level test ``physics_oblique`` on the
        corner-value ensemble.
+
+6. Review of track lanes
+========================
+
+The plan for track lanes and vertex association was reviewed before any design
+work on it, in the same way, by a reviewer who had the requirements and the
+whole plan. The plan and the interface specification were changed as listed,
+and the covering tests are those of the test plan (sections 2, 3 and 6.5).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Windows of three bins with the lowest window winning a tie put z_PV one
+       bin low. One usable track at z0 = +20 (bin 32) ties windows 31, 32 and
+       33, window 31 wins and z_PV is -32, so with an association window of 40
+       codes the track is not associated. Every track in one bin b gives bin
+       b - 1, ten tracks of weight 100 in bin b and one of weight 5 in bin
+       b - 2 give bin b - 1 without a tie, and bin 63 never wins. The model and
+       the NumPy evaluation share the rule, so lockstep and agreement pass.
+     - high
+     - Each window carries the offset of its heaviest bin (the middle bin
+       winning a tie, then the lower), the arg-max carries it, and z_PV is the
+       centre of the winning window's bin plus the offset (interface section
+       7.8).
+     - Unit test ``vertex`` of gv_vertex and top-level test
+       ``track_vertex_bins``, which check the vertex bin against the generated
+       vertex: a single track, every track in bin 0, 1, 32, 62 and 63, and ten
+       tracks of weight 100 with one of weight 5 two bins below.
+   * - T2
+     - A 4-bit lane field at trailer bits 47:44 with the object lanes left as
+       they were makes object lane n read as 2n, so object lane 4 reads as
+       track lane 8.
+     - low
+     - The lane field is bits 47:44 and every lane sends its own 4-bit number.
+       The specification states the change to the object lanes' trailer
+       (interface section 4.1).
+     - Alignment unit test ``link_align`` and top-level test
+       ``degraded_track``, with frames whose lane field names another lane on
+       object and track lanes, and trailers laid out as in release 1.1.
+   * - T3
+     - With track lanes also left out of the build that leaves out the
+       pairwise unit, the spy buffer and multi-class scoring, the build that
+       the requirements name (those three left out and nothing else) is never
+       linted, tested or elaborated.
+     - low
+     - The minimum build keeps track lanes. A separate no-track build leaves
+       out only the track lanes and is linted, elaborated and runs a short
+       top-level test (interface section 2).
+     - ``make lint``, ``make elab`` and ``make test`` on the four builds
+       (default, 8-lane, minimum and no-track). The no-track build runs the
+       top-level test ``physics_notrack``.
