@@ -40,17 +40,33 @@ ram_asap7    The same check on the ASAP7 mapping, twice: two rows of
              ``fakeregfile_64x64`` (64 x 128) behind the two-port wrapper
 delay        Delay line at depths 0, 1 and 5
 link_align   Marker rules, frame assembly, CRC, attribution rules 1 to 3c,
-             read at T+25, lane flags and counter pulses. Skews 0 to 24, early
-             and late frames, CRC errors, wrong tags and lane fields, the
-             duplicate-tag case, truncated bursts, a babbling lane, close
+             read at T+25, lane flags and counter pulses on all twelve lanes.
+             Skews 0 to 24, early and late frames, CRC errors, wrong tags and
+             lane fields, a lane field that names another lane on object and
+             track lanes, trailers laid out as in release 1.1 (lane field 2n),
+             the duplicate-tag case, truncated bursts, a babbling lane, close
              markers, run enable changes, gaps in valid, reset under traffic,
-             thousands of back-to-back events.
+             thousands of back-to-back events, and TRACK_EN = 0.
 sort         gv_unpack and gv_sort: ties, all absent, all valid, one type
              empty, bad lanes, back-to-back and every-clock events, reset
 feat         gv_feat: every entry of every level copy in its hold window, sum
              saturation, both builds, delta-phi and delta-eta helpers across the
              wrap. Mass codes within 2^-7 of m2 computed in the testbench, and
-             zero exactly when m2 is zero.
+             zero exactly when m2 is zero. The track entries and the vertex
+             summary entering copy 0 at 34 and every level copy, entries 142
+             and 143 invalid, and TRACK_EN = 0.
+vertex       gv_vertex against a reference written in the testbench from the
+             interface specification (section 7.8), and against the generated
+             vertex in the directed cases: a single usable track, every track
+             in bin 0, 1, 32, 62 and 63, ten tracks of weight 100 in one bin
+             and one of weight 5 two bins below, two windows with equal peaks,
+             no usable track, weights at the clip, a track at exactly the
+             association window and one code outside it, tracks failing each
+             selection rule (present, type, lane not good, stubs, chi2), every
+             eta region, and events alternating between banks with different
+             parameters. Random events with a hard-scatter vertex among pileup
+             tracks, every stage at full occupancy, reset with events in
+             flight.
 pair         gv_pair against a bit-exact Python implementation of the interface
              specification (section 7.6), every pair and entry: delta-phi across
              the wrap in both orders and half a turn apart, delta-eta at both
@@ -73,7 +89,9 @@ tree         gv_tree_lane with gv_model_bank against an independent tree
              and the bank then runs events.
 score        Carry-save score sums, saturation at both ends, class splits,
              single-class build
-menu         Cut ops, invalid-feature cuts, empty masks, AND and OR, both banks
+menu         Cut ops, invalid-feature cuts, empty masks, AND and OR, both
+             banks, cuts on the track entries 128 to 143 and on indices 144 to
+             255
 final        Prescales (P 0 and 1, run start and bank change in mid-sequence),
              vetoes, accept mask, LATENCY 58, 100 and 255, reset under traffic.
              Trigger rules against the testbench's own window model: random
@@ -155,9 +173,12 @@ direction on an invalid feature, and with ``+nodes=mixed`` unless axis nodes
 were met as well and some node ignored an invalid unused feature.
 
 In every traffic test the lane skews are drawn from 0 to 16 clocks, with lane 0
-at 0 and lane 7 at 16, and the markers are 8 clocks apart unless stated. The
-tests other than the swap and trigger rule tests (section 3.1) are listed below.
-Each test runs in one of three builds, given in the second column of
+at 0 and lane 7 at 16, and the markers are 8 clocks apart unless stated. In the
+builds with track lanes, lanes 8 to 11 carry track frames in every traffic
+test, with the skews and faults of the object lanes, and every record's beat 3
+is compared with the model. The tests other than the swap and trigger rule
+tests (section 3.1) and the track tests (section 3.3) are listed below. Each
+test runs in one of four builds, given in the second column of
 ``dv/top/tests.txt``. The default build (32 tree lanes) runs the tests of full
 occupancy, latency, scoring, the oblique and mixed ensembles, the table window
 and the lane blocks, swaps at both latency limits and a spy freeze. The minimum
@@ -169,8 +190,8 @@ spy edges and its reset, DAQ back-pressure, the swap scenarios other than
 other than the table and lane block tests. It loads a quarter of the table
 words over the host port, which is most of a short test's clocks, and it is
 the build that ``make pnr`` lays out and that the netlist test runs. Its
-lanes take the trees of the first eight lane blocks of each ensemble. These
-are the 8-lane tests.
+lanes take the trees of the first eight lane blocks of each ensemble. The
+no-track build runs ``physics_notrack`` only. These are the 8-lane tests.
 
 ``rules_*`` (except ``rules_min``), ``rate_boundary``, ``rate_boundary_random``,
 ``spy_full_255``, ``spy_edges``, ``spy_reset``, ``physics_daq_*``,
@@ -270,8 +291,8 @@ physics_full           200,000 events at full occupancy on a mixed ensemble,
 
 The agreement test compares the accept bit seen at the decision port with a
 float64 evaluation of the same ensemble. The default build's testbench runs each
-ensemble with ``+dump=FILE``, which writes every event's object words and its
-port accept. The agreement script writes the ensemble as an ONNX graph with the
+ensemble with ``+dump=FILE``, which writes every event's object and track
+words and its port accept. The agreement script writes the ensemble as an ONNX graph with the
 ai.onnx.ml TreeEnsemble operator of opset 5, whose splits, leaves and output are
 double, and checks before each run that a split and a leaf 2\ :sup:`-40` away
 from 1 survive. NumPy computes the float features from the objects (pT in LSB,
@@ -287,14 +308,25 @@ becomes the value at which exact rounding of the mass squared moves from code
 T - 1 to T. Disagreements therefore come from the mass code's fixed-point error
 alone.
 
+The track entries are computed from the dumped track words by a NumPy
+implementation of the track selection, histogram, windows, arg-max and
+association of the interface specification (section 7.8), written apart from
+the model and evaluated in float64. Every track entry is an integer in its key
+units, so the t - 1/2 LSB rule applies to it as well. Because the model and
+this implementation follow the same rule, the tests of section 3.3 and the
+vertex unit test also check the vertex bin against the generated vertex.
+
 The ensembles are five random recipes across depths 1 to 6 and the three class
-splits, two recipes that use the pairwise entries, and one ensemble fitted by a
-NumPy gradient-boosting script (64 trees of depth 5, logistic loss) on synthetic
+splits, two recipes that use the pairwise entries, random recipes whose nodes
+and feature cuts use the track entries, and one ensemble fitted by a NumPy
+gradient-boosting script (64 trees of depth 5, logistic loss) on synthetic
 events with a heavy resonance decaying to two jets or two leptons over QCD-like
 jets. The fitted ensemble is run on events that the fit did not use, passed to
-the testbench with ``+objects=FILE``. ``make test`` runs 5,100 events (test
-``agreement``) and
-``make agreement`` 110,500. Both fail below 99.8% or on any missing input.
+the testbench with ``+objects=FILE``. The events of the track recipes carry a
+hard-scatter vertex among pileup tracks spread uniformly in z0. ``make agreement`` runs at least
+100,000 events, most of them on the track recipes, and ``make test`` runs a
+shorter set (test ``agreement``). Both fail below 99.8% or on any missing
+input.
 
 Every top-level test runs a trigger rule checker on the decision port. It follows
 the rule registers, LATENCY and RUN_EN through the host writes that completed
@@ -482,7 +514,7 @@ edge_apb_map            Under traffic, every word of the register space read and
                         the model-wide tables and a lane block, writes with PSTRB
                         not 0xF, a read with PSTRB 0, the unmapped ranges and the
                         spy window while running, BUILD (natural latency 58,
-                        version 1.1), and the unused bits of a class word and a
+                        version 1.2), and the unused bits of a class word and a
                         base score. The table window refuses 0x10000 to 0x2FFFF,
                         model-wide words not listed, the words of heap index 63
                         of trees 0 and 7 and offsets 1281 to 2047 of the first
@@ -526,6 +558,56 @@ edge_node_words         Three sibling pairs per level (the root alone at level 0
                         unchanged. Then every word of each pair is written back
                         to back and read, and 600 events run on that bank.
 ======================  ============================================================
+
+3.3 Track tests
+---------------
+
+The tests below drive the track lanes and the vertex on purpose. Their
+ensembles use the track entries 128 to 143 in about half of their nodes and
+feature cuts, with thresholds drawn near the values of the generated events.
+Besides the model comparison of every decision, record and read, the vertex
+tests check the vertex bin of each event against the vertex that the generator
+placed, because the model and the NumPy evaluation share the rule of the
+interface specification. All of them run in the default build, except
+``physics_notrack``, which runs in the no-track build.
+
+=================  ==============================================================
+Test               Content
+=================  ==============================================================
+physics_track      Full occupancy on a track ensemble, every record's beat 3 and
+                   every decision against the model
+degraded_track     Degraded traffic with faults on the track lanes as on the
+                   object lanes: CRC errors, wrong tags, late, early, missing and
+                   truncated frames, frames whose lane field names another lane
+                   on object and track lanes, and trailers laid out as in
+                   release 1.1 (lane field 2n). The flags of lanes 8 to 11 in
+                   beat 3 and their counters are checked.
+swap_track         Swaps under full occupancy between banks whose track
+                   parameters differ (stubs, chi2 class, weight clip, eta bounds
+                   and association windows), so every event's vertex must use its
+                   own bank's parameters
+reset_track        Reset in mid-traffic with the track lanes running, an APB
+                   access and a track lane start word at the first edge after
+                   reset, and a new run on the surviving track parameters
+latency_58_track   A track ensemble at LATENCY 58, every decision at exactly 58
+latency_255_track  A track ensemble at LATENCY 255
+spy_track          The spy buffer frozen full and read whole: track words, the
+                   flags of lanes 8 to 11 and record beat 3 of every entry, track
+                   words of a lane that is not good read as zero, and words 131
+                   and 188 to 255 refused
+track_vertex_bins  Scripted events checked against the generated vertex: a
+                   single usable track, every track in bin 0, 1, 32, 62 and 63,
+                   ten tracks of weight 100 in one bin and one of weight 5 two
+                   bins below, two windows with equal peaks, the winning bin at
+                   either end of the z0 range, weights at the clip, a track at
+                   exactly the association window and one code outside it, no
+                   usable track, each selection rule failing alone, and every
+                   eta region
+physics_notrack    A short run in the no-track build with track frames on lanes 8
+                   to 11. Every track entry is invalid, the counters and flags of
+                   lanes 8 to 11, record beat 3, the track words of the spy and
+                   the track parameter words read zero, and BUILD.TRACK is 0.
+=================  ==============================================================
 
 4. Formal proofs
 ================
@@ -659,7 +741,7 @@ that each proof is over every value those parts could produce.
   events in flight and decides them in marker order.
 * The align proof drives lane 0 with any words, valid bits and start bits, and
   markers, RUN_EN and reset at any edge, since the unit itself drops markers
-  closer than 8 clocks. The other seven lanes are idle. A lane reads only the
+  closer than 8 clocks. The other lanes are idle. A lane reads only the
   event entries, which no lane drives, and the lanes differ only in their lane
   number, so lane 0 stands for every lane.
 
@@ -1302,7 +1384,9 @@ instances of a generate loop into one point, so points that must be told apart
 per lane, rule, beat, class or level are written out one by one. Every point in
 ``dv/coverage/cover_points.txt`` must be in the data with at least one hit, and
 so must every point that the data holds. In the runs of 6.2 every one of the 117 points
-is hit.
+is hit. Those runs came before the track lanes, so the points of
+``gv_cover_vertex``, the track points of ``gv_cover_tree``, lanes 8 to 11 of
+``gv_cover_align`` and beat 3 of ``gv_cover_readout`` were not among them.
 
 The cover points are listed below.
 
@@ -1310,7 +1394,7 @@ The cover points are listed below.
 Point                             Case
 ================================  ============================================================
 gv_cover_align                    ``c_laneL_absent``, ``_crc``, ``_tag``, ``_skew``: each lane
-                                  flag on each lane L (0 to 7) at the aligned read
+                                  flag on each lane L (0 to 11) at the aligned read
 gv_cover_lane_rx                  ``c_truncated``, ``c_orphan_word``, ``c_stray_frame``,
                                   ``c_duplicate``: truncated, orphan, stray and duplicate frames
                                   on any lane in a run
@@ -1345,7 +1429,7 @@ gv_cover_final                    ``c_latency_natural``, ``c_latency_max``: a de
                                   LATENCY 58 and at 255
 gv_cover_readout                  ``c_fifo_full``, ``c_drop``, ``c_busy_set``,
                                   ``c_busy_clear``, and ``c_stall_beatB``: TVALID high with
-                                  TREADY low on beat B (0 to 2) of a record
+                                  TREADY low on beat B (0 to 3) of a record
 gv_cover_rate                     ``c_boundary``, and ``c_boundary_at_fire``: a boundary edge
                                   that also counts a raw fire
 gv_cover_score                    ``c_classC_sum``, ``c_classC_last_tree``: a non-zero lane sum
@@ -1363,6 +1447,19 @@ gv_cover_tree                     ``c_levelK_oblique_left``, ``_right``: a node 
                                   weights non-zero going each way at level K (0 to 5)
 gv_cover_menu                     ``c_score_ge_pass``, ``_fail``, ``c_score_lt_pass``,
                                   ``_fail``, and the same four for feature cuts
+gv_cover_vertex                   ``c_vertex_bin_first``, ``c_vertex_bin_last``: the vertex in
+                                  bin 0 and in bin 63
+gv_cover_vertex                   ``c_offset_minus``, ``c_offset_zero``, ``c_offset_plus``: the
+                                  winning window's offset at -1, 0 and +1
+gv_cover_vertex                   ``c_window_tie``: two windows with the largest sum, the lower
+                                  taken. ``c_no_usable``: track frames present and no usable
+                                  track
+gv_cover_vertex                   ``c_reject_present``, ``_type``, ``_lane``, ``_stubs``,
+                                  ``_chi2``: a track that fails only that selection rule
+gv_cover_vertex                   ``c_regionR_window``: a usable track whose association is
+                                  decided by the window of eta region R (0 to 3)
+gv_cover_tree                     ``c_levelK_track_left``, ``_right``: a node with a used track
+                                  entry (128 to 143) going each way at level K (0 to 5)
 ================================  ============================================================
 
 7. Not covered
@@ -1373,3 +1470,5 @@ below are not run by any target, or are run and not met.
 
 * A passing top-level test on the synthesized netlist: ``make gls T=top`` runs
   it and fails (section 5.3).
+* Coverage with the track lanes. The figures of section 6 were measured before
+  the track lanes and the vertex were added.
