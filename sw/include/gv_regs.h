@@ -19,7 +19,7 @@
 #define GV_TABLE_BASE                    0x10000u
 #define GV_TABLE_END                     0x7FFFFu
 #define GV_SPY_BASE                      0x80000u
-#define GV_SPY_END                       0xBFFFFu
+#define GV_SPY_END                       0xFFFFFu
 
 /* =============================================================================
  * Register offsets
@@ -59,6 +59,12 @@
 #define GV_REG_LANE_CNT_STRIDE           0x020u
 #define GV_REG_RATE0                     0x400u
 
+/* Lanes 0 to 7 carry objects, lanes 8 to 11 tracks */
+#define GV_N_LANES                       12u
+#define GV_N_OBJ_LANES                   8u
+#define GV_TRACK_LANE0                   8u
+#define GV_N_TRACK_LANES                 4u
+
 /* Rule r, lane counter c of lane l, rate of trigger bit i */
 #define GV_REG_RULE(r)                   (GV_REG_RULE0 + 4u * (unsigned)(r))
 #define GV_REG_LANE_CNT(l, c) \
@@ -91,6 +97,8 @@
 #define GV_BUILD_SPY_MASK                0x00000200u
 #define GV_BUILD_MULTICLASS_SHIFT        10u
 #define GV_BUILD_MULTICLASS_MASK         0x00000400u
+#define GV_BUILD_TRACK_SHIFT             11u
+#define GV_BUILD_TRACK_MASK              0x00000800u
 #define GV_BUILD_NATURAL_LAT_SHIFT       16u
 #define GV_BUILD_NATURAL_LAT_MASK        0x00FF0000u
 #define GV_BUILD_VERSION_SHIFT           24u
@@ -99,7 +107,7 @@
 #define GV_BUILD_MAJOR_MASK              0xF0000000u
 #define GV_BUILD_MINOR_SHIFT             24u
 #define GV_BUILD_MINOR_MASK              0x0F000000u
-#define GV_BUILD_VERSION                 0x11u
+#define GV_BUILD_VERSION                 0x12u
 
 /* CTRL */
 #define GV_CTRL_RUN_EN_SHIFT             0u
@@ -251,11 +259,16 @@
 /* Class numbers of the eight trees of lane l */
 #define GV_TBL_CLASS_WORD(l)             (GV_TBL_LANE(l) + GV_TBL_CLASS)
 
+/* Feature vector, track group from entry 128. Indices 144 to 255 are never valid. */
+#define GV_N_FEAT                        144u
+#define GV_FEAT_TRACK0                   128u
+#define GV_FEAT_INDEX_MAX                255u
+
 /* Node split word, weights two's complement */
 #define GV_NODE_FA_SHIFT                 0u
-#define GV_NODE_FA_MASK                  0x0000007Fu
+#define GV_NODE_FA_MASK                  0x000000FFu
 #define GV_NODE_FB_SHIFT                 8u
-#define GV_NODE_FB_MASK                  0x00007F00u
+#define GV_NODE_FB_MASK                  0x0000FF00u
 #define GV_NODE_WA_SHIFT                 16u
 #define GV_NODE_WA_MASK                  0x00FF0000u
 #define GV_NODE_WB_SHIFT                 24u
@@ -297,6 +310,7 @@
 #define GV_TBL_CUT0                      0xC040u
 #define GV_TBL_TRIG0                     0xC100u
 #define GV_TBL_PRESCALE0                 0xC200u
+#define GV_TBL_TRACK0                    0xC300u
 #define GV_N_CLASS                       4u
 #define GV_N_CUTS                        64u
 
@@ -307,6 +321,11 @@
 #define GV_TBL_TRIG_MASK_HI(i)           (GV_TBL_TRIG0 + 4u * (unsigned)(i) + 1u)
 #define GV_TBL_TRIG_MODE(i)              (GV_TBL_TRIG0 + 4u * (unsigned)(i) + 2u)
 #define GV_TBL_PRESCALE(i)               (GV_TBL_PRESCALE0 + (unsigned)(i))
+#define GV_TBL_TRACK_SELECT              (GV_TBL_TRACK0 + 0u)
+#define GV_TBL_ETA_BOUND(r)              (GV_TBL_TRACK0 + 1u + (unsigned)(r))
+#define GV_TBL_ASSOC_WINDOW(r)           (GV_TBL_TRACK0 + 4u + (unsigned)(r))
+#define GV_N_ETA_BOUNDS                  3u
+#define GV_N_ETA_REGIONS                 4u
 
 /* Base score word */
 #define GV_BASE_SCORE_SHIFT              0u
@@ -316,17 +335,22 @@
 #define GV_CUT_THR_SHIFT                 0u
 #define GV_CUT_THR_MASK                  0x00FFFFFFu
 
-/* Cut configuration word */
+/* Cut configuration word, score number in index bits 1:0 */
 #define GV_CUT_INDEX_SHIFT               0u
-#define GV_CUT_INDEX_MASK                0x0000007Fu
-#define GV_CUT_SRC_SHIFT                 7u
-#define GV_CUT_SRC_MASK                  0x00000080u
-#define GV_CUT_OP_SHIFT                  8u
-#define GV_CUT_OP_MASK                   0x00000100u
+#define GV_CUT_INDEX_MASK                0x000000FFu
+#define GV_CUT_SRC_SHIFT                 8u
+#define GV_CUT_SRC_MASK                  0x00000100u
+#define GV_CUT_OP_SHIFT                  9u
+#define GV_CUT_OP_MASK                   0x00000200u
 #define GV_CUT_SRC_SCORE                 0u
 #define GV_CUT_SRC_FEATURE               1u
 #define GV_CUT_OP_GE                     0u
 #define GV_CUT_OP_LT                     1u
+
+/* A release 1.1 cut word (6:0 index, 7 src, 8 op) in this layout */
+#define GV_CUT_CFG_FROM_1_1(w)                                                            \
+  (((unsigned)(w) & 0x7Fu) | ((((unsigned)(w) >> 7) & 1u) << GV_CUT_SRC_SHIFT) |         \
+   ((((unsigned)(w) >> 8) & 1u) << GV_CUT_OP_SHIFT))
 
 /* Trigger mode word */
 #define GV_TRIG_MODE_SHIFT               0u
@@ -338,23 +362,42 @@
 #define GV_PRESCALE_SHIFT                0u
 #define GV_PRESCALE_MASK                 0x0000FFFFu
 
+/* Track selection word */
+#define GV_TRACK_MIN_STUBS_SHIFT         0u
+#define GV_TRACK_MIN_STUBS_MASK          0x00000007u
+#define GV_TRACK_MAX_CHI2_SHIFT          4u
+#define GV_TRACK_MAX_CHI2_MASK           0x00000070u
+#define GV_TRACK_WEIGHT_CLIP_SHIFT       16u
+#define GV_TRACK_WEIGHT_CLIP_MASK        0x03FF0000u
+
+/* Eta bound in eta LSB and association window in z0 LSB, unsigned */
+#define GV_ETA_BOUND_SHIFT               0u
+#define GV_ETA_BOUND_MASK                0x00000FFFu
+#define GV_ASSOC_WINDOW_SHIFT            0u
+#define GV_ASSOC_WINDOW_MASK             0x00000FFFu
+
 /* =============================================================================
  * Spy buffer window, readable while frozen
  * =============================================================================
  */
 
 #define GV_SPY_ENTRIES                   512u
-#define GV_SPY_ENTRY_STRIDE              0x200u
+#define GV_SPY_ENTRY_STRIDE              0x400u
 #define GV_SPY_ENTRY(e)                  (GV_SPY_BASE + GV_SPY_ENTRY_STRIDE * (unsigned)(e))
 #define GV_SPY_WORD(e, w)                (GV_SPY_ENTRY(e) + 4u * (unsigned)(w))
 
-/* Words of an entry, 0 to GV_SPY_WORDS - 1 */
-#define GV_SPY_WORDS                     126u
+/* Words of an entry, 0 to GV_SPY_WORDS - 1. Word 131 is refused. */
+#define GV_SPY_WORDS                     188u
 #define GV_SPY_OBJ_LO(s)                 (2u * (unsigned)(s))
 #define GV_SPY_OBJ_HI(s)                 (2u * (unsigned)(s) + 1u)
 #define GV_SPY_INFO                      112u
 #define GV_SPY_LANE_FLAGS                113u
+#define GV_REC_BEATS                     4u
 #define GV_SPY_RECORD(b, j)              (114u + 4u * (unsigned)(b) + (unsigned)(j))
+#define GV_SPY_TRACK_LANE_FLAGS          130u
+#define GV_N_TRACKS                      28u
+#define GV_SPY_TRACK_LO(t)               (132u + 2u * (unsigned)(t))
+#define GV_SPY_TRACK_HI(t)               (133u + 2u * (unsigned)(t))
 
 /* Info word */
 #define GV_SPY_INFO_TAG_SHIFT            0u
@@ -364,8 +407,10 @@
 #define GV_SPY_INFO_TAG_SEQ_SHIFT        17u
 #define GV_SPY_INFO_TAG_SEQ_MASK         0x00020000u
 
-/* Lane flags of lane l, {skew, tag, crc, absent} */
+/* Lane flags, {skew, tag, crc, absent}: object lane l in the lane flags word,
+ * track lane l in the track lane flags word */
 #define GV_LANE_FLAGS_SHIFT(l)           (4u * (unsigned)(l))
+#define GV_TRACK_LANE_FLAGS_SHIFT(l)     (4u * ((unsigned)(l) - GV_TRACK_LANE0))
 #define GV_LANE_FLAG_ABSENT              0x1u
 #define GV_LANE_FLAG_CRC                 0x2u
 #define GV_LANE_FLAG_TAG                 0x4u
