@@ -1065,7 +1065,8 @@ Edge    Part              Step
                           tracks by pT, the lower track number winning a tie
 29      gv_vertex_hist    Window sums (17 bits) and the offset of each window
 30, 31  gv_vertex_peak    Arg-max over the 64 window sums, the lower window kept
-                          on equal sums, carrying the offset; z_PV and peak
+                          on equal sums and the offset carried, then z_PV and
+                          peak
 32      gv_vertex_assoc   Eta region and association of every usable track,
                           \|z0 - z_PV\| of the two leading tracks
 33      gv_vertex_assoc   Associated count and pT sum (saturating), the 16 keys

@@ -120,7 +120,7 @@ readout      Record FIFO and DAQ stream against the testbench's own record
              stalls, tready low for 4000 events (overflow and drop count),
              busy hysteresis under changing DAQ_WATER (LOW above HIGH, HIGH 0
              and above 32), CNT_CLR meeting a drop, the full FIFO meeting a
-             beat-2 handshake, reset in mid-record, a record at the first edge
+             beat-3 handshake, reset in mid-record, a record at the first edge
              after reset, the T+60 bound and the AXI4-Stream rules at every edge
 swap         gv_csr, gv_link_align and gv_model_bank against a model of the
              swap rules: every refusal code, arms for the newest tag, the newest
@@ -526,7 +526,7 @@ edge_spy_degraded       Spy buffer frozen under degraded traffic and read whole.
                         The object words of every lane that is not good read as
                         zero, and the flags and tag words match the record.
 edge_daq_water          DAQ_WATER with HIGH 0, HIGH 63, LOW above HIGH and LOW
-                        equal to HIGH, and a scripted ready that takes beat 2 of
+                        equal to HIGH, and a scripted ready that takes beat 3 of
                         the oldest record at the arrival edge of a record into a
                         full FIFO, with CNT_CLR at a drop edge and one edge after it
 edge_skew_max           Every lane at skew 16 with lane faults at full occupancy,
