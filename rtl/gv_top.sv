@@ -8,7 +8,8 @@ module gv_top
   parameter int unsigned TREE_LANES    = 32,
   parameter bit          PAIRWISE_EN   = 1'b1,
   parameter bit          SPY_EN        = 1'b1,
-  parameter bit          MULTICLASS_EN = 1'b1
+  parameter bit          MULTICLASS_EN = 1'b1,
+  parameter bit          TRACK_EN      = 1'b1
 ) (
   input  logic                              i_clk,
   input  logic                              i_rst_n,
@@ -55,8 +56,6 @@ module gv_top
   logic                                                                         evt_bank;
   logic                                                                         open;
   logic          [     TAG_W-1:0]                                               open_tag;
-  logic                                                                         open_seq_ok;
-  logic                                                                         open_first;
   logic                                                                         open_ready;
   logic          [     TAG_W-1:0]                                               tag_next;
   logic                                                                         run_first;
@@ -75,6 +74,11 @@ module gv_top
   logic                                                                         tree_start_bank;
   evt_info_t                                                                    feat_info;
   feat_vec_t     [    LEVELS-1:0]                                               feat;
+
+  // Vertex
+  track_params_t [           1:0]                                               track_params;
+  track_feat_t                                                                  track_feat;
+  vertex_sum_t                                                                  vertex;
 
   // Tree lanes
   logic          [TREE_LANES-1:0][ LEVELS-1:0]                                  rd_en;
@@ -109,10 +113,10 @@ module gv_top
   swap_state_t                                                                  swap_state;
 
   // Decision record
-  logic                                                                         dec_done;
-  logic                                                                         dec_accepted;
+  logic                                                                         decision_done;
+  logic                                                                         decision_accepted;
   logic                                                                         rec_valid;
-  decision_rec_t                                                                     rec;
+  decision_rec_t                                                                rec;
   logic          [ EVT_NUM_W-1:0]                                               rec_number;
 
   // Spy view of the aligned read
@@ -124,6 +128,7 @@ module gv_top
     spy_in.tag        = aligned.info.tag;
     spy_in.lane_flags = aligned.info.lane_flags;
     spy_in.words      = aligned.words;
+    spy_in.tracks     = aligned.tracks;
   end
 
   // Readout
@@ -142,7 +147,8 @@ module gv_top
     .TREE_LANES   (TREE_LANES),
     .PAIRWISE_EN  (PAIRWISE_EN),
     .SPY_EN       (SPY_EN),
-    .MULTICLASS_EN(MULTICLASS_EN)
+    .MULTICLASS_EN(MULTICLASS_EN),
+    .TRACK_EN     (TRACK_EN)
   ) u_csr (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
@@ -167,7 +173,7 @@ module gv_top
     .i_busy       (busy),
     .i_open       (open),
     .i_open_tag   (open_tag),
-    .i_accept     (dec_accepted),
+    .i_accept     (decision_accepted),
     .i_marker_drop(marker_drop),
     .i_marker_idle(marker_idle),
     .i_tag_seq    (tag_seq),
@@ -196,7 +202,9 @@ module gv_top
   // Alignment and features
   // ===========================================================================
 
-  gv_link_align u_link_align (
+  gv_link_align #(
+    .TRACK_EN(TRACK_EN)
+  ) u_link_align (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .i_run_en     (run_en),
@@ -211,8 +219,6 @@ module gv_top
     .o_run_first  (run_first),
     .o_open       (open),
     .o_open_tag   (open_tag),
-    .o_open_seq_ok(open_seq_ok),
-    .o_open_first (open_first),
     .o_evt        (aligned),
     .o_marker_drop(marker_drop),
     .o_marker_idle(marker_idle),
@@ -237,13 +243,30 @@ module gv_top
     .o_sorted(sorted)
   );
 
+  if (TRACK_EN) begin : g_vertex
+    gv_vertex u_vertex (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_evt         (aligned),
+      .i_track_params(track_params),
+      .o_track_feat  (track_feat),
+      .o_vertex      (vertex)
+    );
+  end else begin : g_no_vertex
+    assign track_feat = '0;
+    assign vertex     = '0;
+  end
+
   gv_feat #(
-    .PAIRWISE_EN(PAIRWISE_EN)
+    .PAIRWISE_EN(PAIRWISE_EN),
+    .TRACK_EN   (TRACK_EN)
   ) u_feat (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_info      (sort_info),
     .i_sorted    (sorted),
+    .i_track_feat(track_feat),
+    .i_vertex    (vertex),
     .o_start     (tree_start),
     .o_start_bank(tree_start_bank),
     .o_info      (feat_info),
@@ -260,7 +283,8 @@ module gv_top
 
   gv_model_bank #(
     .TREE_LANES   (TREE_LANES),
-    .MULTICLASS_EN(MULTICLASS_EN)
+    .MULTICLASS_EN(MULTICLASS_EN),
+    .TRACK_EN     (TRACK_EN)
   ) u_model_bank (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
@@ -277,7 +301,7 @@ module gv_top
     .o_evt_bank    (evt_bank),
     .i_open        (open),
     .i_open_tag    (open_tag),
-    .i_dec_valid   (dec_done),
+    .i_dec_valid   (decision_done),
     .i_swap_cmd    (swap_cmd),
     .o_swap_refuse (swap_refuse),
     .o_swap_commit (swap_commit),
@@ -295,7 +319,8 @@ module gv_top
     .o_base        (base),
     .o_cut         (cut),
     .o_trig        (trig),
-    .o_prescale    (prescale)
+    .o_prescale    (prescale),
+    .o_track_params(track_params)
   );
 
   for (genvar lane = 0; lane < TREE_LANES; lane++) begin : g_lane
@@ -375,8 +400,8 @@ module gv_top
     .o_dec_valid  (o_dec_valid),
     .o_dec_accept (o_dec_accept),
     .o_dec_tag    (o_dec_tag),
-    .o_done       (dec_done),
-    .o_accepted   (dec_accepted),
+    .o_done       (decision_done),
+    .o_accepted   (decision_accepted),
     .o_rec_valid  (rec_valid),
     .o_rec        (rec),
     .o_rec_number (rec_number),
@@ -406,10 +431,6 @@ module gv_top
     .o_drops     (daq_drops)
   );
 
-  // Open-event outputs that no unit reads
-  logic unused_open;
-  assign unused_open = ^{open_first, open_seq_ok};
-
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -433,33 +454,33 @@ module gv_top
   // Opened events and their tags by clock, over the longest LATENCY. The
   // history is cleared when LATENCY changes, because every event in it was
   // decided under the old value before the write was accepted.
-  localparam int unsigned DEC_HIST = 1 << LATENCY_W;
+  localparam int unsigned DECISION_HIST = 1 << LATENCY_W;
 
-  logic [LATENCY_W-1:0]            dec_pos_r;
-  logic [LATENCY_W-1:0]            dec_latency_r;
-  logic [ DEC_HIST-1:0]            dec_open_r;
-  logic [ DEC_HIST-1:0][TAG_W-1:0] dec_tag_r;
-  logic [LATENCY_W-1:0]            dec_due_pos;
+  logic [    LATENCY_W-1:0]            decision_pos_r;
+  logic [    LATENCY_W-1:0]            decision_latency_r;
+  logic [DECISION_HIST-1:0]            decision_open_r;
+  logic [DECISION_HIST-1:0][TAG_W-1:0] decision_tag_r;
+  logic [    LATENCY_W-1:0]            decision_due_pos;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dec_pos_r     <= '0;
-      dec_latency_r <= LATENCY_W'(NATURAL_LATENCY);
-      dec_open_r    <= '0;
+      decision_pos_r     <= '0;
+      decision_latency_r <= LATENCY_W'(NATURAL_LATENCY);
+      decision_open_r    <= '0;
     end else begin
-      if (latency != dec_latency_r) dec_open_r <= '0;
-      dec_open_r[dec_pos_r] <= open;
-      dec_pos_r             <= dec_pos_r + 1'b1;
-      dec_latency_r         <= latency;
+      if (latency != decision_latency_r) decision_open_r <= '0;
+      decision_open_r[decision_pos_r] <= open;
+      decision_pos_r                  <= decision_pos_r + 1'b1;
+      decision_latency_r              <= latency;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    dec_tag_r[dec_pos_r] <= open_tag;
+    decision_tag_r[decision_pos_r] <= open_tag;
   end
 
   // Entry of the event opened LATENCY - 1 clocks ago, so marked LATENCY ago
-  assign dec_due_pos = dec_pos_r - (dec_latency_r - 1'b1);
+  assign decision_due_pos = decision_pos_r - (decision_latency_r - 1'b1);
 
   // Every lane result meets its event's side band at gv_score
   a_lane_result_aligned :
@@ -495,11 +516,11 @@ module gv_top
 
   // One decision at exactly marker + LATENCY, with the tag of its event
   a_decision_edge :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dec_valid == dec_open_r[dec_due_pos]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dec_valid == decision_open_r[decision_due_pos]);
 
   a_decision_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dec_valid |-> (o_dec_tag == dec_tag_r[dec_due_pos]));
+    o_dec_valid |-> (o_dec_tag == decision_tag_r[decision_due_pos]));
 
   // Every stage that selects by bank takes the bank of its event's marker
   for (genvar pos = 0; pos < MARKER_SPACING; pos++) begin : g_hold_bank
@@ -524,7 +545,7 @@ module gv_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (&lane_valid) || !(|lane_valid));
 
   // Every copy of the marker rule opens the same events in the same clock
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_marker_copy
+  for (genvar lane = 0; lane < (TRACK_EN ? LANES : OBJ_LANES); lane++) begin : g_marker_copy
     a_marker_copy_lane :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       u_link_align.g_lane[lane].u_lane.ev_alloc == u_link_align.u_events.ev_alloc);
