@@ -3,6 +3,7 @@ rtl/gv_mass_pkg.sv
 rtl/common/gv_delay.sv
 rtl/common/gv_ram_1r1w.sv
 rtl/common/gv_ram_1rw.sv
+rtl/gv_link_pkg.sv
 rtl/gv_lane_rx.sv
 rtl/gv_link_events.sv
 rtl/gv_link_align.sv

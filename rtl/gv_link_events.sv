@@ -4,79 +4,71 @@
 
 module gv_link_events
   import gv_pkg::*;
+  import gv_link_pkg::*;
 (
-  input  logic                                    i_clk,
-  input  logic                                    i_rst_n,
-  input  logic                                    i_run_en,
-  input  logic                                    i_evt_marker,
-  input  logic [      TAG_W-1:0]                  i_evt_tag,
-  input  logic                                    i_evt_bank,
-  output logic                                    o_open_ready,
-  output logic [      TAG_W-1:0]                  o_tag_next,
-  output logic                                    o_run_first,
-  output logic [OPEN_EVENTS-1:0]                  o_alloc_sel,
-  output logic [OPEN_EVENTS-1:0]                  o_ev_open,
-  output logic [OPEN_EVENTS-1:0][      TAG_W-1:0] o_ev_tag,
-  output logic [OPEN_EVENTS-1:0][OPEN_EVENTS-1:0] o_ev_older,
-  output logic [OPEN_EVENTS-1:0]                  o_ev_last,
-  output logic [OPEN_EVENTS-1:0]                  o_ev_read,
-  output logic                                    o_open,
-  output logic [      TAG_W-1:0]                  o_open_tag,
-  output logic                                    o_open_seq_ok,
-  output logic                                    o_open_first,
-  output logic                                    o_rd_valid,
-  output logic [      TAG_W-1:0]                  o_rd_tag,
-  output logic                                    o_rd_bank,
-  output logic                                    o_rd_seq_err,
-  output logic                                    o_rd_first,
-  output logic                                    o_marker_drop,
-  output logic                                    o_marker_idle,
-  output logic                                    o_tag_seq
+  input  logic                                     i_clk,
+  input  logic                                     i_rst_n,
+  input  logic                                     i_run_en,
+  input  logic                                     i_evt_marker,
+  input  logic        [      TAG_W-1:0]            i_evt_tag,
+  input  logic                                     i_evt_bank,
+  output logic                                     o_open_ready_r,
+  output logic        [      TAG_W-1:0]            o_tag_next_r,
+  output logic                                     o_run_first_r,
+  output event_mask_t                              o_alloc_select_r,
+  output event_mask_t                              o_event_open_r,
+  output logic        [OPEN_EVENTS-1:0][TAG_W-1:0] o_event_tag_r,
+  output event_mask_t [OPEN_EVENTS-1:0]            o_event_older_r,
+  output event_mask_t                              o_event_last_r,
+  output event_mask_t                              o_event_read_r,
+  output logic                                     o_open_r,
+  output logic        [      TAG_W-1:0]            o_open_tag_r,
+  output logic                                     o_read_valid_r,
+  output logic        [      TAG_W-1:0]            o_read_tag_r,
+  output logic                                     o_read_bank_r,
+  output logic                                     o_read_sequence_error_r,
+  output logic                                     o_read_first_r,
+  output logic                                     o_marker_drop_r,
+  output logic                                     o_marker_idle_r,
+  output logic                                     o_tag_sequence_r
 );
 
   // ===========================================================================
   // Local constants
   // ===========================================================================
 
-  localparam int unsigned GAP_W = $clog2(MARKER_SPACING);
-  localparam int unsigned AGE_W = $clog2(READ_AT + 1);
-
   // A trailer is checked one edge after it is sampled, so an event stays open
-  // to it up to age 24 and is read at age 25
+  // to trailers up to age 24 and is read at age 25.
   localparam int unsigned AGE_OPEN = TRAILER_LAST + 1;
   localparam int unsigned AGE_LAST = READ_AT - 1;
-
-  typedef logic [OPEN_EVENTS-1:0] ev_mask_t;
 
   // ===========================================================================
   // Marker rules
   // ===========================================================================
 
-  // The spacing rule is kept as a registered qualifier (open_ready_r), which
-  // the lane receivers and the swap unit combine with the marker themselves.
-  logic [GAP_W-1:0] gap_r;
-  logic [GAP_W-1:0] gap_nxt;
-  logic             open_ready_r;
-  logic             run_first_r;
-  logic             run_first_nxt;
-  logic [TAG_W-1:0] tag_next_r;
-  logic [TAG_W-1:0] tag_next_nxt;
-  logic             marker_open;
-  logic             marker_drop;
-  logic             marker_idle;
-  logic             seq_err;
+  // The spacing rule leaves this unit only as the registered qualifier
+  // o_open_ready_r, and every reader forms the open of a marker at its own
+  // edge, so no marker logic sits in front of another unit's registers.
+  marker_gap_t             gap_r;
+  marker_gap_t             gap_nxt;
+  logic                    run_first_nxt;
+  logic        [TAG_W-1:0] tag_next_nxt;
+  logic                    marker_open;
+  logic                    marker_drop;
+  logic                    marker_idle;
+  logic                    sequence_error;
 
   always_comb begin
-    marker_idle = i_evt_marker & ~i_run_en;
-    marker_drop = i_evt_marker & i_run_en & ~open_ready_r;
-    marker_open = i_evt_marker & i_run_en & open_ready_r;
-    seq_err     = marker_open & ~run_first_r & (i_evt_tag != tag_next_r);
+    marker_idle    = i_evt_marker & ~i_run_en;
+    marker_drop    = i_evt_marker & i_run_en & ~o_open_ready_r;
+    marker_open    = i_evt_marker & i_run_en & o_open_ready_r;
+    sequence_error = marker_open & ~o_run_first_r & (i_evt_tag != o_tag_next_r);
 
     // Spacing counts from the last opening marker, whatever RUN_EN does
     if (marker_open) begin
-      gap_nxt = GAP_W'(MARKER_SPACING - 1);
+      gap_nxt = marker_gap_t'(MARKER_SPACING - 1);
     end else if (gap_r != '0) begin
-      gap_nxt = gap_r - GAP_W'(1);
+      gap_nxt = gap_r - marker_gap_t'(1);
     end else begin
       gap_nxt = gap_r;
     end
@@ -87,86 +79,75 @@ module gv_link_events
     end else if (marker_open) begin
       run_first_nxt = 1'b0;
     end else begin
-      run_first_nxt = run_first_r;
+      run_first_nxt = o_run_first_r;
     end
 
-    tag_next_nxt = marker_open ? i_evt_tag + TAG_W'(1) : tag_next_r;
+    tag_next_nxt = marker_open ? i_evt_tag + TAG_W'(1) : o_tag_next_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gap_r         <= '0;
-      open_ready_r  <= 1'b1;
-      run_first_r   <= 1'b1;
-      tag_next_r    <= '0;
-      o_open        <= 1'b0;
-      o_open_tag    <= '0;
-      o_open_seq_ok <= 1'b0;
-      o_open_first  <= 1'b0;
-      o_marker_drop <= 1'b0;
-      o_marker_idle <= 1'b0;
-      o_tag_seq     <= 1'b0;
+      gap_r            <= '0;
+      o_open_ready_r   <= 1'b1;
+      o_run_first_r    <= 1'b1;
+      o_tag_next_r     <= '0;
+      o_open_r         <= 1'b0;
+      o_open_tag_r     <= '0;
+      o_marker_drop_r  <= 1'b0;
+      o_marker_idle_r  <= 1'b0;
+      o_tag_sequence_r <= 1'b0;
     end else begin
-      gap_r         <= gap_nxt;
-      open_ready_r  <= (gap_nxt == '0);
-      run_first_r   <= run_first_nxt;
-      tag_next_r    <= tag_next_nxt;
-      o_open        <= marker_open;
-      o_open_tag    <= marker_open ? i_evt_tag : '0;
-      o_open_seq_ok <= marker_open & ~seq_err;
-      o_open_first  <= marker_open & run_first_r;
-      o_marker_drop <= marker_drop;
-      o_marker_idle <= marker_idle;
-      o_tag_seq     <= seq_err;
+      gap_r            <= gap_nxt;
+      o_open_ready_r   <= (gap_nxt == '0);
+      o_run_first_r    <= run_first_nxt;
+      o_tag_next_r     <= tag_next_nxt;
+      o_open_r         <= marker_open;
+      o_open_tag_r     <= marker_open ? i_evt_tag : '0;
+      o_marker_drop_r  <= marker_drop;
+      o_marker_idle_r  <= marker_idle;
+      o_tag_sequence_r <= sequence_error;
     end
   end
-
-  assign o_open_ready = open_ready_r;
-  assign o_tag_next   = tag_next_r;
-  assign o_run_first  = run_first_r;
 
   // ===========================================================================
   // Open events
   // ===========================================================================
 
-  ev_mask_t                                    alloc_sel_r;
-  ev_mask_t                                    ev_alloc;
-  ev_mask_t                                    ev_alloc_r;
-  ev_mask_t                                    ev_valid_r;
-  ev_mask_t                                    ev_valid_nxt;
-  ev_mask_t                                    ev_open_r;
-  ev_mask_t                                    ev_open_nxt;
-  ev_mask_t                                    ev_last_r;
-  ev_mask_t                                    ev_last_nxt;
-  ev_mask_t                                    ev_read_r;
-  logic     [OPEN_EVENTS-1:0][      AGE_W-1:0] ev_age_r;
-  logic     [OPEN_EVENTS-1:0][      AGE_W-1:0] ev_age_nxt;
-  logic     [OPEN_EVENTS-1:0][OPEN_EVENTS-1:0] ev_older_r;
-  logic     [OPEN_EVENTS-1:0][OPEN_EVENTS-1:0] ev_older_nxt;
-  logic     [OPEN_EVENTS-1:0][      TAG_W-1:0] ev_tag_r;
-  ev_mask_t                                    ev_bank_r;
-  ev_mask_t                                    ev_seq_err_r;
-  ev_mask_t                                    ev_first_r;
+  event_mask_t                   event_alloc;
+  event_mask_t                   event_alloc_r;
+  event_mask_t                   event_valid_r;
+  event_mask_t                   event_valid_nxt;
+  event_mask_t                   event_open_nxt;
+  event_mask_t                   event_last_nxt;
+  event_age_t  [OPEN_EVENTS-1:0] event_age_r;
+  event_age_t  [OPEN_EVENTS-1:0] event_age_nxt;
+  event_mask_t [OPEN_EVENTS-1:0] event_older_nxt;
+  event_mask_t                   event_bank_r;
+  event_mask_t                   event_sequence_error_r;
+  event_mask_t                   event_first_r;
 
-  // Entries are taken in ring order. An entry lives 25 clocks and markers are at
-  // least 8 apart, so the next entry is always free when a marker opens an event.
+  // Entries are taken in ring order. An entry lives 25 clocks and markers are
+  // at least 8 apart, so the next entry is always free when a marker opens.
   always_comb begin
-    ev_alloc = {OPEN_EVENTS{marker_open}} & alloc_sel_r;
+    event_alloc = {OPEN_EVENTS{marker_open}} & o_alloc_select_r;
 
     for (int k = 0; k < OPEN_EVENTS; k++) begin
-      ev_valid_nxt[k] = ev_alloc[k] | (ev_valid_r[k] & (ev_age_r[k] != AGE_W'(READ_AT)));
-      ev_open_nxt[k]  = ev_alloc[k] | (ev_open_r[k] & (ev_age_r[k] != AGE_W'(AGE_OPEN)));
-      ev_last_nxt[k]  = ev_valid_r[k] & (ev_age_r[k] == AGE_W'(AGE_LAST - 1));
-      ev_age_nxt[k]   = ev_alloc[k] ? AGE_W'(1) : ev_age_r[k] + AGE_W'(ev_valid_r[k]);
+      event_valid_nxt[k] = event_alloc[k] |
+                           (event_valid_r[k] & (event_age_r[k] != event_age_t'(READ_AT)));
+      event_open_nxt[k]  = event_alloc[k] |
+                           (o_event_open_r[k] & (event_age_r[k] != event_age_t'(AGE_OPEN)));
+      event_last_nxt[k] = event_valid_r[k] & (event_age_r[k] == event_age_t'(AGE_LAST - 1));
+      event_age_nxt[k]   = event_alloc[k] ? event_age_t'(1) :
+                           event_age_r[k] + event_age_t'(event_valid_r[k]);
     end
 
     // Age order, entry j older than entry k
-    ev_older_nxt = ev_older_r;
+    event_older_nxt = o_event_older_r;
     for (int k = 0; k < OPEN_EVENTS; k++) begin
-      if (ev_alloc[k]) begin
+      if (event_alloc[k]) begin
         for (int j = 0; j < OPEN_EVENTS; j++) begin
-          ev_older_nxt[j][k] = (j != k);
-          ev_older_nxt[k][j] = 1'b0;
+          event_older_nxt[j][k] = (j != k);
+          event_older_nxt[k][j] = 1'b0;
         end
       end
     end
@@ -174,93 +155,89 @@ module gv_link_events
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      alloc_sel_r <= ev_mask_t'(1);
-      ev_alloc_r  <= '0;
-      ev_valid_r  <= '0;
-      ev_open_r   <= '0;
-      ev_last_r   <= '0;
-      ev_read_r   <= '0;
-      ev_age_r    <= '0;
-      ev_older_r  <= '0;
+      o_alloc_select_r <= event_mask_t'(1);
+      event_alloc_r    <= '0;
+      event_valid_r    <= '0;
+      o_event_open_r   <= '0;
+      o_event_last_r   <= '0;
+      o_event_read_r   <= '0;
+      event_age_r      <= '0;
+      o_event_older_r  <= '0;
     end else begin
-      if (marker_open) alloc_sel_r <= {alloc_sel_r[OPEN_EVENTS-2:0], alloc_sel_r[OPEN_EVENTS-1]};
-      ev_alloc_r <= ev_alloc;
-      ev_valid_r <= ev_valid_nxt;
-      ev_open_r  <= ev_open_nxt;
-      ev_last_r  <= ev_last_nxt;
-      ev_read_r  <= ev_last_r;
-      ev_age_r   <= ev_age_nxt;
-      ev_older_r <= ev_older_nxt;
+      if (marker_open) begin
+        o_alloc_select_r <= {o_alloc_select_r[OPEN_EVENTS-2:0], o_alloc_select_r[OPEN_EVENTS-1]};
+      end
+      event_alloc_r   <= event_alloc;
+      event_valid_r   <= event_valid_nxt;
+      o_event_open_r  <= event_open_nxt;
+      o_event_last_r  <= event_last_nxt;
+      o_event_read_r  <= o_event_last_r;
+      event_age_r     <= event_age_nxt;
+      o_event_older_r <= event_older_nxt;
     end
   end
 
-  // The bank of a marker comes registered from the swap unit one edge later,
-  // and is needed only at the read. Tag, bank and run start select state in
-  // the lanes and further down, so they are reset.
+  // Event fields
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < OPEN_EVENTS; k++) begin
-      if (ev_alloc[k]) ev_seq_err_r[k] <= seq_err;
+      if (event_alloc[k]) event_sequence_error_r[k] <= sequence_error;
     end
   end
 
+  // Tag, bank and run start select state in the lanes and further down, so
+  // they are reset. The bank of a marker arrives one edge after it, registered
+  // by the swap unit.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ev_tag_r   <= '0;
-      ev_bank_r  <= '0;
-      ev_first_r <= '0;
+      o_event_tag_r <= '0;
+      event_bank_r  <= '0;
+      event_first_r <= '0;
     end else begin
       for (int k = 0; k < OPEN_EVENTS; k++) begin
-        if (ev_alloc[k]) begin
-          ev_tag_r[k]   <= i_evt_tag;
-          ev_first_r[k] <= run_first_r;
+        if (event_alloc[k]) begin
+          o_event_tag_r[k] <= i_evt_tag;
+          event_first_r[k] <= o_run_first_r;
         end
-        if (ev_alloc_r[k]) ev_bank_r[k] <= i_evt_bank;
+        if (event_alloc_r[k]) event_bank_r[k] <= i_evt_bank;
       end
     end
   end
-
-  assign o_alloc_sel = alloc_sel_r;
-  assign o_ev_open   = ev_open_r;
-  assign o_ev_tag    = ev_tag_r;
-  assign o_ev_older  = ev_older_r;
-  assign o_ev_last   = ev_last_r;
-  assign o_ev_read   = ev_read_r;
 
   // ===========================================================================
   // Read strobe and event fields
   // ===========================================================================
 
-  logic [TAG_W-1:0] rd_tag_nxt;
-  logic             rd_bank_nxt;
-  logic             rd_seq_err_nxt;
-  logic             rd_first_nxt;
+  logic [TAG_W-1:0] read_tag_nxt;
+  logic             read_bank_nxt;
+  logic             read_sequence_error_nxt;
+  logic             read_first_nxt;
 
   always_comb begin
-    rd_tag_nxt     = '0;
-    rd_bank_nxt    = 1'b0;
-    rd_seq_err_nxt = 1'b0;
-    rd_first_nxt   = 1'b0;
+    read_tag_nxt            = '0;
+    read_bank_nxt           = 1'b0;
+    read_sequence_error_nxt = 1'b0;
+    read_first_nxt          = 1'b0;
     for (int k = 0; k < OPEN_EVENTS; k++) begin
-      rd_tag_nxt |= ev_last_r[k] ? ev_tag_r[k] : '0;
-      rd_bank_nxt |= ev_last_r[k] & ev_bank_r[k];
-      rd_seq_err_nxt |= ev_last_r[k] & ev_seq_err_r[k];
-      rd_first_nxt |= ev_last_r[k] & ev_first_r[k];
+      read_tag_nxt |= o_event_last_r[k] ? o_event_tag_r[k] : '0;
+      read_bank_nxt |= o_event_last_r[k] & event_bank_r[k];
+      read_sequence_error_nxt |= o_event_last_r[k] & event_sequence_error_r[k];
+      read_first_nxt |= o_event_last_r[k] & event_first_r[k];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_rd_valid   <= 1'b0;
-      o_rd_tag     <= '0;
-      o_rd_bank    <= 1'b0;
-      o_rd_seq_err <= 1'b0;
-      o_rd_first   <= 1'b0;
+      o_read_valid_r          <= 1'b0;
+      o_read_tag_r            <= '0;
+      o_read_bank_r           <= 1'b0;
+      o_read_sequence_error_r <= 1'b0;
+      o_read_first_r          <= 1'b0;
     end else begin
-      o_rd_valid   <= |ev_last_r;
-      o_rd_tag     <= rd_tag_nxt;
-      o_rd_bank    <= rd_bank_nxt;
-      o_rd_seq_err <= rd_seq_err_nxt;
-      o_rd_first   <= rd_first_nxt;
+      o_read_valid_r          <= |o_event_last_r;
+      o_read_tag_r            <= read_tag_nxt;
+      o_read_bank_r           <= read_bank_nxt;
+      o_read_sequence_error_r <= read_sequence_error_nxt;
+      o_read_first_r          <= read_first_nxt;
     end
   end
 
@@ -275,46 +252,50 @@ module gv_link_events
   default disable iff (!i_rst_n);
 
   // Opens seen at T+1, shifted to the read at T+25
-  logic [READ_AT-2:0] open_hist_r;
+  logic [READ_AT-2:0] open_history_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      open_hist_r <= '0;
+      open_history_r <= '0;
     end else begin
-      open_hist_r <= {open_hist_r[READ_AT-3:0], o_open};
+      open_history_r <= {open_history_r[READ_AT-3:0], o_open_r};
     end
   end
 
   a_read_per_open :
-  assert property (o_rd_valid == open_hist_r[READ_AT-2]);
+  assert property (o_read_valid_r == open_history_r[READ_AT-2]);
 
   a_events_in_flight :
-  assert property ($countones({o_open, open_hist_r}) <= OPEN_EVENTS);
+  assert property ($countones({o_open_r, open_history_r}) <= OPEN_EVENTS);
 
   a_alloc_free :
-  assert property (marker_open |-> !(|(ev_valid_r & alloc_sel_r)));
+  assert property (marker_open |-> !(|(event_valid_r & o_alloc_select_r)));
 
   a_alloc_onehot :
-  assert property ($onehot(alloc_sel_r));
+  assert property ($onehot(o_alloc_select_r));
 
   a_ready_is_gap :
-  assert property (open_ready_r == (gap_r == '0));
+  assert property (o_open_ready_r == (gap_r == '0));
 
-  // An event is open from its open strobe for AGE_OPEN clocks
+  // Open for AGE_OPEN clocks from the open strobe
   a_open_count :
-  assert property ($countones(ev_open_r) == $countones({o_open, open_hist_r[AGE_OPEN-2:0]}));
+  assert property ($countones(
+    o_event_open_r
+  ) == $countones(
+    {o_open_r, open_history_r[AGE_OPEN-2:0]}
+  ));
 
   a_read_single :
-  assert property (o_rd_valid |=> !o_rd_valid);
+  assert property (o_read_valid_r |=> !o_read_valid_r);
 
   a_last_onehot :
-  assert property ($onehot0(ev_last_r));
+  assert property ($onehot0(o_event_last_r));
 
   a_read_onehot :
-  assert property ($onehot0(ev_read_r));
+  assert property ($onehot0(o_event_read_r));
 
   a_read_valid :
-  assert property (ev_read_r == (ev_valid_r & ~ev_open_r));
+  assert property (o_event_read_r == (event_valid_r & ~o_event_open_r));
 `endif
 
 endmodule

@@ -67,10 +67,10 @@ bind gv_lane_rx gv_cover_lane_rx u_cover (
   .i_orphan     (orphan),
   .i_stray_frame(stray_frame),
   .i_crc_ok     (crc_ok),
-  .i_tag_dup    (tag_dup),
+  .i_tag_dup    (tag_duplicate),
   .i_trailer    (trailer),
   .i_busy       (busy_r),
-  .i_read       (rd_good_r || (rd_flags_r != '0)),
+  .i_read       (read_good_r || (read_flags_r != '0)),
   .i_good       (o_good),
-  .i_late_hold  (vd_rd_hold_r)
+  .i_late_hold  (verdict_read_hold_r)
 );

@@ -17,8 +17,8 @@ timeout 1800
 smtbmc yices
 
 [script]
-prove: read_slang --top gv_link_align_formal gv_pkg.sv gv_lane_rx.sv gv_link_events.sv gv_link_align.sv gv_link_align_formal.sv
-cover: read_slang -D GV_STORE_COVER --top gv_link_align_formal gv_pkg.sv gv_lane_rx.sv gv_link_events.sv gv_link_align.sv gv_link_align_formal.sv
+prove: read_slang --top gv_link_align_formal gv_pkg.sv gv_link_pkg.sv gv_lane_rx.sv gv_link_events.sv gv_link_align.sv gv_link_align_formal.sv
+cover: read_slang -D GV_STORE_COVER --top gv_link_align_formal gv_pkg.sv gv_link_pkg.sv gv_lane_rx.sv gv_link_events.sv gv_link_align.sv gv_link_align_formal.sv
 prep -top gv_link_align_formal
 flatten
 opt_clean
@@ -27,6 +27,7 @@ setundef -undriven -anyseq
 [files]
 prove: ../../../build/formal/align/prove_pkg/gv_pkg.sv
 cover: ../../../build/formal/align/cover_pkg/gv_pkg.sv
+../../../rtl/gv_link_pkg.sv
 ../../../rtl/gv_lane_rx.sv
 ../../../rtl/gv_link_events.sv
 ../../../rtl/gv_link_align.sv

@@ -4,6 +4,7 @@
 
 module gv_link_align_formal
   import gv_pkg::*;
+  import gv_link_pkg::*;
 (
   input logic              i_clk,
   input logic              i_rst_n,
@@ -16,7 +17,7 @@ module gv_link_align_formal
 );
 
   localparam int unsigned SLOT_W = $clog2(FRAME_SLOTS);
-  localparam int unsigned EV_W = $clog2(OPEN_EVENTS);
+  localparam int unsigned EVENT_W = $clog2(OPEN_EVENTS);
   localparam int unsigned AGE_W = 5;
 
   logic first_r = 1'b1;
@@ -38,8 +39,6 @@ module gv_link_align_formal
   logic                                 run_first;
   logic                                 open;
   logic         [TAG_W-1:0]             open_tag;
-  logic                                 open_seq_ok;
-  logic                                 open_first;
   aligned_evt_t                         evt;
   logic                                 marker_drop;
   logic                                 marker_idle;
@@ -61,8 +60,6 @@ module gv_link_align_formal
     .o_run_first  (run_first),
     .o_open       (open),
     .o_open_tag   (open_tag),
-    .o_open_seq_ok(open_seq_ok),
-    .o_open_first (open_first),
     .o_evt        (evt),
     .o_marker_drop(marker_drop),
     .o_marker_idle(marker_idle),
@@ -74,41 +71,41 @@ module gv_link_align_formal
   // Unit state
   // ===========================================================================
 
-  logic [       EV_W-1:0]            wr_ptr;
-  logic [       EV_W-1:0]            newest;
-  logic [       EV_W-1:0]            behind      [OPEN_EVENTS];
-  logic [OPEN_EVENTS-1:0]            ev_valid;
-  logic [OPEN_EVENTS-1:0][AGE_W-1:0] ev_age;
+  logic [    EVENT_W-1:0]            write_pointer;
+  logic [    EVENT_W-1:0]            newest;
+  logic [    EVENT_W-1:0]            behind           [OPEN_EVENTS];
+  logic [OPEN_EVENTS-1:0]            event_valid;
+  logic [OPEN_EVENTS-1:0][AGE_W-1:0] event_age;
 
   logic                              start_word;
   logic                              busy;
-  logic [            2:0]            word_cnt;
+  logic [            2:0]            word_count;
   logic [OPEN_EVENTS-1:0]            early;
   logic [OPEN_EVENTS-1:0]            held;
-  logic [OPEN_EVENTS-1:0]            vd_hold_set;
-  logic                              vd_valid;
-  logic                              vd_hold;
+  logic [OPEN_EVENTS-1:0]            verdict_hold_set;
+  logic                              verdict_valid;
+  logic                              verdict_hold;
 
   always_comb begin
-    wr_ptr = '0;
+    write_pointer = '0;
     for (int k = 0; k < OPEN_EVENTS; k++) begin
-      if (u_dut.u_events.alloc_sel_r[k]) wr_ptr = EV_W'(k);
+      if (u_dut.u_events.o_alloc_select_r[k]) write_pointer = EVENT_W'(k);
     end
-    newest   = wr_ptr - EV_W'(1);
-    ev_valid = u_dut.u_events.ev_valid_r;
+    newest = write_pointer - EVENT_W'(1);
+    event_valid = u_dut.u_events.event_valid_r;
     for (int k = 0; k < OPEN_EVENTS; k++) begin
-      behind[k] = EV_W'(k + 1);
-      ev_age[k] = AGE_W'(u_dut.u_events.ev_age_r[k]);
+      behind[k] = EVENT_W'(k + 1);
+      event_age[k] = AGE_W'(u_dut.u_events.event_age_r[k]);
     end
 
-    start_word  = u_dut.g_lane[0].u_lane.start_word;
-    busy        = u_dut.g_lane[0].u_lane.busy_r;
-    word_cnt    = 3'(u_dut.g_lane[0].u_lane.word_cnt_r);
-    early       = u_dut.g_lane[0].u_lane.early_r;
-    held        = u_dut.g_lane[0].u_lane.held_r;
-    vd_hold_set = u_dut.g_lane[0].u_lane.vd_hold_set_r;
-    vd_valid    = u_dut.g_lane[0].u_lane.vd_valid_r;
-    vd_hold     = u_dut.g_lane[0].u_lane.vd_hold_r;
+    start_word       = u_dut.g_lane[0].u_lane.start_word;
+    busy             = u_dut.g_lane[0].u_lane.busy_r;
+    word_count       = 3'(u_dut.g_lane[0].u_lane.word_count_r);
+    early            = u_dut.g_lane[0].u_lane.early_r;
+    held             = u_dut.g_lane[0].u_lane.held_r;
+    verdict_hold_set = u_dut.g_lane[0].u_lane.verdict_hold_set_r;
+    verdict_valid    = u_dut.g_lane[0].u_lane.verdict_valid_r;
+    verdict_hold     = u_dut.g_lane[0].u_lane.verdict_hold_r;
   end
 
   // ===========================================================================
@@ -126,11 +123,11 @@ module gv_link_align_formal
 
   always_comb begin
     for (int f = 0; f < FRAME_SLOTS; f++) begin
-      slot_fill[f] = u_dut.g_lane[0].u_lane.slot_state_r[f] == 2'd1;
-      slot_held[f] = u_dut.g_lane[0].u_lane.slot_state_r[f] == 2'd2;
-      slot_done[f] = u_dut.g_lane[0].u_lane.slot_state_r[f] == 2'd3;
-      slot_current[f] = busy && (u_dut.g_lane[0].u_lane.cur_slot_r == SLOT_W'(f));
-      slot_verdict[f] = vd_valid && (u_dut.g_lane[0].u_lane.vd_slot_r == SLOT_W'(f));
+      slot_fill[f] = u_dut.g_lane[0].u_lane.slot_state_r[f] == SLOT_FILL;
+      slot_held[f] = u_dut.g_lane[0].u_lane.slot_state_r[f] == SLOT_HELD;
+      slot_done[f] = u_dut.g_lane[0].u_lane.slot_state_r[f] == SLOT_DONE;
+      slot_current[f] = busy && (u_dut.g_lane[0].u_lane.fill_slot_r == SLOT_W'(f));
+      slot_verdict[f] = verdict_valid && (u_dut.g_lane[0].u_lane.verdict_slot_r == SLOT_W'(f));
       for (int k = 0; k < OPEN_EVENTS; k++) begin
         slot_refs[f][k] = held[k] && (u_dut.g_lane[0].u_lane.held_slot_r[k] == SLOT_W'(f));
       end
@@ -178,7 +175,7 @@ module gv_link_align_formal
 
       // A held frame never outlives its event
       for (int k = 0; k < OPEN_EVENTS; k++) begin
-        if (held[k]) assert (u_dut.u_events.ev_open_r[k] || u_dut.u_events.ev_read_r[k]);
+        if (held[k]) assert (u_dut.u_events.o_event_open_r[k] || u_dut.u_events.o_event_read_r[k]);
       end
     end
   end
@@ -211,65 +208,66 @@ module gv_link_align_formal
     if (!first_r && i_rst_n) begin
       // Age windows of an entry
       for (int k = 0; k < OPEN_EVENTS; k++) begin
-        if (ev_valid[k]) assert (ev_age[k] >= AGE_W'(1) && ev_age[k] <= AGE_W'(READ_AT));
-        assert (u_dut.u_events.ev_open_r[k] == (ev_valid[k] && ev_age[k] <= AGE_W'(READ_AT - 1)));
-        assert (u_dut.u_events.ev_last_r[k] == (ev_valid[k] && ev_age[k] == AGE_W'(READ_AT - 1)));
-        assert (u_dut.u_events.ev_read_r[k] == (ev_valid[k] && ev_age[k] == AGE_W'(READ_AT)));
+        if (event_valid[k]) assert (event_age[k] >= AGE_W'(1) && event_age[k] <= AGE_W'(READ_AT));
+        assert (u_dut.u_events.o_event_open_r[k] == (event_valid[k] && event_age[k] <= AGE_W'(READ_AT - 1)));
+        assert (u_dut.u_events.o_event_last_r[k] == (event_valid[k] && event_age[k] == AGE_W'(READ_AT - 1)));
+        assert (u_dut.u_events.o_event_read_r[k] == (event_valid[k] && event_age[k] == AGE_W'(READ_AT)));
       end
 
       // Ring order and spacing
       for (int k = 0; k < OPEN_EVENTS; k++) begin
-        if (ev_valid[k] && behind[k] != wr_ptr) begin
-          assert (ev_valid[behind[k]]);
-          assert (ev_age[k] >= ev_age[behind[k]] + AGE_W'(MARKER_SPACING));
+        if (event_valid[k] && behind[k] != write_pointer) begin
+          assert (event_valid[behind[k]]);
+          assert (event_age[k] >= event_age[behind[k]] + AGE_W'(MARKER_SPACING));
         end
       end
-      if (ev_valid[newest] && ev_age[newest] < AGE_W'(MARKER_SPACING)) begin
-        assert (AGE_W'(u_dut.u_events.gap_r) == AGE_W'(MARKER_SPACING) - ev_age[newest]);
+      if (event_valid[newest] && event_age[newest] < AGE_W'(MARKER_SPACING)) begin
+        assert (AGE_W'(u_dut.u_events.gap_r) == AGE_W'(MARKER_SPACING) - event_age[newest]);
       end else begin
         assert (u_dut.u_events.gap_r == '0);
       end
 
       // Registered spacing qualifier and the one-hot entry pointer
-      assert (u_dut.u_events.open_ready_r == (u_dut.u_events.gap_r == '0));
-      assert ($countones(u_dut.u_events.alloc_sel_r) == 1);
+      assert (u_dut.u_events.o_open_ready_r == (u_dut.u_events.gap_r == '0));
+      assert ($countones(u_dut.u_events.o_alloc_select_r) == 1);
 
       // Age order
       for (int k = 0; k < OPEN_EVENTS; k++) begin
-        assert (!u_dut.u_events.ev_older_r[k][k]);
+        assert (!u_dut.u_events.o_event_older_r[k][k]);
         for (int j = 0; j < OPEN_EVENTS; j++) begin
-          if (j != k && ev_valid[j] && ev_valid[k]) begin
-            assert (u_dut.u_events.ev_older_r[j][k] == (ev_age[j] > ev_age[k]));
+          if (j != k && event_valid[j] && event_valid[k]) begin
+            assert (u_dut.u_events.o_event_older_r[j][k] == (event_age[j] > event_age[k]));
           end
         end
       end
 
       // Frame in progress
-      assert (busy == (word_cnt != '0));
-      assert (!(vd_valid && busy));
+      assert (busy == (word_count != '0));
+      assert (!(verdict_valid && busy));
 
       // A frame that started within an event's life is younger than the event
       for (int k = 0; k < OPEN_EVENTS; k++) begin
-        if (busy && ev_valid[k] && !early[k]) assert (ev_age[k] >= AGE_W'(word_cnt) + AGE_W'(1));
+        if (busy && event_valid[k] && !early[k])
+          assert (event_age[k] >= AGE_W'(word_count) + AGE_W'(1));
       end
 
       // A verdict that holds names one event, which holds no frame yet
-      assert ($countones(vd_hold_set) <= 1);
-      assert ((vd_hold_set != '0) == (vd_valid && vd_hold));
-      assert ((vd_hold_set & held) == '0);
-      assert (u_dut.g_lane[0].u_lane.vd_rd_hold_r == ((vd_hold_set & u_dut.u_events.ev_read_r) != '0));
+      assert ($countones(verdict_hold_set) <= 1);
+      assert ((verdict_hold_set != '0) == (verdict_valid && verdict_hold));
+      assert ((verdict_hold_set & held) == '0);
+      assert (u_dut.g_lane[0].u_lane.verdict_read_hold_r == ((verdict_hold_set & u_dut.u_events.o_event_read_r) != '0));
 
       // Ages of the events that hold a frame or are about to
       for (int k = 0; k < OPEN_EVENTS; k++) begin
-        if (vd_hold_set[k]) assert (ev_valid[k] && ev_age[k] >= AGE_W'(FRAME_WORDS + 1));
-        if (held[k]) assert (ev_valid[k] && ev_age[k] >= AGE_W'(FRAME_WORDS + 2));
+        if (verdict_hold_set[k]) assert (event_valid[k] && event_age[k] >= AGE_W'(FRAME_WORDS + 1));
+        if (held[k]) assert (event_valid[k] && event_age[k] >= AGE_W'(FRAME_WORDS + 2));
       end
 
       // A done slot follows the read of the last edge
       assert ($countones(slot_done) <= 1);
       if (slot_done != '0) begin
         for (int k = 0; k < OPEN_EVENTS; k++) begin
-          if (ev_valid[k]) assert (ev_age[k] <= AGE_W'(READ_AT + 1 - MARKER_SPACING));
+          if (event_valid[k]) assert (event_age[k] <= AGE_W'(READ_AT + 1 - MARKER_SPACING));
         end
       end
     end

@@ -358,7 +358,7 @@ package tb_align_model_pkg;
       frame_t                 frame;
       int                     s;
       logic       [TAG_W-1:0] tag;
-      logic       [      2:0] lane_field;
+      logic       [      3:0] lane_field;
       bit                     crc_ok;
       align_event             match;
       string                  head;
@@ -366,7 +366,7 @@ package tb_align_model_pkg;
       frame      = partial[lane];
       s          = start_at[lane];
       tag        = frame[OBJ_WORDS][63:48];
-      lane_field = frame[OBJ_WORDS][47:45];
+      lane_field = frame[OBJ_WORDS][47:44];
       crc_ok     = frame_crc(frame) == frame[OBJ_WORDS][15:0];
       match      = null;
       foreach (events[i]) begin
@@ -383,7 +383,7 @@ package tb_align_model_pkg;
         note_lane(lane, {head, " crc wrong"});
 
         // Rule 2
-      end else if (lane_field != 3'(lane) || match == null) begin
+      end else if (lane_field != 4'(lane) || match == null) begin
         foreach (events[i]) begin
           if (events[i].is_open(at) && events[i].in_window(s)) events[i].flag_tag[lane] = 1'b1;
         end

@@ -69,7 +69,7 @@ package tb_align_stim_pkg;
         x.run_en = run_val;
         x.tag    = noise[TAG_W-1:0];
         x.bank   = noise[32];
-        x.start  = noise[63:56];
+        x.start  = noise[63-:LANES];
         for (int l = 0; l < LANES; l++) x.data[l] = rng.next64();
         cyc.push_back(x);
       end
@@ -119,7 +119,7 @@ package tb_align_stim_pkg;
     function frame_t frame(int lane, logic [TAG_W-1:0] tag);
       frame_t f;
       for (int w = 0; w < OBJ_WORDS; w++) f[w] = next_word();
-      f[OBJ_WORDS] = {tag, 3'(lane), 29'd0, 16'd0};
+      f[OBJ_WORDS] = {tag, 4'(lane), 28'd0, 16'd0};
       return seal(f);
     endfunction
 
@@ -128,8 +128,14 @@ package tb_align_stim_pkg;
       return f;
     endfunction
 
-    function frame_t retag(frame_t f, logic [TAG_W-1:0] tag, logic [2:0] lane_field);
-      f[OBJ_WORDS][63:45] = {tag, lane_field};
+    function frame_t retag(frame_t f, logic [TAG_W-1:0] tag, logic [3:0] lane_field);
+      f[OBJ_WORDS][63:44] = {tag, lane_field};
+      return seal(f);
+    endfunction
+
+    // Release 1.1 trailer: lane number in bits 47:45, so the field reads 2n
+    function frame_t legacy(frame_t f, int lane);
+      f[OBJ_WORDS][47:44] = {3'(lane), 1'b0};
       return seal(f);
     endfunction
 

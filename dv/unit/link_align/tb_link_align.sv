@@ -9,10 +9,14 @@ module tb_link_align;
   import tb_align_stim_pkg::*;
 
   localparam int PERIOD = 10;
-  localparam int WATCHDOG_EDGES = 200000;
+  localparam int WATCHDOG_EDGES = 300000;
   localparam int PULSE_LAG = 8;
   localparam int TAG_SEQ_LAG = 28;
   localparam int DRAIN = 48;
+
+  // Two units take the same inputs, one with track lanes and one without
+  localparam int DUTS = 2;
+  localparam bit DUT_TRACK_EN[DUTS] = '{1'b1, 1'b0};
 
   // ===========================================================================
   // DUT
@@ -27,60 +31,53 @@ module tb_link_align;
   logic         [LANES-1:0][LANE_W-1:0] lane_data;
   logic         [LANES-1:0]             lane_valid;
   logic         [LANES-1:0]             lane_start;
-  logic                                 open_ready;
-  logic         [TAG_W-1:0]             tag_next;
-  logic                                 run_first;
-  logic                                 open;
-  logic         [TAG_W-1:0]             open_tag;
-  logic                                 open_seq_ok;
-  logic                                 open_first;
-  aligned_evt_t                         evt;
-  logic                                 marker_drop;
-  logic                                 marker_idle;
-  logic                                 tag_seq;
-  logic         [LANES-1:0][N_LCNT-1:0] lane_inc;
+  logic         [ DUTS-1:0]             open_ready;
+  logic         [TAG_W-1:0]             tag_next    [DUTS];
+  logic         [ DUTS-1:0]             run_first;
+  logic         [ DUTS-1:0]             open;
+  logic         [TAG_W-1:0]             open_tag    [DUTS];
+  aligned_evt_t                         evt         [DUTS];
+  logic         [ DUTS-1:0]             marker_drop;
+  logic         [ DUTS-1:0]             marker_idle;
+  logic         [ DUTS-1:0]             tag_seq;
+  logic         [LANES-1:0][N_LCNT-1:0] lane_inc    [DUTS];
 
-  gv_link_align u_dut (
-    .i_clk        (clk),
-    .i_rst_n      (rst_n),
-    .i_run_en     (run_en),
-    .i_evt_marker (evt_marker),
-    .i_evt_tag    (evt_tag),
-    .i_evt_bank   (evt_bank),
-    .i_lane_data  (lane_data),
-    .i_lane_valid (lane_valid),
-    .i_lane_start (lane_start),
-    .o_open_ready (open_ready),
-    .o_tag_next   (tag_next),
-    .o_run_first  (run_first),
-    .o_open       (open),
-    .o_open_tag   (open_tag),
-    .o_open_seq_ok(open_seq_ok),
-    .o_open_first (open_first),
-    .o_evt        (evt),
-    .o_marker_drop(marker_drop),
-    .o_marker_idle(marker_idle),
-    .o_tag_seq    (tag_seq),
-    .o_lane_inc   (lane_inc)
-  );
+  for (genvar d = 0; d < DUTS; d++) begin : g_dut
+    gv_link_align #(
+      .TRACK_EN(DUT_TRACK_EN[d])
+    ) u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_run_en     (run_en),
+      .i_evt_marker (evt_marker),
+      .i_evt_tag    (evt_tag),
+      .i_evt_bank   (evt_bank),
+      .i_lane_data  (lane_data),
+      .i_lane_valid (lane_valid),
+      .i_lane_start (lane_start),
+      .o_open_ready (open_ready[d]),
+      .o_tag_next   (tag_next[d]),
+      .o_run_first  (run_first[d]),
+      .o_open       (open[d]),
+      .o_open_tag   (open_tag[d]),
+      .o_evt        (evt[d]),
+      .o_marker_drop(marker_drop[d]),
+      .o_marker_idle(marker_idle[d]),
+      .o_tag_seq    (tag_seq[d]),
+      .o_lane_inc   (lane_inc[d])
+    );
+
+    // The registered qualifiers give the marker rule at the marker edge
+    a_marker_open :
+    assert property (@(posedge clk) rst_n && $past(
+      rst_n
+    ) |-> (open[d] == $past(
+      evt_marker && run_en && open_ready[d]
+    )));
+  end
 
   initial clk = 1'b0;
   always #(PERIOD / 2) clk = !clk;
-
-  // The registered qualifiers give the marker rule at the marker edge
-  a_marker_open :
-  assert property (@(posedge clk) rst_n && $past(
-    rst_n
-  ) |-> (open == $past(
-    evt_marker && run_en && open_ready
-  )));
-
-  a_tag_sequence :
-  assert property (@(posedge clk) rst_n && $past(
-    rst_n
-  ) && open && !open_first |-> (open_seq_ok == $past(
-    run_first || (evt_tag == tag_next)
-  )));
 
   // ===========================================================================
   // Checker state
@@ -96,22 +93,23 @@ module tb_link_align;
   } hand_t;
 
   align_model              model;
-  count_track              track_stray     [LANES];
-  count_track              track_trunc     [LANES];
-  count_track              track_drop;
-  count_track              track_idle;
-  count_track              track_seq;
+  count_track              track_stray     [DUTS] [LANES];
+  count_track              track_trunc     [DUTS] [LANES];
+  count_track              track_drop      [DUTS];
+  count_track              track_idle      [DUTS];
+  count_track              track_seq       [DUTS];
   tb_rng                   rng;
   int unsigned             seed;
   int                      now;
+  int                      dut;
   string                   scenario;
   logic        [     63:0] run_ring;
   logic        [TAG_W-1:0] next_tag;
   bit                      in_reset;
 
   // Per scenario
-  hand_t                   hand_rel        [    $];
-  hand_t                   hand_abs        [    $];
+  hand_t                   hand_rel        [   $];
+  hand_t                   hand_abs        [   $];
   bit                      expect_all_good;
   int                      scen_reads;
   int                      scen_bad_lanes;
@@ -122,7 +120,8 @@ module tb_link_align;
   // ===========================================================================
 
   function automatic void fail(string what, int lane, string expected, string seen);
-    $display("FAIL [%s] edge %0d: %s", scenario, now, what);
+    $display("FAIL [%s] edge %0d, unit with TRACK_EN %0d: %s", scenario, now, DUT_TRACK_EN[dut],
+             what);
     $display("  expected: %s", expected);
     $display("  seen:     %s", seen);
     model.dump(lane);
@@ -154,103 +153,134 @@ module tb_link_align;
       end
     end
     if (expect_all_good && exp.good != '1) begin
-      fail($sformatf("scenario expects every lane good, T=%0d", ev.t0), -1, "lane_good ff",
-           $sformatf("model lane_good %02h", exp.good));
+      fail($sformatf("scenario expects every lane good, T=%0d", ev.t0), -1, "lane_good fff",
+           $sformatf("model lane_good %03h", exp.good));
     end
   endfunction
 
-  // Flag counter pulses of the event read at the previous edge
-  lane_flags_t [LANES-1:0] pulse_due = '0;
-
-  function automatic void check_read();
-    align_event ev;
-    read_rec_t  exp;
-    ev = model.due_read(now);
-    for (int l = 0; l < LANES; l++) begin
-      if (lane_inc[l][LCNT_SKEW:LCNT_ABSENT] !== pulse_due[l]) begin
-        fail($sformatf("lane %0d flag counter pulses at T+26", l), l, $sformatf(
-             "%b (skew tag crc absent)", pulse_due[l]), $sformatf(
-             "%b", lane_inc[l][LCNT_SKEW:LCNT_ABSENT]));
+  // A lane left out of the build is never good and never flagged
+  function automatic read_rec_t expected_read(align_event ev, int d);
+    read_rec_t exp;
+    exp = ev.summary();
+    if (!DUT_TRACK_EN[d]) begin
+      for (int l = TRACK_LANE0; l < LANES; l++) begin
+        exp.good[l]  = 1'b0;
+        exp.flags[l] = '0;
       end
     end
-    pulse_due = '0;
+    return exp;
+  endfunction
+
+  function automatic logic [LANE_W-1:0] read_word(aligned_evt_t e, int lane, int word);
+    if (lane < TRACK_LANE0) return e.words[OBJ_WORDS*lane+word];
+    return e.tracks[OBJ_WORDS*(lane-TRACK_LANE0)+word];
+  endfunction
+
+  // Flag counter pulses of the event read at the previous edge
+  lane_flags_t [LANES-1:0] pulse_due[DUTS];
+
+  function automatic void check_read(int d);
+    align_event   ev;
+    read_rec_t    exp;
+    aligned_evt_t seen;
+    dut  = d;
+    seen = evt[d];
+    ev   = model.due_read(now);
+    for (int l = 0; l < LANES; l++) begin
+      if (lane_inc[d][l][LCNT_SKEW:LCNT_ABSENT] !== pulse_due[d][l]) begin
+        fail($sformatf("lane %0d flag counter pulses at T+26", l), l, $sformatf(
+             "%b (skew tag crc absent)", pulse_due[d][l]), $sformatf(
+             "%b", lane_inc[d][l][LCNT_SKEW:LCNT_ABSENT]));
+      end
+    end
+    pulse_due[d] = '0;
     if (ev != null) begin
-      exp = ev.summary();
-      for (int l = 0; l < LANES; l++) pulse_due[l] = exp.flags[l];
+      exp = expected_read(ev, d);
+      for (int l = 0; l < LANES; l++) pulse_due[d][l] = exp.flags[l];
     end
 
     if (ev == null) begin
-      if (evt.info.valid !== 1'b0) begin
+      if (seen.info.valid !== 1'b0) begin
         fail("read with no event due", -1, "info.valid 0", $sformatf(
-             "info.valid %b tag %04h", evt.info.valid, evt.info.tag));
+             "info.valid %b tag %04h", seen.info.valid, seen.info.tag));
       end
       return;
     end
 
-    exp = ev.summary();
-    check_hand(ev, exp);
-    scen_reads++;
-    total_reads++;
-
-    if (evt.info.valid !== 1'b1) begin
-      fail($sformatf("event T=%0d tag %04h not read at T+25", ev.t0, ev.tag), -1, "info.valid 1",
-           $sformatf("info.valid %b", evt.info.valid));
+    exp = expected_read(ev, d);
+    if (d == 0) begin
+      check_hand(ev, ev.summary());
+      scen_reads++;
+      total_reads++;
     end
-    if (evt.info.tag !== exp.tag || evt.info.bank !== exp.bank || evt.info.seq_err !== exp.seq_err ||
-        evt.info.run_first !== exp.first) begin
+
+    if (seen.info.valid !== 1'b1) begin
+      fail($sformatf("event T=%0d tag %04h not read at T+25", ev.t0, ev.tag), -1, "info.valid 1",
+           $sformatf("info.valid %b", seen.info.valid));
+    end
+    if (seen.info.tag !== exp.tag || seen.info.bank !== exp.bank ||
+        seen.info.seq_err !== exp.seq_err || seen.info.run_first !== exp.first ||
+        seen.info.vertex !== '0) begin
       fail($sformatf("event T=%0d info", ev.t0), -1, $sformatf(
-           "tag %04h bank %0d seq_err %0d run_first %0d", exp.tag, exp.bank, exp.seq_err, exp.first
+           "tag %04h bank %0d seq_err %0d run_first %0d vertex 0",
+           exp.tag,
+           exp.bank,
+           exp.seq_err,
+           exp.first
            ), $sformatf(
-           "tag %04h bank %0d seq_err %0d run_first %0d",
-           evt.info.tag,
-           evt.info.bank,
-           evt.info.seq_err,
-           evt.info.run_first
+           "tag %04h bank %0d seq_err %0d run_first %0d vertex %h",
+           seen.info.tag,
+           seen.info.bank,
+           seen.info.seq_err,
+           seen.info.run_first,
+           seen.info.vertex
            ));
     end
 
+    // Words of a lane that is not good read zero
     for (int l = 0; l < LANES; l++) begin
-      if (!exp.good[l]) scen_bad_lanes++;
-      if (evt.lane_good[l] !== exp.good[l] || evt.info.lane_flags[l] !== exp.flags[l]) begin
+      if (d == 0 && !exp.good[l]) scen_bad_lanes++;
+      if (seen.lane_good[l] !== exp.good[l] || seen.info.lane_flags[l] !== exp.flags[l]) begin
         fail($sformatf("event T=%0d tag %04h lane %0d", ev.t0, ev.tag, l), l, $sformatf(
              "good %0d %s", exp.good[l], flag_text(exp.flags[l])), $sformatf(
-             "good %b %s", evt.lane_good[l], flag_text(evt.info.lane_flags[l])));
+             "good %b %s", seen.lane_good[l], flag_text(seen.info.lane_flags[l])));
       end
-      if (exp.good[l]) begin
-        for (int w = 0; w < OBJ_WORDS; w++) begin
-          if (evt.words[OBJ_WORDS*l+w] !== ev.frame[l][w]) begin
-            fail($sformatf("event T=%0d lane %0d word %0d", ev.t0, l, w), l, $sformatf(
-                 "%016h", ev.frame[l][w]), $sformatf("%016h", evt.words[OBJ_WORDS*l+w]));
-          end
+      for (int w = 0; w < OBJ_WORDS; w++) begin
+        logic [LANE_W-1:0] want;
+        want = exp.good[l] ? ev.frame[l][w] : '0;
+        if (read_word(seen, l, w) !== want) begin
+          fail($sformatf("event T=%0d lane %0d word %0d", ev.t0, l, w), l, $sformatf("%016h", want),
+               $sformatf("%016h", read_word(seen, l, w)));
         end
       end
     end
   endfunction
 
-  function automatic void check_open();
+  function automatic void check_open(int d);
     align_event ev;
-    ev = model.due_open(now);
+    dut = d;
+    ev  = model.due_open(now);
     if (ev == null) begin
-      if (open !== 1'b0)
-        fail("o_open with no event opened", -1, "o_open 0", $sformatf("o_open %b", open));
+      if (open[d] !== 1'b0)
+        fail("o_open with no event opened", -1, "o_open 0", $sformatf("o_open %b", open[d]));
       return;
     end
-    if (open !== 1'b1 || open_tag !== ev.tag || open_first !== ev.first ||
-        (!ev.first && open_seq_ok !== !ev.seq_err)) begin
-      fail($sformatf("open of event T=%0d", ev.t0), -1, $sformatf(
-           "o_open 1 tag %04h first %0d seq_ok %0d", ev.tag, ev.first, !ev.seq_err), $sformatf(
-           "o_open %b tag %04h first %b seq_ok %b", open, open_tag, open_first, open_seq_ok));
+    if (open[d] !== 1'b1 || open_tag[d] !== ev.tag) begin
+      fail($sformatf("open of event T=%0d", ev.t0), -1, $sformatf("o_open 1 tag %04h", ev.tag),
+           $sformatf("o_open %b tag %04h", open[d], open_tag[d]));
     end
   endfunction
 
   function automatic void clear_counts();
-    for (int l = 0; l < LANES; l++) begin
-      track_stray[l].clear();
-      track_trunc[l].clear();
+    for (int d = 0; d < DUTS; d++) begin
+      for (int l = 0; l < LANES; l++) begin
+        track_stray[d][l].clear();
+        track_trunc[d][l].clear();
+      end
+      track_drop[d].clear();
+      track_idle[d].clear();
+      track_seq[d].clear();
     end
-    track_drop.clear();
-    track_idle.clear();
-    track_seq.clear();
   endfunction
 
   function automatic void check_one(count_track t, logic pulse, int lane);
@@ -259,42 +289,57 @@ module tb_link_align;
     if (msg != "") fail("counter pulses", lane, "count within the model's bounds", msg);
   endfunction
 
-  function automatic void check_counts();
+  // A lane left out of the build counts nothing
+  function automatic void take_occurrences();
     foreach (model.occ[i]) begin
-      case (model.occ[i].kind)
-        LCNT_STRAY:      track_stray[model.occ[i].lane].add(model.occ[i].at);
-        LCNT_TRUNC:      track_trunc[model.occ[i].lane].add(model.occ[i].at);
-        OCC_MARKER_DROP: track_drop.add(model.occ[i].at);
-        OCC_MARKER_IDLE: track_idle.add(model.occ[i].at);
-        OCC_TAG_SEQ:     track_seq.add(model.occ[i].at);
-        default:         $fatal(1, "unknown occurrence kind %0d", model.occ[i].kind);
-      endcase
+      for (int d = 0; d < DUTS; d++) begin
+        int l;
+        l = model.occ[i].lane;
+        case (model.occ[i].kind)
+          LCNT_STRAY:
+          if (DUT_TRACK_EN[d] || l < TRACK_LANE0) track_stray[d][l].add(model.occ[i].at);
+          LCNT_TRUNC:
+          if (DUT_TRACK_EN[d] || l < TRACK_LANE0) track_trunc[d][l].add(model.occ[i].at);
+          OCC_MARKER_DROP: track_drop[d].add(model.occ[i].at);
+          OCC_MARKER_IDLE: track_idle[d].add(model.occ[i].at);
+          OCC_TAG_SEQ: track_seq[d].add(model.occ[i].at);
+          default: $fatal(1, "unknown occurrence kind %0d", model.occ[i].kind);
+        endcase
+      end
     end
     model.occ.delete();
+  endfunction
+
+  function automatic void check_counts(int d);
+    dut = d;
     for (int l = 0; l < LANES; l++) begin
-      check_one(track_stray[l], lane_inc[l][LCNT_STRAY], l);
-      check_one(track_trunc[l], lane_inc[l][LCNT_TRUNC], l);
+      check_one(track_stray[d][l], lane_inc[d][l][LCNT_STRAY], l);
+      check_one(track_trunc[d][l], lane_inc[d][l][LCNT_TRUNC], l);
     end
-    check_one(track_drop, marker_drop, -1);
-    check_one(track_idle, marker_idle, -1);
-    check_one(track_seq, tag_seq, -1);
+    check_one(track_drop[d], marker_drop[d], -1);
+    check_one(track_idle[d], marker_idle[d], -1);
+    check_one(track_seq[d], tag_seq[d], -1);
   endfunction
 
   // Outputs present at this edge come from the state after the edge before,
   // pulses may also react to this edge's inputs.
   function automatic void check_edge(cyc_t x);
     run_ring[now%64] = x.run_en;
-    if (x.rst_n) begin
-      check_read();
-      check_open();
-    end else if (in_reset && (open !== 1'b0 || evt.info.valid !== 1'b0)) begin
-      fail("output during reset", -1, "o_open 0, info.valid 0", $sformatf(
-           "o_open %b, info.valid %b", open, evt.info.valid));
+    for (int d = 0; d < DUTS; d++) begin
+      dut = d;
+      if (x.rst_n) begin
+        check_read(d);
+        check_open(d);
+      end else if (in_reset && (open[d] !== 1'b0 || evt[d].info.valid !== 1'b0)) begin
+        fail("output during reset", -1, "o_open 0, info.valid 0", $sformatf(
+             "o_open %b, info.valid %b", open[d], evt[d].info.valid));
+      end
     end
     in_reset = !x.rst_n;
     model.step(now, x);
     if (x.rst_n) begin
-      check_counts();
+      take_occurrences();
+      for (int d = 0; d < DUTS; d++) check_counts(d);
     end else begin
       model.occ.delete();
       clear_counts();
@@ -352,13 +397,16 @@ module tb_link_align;
     end
 
     // Every counter must have settled after the drain
-    for (int l = 0; l < LANES; l++) begin
-      if (track_stray[l].pending.size() != 0 || track_trunc[l].pending.size() != 0) begin
+    for (int d = 0; d < DUTS; d++) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (track_stray[d][l].pending.size() != 0 || track_trunc[d][l].pending.size() != 0) begin
+          $fatal(1, "scenario %s ends with counter occurrences pending", name);
+        end
+      end
+      if (track_drop[d].pending.size() != 0 || track_idle[d].pending.size() != 0 ||
+          track_seq[d].pending.size() != 0) begin
         $fatal(1, "scenario %s ends with counter occurrences pending", name);
       end
-    end
-    if (track_drop.pending.size() != 0 || track_idle.pending.size() != 0 || track_seq.pending.size() != 0) begin
-      $fatal(1, "scenario %s ends with counter occurrences pending", name);
     end
     if (model.opened - opened_before != scen_reads + model.dropped - dropped_before) begin
       $fatal(1, "scenario %s: %0d events opened, %0d read, %0d dropped by reset", name,
@@ -484,6 +532,10 @@ module tb_link_align;
       $fatal(1, "crc of 123456789 is %04h", text_crc("123456789"));
     if (frame_crc(f) != 16'h2320) $fatal(1, "crc of the worked frame is %04h", frame_crc(f));
 
+    // The same frame with the lane field of release 1.2 (lane 2 in bits 47:44)
+    f[7] = 64'h1234_2000_0000_0000;
+    if (frame_crc(f) != 16'h7AF2) $fatal(1, "crc of the lane 2 frame is %04h", frame_crc(f));
+
     // Duplicate: frame for 10 carries tag 11, skew 8 on every lane
     sb = new(rng, 1'b1);
     for (int e = 0; e < 5; e++) begin
@@ -597,6 +649,40 @@ module tb_link_align;
         !reads[3].first || reads[3].seq_err) begin
       $fatal(1, "model self-check markers: wrong events");
     end
+
+    // Release 1.1 trailers on every object lane, then lane fields naming
+    // another lane, from object to track lanes and back
+    sb = new(rng, 1'b1);
+    sb.marker(0, 16'd600, 1'b0);
+    sb.marker(24, 16'd601, 1'b0);
+    for (int l = 0; l < LANES; l++) begin
+      f = sb.frame(l, 16'd600);
+      if (l < OBJ_LANES) f = sb.legacy(f, l);
+      void'(sb.place(l, 2, f, 0));
+    end
+    void'(sb.place(4, 26, sb.retag(sb.frame(4, 16'd601), 16'd601, 4'd8), 0));
+    void'(sb.place(8, 26, sb.retag(sb.frame(8, 16'd601), 16'd601, 4'd4), 0));
+    void'(sb.place(11, 26, sb.retag(sb.frame(11, 16'd601), 16'd601, 4'd0), 0));
+    void'(sb.place(0, 26, sb.frame(0, 16'd601), 0));
+    void'(sb.place(9, 26, sb.frame(9, 16'd601), 0));
+    sb.pad(DRAIN);
+    model_only(sb, reads, counts);
+    self_lane("1.1 trailer", reads, 16'd600, 0, 1'b1, F_NONE);
+    for (int l = 1; l < OBJ_LANES; l++) self_lane("1.1 trailer", reads, 16'd600, l, 1'b0, F_TAG);
+    for (int l = TRACK_LANE0; l < LANES; l++)
+    self_lane("1.1 trailer", reads, 16'd600, l, 1'b1, F_NONE);
+    self_lane("lane field", reads, 16'd601, 4, 1'b0, F_TAG);
+    self_lane("lane field", reads, 16'd601, 8, 1'b0, F_TAG);
+    self_lane("lane field", reads, 16'd601, 11, 1'b0, F_TAG);
+    self_lane("lane field", reads, 16'd601, 0, 1'b1, F_NONE);
+    self_lane("lane field", reads, 16'd601, 9, 1'b1, F_NONE);
+    self_lane("lane field", reads, 16'd601, 1, 1'b0, F_ABSENT);
+    self_count("lane field", counts, LCNT_STRAY, 0, 0);
+    self_count("lane field", counts, LCNT_STRAY, 3, 1);
+    self_count("lane field", counts, LCNT_STRAY, 4, 2);
+    self_count("lane field", counts, LCNT_STRAY, 8, 1);
+    self_count("lane field", counts, LCNT_STRAY, 9, 0);
+    self_count("lane field", counts, LCNT_STRAY, 11, 1);
 
     // Truncated bursts and orphans
     sb = new(rng, 1'b1);
@@ -719,16 +805,64 @@ module tb_link_align;
         f    = sb.frame(l, tag);
         pick = rng.range(0, 99);
         if (pick < 5) f = sb.flip(f);
-        else if (pick < 8) f = sb.retag(f, tag ^ TAG_W'(rng.range(16, 32767)), 3'(l));
-        else if (pick < 11) f = sb.retag(f, rng.percent(50) ? tag + 1'b1 : tag - 1'b1, 3'(l));
-        else if (pick < 14) f = sb.retag(f, tag, 3'(l + rng.range(1, LANES - 1)));
-        if (pick >= 14 && pick < 18) continue;
+        else if (pick < 8) f = sb.retag(f, tag ^ TAG_W'(rng.range(16, 32767)), 4'(l));
+        else if (pick < 11) f = sb.retag(f, rng.percent(50) ? tag + 1'b1 : tag - 1'b1, 4'(l));
+        else if (pick < 13) f = sb.retag(f, tag, 4'((l + rng.range(1, LANES - 1)) % LANES));
+        else if (pick < 14) f = sb.retag(f, tag, 4'(rng.range(LANES, 15)));
+        else if (pick < 16 && l < OBJ_LANES) f = sb.legacy(f, l);
+        if (pick >= 16 && pick < 20) continue;
         void'(sb.place(l, at + skew[l], f, 0));
-        if (pick >= 18 && pick < 20) void'(sb.place(l, at + skew[l], f, 0));
+        if (pick >= 20 && pick < 22) void'(sb.place(l, at + skew[l], f, 0));
       end
       at += rng.percent(70) ? 8 : rng.range(9, 16);
     end
     next_tag = saved;
+    sb.pad(DRAIN);
+    return sb;
+  endfunction
+
+  // Lane fields naming another lane, on object and track lanes, and events
+  // with release 1.1 trailers on the object lanes
+  function automatic tb_stim scen_lane_field();
+    localparam int DIRECTED = 6;
+    int     wrong_lane [DIRECTED] = '{4, 8, 0, 11, 9, 3};
+    int     wrong_field[DIRECTED] = '{8, 4, 11, 0, 10, 2};
+    tb_stim sb;
+    int     at;
+    sb = new(rng, 1'b1);
+    at = 8;
+    for (int e = 0; e < 240; e++) begin
+      logic [TAG_W-1:0] tag;
+      bit               legacy;
+      int               bad;
+      int               field;
+      tag    = take_tag();
+      legacy = (e >= DIRECTED) && (e % 5 == 4);
+      sb.marker(at, tag, coin());
+      if (e < DIRECTED) begin
+        bad   = wrong_lane[e];
+        field = wrong_field[e];
+      end else begin
+        bad   = rng.range(0, LANES - 1);
+        field = rng.percent(20) ? rng.range(LANES, 15) : (bad + rng.range(1, LANES - 1)) % LANES;
+      end
+      for (int l = 0; l < LANES; l++) begin
+        frame_t f;
+        f = sb.frame(l, tag);
+        if (legacy && l < OBJ_LANES) begin
+          f = sb.legacy(f, l);
+          if (l == 0) hand(at, l, 1'b1);
+          else hand(at, l, 1'b0, '1, F_TAG);
+        end else if (!legacy && l == bad) begin
+          f = sb.retag(f, tag, 4'(field));
+          hand(at, l, 1'b0, '1, F_TAG);
+        end else begin
+          hand(at, l, 1'b1);
+        end
+        void'(sb.place(l, at + rng.range(0, 8), f, rng.range(0, 1)));
+      end
+      at += 24;
+    end
     sb.pad(DRAIN);
     return sb;
   endfunction
@@ -1086,13 +1220,17 @@ module tb_link_align;
     in_reset = 0;
     // Tags start close to the wrap, so the first scenario crosses it
     next_tag = 16'hFF00 | TAG_W'(rng.below(256));
-    for (int l = 0; l < LANES; l++) begin
-      track_stray[l] = new($sformatf("STRAY lane %0d", l), PULSE_LAG, 1);
-      track_trunc[l] = new($sformatf("TRUNC lane %0d", l), PULSE_LAG, 1);
+    for (int d = 0; d < DUTS; d++) begin
+      for (int l = 0; l < LANES; l++) begin
+        track_stray[d][l] = new($sformatf("STRAY lane %0d", l), PULSE_LAG, 1);
+        track_trunc[d][l] = new($sformatf("TRUNC lane %0d", l), PULSE_LAG, 1);
+      end
+      track_drop[d] = new("MARKER_DROP", PULSE_LAG, 0);
+      track_idle[d] = new("MARKER_IDLE", PULSE_LAG, 0);
+      track_seq[d]  = new("TAG_SEQ", TAG_SEQ_LAG, 0);
+      pulse_due[d]  = '0;
     end
-    track_drop      = new("MARKER_DROP", PULSE_LAG, 0);
-    track_idle      = new("MARKER_IDLE", PULSE_LAG, 0);
-    track_seq       = new("TAG_SEQ", TAG_SEQ_LAG, 0);
+    dut             = 0;
     expect_all_good = 0;
     total_reads     = 0;
     $display("seed %0d", seed);
@@ -1108,6 +1246,7 @@ module tb_link_align;
     play(scen_skew(), "skew sweep");
     play(scen_early(), "early frames");
     play(scen_errors(), "errors");
+    play(scen_lane_field(), "lane fields");
     play(scen_truncate(), "truncated bursts");
     play(scen_babble(), "babbling lane");
     play(scen_markers(), "markers and runs");
@@ -1117,7 +1256,7 @@ module tb_link_align;
 
     $display("%0d events read over %0d edges", total_reads, now);
     $display("counter occurrences: MARKER_DROP %0d, MARKER_IDLE %0d, TAG_SEQ %0d",
-             track_drop.total, track_idle.total, track_seq.total);
+             track_drop[0].total, track_idle[0].total, track_seq[0].total);
     $display("TEST PASSED");
     $finish;
   end
