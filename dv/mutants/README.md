@@ -7,7 +7,8 @@ check that the tests catch them. None of them is ever applied to the product.
 `draw.py` draws the lines with `shuf` from a fixed random source and picks each
 fault from its fixed operator list. Rows are only appended. When the logic of a
 row moves to another line or file, the row follows it under its own id with
-the same kind of fault. A row leaves the table only when it does not build.
+the same kind of fault. A row leaves the table only when it does not build
+or its line is gone.
 `waivers.txt` lists the at most two survivors accepted with a reason.
 
 The table has these columns.
@@ -103,6 +104,10 @@ What changed in the table since the rows were drawn, in one place:
   the divide test of the macro shape pick of `gv_ram_1rw`, which leaves the
   level 3 pairs (32 x 112) in flops, and the macro plan check of the
   `ram_asap7` test then names a macro block that does not exist.
+- Left the table: M102 and M103, because their lines are gone. They turned
+  the open-first and tag-sequence strobes of `gv_link_events` into ORs. No
+  unit of the block read those strobes, and they were removed with the
+  outputs of `gv_link_align` that carried them when the track lanes came in.
 - Came back: M35, whose line the registered arm check removed, on the line
   that now makes the not-ahead refusal; the eleven rows listed above whose
   logic moved into new modules, each under its own id on the line where its
@@ -124,6 +129,11 @@ What changed in the table since the rows were drawn, in one place:
   starts with the `else if` of the busy end. The text of M71 also matches the
   depth of the new bank and run-start delay line of `gv_top`, so it now runs
   on to the instance name `u_leaf_info`.
+  The rows of `gv_lane_rx` and `gv_link_events` (M01, M02, M04 to M07, M66
+  and M68) name their signals in whole words since the alignment unit took
+  twelve lanes (`verdict_` for `vd_`, `word_count_r` for `word_cnt_r`, and
+  the registered outputs of `gv_link_events` end in `_r`). Their text follows
+  the new names, and every fault is the same.
 - Survivors among these: M68 was a waived survivor when its line moved. It
   came back with its original fault (the flag's reset value set to one) and is
   now closed by a proof (section 4). M35, M72 and the other moved rows were not
@@ -311,7 +321,7 @@ checked by a test are never cached and run in every `make mutants`.
 
 ## 5. Results
 
-The table holds 124 rows, of which 109 are checked by a test and 15 by a proof.
+The table holds 122 rows, of which 107 are checked by a test and 15 by a proof.
 The last complete `make mutants` was run on the table of 124 rows, inside
 `make ci` by `.ci/run` on two cores beside the other checks. All 124 rows
 passed in 44.2 minutes: 109 killed by their tests and the 15 proof rows proved
@@ -362,6 +372,12 @@ verdict, and the row was proved. The six new test rows took 336 s of CPU time
 row had filled, so they add under six CPU minutes to `make mutants`, the first
 build of the window testbench included. The proof rows add nothing while their
 record is current.
+
+The ten test rows of `link_align` (M01 to M07, M66, M67 and M104) were run by
+id after the alignment unit took twelve lanes, two at a time without a compiler
+cache, and `link_align` killed each on its first seed within 45 to 103 s, build
+included. The proof of M68 was not run again after that change, so its record
+no longer matches its inputs.
 
 The proofs of the proof rows were last run after the oblique splits changed
 the shared package and the RAM wrapper, with every proof file and the proof
