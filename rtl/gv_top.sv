@@ -548,7 +548,7 @@ module gv_top
   for (genvar lane = 0; lane < (TRACK_EN ? LANES : OBJ_LANES); lane++) begin : g_marker_copy
     a_marker_copy_lane :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      u_link_align.g_lane[lane].u_lane.ev_alloc == u_link_align.u_events.ev_alloc);
+      u_link_align.g_lane[lane].u_lane.event_alloc == u_link_align.u_events.event_alloc);
   end
 
   a_marker_copy_swap :

@@ -38,7 +38,7 @@ export SYNTH_HIERARCHICAL = 1
 # are those that the slang frontend gives each instance's module.
 ifeq ($(GV_UNIT),gv_top)
 GV_TREE_INDEX := $(shell seq 0 $$(($(SYN_LANES) - 1)))
-GV_LANE_INDEX := $(shell seq 0 7)
+GV_LANE_INDEX := $(shell seq 0 11)
 GV_PAIR_INDEX := $(shell seq 0 23)
 GV_PAIR_PATH  := gv_top.u_feat.g_pair.u_pair.g_pair
 export SYNTH_KEEP_MODULES = \
