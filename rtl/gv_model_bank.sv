@@ -6,7 +6,8 @@ module gv_model_bank
   import gv_pkg::*;
 #(
   parameter int unsigned TREE_LANES    = 32,
-  parameter bit          MULTICLASS_EN = 1'b1
+  parameter bit          MULTICLASS_EN = 1'b1,
+  parameter bit          TRACK_EN      = 1'b1
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -41,7 +42,8 @@ module gv_model_bank
   output logic [1:0][N_CLASS-1:0][SCORE_W-1:0] o_base,
   output cut_t [1:0][N_CUTS-1:0] o_cut,
   output trig_t [1:0][N_TRIG-1:0] o_trig,
-  output logic [1:0][N_TRIG-1:0][PRESCALE_W-1:0] o_prescale
+  output logic [1:0][N_TRIG-1:0][PRESCALE_W-1:0] o_prescale,
+  output track_params_t [1:0] o_track_params
 );
 
   localparam int unsigned WORD_W = 32;
@@ -151,6 +153,7 @@ module gv_model_bank
   for (genvar b = 0; b < 2; b++) begin : g_bank
     gv_model_bank_tables #(
       .MULTICLASS_EN(MULTICLASS_EN),
+      .TRACK_EN     (TRACK_EN),
       .BANK         (1'(b))
     ) u_tables (
       .i_clk     (i_clk),
@@ -163,7 +166,8 @@ module gv_model_bank
       .o_base    (o_base[b]),
       .o_cut     (o_cut[b]),
       .o_trig    (o_trig[b]),
-      .o_prescale(o_prescale[b])
+      .o_prescale(o_prescale[b]),
+      .o_track   (o_track_params[b])
     );
   end
 

@@ -6,28 +6,27 @@ module gv_model_bank_tables
   import gv_pkg::*;
 #(
   parameter bit MULTICLASS_EN = 1'b1,
+  parameter bit TRACK_EN      = 1'b1,
   parameter bit BANK          = 1'b0
 ) (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
-  input  logic                                   i_bank_sel,
-  input  tbl_req_t                               i_req,
-  input  logic                                   i_write,
-  input  logic                                   i_read,
-  output logic     [       31:0]                 o_rdata,
-  output logic     [N_CLASS-1:0][   SCORE_W-1:0] o_base,
-  output cut_t     [ N_CUTS-1:0]                 o_cut,
-  output trig_t    [ N_TRIG-1:0]                 o_trig,
-  output logic     [ N_TRIG-1:0][PRESCALE_W-1:0] o_prescale
+  input  logic                                        i_clk,
+  input  logic                                        i_rst_n,
+  input  logic                                        i_bank_sel,
+  input  tbl_req_t                                    i_req,
+  input  logic                                        i_write,
+  input  logic                                        i_read,
+  output logic          [       31:0]                 o_rdata,
+  output logic          [N_CLASS-1:0][   SCORE_W-1:0] o_base,
+  output cut_t          [ N_CUTS-1:0]                 o_cut,
+  output trig_t         [ N_TRIG-1:0]                 o_trig,
+  output logic          [ N_TRIG-1:0][PRESCALE_W-1:0] o_prescale,
+  output track_params_t                               o_track
 );
 
   localparam int unsigned WORD_W = 32;
   localparam int unsigned INDEX_W = $clog2(N_TRIG);
   localparam int unsigned BASE_N = MULTICLASS_EN ? N_CLASS : 1;
-
-  // Cut configuration word
-  localparam int unsigned CUT_SRC_BIT = FEAT_IDX_W;
-  localparam int unsigned CUT_OP_BIT = FEAT_IDX_W + 1;
+  localparam int unsigned TRACK_WORD_W = $clog2(TBL_TRACK_WORDS);
 
   // ===========================================================================
   // Request register
@@ -97,9 +96,9 @@ module gv_model_bank_tables
         cut_r[req_index].thr <= req_wdata_r[SCORE_W-1:0];
       end
       if (req_cut_cfg_r) begin
-        cut_r[req_index].idx      <= req_wdata_r[FEAT_IDX_W-1:0];
-        cut_r[req_index].src_feat <= req_wdata_r[CUT_SRC_BIT];
-        cut_r[req_index].op_lt    <= req_wdata_r[CUT_OP_BIT];
+        cut_r[req_index].idx      <= req_wdata_r[WORD_CUT_INDEX+:FEAT_IDX_W];
+        cut_r[req_index].src_feat <= req_wdata_r[WORD_CUT_SRC];
+        cut_r[req_index].op_lt    <= req_wdata_r[WORD_CUT_OP];
       end
       if (req_trig_lo_r) begin
         trig_r[req_index].mask[WORD_W-1:0] <= req_wdata_r;
@@ -133,6 +132,7 @@ module gv_model_bank_tables
   // ===========================================================================
 
   logic  [WORD_W-1:0] table_rdata;
+  logic  [WORD_W-1:0] track_rdata;
   logic  [WORD_W-1:0] table_rdata_r;
   cut_t               rd_cut;
   trig_t              rd_trig;
@@ -151,7 +151,9 @@ module gv_model_bank_tables
       table_rdata = table_rdata | WORD_W'(rd_cut.thr);
     end
     if (req_cut_cfg_r) begin
-      table_rdata = table_rdata | WORD_W'({rd_cut.op_lt, rd_cut.src_feat, rd_cut.idx});
+      table_rdata[WORD_CUT_INDEX+:FEAT_IDX_W] |= rd_cut.idx;
+      table_rdata[WORD_CUT_SRC] |= rd_cut.src_feat;
+      table_rdata[WORD_CUT_OP] |= rd_cut.op_lt;
     end
     if (req_trig_lo_r) begin
       table_rdata = table_rdata | rd_trig.mask[WORD_W-1:0];
@@ -165,6 +167,7 @@ module gv_model_bank_tables
     if (req_prescale_r) begin
       table_rdata = table_rdata | WORD_W'(prescale_r[req_index]);
     end
+    table_rdata = table_rdata | track_rdata;
   end
 
   // Read data is zero outside a read of this bank, so the banks merge by OR
@@ -175,6 +178,74 @@ module gv_model_bank_tables
   assign o_rdata = table_rdata_r;
 
   // ===========================================================================
+  // Track selection and association
+  // ===========================================================================
+
+  if (TRACK_EN) begin : g_track
+    logic                             req_track_r;
+    logic                             track_we;
+    logic          [TRACK_WORD_W-1:0] track_word;
+    track_params_t                    track_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_req.valid) req_track_r <= dec.track;
+    end
+
+    assign track_we   = table_we && req_track_r;
+    assign track_word = req_addr_r[TRACK_WORD_W-1:0];
+
+    always_ff @(posedge i_clk) begin
+      if (track_we) begin
+        if (track_word == TRACK_WORD_W'(TBL_TRACK_SELECT)) begin
+          track_r.min_stubs   <= req_wdata_r[WORD_MIN_STUBS+:STUBS_W];
+          track_r.max_chi2    <= req_wdata_r[WORD_MAX_CHI2+:CHI2_W];
+          track_r.weight_clip <= req_wdata_r[WORD_WEIGHT_CLIP+:TRACK_WEIGHT_W];
+        end
+        for (int r = 0; r < ETA_REGIONS - 1; r++) begin
+          if (track_word == TRACK_WORD_W'(TBL_TRACK_BOUND0 + r)) begin
+            track_r.eta_bound[r] <= req_wdata_r[ETA_BOUND_W-1:0];
+          end
+        end
+        for (int r = 0; r < ETA_REGIONS; r++) begin
+          if (track_word == TRACK_WORD_W'(TBL_TRACK_WINDOW0 + r)) begin
+            track_r.assoc_window[r] <= req_wdata_r[ASSOC_WIN_W-1:0];
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      track_rdata = '0;
+      if (req_track_r) begin
+        if (track_word == TRACK_WORD_W'(TBL_TRACK_SELECT)) begin
+          track_rdata[WORD_MIN_STUBS+:STUBS_W]          = track_r.min_stubs;
+          track_rdata[WORD_MAX_CHI2+:CHI2_W]            = track_r.max_chi2;
+          track_rdata[WORD_WEIGHT_CLIP+:TRACK_WEIGHT_W] = track_r.weight_clip;
+        end
+        for (int r = 0; r < ETA_REGIONS - 1; r++) begin
+          if (track_word == TRACK_WORD_W'(TBL_TRACK_BOUND0 + r)) begin
+            track_rdata = track_rdata | WORD_W'(track_r.eta_bound[r]);
+          end
+        end
+        for (int r = 0; r < ETA_REGIONS; r++) begin
+          if (track_word == TRACK_WORD_W'(TBL_TRACK_WINDOW0 + r)) begin
+            track_rdata = track_rdata | WORD_W'(track_r.assoc_window[r]);
+          end
+        end
+      end
+    end
+
+    assign o_track = track_r;
+  end else begin : g_track_off
+    // No storage, so the words read as zero and writes to them are lost
+    logic unused_track;
+
+    assign unused_track = dec.track;
+    assign track_rdata  = '0;
+    assign o_track      = '0;
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -182,6 +253,14 @@ module gv_model_bank_tables
   // A request in the register is either a write or a read
   a_write_or_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_write && i_read));
+
+  // Only a track word write to this bank changes its parameters
+  if (TRACK_EN) begin : g_track_check
+    a_track_write_only :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !g_track.track_we |=> $stable(
+      g_track.track_r
+    ));
+  end
 `endif
 
 endmodule
