@@ -5,19 +5,23 @@
 module gv_feat
   import gv_pkg::*;
 #(
-  parameter bit PAIRWISE_EN = 1'b1
+  parameter bit PAIRWISE_EN = 1'b1,
+  parameter bit TRACK_EN    = 1'b1
 ) (
   input  logic                     i_clk,
   input  logic                     i_rst_n,
   input  evt_info_t                i_info,
   input  sorted_evt_t              i_sorted,
+  input  track_feat_t              i_track_feat,
+  input  vertex_sum_t              i_vertex,
   output logic                     o_start,
   output logic                     o_start_bank,
   output evt_info_t                o_info,
   output feat_vec_t   [LEVELS-1:0] o_feat
 );
 
-  localparam int unsigned PAIR_ENTRIES = N_FEAT - F_PAIR0;
+  localparam int unsigned PAIR_ENTRIES = F_TRACK0 - F_PAIR0;
+  localparam int unsigned TRACK_STORED = TF_LEAD1 + LEAD_DZ + 1;
   localparam int unsigned HOLD = MARKER_SPACING;
   localparam int unsigned START_DELAY = START_AT - SORT_AT - 1;
   localparam int unsigned LOAD_STAGES = START_DELAY + 2 * LEVELS - 1;
@@ -174,6 +178,48 @@ module gv_feat
   end
 
   // ===========================================================================
+  // Track entries
+  // ===========================================================================
+
+  // Sampled from the vertex unit's hold at the copy-0 load, as the other
+  // entries. The last two entries of the group are never valid and keep no
+  // storage.
+  feat_t       [LEVELS-1:0][N_TRACK_FEAT-1:0] track_copy;
+  vertex_sum_t                                vertex;
+
+  if (TRACK_EN) begin : g_track
+    feat_t       [LEVELS-1:0][TRACK_STORED-1:0] track_r;
+    vertex_sum_t                                vertex_r;
+    logic                                       unused_track;
+
+    assign unused_track = ^i_track_feat[N_TRACK_FEAT-1:TRACK_STORED];
+
+    always_ff @(posedge i_clk) begin
+      if (copy_load[0]) begin
+        track_r[0] <= i_track_feat[TRACK_STORED-1:0];
+        vertex_r   <= i_vertex;
+      end
+      for (int k = 1; k < LEVELS; k++) begin
+        if (copy_load[k]) track_r[k] <= track_r[k-1];
+      end
+    end
+
+    for (genvar k = 0; k < LEVELS; k++) begin : g_level
+      assign track_copy[k][TRACK_STORED-1:0]            = track_r[k];
+      assign track_copy[k][N_TRACK_FEAT-1:TRACK_STORED] = '0;
+    end
+
+    assign vertex = vertex_r;
+  end else begin : g_track_off
+    // No storage, so the entries stay invalid from reset on
+    logic unused_track;
+
+    assign track_copy   = '0;
+    assign vertex       = '0;
+    assign unused_track = ^{i_track_feat, i_vertex};
+  end
+
+  // ===========================================================================
   // Level copies
   // ===========================================================================
 
@@ -209,7 +255,7 @@ module gv_feat
   end
 
   for (genvar k = 0; k < LEVELS; k++) begin : g_feat_out
-    assign o_feat[k] = {pair_copy[k], copy_r[k]};
+    assign o_feat[k] = {track_copy[k], pair_copy[k], copy_r[k]};
   end
 
   always_comb begin
@@ -217,6 +263,7 @@ module gv_feat
     o_info.valid     = info_valid_r;
     o_info.bank      = out_bank_r;
     o_info.run_first = out_run_first_r;
+    o_info.vertex    = vertex;
   end
 
   // ===========================================================================
@@ -265,8 +312,30 @@ module gv_feat
   if (!PAIRWISE_EN) begin : g_pair_off_check
     for (genvar k = 0; k < LEVELS; k++) begin : g_level
       a_pair_invalid :
-      assert property (@(posedge i_clk) o_feat[k][N_FEAT-1:F_PAIR0] == '0);
+      assert property (@(posedge i_clk) o_feat[k][F_TRACK0-1:F_PAIR0] == '0);
     end
+  end
+
+  for (genvar k = 0; k < LEVELS; k++) begin : g_track_check
+    a_never_valid :
+    assert property (@(posedge i_clk) o_feat[k][N_FEAT-1:F_TRACK0+TRACK_STORED] == '0);
+
+    if (!TRACK_EN) begin : g_off
+      a_track_invalid :
+      assert property (@(posedge i_clk) o_feat[k][N_FEAT-1:F_TRACK0] == '0);
+    end
+  end
+
+  // The vertex unit gives an invalid entry key 0
+  if (TRACK_EN) begin : g_track_in_check
+    for (genvar e = 0; e < TRACK_STORED; e++) begin : g_entry
+      a_track_key_zero :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        copy_load[0] && !i_track_feat[e].valid |-> (i_track_feat[e].key == '0));
+    end
+  end else begin : g_vertex_off_check
+    a_vertex_zero :
+    assert property (@(posedge i_clk) o_info.vertex == '0);
   end
 `endif
 

@@ -7,12 +7,21 @@ module tb_feat;
 
   localparam int MAX_CYCLES = 100_000;
   localparam int HIST = 32;
-  localparam int BUILDS = 2;
+  localparam int BUILDS = 3;
+
+  // Builds: both options, no pairwise unit, no track entries
+  localparam bit [BUILDS-1:0] PAIRWISE = 3'b101;
+  localparam bit [BUILDS-1:0] TRACKS = 3'b011;
 
   // Clock edges from the event at the input (present at T+29)
   localparam int START_OFS = 4;
   localparam int HOLD_FIRST = 5;
   localparam int HOLD_LAST = 12;
+
+  // Track entries and vertex summary, present at T+33 to T+40
+  localparam int TRACK_FIRST = 4;
+  localparam int TRACK_LAST = 11;
+  localparam int TRACK_STORED = 14;
 
   // ===========================================================================
   // Clock and watchdog
@@ -35,41 +44,35 @@ module tb_feat;
   end
 
   // ===========================================================================
-  // Devices under test, with and without the pairwise unit
+  // Devices under test, one per build
   // ===========================================================================
 
   evt_info_t                            info_in;
   sorted_evt_t                          sorted_in;
+  track_feat_t                          track_in;
+  vertex_sum_t                          vertex_in;
   logic        [BUILDS-1:0]             start;
   logic        [BUILDS-1:0]             start_bank;
   evt_info_t   [BUILDS-1:0]             info_out;
   feat_vec_t   [BUILDS-1:0][LEVELS-1:0] feat_out;
 
-  gv_feat #(
-    .PAIRWISE_EN(1'b1)
-  ) u_feat (
-    .i_clk       (clk),
-    .i_rst_n     (rst_n),
-    .i_info      (info_in),
-    .i_sorted    (sorted_in),
-    .o_start     (start[0]),
-    .o_start_bank(start_bank[0]),
-    .o_info      (info_out[0]),
-    .o_feat      (feat_out[0])
-  );
-
-  gv_feat #(
-    .PAIRWISE_EN(1'b0)
-  ) u_feat_min (
-    .i_clk       (clk),
-    .i_rst_n     (rst_n),
-    .i_info      (info_in),
-    .i_sorted    (sorted_in),
-    .o_start     (start[1]),
-    .o_start_bank(start_bank[1]),
-    .o_info      (info_out[1]),
-    .o_feat      (feat_out[1])
-  );
+  for (genvar b = 0; b < BUILDS; b++) begin : g_build
+    gv_feat #(
+      .PAIRWISE_EN(PAIRWISE[b]),
+      .TRACK_EN   (TRACKS[b])
+    ) u_feat (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_info      (info_in),
+      .i_sorted    (sorted_in),
+      .i_track_feat(track_in),
+      .i_vertex    (vertex_in),
+      .o_start     (start[b]),
+      .o_start_bank(start_bank[b]),
+      .o_info      (info_out[b]),
+      .o_feat      (feat_out[b])
+    );
+  end
 
   // ===========================================================================
   // Reference model
@@ -87,7 +90,7 @@ module tb_feat;
     return int'($signed(eta)) + 2048;
   endfunction
 
-  function automatic feat_vec_t model_feat(input sorted_evt_t evt);
+  function automatic feat_vec_t model_feat(input sorted_evt_t evt, input track_feat_t track);
     /* verilator no_inline_task */
     feat_vec_t vec;
     obj_t      obj;
@@ -126,6 +129,9 @@ module tb_feat;
       vec[F_PAIR0+3*p+PAIR_DPHI] = entry(valid, dphi_model(int'(obj.phi), int'(other.phi)));
       vec[F_PAIR0+3*p+PAIR_MASS] = entry(valid, 0);
     end
+
+    // Track entries pass through, but for the last two, which are never valid
+    for (int t = 0; t < TRACK_STORED; t++) vec[F_TRACK0+t] = track[t];
     return vec;
   endfunction
 
@@ -248,6 +254,47 @@ module tb_feat;
     return evt;
   endfunction
 
+  typedef enum int {
+    TRACK_RANDOM,
+    TRACK_ALL,
+    TRACK_NONE,
+    TRACK_KINDS
+  } track_kind_e;
+
+  // Invalid entries have key 0, as the vertex unit gives them, except the two
+  // never-valid entries, which get anything
+  function automatic track_feat_t random_track(input track_kind_e kind);
+    track_feat_t track;
+    for (int t = 0; t < N_TRACK_FEAT; t++) begin
+      track[t].valid = (kind == TRACK_ALL) || (kind == TRACK_RANDOM && $urandom_range(3) != 0);
+      case ($urandom_range(
+        7
+      ))
+        0: track[t].key = 16'hFFFF;
+        1: track[t].key = 16'h0000;
+        default: track[t].key = 16'($urandom);
+      endcase
+      if (t >= TRACK_STORED) track[t] = 17'($urandom);
+      else if (!track[t].valid) track[t].key = '0;
+    end
+    return track;
+  endfunction
+
+  function automatic vertex_sum_t random_vertex(input track_kind_e kind);
+    vertex_sum_t vertex;
+    vertex = 34'({$urandom, $urandom});
+    if (kind == TRACK_NONE) vertex = '0;
+    return vertex;
+  endfunction
+
+  function automatic track_kind_e pick_track_kind();
+    int unsigned roll;
+    roll = $urandom_range(99);
+    if (roll < 70) return TRACK_RANDOM;
+    if (roll < 85) return TRACK_ALL;
+    return TRACK_NONE;
+  endfunction
+
   // ===========================================================================
   // Checks
   // ===========================================================================
@@ -256,10 +303,12 @@ module tb_feat;
     int          step;
     sorted_evt_t sorted;
     evt_info_t   info;
+    track_feat_t track;
+    vertex_sum_t vertex;
     feat_vec_t   feat;
   } event_t;
 
-  event_t events           [$];
+  event_t events             [     $];
   int     driven;
   int     last_event_step;
   int     entries_checked;
@@ -269,6 +318,8 @@ module tb_feat;
   int     ht_exact_max;
   int     lepton_saturated;
   int     lepton_exact_max;
+  int     track_valid_checked[LEVELS];
+  int     vertex_checked;
 
   function automatic int event_at(input int first, input int last);
     foreach (events[i]) begin
@@ -286,6 +337,7 @@ module tb_feat;
     int        idx;
     logic      exp_start;
     logic      exp_valid;
+    evt_info_t exp_info;
     for (int b = 0; b < BUILDS; b++) begin
       // Start pulse, present at T+33
       idx       = event_at(m - START_OFS, m - START_OFS);
@@ -305,10 +357,16 @@ module tb_feat;
         $display("  expected %0d, seen %0d", exp_valid, info_out[b].valid);
         $fatal(1, "step %0d build %0d o_info.valid mismatch", m, b);
       end
-      if (exp_valid && info_out[b] !== events[idx].info) begin
-        $display("  expected %p", events[idx].info);
-        $display("  seen     %p", info_out[b]);
-        $fatal(1, "step %0d build %0d o_info mismatch", m, b);
+      if (exp_valid) begin
+        // The vertex summary replaces the info's own field from the hold on
+        exp_info        = events[idx].info;
+        exp_info.vertex = TRACKS[b] ? events[idx].vertex : '0;
+        if (info_out[b] !== exp_info) begin
+          $display("  expected %p", exp_info);
+          $display("  seen     %p", info_out[b]);
+          $fatal(1, "step %0d build %0d o_info mismatch", m, b);
+        end
+        if (b == 0 && exp_info.vertex != '0) vertex_checked++;
       end
 
       // Copy k, present at T+34+2k to T+41+2k
@@ -321,7 +379,7 @@ module tb_feat;
           mass   = F_PAIR0 + 3 * p + PAIR_MASS;
           pair_a = evt.sorted.lead[PAIRS[p].a];
           pair_b = evt.sorted.lead[PAIRS[p].b];
-          if (b == 0 && expected[mass].valid && feat_out[b][k][mass].valid === 1'b1) begin
+          if (PAIRWISE[b] && expected[mass].valid && feat_out[b][k][mass].valid === 1'b1) begin
             if (!mass_ok(pair_a, pair_b, feat_out[b][k][mass].key)) begin
               $display("  stimulus tag %04h %s", evt.info.tag, sorted_str(evt.sorted));
               $display("  m2 %g, code %04h (%g)", mass_model(pair_a, pair_b),
@@ -333,9 +391,17 @@ module tb_feat;
           end
         end
 
-        // The build without the pairwise unit keeps every pairwise entry invalid
-        if (b == 1) begin
-          for (int f = F_PAIR0; f < N_FEAT; f++) expected[f] = '0;
+        // A build without an option keeps that option's entries invalid
+        if (!PAIRWISE[b]) begin
+          for (int f = F_PAIR0; f < F_TRACK0; f++) expected[f] = '0;
+        end
+        if (!TRACKS[b]) begin
+          for (int f = F_TRACK0; f < N_FEAT; f++) expected[f] = '0;
+        end
+        if (b == 0) begin
+          for (int f = F_TRACK0; f < N_FEAT; f++) begin
+            if (expected[f].valid) track_valid_checked[k]++;
+          end
         end
 
         if (feat_out[b][k] !== expected) begin
@@ -356,10 +422,12 @@ module tb_feat;
   endtask
 
   // One clock: check what the last edge produced, then drive the next inputs
-  task automatic step(input logic valid, input pt_kind_e kind, input logic reset_n);
-    int            m;
-    event_t        evt;
-    logic   [63:0] bits;
+  task automatic step(input logic valid, input pt_kind_e kind, input track_kind_e track_kind,
+                      input logic reset_n);
+    int             m;
+    int             idx;
+    event_t         evt;
+    logic   [127:0] bits;
     @(negedge clk);
     m = driven;
     check_outputs(m);
@@ -368,16 +436,28 @@ module tb_feat;
     if (!reset_n) events.delete();
     while (events.size() > 0 && events[0].step < m - HIST) void'(events.pop_front());
 
-    bits           = {$urandom, $urandom};
+    bits           = {$urandom, $urandom, $urandom, $urandom};
     evt.step       = m;
     evt.info       = bits[$bits(evt_info_t)-1:0];
     evt.info.valid = valid;
     evt.sorted     = random_sorted(kind);
-    evt.feat       = model_feat(evt.sorted);
+    evt.track      = random_track(track_kind);
+    evt.vertex     = random_vertex(track_kind);
+    evt.feat       = model_feat(evt.sorted, evt.track);
 
     info_in        = evt.info;
     sorted_in      = evt.sorted;
     rst_n          = reset_n;
+
+    // The vertex unit's hold of an event, noise outside it
+    idx            = event_at(m - TRACK_LAST, m - TRACK_FIRST);
+    if (idx >= 0) begin
+      track_in  = events[idx].track;
+      vertex_in = events[idx].vertex;
+    end else begin
+      for (int t = 0; t < N_TRACK_FEAT; t++) track_in[t] = 17'($urandom);
+      vertex_in = 34'({$urandom, $urandom});
+    end
 
     if (valid && reset_n) begin
       if (m - last_event_step < 8) $fatal(1, "testbench spacing below 8 at step %0d", m);
@@ -392,18 +472,20 @@ module tb_feat;
   endtask
 
   typedef struct {
-    logic     valid;
-    pt_kind_e kind;
-    logic     reset_n;
+    logic        valid;
+    pt_kind_e    kind;
+    track_kind_e track_kind;
+    logic        reset_n;
   } cycle_t;
 
   cycle_t plan[$];
 
   function automatic void plan_cycle(input logic valid, input pt_kind_e kind, input logic reset_n);
     cycle_t item;
-    item.valid   = valid;
-    item.kind    = kind;
-    item.reset_n = reset_n;
+    item.valid      = valid;
+    item.kind       = kind;
+    item.track_kind = pick_track_kind();
+    item.reset_n    = reset_n;
     plan.push_back(item);
   endfunction
 
@@ -497,6 +579,10 @@ module tb_feat;
     rst_n            = 1'b0;
     info_in          = '0;
     sorted_in        = '0;
+    track_in         = '0;
+    vertex_in        = '0;
+    vertex_checked   = 0;
+    for (int k = 0; k < LEVELS; k++) track_valid_checked[k] = 0;
 
     for (int c = 0; c < 4; c++) plan_cycle(1'b0, PT_RANDOM, 1'b0);
 
@@ -514,13 +600,24 @@ module tb_feat;
 
     for (int c = 0; c < 30; c++) plan_cycle(1'b0, PT_RANDOM, 1'b1);
 
-    foreach (plan[i]) step(plan[i].valid, plan[i].kind, plan[i].reset_n);
+    foreach (plan[i]) step(plan[i].valid, plan[i].kind, plan[i].track_kind, plan[i].reset_n);
 
     $display("tb_feat: %0d events checked through copy %0d, %0d entries compared", events_checked,
              LEVELS - 1, entries_checked);
     $display("tb_feat: HT saturated %0d, exactly 65535 %0d; lepton saturated %0d, exactly %0d",
              ht_saturated, ht_exact_max, lepton_saturated, lepton_exact_max);
     $display("tb_feat: %0d mass code checks against m2", masses_checked);
+    $display("tb_feat: valid track entries checked in copies 0 to 5: %0d %0d %0d %0d %0d %0d",
+             track_valid_checked[0], track_valid_checked[1], track_valid_checked[2],
+             track_valid_checked[3], track_valid_checked[4], track_valid_checked[5]);
+    $display("tb_feat: %0d clocks of non-zero vertex summary checked", vertex_checked);
+    foreach (track_valid_checked[k]) begin
+      if (track_valid_checked[k] < 10_000)
+        $fatal(
+          1, "too few valid track entries checked in copy %0d: %0d", k, track_valid_checked[k]
+        );
+    end
+    if (vertex_checked < 1000) $fatal(1, "too few vertex summaries checked: %0d", vertex_checked);
     if (events_checked < 3000) $fatal(1, "too few events checked: %0d", events_checked);
     if (masses_checked < 10_000) $fatal(1, "too few mass codes checked: %0d", masses_checked);
     if (ht_saturated == 0 || ht_exact_max == 0 || lepton_saturated == 0 || lepton_exact_max == 0)
