@@ -20,6 +20,7 @@ module gv_menu_feat_cut
   localparam int unsigned GROUP_CUTS = N_CUTS / GROUPS;
   localparam int unsigned HOLD_POS_W = $clog2(GROUPS);
   localparam int unsigned LAST_POS = GROUPS - 1;
+  localparam int unsigned FEAT_SPAN = 1 << FEAT_IDX_W;
 
   // Feature results wait from the start of the hold to the score
   localparam int unsigned FEAT_WAIT = SCORE_AT - FEAT_AT;
@@ -65,8 +66,13 @@ module gv_menu_feat_cut
 
   assign bank_cut = i_cut[i_feat_info.bank];
 
+  // Indices past the vector select an entry that is never valid
+  feat_t [FEAT_SPAN-1:0] feat_span;
+
+  assign feat_span = {{((FEAT_SPAN - N_FEAT) * $bits(feat_t)) {1'b0}}, i_feat};
+
   // The selected feature is registered before its compare, because the cut
-  // select, the 128:1 feature select and the compare do not fit one clock.
+  // select, the 144:1 feature select and the compare do not fit one clock.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sel_valid_r <= 1'b0;
@@ -78,7 +84,7 @@ module gv_menu_feat_cut
   always_ff @(posedge i_clk) begin
     sel_pos_r <= hold_pos;
     for (int k = 0; k < GROUP_CUTS; k++) begin
-      sel_feat_r[k]  <= i_feat[bank_cut[hold_pos][k].idx];
+      sel_feat_r[k]  <= feat_span[bank_cut[hold_pos][k].idx];
       sel_op_lt_r[k] <= bank_cut[hold_pos][k].op_lt;
       sel_thr_r[k]   <= bank_cut[hold_pos][k].thr[KEY_W-1:0];
     end

@@ -22,14 +22,30 @@ module gv_cover_menu
   logic [3:0] passed;
   logic [3:0] failed;
 
+  // Feature cuts on the track group, and on indices past the vector
+  logic       track_passed;
+  logic       track_failed;
+  logic       past_end_failed;
+
   always_comb begin
-    passed = '0;
-    failed = '0;
+    passed          = '0;
+    failed          = '0;
+    track_passed    = 1'b0;
+    track_failed    = 1'b0;
+    past_end_failed = 1'b0;
     for (int j = 0; j < N_CUTS; j++) begin
       for (int kind = 0; kind < 4; kind++) begin
         if ({i_cut[i_bank][j].src_feat, i_cut[i_bank][j].op_lt} == 2'(kind)) begin
           passed[kind] |= i_cut_pass[j];
           failed[kind] |= !i_cut_pass[j];
+        end
+      end
+      if (i_cut[i_bank][j].src_feat && (32'(i_cut[i_bank][j].idx) >= F_TRACK0)) begin
+        if (32'(i_cut[i_bank][j].idx) < N_FEAT) begin
+          track_passed |= i_cut_pass[j];
+          track_failed |= !i_cut_pass[j];
+        end else begin
+          past_end_failed |= !i_cut_pass[j];
         end
       end
     end
@@ -58,6 +74,15 @@ module gv_cover_menu
 
   c_feature_lt_fail :
   cover property (i_valid && failed[3]);
+
+  c_track_feature_pass :
+  cover property (i_valid && track_passed);
+
+  c_track_feature_fail :
+  cover property (i_valid && track_failed);
+
+  c_past_end_fail :
+  cover property (i_valid && past_end_failed);
 
 endmodule
 

@@ -23,8 +23,13 @@ module tb_menu;
     S_INVALID_FEAT,
     S_FEAT_ONLY,
     S_SCORE_EDGES,
+    S_TRACK_FEAT,
+    S_PAST_END,
     S_STYLES
   } style_e;
+
+  // Track group entries that gv_feat never makes valid
+  localparam int unsigned NEVER_VALID0 = N_FEAT - 2;
 
   typedef struct {
     int        marker;
@@ -86,6 +91,9 @@ module tb_menu;
   int n_empty_mask;
   int n_op_lt_pass;
   int n_op_ge_pass;
+  int n_track_pass;
+  int n_track_fail;
+  int n_past_end_fail;
 
   function automatic logic [N_CUTS-1:0] model_cuts(input event_t ev, input phase_t ph);
     logic [N_CUTS-1:0] pass;
@@ -96,7 +104,8 @@ module tb_menu;
         feat_t       f;
         int unsigned key;
         int unsigned thr;
-        f   = ev.feat[c.idx];
+        f = '0;
+        if (32'(c.idx) < N_FEAT) f = ev.feat[c.idx];
         key = 32'(f.key);
         thr = 32'(c.thr[15:0]);
         if (!f.valid) begin
@@ -105,6 +114,9 @@ module tb_menu;
         end else begin
           pass[j] = c.op_lt ? (key < thr) : (key >= thr);
         end
+        if (32'(c.idx) >= N_FEAT) n_past_end_fail++;
+        else if (32'(c.idx) >= F_TRACK0 && pass[j]) n_track_pass++;
+        else if (32'(c.idx) >= F_TRACK0) n_track_fail++;
       end else begin
         longint score;
         longint thr;
@@ -187,9 +199,20 @@ module tb_menu;
     endcase
   endfunction
 
+  // Mostly entries of the vector, some of the track group and some past the end
+  function automatic logic [FEAT_IDX_W-1:0] rand_index();
+    case ($urandom_range(
+      0, 7
+    ))
+      0: return FEAT_IDX_W'($urandom_range(F_TRACK0, N_FEAT - 1));
+      1: return FEAT_IDX_W'($urandom_range(N_FEAT, (1 << FEAT_IDX_W) - 1));
+      default: return FEAT_IDX_W'($urandom_range(0, N_FEAT - 1));
+    endcase
+  endfunction
+
   function automatic cut_t rand_cut(input style_e style, input int j);
     cut_t c;
-    c.idx   = FEAT_IDX_W'($urandom);
+    c.idx   = rand_index();
     c.op_lt = 1'($urandom);
     case (style)
       S_ALL_PASS: begin
@@ -217,6 +240,18 @@ module tb_menu;
       S_SCORE_EDGES: begin
         c.src_feat = 1'b0;
         c.thr      = edge_value();
+      end
+      S_TRACK_FEAT: begin
+        c.src_feat = 1'b1;
+        c.idx      = FEAT_IDX_W'($urandom_range(F_TRACK0, N_FEAT - 1));
+        c.thr      = {8'($urandom), 16'($urandom_range(0, 16))};
+      end
+      S_PAST_END: begin
+        // Thresholds that any valid key would pass, on entries that do not exist
+        c.src_feat = 1'b1;
+        c.idx      = FEAT_IDX_W'($urandom_range(N_FEAT, (1 << FEAT_IDX_W) - 1));
+        c.op_lt    = j[0];
+        c.thr      = {8'($urandom), c.op_lt ? 16'hFFFF : 16'h0000};
       end
       default: begin
         c.src_feat = 1'($urandom);
@@ -254,14 +289,17 @@ module tb_menu;
     ev.info.bank       = 1'($urandom);
     ev.info.seq_err    = 1'($urandom);
     ev.info.run_first  = 1'($urandom);
-    ev.info.lane_flags = 32'($urandom);
+    ev.info.lane_flags = $bits(ev.info.lane_flags)'({$urandom, $urandom});
+    ev.info.vertex     = $bits(ev.info.vertex)'({$urandom, $urandom});
     for (int f = 0; f < N_FEAT; f++) begin
       ev.feat[f].valid = ($urandom_range(0, 4) != 0);
-      ev.feat[f].key   = KEY_W'($urandom_range(0, 16));
+      if (phases[p].style == S_PAST_END) ev.feat[f].valid = 1'b1;
+      ev.feat[f].key = KEY_W'($urandom_range(0, 16));
       if ($urandom_range(0, 15) == 0)
         ev.feat[f].key = ($urandom_range(0, 1) != 0) ? 16'hFFFF : 16'h0000;
       if (phases[p].style == S_INVALID_FEAT) ev.feat[f].valid = 1'b0;
       if (!ev.feat[f].valid && $urandom_range(0, 1) == 1) ev.feat[f].key = KEY_W'($urandom);
+      if (f >= NEVER_VALID0) ev.feat[f] = '0;
     end
     for (int c = 0; c < N_CLASS; c++) begin
       ev.scores[c] = SCORE_W'($urandom_range(0, 40) - 20);
@@ -400,7 +438,8 @@ module tb_menu;
       if (hold_now && driven(events[hold_ev], n)) begin
         feat_info            = events[hold_ev].info;
         feat_info.seq_err    = 1'($urandom);
-        feat_info.lane_flags = 32'($urandom);
+        feat_info.lane_flags = $bits(feat_info.lane_flags)'({$urandom, $urandom});
+        feat_info.vertex     = $bits(feat_info.vertex)'({$urandom, $urandom});
         feat                 = events[hold_ev].feat;
       end
 
@@ -422,10 +461,16 @@ module tb_menu;
       $fatal(1, "coverage hole: and %0d or %0d empty %0d invalid %0d lt %0d ge %0d", n_fire_and,
              n_fire_or, n_empty_mask, n_feat_fail_invalid, n_op_lt_pass, n_op_ge_pass);
     end
+    if (n_track_pass == 0 || n_track_fail == 0 || n_past_end_fail == 0) begin
+      $fatal(1, "coverage hole: track group passes %0d fails %0d, past the end %0d", n_track_pass,
+             n_track_fail, n_past_end_fail);
+    end
     $display("checked %0d events, AND fires %0d, OR fires %0d, empty masks %0d", checked,
              n_fire_and, n_fire_or, n_empty_mask);
     $display("invalid feature fails %0d, lt passes %0d, ge passes %0d", n_feat_fail_invalid,
              n_op_lt_pass, n_op_ge_pass);
+    $display("track group cuts passed %0d, failed %0d; cuts past the end %0d", n_track_pass,
+             n_track_fail, n_past_end_fail);
     $display("TEST PASSED");
     $finish(0);
   end
