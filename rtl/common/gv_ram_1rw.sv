@@ -20,30 +20,46 @@ module gv_ram_1rw #(
   // ===========================================================================
 
 `ifdef GV_ASAP7
-  // Platform shapes, one-port macros without a write mask
-  localparam int unsigned SHAPES = 6;
+  // Platform shapes, one-port macros without a write mask. The shapes of one
+  // depth are listed from wide to narrow, and the outlines are those of the
+  // platform LEF in nm. fakeram7_64x256 is left out, because columns of the
+  // narrow 64-word shapes always take less placed area.
+  localparam int unsigned SHAPES = 8;
   localparam int unsigned SHAPE_2048X39 = 0;
   localparam int unsigned SHAPE_256X256 = 1;
-  localparam int unsigned SHAPE_256X32 = 2;
-  localparam int unsigned SHAPE_128X64 = 3;
-  localparam int unsigned SHAPE_64X28 = 4;
-  localparam int unsigned SHAPE_64X25 = 5;
-  localparam int unsigned SHAPE_NONE = SHAPES;
+  localparam int unsigned SHAPE_256X34 = 2;
+  localparam int unsigned SHAPE_256X32 = 3;
+  localparam int unsigned SHAPE_128X64 = 4;
+  localparam int unsigned SHAPE_64X28 = 5;
+  localparam int unsigned SHAPE_64X25 = 6;
+  localparam int unsigned SHAPE_64X21 = 7;
 
-  localparam int unsigned SHAPE_DEPTH[SHAPES] = '{2048, 256, 256, 128, 64, 64};
-  localparam int unsigned SHAPE_WIDTH[SHAPES] = '{39, 256, 32, 64, 28, 25};
+  localparam int unsigned SHAPE_DEPTH[SHAPES] = '{2048, 256, 256, 256, 128, 64, 64, 64};
+  localparam int unsigned SHAPE_WIDTH[SHAPES] = '{39, 256, 34, 32, 64, 28, 25, 21};
+  localparam int unsigned SHAPE_X[SHAPES] = '{20330, 33250, 8930, 8360, 16720, 14630, 13110, 5510};
+  localparam int unsigned SHAPE_Y[SHAPES] = '{
+    166600,
+    84000,
+    42000,
+    42000,
+    21600,
+    6000,
+    6000,
+    11200
+  };
+
+  // Placement halo on each side of a macro, in nm
+  localparam int unsigned HALO = 2000;
+
+  localparam int unsigned COUNT_W = 8;
+  typedef logic [SHAPES-1:0][COUNT_W-1:0] plan_t;
 
   // The macro depth is the largest shape depth that divides the array, or else
-  // the smallest that holds it (top address bits tied). Of the shapes of that
-  // depth, the widest that is no wider than the array is taken, or else the
-  // narrowest. An array that no shape divides or holds stays in flops.
-  function automatic int unsigned pick_shape();
+  // the smallest that holds it (top address bits tied). An array that no shape
+  // divides or holds stays in flops.
+  function automatic int unsigned pick_depth();
     int unsigned divide;
     int unsigned hold;
-    int unsigned depth;
-    int unsigned pick;
-    bit          pick_fits;
-    bit          fits;
 
     divide = 0;
     hold   = 0;
@@ -55,28 +71,60 @@ module gv_ram_1rw #(
         hold = SHAPE_DEPTH[s];
       end
     end
-    depth     = (divide != 0) ? divide : hold;
+    return (divide != 0) ? divide : hold;
+  endfunction
 
-    pick      = SHAPE_NONE;
-    pick_fits = 1'b0;
-    for (int s = 0; s < SHAPES; s++) begin
-      fits = (SHAPE_WIDTH[s] <= WIDTH);
-      if (SHAPE_DEPTH[s] == depth) begin
-        if (pick == SHAPE_NONE || (fits && !pick_fits) ||
-            (fits && SHAPE_WIDTH[s] > SHAPE_WIDTH[pick]) ||
-            (!fits && !pick_fits && SHAPE_WIDTH[s] < SHAPE_WIDTH[pick])) begin
-          pick      = s;
-          pick_fits = fits;
+  localparam int unsigned MACRO_DEPTH = pick_depth();
+
+  // Columns of that depth that cover the word with the least placed area, the
+  // macro outlines with their halos, then the fewest macros, then the wider
+  // shapes. Entry w of the cover tables holds the best cover of w bits.
+  localparam int unsigned COVER_W = $clog2(WIDTH + 1);
+
+  function automatic plan_t column_plan(input int unsigned depth);
+    longint unsigned               cover_area [WIDTH+1];
+    int unsigned                   cover_count[WIDTH+1];
+    int unsigned                   cover_shape[WIDTH+1];
+    longint unsigned               footprint;
+    longint unsigned               area;
+    logic            [COVER_W-1:0] rest;
+    int unsigned                   bits;
+    plan_t                         plan;
+
+    cover_area[0]  = 0;
+    cover_count[0] = 0;
+    cover_shape[0] = SHAPES;
+    for (int w = 1; w <= WIDTH; w++) begin
+      cover_area[w]  = '1;
+      cover_count[w] = 0;
+      cover_shape[w] = SHAPES;
+      for (int s = 0; s < SHAPES; s++) begin
+        if (SHAPE_DEPTH[s] == depth) begin
+          rest = (w > SHAPE_WIDTH[s]) ? COVER_W'(w - SHAPE_WIDTH[s]) : '0;
+          footprint = (64'(SHAPE_X[s]) + 64'(2 * HALO)) * (64'(SHAPE_Y[s]) + 64'(2 * HALO));
+          area = cover_area[rest] + footprint;
+          if (area < cover_area[w] ||
+              (area == cover_area[w] && cover_count[rest] + 1 < cover_count[w])) begin
+            cover_area[w]  = area;
+            cover_count[w] = cover_count[rest] + 1;
+            cover_shape[w] = s;
+          end
         end
       end
     end
-    return pick;
+
+    plan = '0;
+    bits = WIDTH;
+    while (bits > 0 && cover_shape[bits] < SHAPES) begin
+      plan[cover_shape[bits]] = plan[cover_shape[bits]] + COUNT_W'(1);
+      bits = (bits > SHAPE_WIDTH[cover_shape[bits]]) ? bits - SHAPE_WIDTH[cover_shape[bits]] : 0;
+    end
+    return plan;
   endfunction
 
-  localparam int unsigned SHAPE = pick_shape();
+  localparam plan_t PLAN = (MACRO_DEPTH != 0) ? column_plan(MACRO_DEPTH) : '0;
 `else
-  localparam int unsigned SHAPE_NONE = 0;
-  localparam int unsigned SHAPE = SHAPE_NONE;
+  localparam int unsigned MACRO_DEPTH = 0;
 `endif
 
   if (WIDTH == 0 || DEPTH == 0) begin : g_bad_shape
@@ -90,7 +138,7 @@ module gv_ram_1rw #(
   // Read data is only defined in the clock after a read. Simulation returns
   // random data after an idle or write clock, as the macro models do, so no
   // reader can rely on a hold.
-  if (SHAPE == SHAPE_NONE) begin : g_flops
+  if (MACRO_DEPTH == 0) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 
@@ -121,12 +169,42 @@ module gv_ram_1rw #(
   // ===========================================================================
 
 `ifdef GV_ASAP7
-  if (SHAPE != SHAPE_NONE) begin : g_macro
-    localparam int unsigned MACRO_DEPTH = SHAPE_DEPTH[SHAPE];
-    localparam int unsigned MACRO_WIDTH = SHAPE_WIDTH[SHAPE];
+  // Column c of the plan, its shape and its lowest word bit. Columns run from
+  // the first shape of the table to the last.
+  function automatic int unsigned column_shape(input int unsigned column);
+    int unsigned first;
+    first = 0;
+    for (int s = 0; s < SHAPES; s++) begin
+      if (column >= first && column < first + int'(PLAN[s])) begin
+        return s;
+      end
+      first += int'(PLAN[s]);
+    end
+    return SHAPES;
+  endfunction
+
+  function automatic int unsigned column_low(input int unsigned column);
+    int unsigned low;
+    low = 0;
+    for (int unsigned c = 0; c < column; c++) begin
+      low += SHAPE_WIDTH[column_shape(c)];
+    end
+    return low;
+  endfunction
+
+  function automatic int unsigned column_count();
+    int unsigned count;
+    count = 0;
+    for (int s = 0; s < SHAPES; s++) begin
+      count += int'(PLAN[s]);
+    end
+    return count;
+  endfunction
+
+  if (MACRO_DEPTH != 0) begin : g_macro
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-    localparam int unsigned PAD_W = COLUMNS * MACRO_WIDTH;
+    localparam int unsigned COLUMNS = column_count();
+    localparam int unsigned PAD_W = column_low(COLUMNS);
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned LOW_W = (ADDR_W < MACRO_ADDR_W) ? ADDR_W : MACRO_ADDR_W;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -164,11 +242,15 @@ module gv_ram_1rw #(
       assign row_en = i_en && (row == ROW_W'(r));
 
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        localparam int unsigned SHAPE = column_shape(c);
+        localparam int unsigned MACRO_WIDTH = SHAPE_WIDTH[SHAPE];
+        localparam int unsigned LOW = column_low(c);
+
         logic [MACRO_WIDTH-1:0] wdata;
         logic [MACRO_WIDTH-1:0] rdata;
 
-        assign wdata = wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH];
-        assign rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH] = rdata;
+        assign wdata = wdata_pad[LOW+:MACRO_WIDTH];
+        assign rdata_row[r][LOW+:MACRO_WIDTH] = rdata;
 
         case (SHAPE)
           SHAPE_2048X39: begin : g_2048x39
@@ -183,6 +265,16 @@ module gv_ram_1rw #(
           end
           SHAPE_256X256: begin : g_256x256
             fakeram7_256x256 u_macro (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata),
+              .rd_out (rdata)
+            );
+          end
+          SHAPE_256X34: begin : g_256x34
+            fakeram7_256x34 u_macro (
               .clk    (i_clk),
               .ce_in  (row_en),
               .we_in  (i_we),
@@ -223,6 +315,16 @@ module gv_ram_1rw #(
           end
           SHAPE_64X25: begin : g_64x25
             fakeram7_64x25 u_macro (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata),
+              .rd_out (rdata)
+            );
+          end
+          SHAPE_64X21: begin : g_64x21
+            fakeram7_64x21 u_macro (
               .clk    (i_clk),
               .ce_in  (row_en),
               .we_in  (i_we),
