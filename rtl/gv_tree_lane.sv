@@ -7,7 +7,7 @@ module gv_tree_lane
 (
   input  logic                                                          i_clk,
   input  logic                                                          i_rst_n,
-  input  logic                                                          i_start,
+  input  logic                                                          i_start_early,
   input  logic                                                          i_start_bank,
   input  feat_vec_t  [     LEVELS-1:0]                                  i_feat,
   output logic       [     LEVELS-1:0]                                  o_rd_en,
@@ -31,26 +31,30 @@ module gv_tree_lane
   // Tree sequencer
   // ===========================================================================
 
-  logic              seq_active_r;
-  logic [TREE_W-1:0] seq_tree_r;
-  logic              seq_bank_r;
+  // The level-0 read of every tree comes straight from these registers, loaded
+  // from the start one clock ahead of the first root read. A start shared by
+  // every lane would otherwise reach the lane tables through the read select,
+  // past their input budget.
+  logic              root_en_r;
+  logic [TREE_W-1:0] root_tree_r;
+  logic              root_bank_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      seq_active_r <= 1'b0;
-      seq_tree_r   <= '0;
-    end else if (i_start) begin
-      seq_active_r <= 1'b1;
-      seq_tree_r   <= TREE_W'(1);
-    end else if (seq_active_r) begin
-      seq_active_r <= (seq_tree_r != LAST_TREE);
-      seq_tree_r   <= seq_tree_r + TREE_W'(1);
+      root_en_r   <= 1'b0;
+      root_tree_r <= '0;
+    end else if (i_start_early) begin
+      root_en_r   <= 1'b1;
+      root_tree_r <= '0;
+    end else if (root_en_r) begin
+      root_en_r   <= (root_tree_r != LAST_TREE);
+      root_tree_r <= root_tree_r + TREE_W'(1);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      seq_bank_r <= i_start_bank;
+    if (i_start_early) begin
+      root_bank_r <= i_start_bank;
     end
   end
 
@@ -80,10 +84,9 @@ module gv_tree_lane
   logic  [LEVELS-1:0]                  go_right;
   logic  [LEVELS-2:0]                  dir_r;
 
-  // Tree 0 reads level 0 straight from the start pulse
-  assign rd_en[0] = i_start | seq_active_r;
-  assign rd_bank[0] = i_start ? i_start_bank : seq_bank_r;
-  assign rd_addr[0] = NODE_ADDR_W'(i_start ? '0 : seq_tree_r);
+  assign rd_en[0] = root_en_r;
+  assign rd_bank[0] = root_bank_r;
+  assign rd_addr[0] = NODE_ADDR_W'(root_tree_r);
 
   // A pair is addressed by its parent, which level k - 1 combines meanwhile
   assign rd_en[LEVELS-1:1] = combine_en_r[LEVELS-2:0];
@@ -113,10 +116,36 @@ module gv_tree_lane
     assign node_addr[k] = {select_addr_r[k][NODE_ADDR_W-2:0], dir_r[k-1]};
   end
 
+  // Feature select. Indices 0 to 127 go through a 128-to-1 select on the low
+  // index bits, beside a 16-to-1 select of the track group, and the top bit
+  // picks one of them. Indices past the track group select an entry that is
+  // never valid, with key 0.
+  localparam int unsigned LOW_ENTRIES = 1 << (FEAT_IDX_W - 1);
+  localparam int unsigned HIGH_ENTRIES = N_FEAT - LOW_ENTRIES;
+  localparam int unsigned HIGH_W = $clog2(HIGH_ENTRIES);
+
+  function automatic feat_t feature_select(input feat_vec_t copy,
+                                           input logic [FEAT_IDX_W-1:0] index);
+    feat_t                  low;
+    feat_t                  high;
+    logic  [FEAT_IDX_W-1:0] high_index;
+    high_index = FEAT_IDX_W'(LOW_ENTRIES) | FEAT_IDX_W'(index[HIGH_W-1:0]);
+    low        = copy[index[FEAT_IDX_W-2:0]];
+    high       = copy[high_index];
+    if (!index[FEAT_IDX_W-1]) begin
+      return low;
+    end
+    return (index[FEAT_IDX_W-2:HIGH_W] == '0) ? high : '0;
+  endfunction
+
+  if (N_FEAT <= LOW_ENTRIES || HIGH_ENTRIES != (1 << HIGH_W)) begin : g_select_check
+    $error("the feature select needs a power-of-two group above the low entries");
+  end
+
   always_comb begin
     for (int k = 0; k < LEVELS; k++) begin
-      feat_a[k] = i_feat[k][node[k].fidx_a];
-      feat_b[k] = i_feat[k][node[k].fidx_b];
+      feat_a[k] = feature_select(i_feat[k], node[k].fidx_a);
+      feat_b[k] = feature_select(i_feat[k], node[k].fidx_b);
     end
   end
 
@@ -229,27 +258,28 @@ module gv_tree_lane
   localparam int unsigned LANE_DEPTH = LEAF_AT - START_AT;
   localparam int unsigned LEAF_READ = 2 * LEVELS - 1;
 
-  // Start and bank history, index d is d clocks ago
-  logic [LANE_DEPTH:1] chk_start_r;
-  logic [LANE_DEPTH:1] chk_bank_r;
-  logic [LANE_DEPTH:0] chk_start;
-  logic [LANE_DEPTH:0] chk_bank;
+  // Early start and its bank, index d is d clocks ago
+  logic [LANE_DEPTH+1:1] chk_early_r;
+  logic [LANE_DEPTH+1:1] chk_early_bank_r;
+  logic [  LANE_DEPTH:0] chk_start;
+  logic [  LANE_DEPTH:0] chk_bank;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      chk_start_r <= '0;
+      chk_early_r <= '0;
     end else begin
-      chk_start_r <= chk_start[LANE_DEPTH-1:0];
+      chk_early_r <= {chk_early_r[LANE_DEPTH:1], i_start_early};
     end
-    chk_bank_r <= chk_bank[LANE_DEPTH-1:0];
+    chk_early_bank_r <= {chk_early_bank_r[LANE_DEPTH:1], i_start_bank};
   end
 
-  assign chk_start = {chk_start_r, i_start};
-  assign chk_bank  = {chk_bank_r, i_start_bank};
+  // The start of the plan, one clock after the early start
+  assign chk_start = chk_early_r;
+  assign chk_bank  = chk_early_bank_r;
 
   a_start_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> !(|chk_start[TREES_PER_LANE-1:1]));
+    i_start_early |-> !(|chk_early_r[TREES_PER_LANE-1:1]));
 
   // Level k of tree t reads at 2k + t, the root at address t and a pair at
   // (t << (k - 1)) | n, n being the parent

@@ -48,7 +48,7 @@ module tb_tree_env
   cut_t        [           1:0][     N_CUTS-1:0]                                  cut_out;
   trig_t       [           1:0][     N_TRIG-1:0]                                  trig_out;
   logic        [           1:0][     N_TRIG-1:0][    PRESCALE_W-1:0]              prescale_out;
-  logic                                                                           start;
+  logic                                                                           start_early;
   logic                                                                           start_bank;
   feat_vec_t   [    LEVELS-1:0]                                                   feat;
   logic        [TREE_LANES-1:0]                                                   lane_valid;
@@ -101,7 +101,7 @@ module tb_tree_env
     gv_tree_lane u_lane (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
-      .i_start       (start),
+      .i_start_early (start_early),
       .i_start_bank  (start_bank),
       .i_feat        (feat),
       .o_rd_en       (rd_en[l]),
@@ -143,13 +143,13 @@ module tb_tree_env
       bench.s_lane_valid   = lane_valid;
       bench.s_lane_sum     = lane_sum;
       bench.edge_step();
-      rst_n      <= bench.d_rst_n;
-      bank_sel   <= bench.d_bank_sel;
-      tbl_req    <= bench.d_tbl_req;
-      evt_tag    <= bench.d_evt_tag;
-      start      <= bench.d_start;
-      start_bank <= bench.d_start_bank;
-      feat       <= bench.d_feat;
+      rst_n       <= bench.d_rst_n;
+      bank_sel    <= bench.d_bank_sel;
+      tbl_req     <= bench.d_tbl_req;
+      evt_tag     <= bench.d_evt_tag;
+      start_early <= bench.d_start_early;
+      start_bank  <= bench.d_start_bank;
+      feat        <= bench.d_feat;
     end
   end
 
@@ -169,7 +169,9 @@ module tb_tree_env
     while (bench.any_live()) tick();
   endtask
 
-  // Events spaced gap_max clocks apart at most (0 is a start every 8 clocks)
+  // Events spaced gap_max clocks apart at most (0 is a start every 8 clocks).
+  // The early start comes one clock ahead of the start, and neither may fall
+  // in a reset.
   task automatic run_events(input int count, input int gap_max, input bit mixed_bank,
                             input bit traffic, input int resets, input vec_mode_e fixed_mode,
                             input bit use_fixed);
@@ -177,7 +179,7 @@ module tb_tree_env
     int reset_at[$];
     int prev_start;
     for (int i = 0; i < resets; i++) reset_at.push_back(bench.rnd_range(1, count - 1));
-    next_start = bench.cyc + 2;
+    next_start = bench.cyc + 3;
     prev_start = -100;
     for (int i = 0; i < count; i++) begin
       bit bank;
@@ -189,12 +191,12 @@ module tb_tree_env
         end
       end
       forever begin
-        while (bench.cyc + 2 < next_start) begin
+        while (bench.cyc + 3 < next_start) begin
           if (traffic && bench.host_q.size() == 0) bench.host_job(!bench.bank_sel_want);
           tick();
         end
-        if (next_start >= bench.rst_from && next_start <= bench.rst_to) begin
-          next_start = bench.rst_to + 1 + (bench.chance(50) ? 0 : bench.rnd_range(1, 12));
+        if (next_start >= bench.rst_from && next_start <= bench.rst_to + 1) begin
+          next_start = bench.rst_to + 2 + (bench.chance(50) ? 0 : bench.rnd_range(1, 12));
           continue;
         end
         break;
@@ -426,15 +428,15 @@ module tb_tree_env
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    o_done     = 1'b0;
-    bench      = new(LABEL, seed, SALT);
-    rst_n      = bench.d_rst_n;
-    bank_sel   = bench.d_bank_sel;
-    tbl_req    = bench.d_tbl_req;
-    evt_tag    = bench.d_evt_tag;
-    start      = bench.d_start;
-    start_bank = bench.d_start_bank;
-    feat       = bench.d_feat;
+    o_done      = 1'b0;
+    bench       = new(LABEL, seed, SALT);
+    rst_n       = bench.d_rst_n;
+    bank_sel    = bench.d_bank_sel;
+    tbl_req     = bench.d_tbl_req;
+    evt_tag     = bench.d_evt_tag;
+    start_early = bench.d_start_early;
+    start_bank  = bench.d_start_bank;
+    feat        = bench.d_feat;
     $display("%s: seed %0d, %0d lanes, multi-class %0d", LABEL, seed, TREE_LANES, MULTICLASS_EN);
     run_all();
     bench.check_coverage();

@@ -36,11 +36,14 @@ package tb_tree_pkg;
   localparam int WIN_CUT0 = 'hC040;
   localparam int WIN_TRIG0 = 'hC100;
   localparam int WIN_PRESCALE0 = 'hC200;
+  // Track parameter words, mapped but never accessed by this bench
+  localparam int WIN_TRACK0 = 'hC300;
+  localparam int WIN_TRACK_WORDS = 8;
   localparam int WIN_GLOBAL_END = 'h10000;
   localparam int WIN_END = WIN_LANE0 + WIN_LANE_SLOTS * WIN_LANE_WORDS;
 
   // Node words, with the bits that a word keeps
-  localparam bit [31:0] SPLIT_BITS = 32'hFFFF_7F7F;
+  localparam bit [31:0] SPLIT_BITS = 32'hFFFF_FFFF;
   localparam bit [31:0] THR_BITS = 32'h81FF_FFFF;
 
   // Threshold values of the node compare
@@ -61,6 +64,7 @@ package tb_tree_pkg;
     W_TRIG_MODE,
     W_PRESCALE,
     W_REFUSED,
+    W_TRACK,
     W_KINDS
   } word_kind_e;
 
@@ -137,7 +141,7 @@ package tb_tree_pkg;
     logic last_rst_n;
     tbl_req_t d_tbl_req;
     logic [TAG_W-1:0] d_evt_tag;
-    logic d_start;
+    logic d_start_early;
     logic d_start_bank;
     feat_vec_t [LEVELS-1:0] d_feat;
 
@@ -171,7 +175,7 @@ package tb_tree_pkg;
     logic [15:0] m_class      [2] [TREE_LANES];
     logic [23:0] m_base       [2] [   N_CLASS];
     logic [23:0] m_cut_thr    [2] [    N_CUTS];
-    logic [ 8:0] m_cut_ctl    [2] [    N_CUTS];
+    logic [ 9:0] m_cut_ctl    [2] [    N_CUTS];
     logic [31:0] m_trig_lo    [2] [    N_TRIG];
     logic [31:0] m_trig_hi    [2] [    N_TRIG];
     logic        m_trig_mode  [2] [    N_TRIG];
@@ -226,6 +230,9 @@ package tb_tree_pkg;
       end else if (word >= WIN_PRESCALE0 && word < WIN_PRESCALE0 + int'(N_TRIG)) begin
         loc.kind  = W_PRESCALE;
         loc.index = word - WIN_PRESCALE0;
+      end else if (word >= WIN_TRACK0 && word < WIN_TRACK0 + WIN_TRACK_WORDS) begin
+        loc.kind  = W_TRACK;
+        loc.index = word - WIN_TRACK0;
       end
       return loc;
     endfunction
@@ -239,7 +246,7 @@ package tb_tree_pkg;
         W_CLASS:     return {16'h0000, m_class[bank][loc.lane]};
         W_BASE:      return {8'h00, m_base[bank][loc.index]};
         W_CUT_THR:   return {8'h00, m_cut_thr[bank][loc.index]};
-        W_CUT_CTL:   return {23'h0, m_cut_ctl[bank][loc.index]};
+        W_CUT_CTL:   return {22'h0, m_cut_ctl[bank][loc.index]};
         W_TRIG_LO:   return m_trig_lo[bank][loc.index];
         W_TRIG_HI:   return m_trig_hi[bank][loc.index];
         W_TRIG_MODE: return {31'h0, m_trig_mode[bank][loc.index]};
@@ -261,7 +268,7 @@ package tb_tree_pkg;
         W_CLASS:     if (MULTICLASS_EN) m_class[bank][loc.lane] = data[15:0];
         W_BASE:      if (MULTICLASS_EN || loc.index == 0) m_base[bank][loc.index] = data[23:0];
         W_CUT_THR:   m_cut_thr[bank][loc.index] = data[23:0];
-        W_CUT_CTL:   m_cut_ctl[bank][loc.index] = data[8:0];
+        W_CUT_CTL:   m_cut_ctl[bank][loc.index] = data[9:0];
         W_TRIG_LO:   m_trig_lo[bank][loc.index] = data;
         W_TRIG_HI:   m_trig_hi[bank][loc.index] = data;
         W_TRIG_MODE: m_trig_mode[bank][loc.index] = data[0];
@@ -317,8 +324,8 @@ package tb_tree_pkg;
       logic [31:0] thr;
       split   = m_node[bank][lane][tree][heap][0];
       thr     = m_node[bank][lane][tree][heap][1];
-      nd.fa   = int'(split[6:0]);
-      nd.fb   = int'(split[14:8]);
+      nd.fa   = int'(split[7:0]);
+      nd.fb   = int'(split[15:8]);
       nd.wa   = int'($signed(split[23:16]));
       nd.wb   = int'($signed(split[31:24]));
       nd.thr  = int'($signed(thr[24:0]));
@@ -356,6 +363,8 @@ package tb_tree_pkg;
     longint           cov_axis;
     longint           cov_oblique;
     longint           cov_merged_visits;
+    longint           cov_past_vector;
+    longint           cov_track_group;
     int               cov_merge_words    [    LEVELS];
     int               cov_merge_reads;
     longint           cov_depth          [LEVELS + 1];
@@ -391,6 +400,8 @@ package tb_tree_pkg;
       cov_axis           = 0;
       cov_oblique        = 0;
       cov_merged_visits  = 0;
+      cov_past_vector    = 0;
+      cov_track_group    = 0;
       cov_merge_reads    = 0;
       for (int k = 0; k < int'(LEVELS); k++) cov_merge_words[k] = 0;
       cov_leaf_extreme   = 0;
@@ -411,6 +422,15 @@ package tb_tree_pkg;
         cov_reads[k]  = 0;
         cov_writes[k] = 0;
       end
+    endfunction
+
+    // Entry of a feature index, indices past the vector select a never-valid entry
+    function feat_t entry(input int slot, input int index);
+      feat_t none;
+      none.valid = 1'b0;
+      none.key   = '0;
+      if (index >= int'(N_FEAT)) return none;
+      return slot_vec[slot][index];
     endfunction
 
     function void eval_event(input int slot);
@@ -437,9 +457,16 @@ package tb_tree_pkg;
             longint       sum;
             heap = (1 << k) - 1 + n;
             nd = node_fields(bank, l, t, heap);
-            fa = slot_vec[slot][nd.fa];
-            fb = slot_vec[slot][nd.fb];
+            fa = entry(slot, nd.fa);
+            fb = entry(slot, nd.fb);
             slot_path[slot][l][t][k] = n;
+            if ((nd.wa != 0 && nd.fa >= int'(N_FEAT)) || (nd.wb != 0 && nd.fb >= int'(N_FEAT))) begin
+              cov_past_vector++;
+            end
+            if ((nd.wa != 0 && nd.fa >= int'(F_TRACK0) && nd.fa < int'(N_FEAT) && fa.valid) ||
+                (nd.wb != 0 && nd.fb >= int'(F_TRACK0) && nd.fb < int'(N_FEAT) && fb.valid)) begin
+              cov_track_group++;
+            end
             used_a = (nd.wa != 0);
             used_b = (nd.wb != 0);
             sum = longint'(nd.wa) * longint'(fa.key) + longint'(nd.wb) * longint'(fb.key);
@@ -647,8 +674,10 @@ package tb_tree_pkg;
       return rnd_range(SUM_LOW, SUM_HIGH);
     endfunction
 
+    // Indices 144 to 255 select the never-valid entry
     function int pick_feat();
       if (chance(60)) return hot_feat[rnd_range(0, HOT_FEATS-1)];
+      if (chance(5)) return rnd_range(int'(N_FEAT), (1 << FEAT_IDX_W) - 1);
       return rnd_range(0, int'(N_FEAT) - 1);
     endfunction
 
@@ -688,7 +717,7 @@ package tb_tree_pkg;
         if (thr < THR_LOW) thr = THR_LOW;
         if (thr > THR_HIGH) thr = THR_HIGH;
       end
-      split    = {8'(wb), 8'(wa), 1'(rnd32()), 7'(fb), 1'(rnd32()), 7'(fa)};
+      split    = {8'(wb), 8'(wa), 8'(fb), 8'(fa)};
       thr_word = {dflt, 6'(rnd32()), 25'(thr)};
     endfunction
 
@@ -1004,8 +1033,8 @@ package tb_tree_pkg;
       int           heap;
       heap = (1 << level) - 1 + slot_path[slot][lane][tree][level];
       nd   = node_fields(slot_bank[slot], lane, tree, heap);
-      fa   = slot_vec[slot][nd.fa];
-      fb   = slot_vec[slot][nd.fb];
+      fa   = entry(slot, nd.fa);
+      fb   = entry(slot, nd.fb);
       $display(
         "    level %0d node %0d (word %05h): fa %0d wa %0d fb %0d wb %0d threshold %0d dflt %0d",
         level, slot_path[slot][lane][tree][level], node_word(lane, tree, heap, 0), nd.fa, nd.wa,
@@ -1048,9 +1077,9 @@ package tb_tree_pkg;
       end
       for (int j = 0; j < int'(N_CUTS); j++) begin
         cut_t expect_cut;
-        expect_cut.src_feat = m_cut_ctl[bank][j][7];
-        expect_cut.idx      = m_cut_ctl[bank][j][6:0];
-        expect_cut.op_lt    = m_cut_ctl[bank][j][8];
+        expect_cut.src_feat = m_cut_ctl[bank][j][8];
+        expect_cut.idx      = m_cut_ctl[bank][j][7:0];
+        expect_cut.op_lt    = m_cut_ctl[bank][j][9];
         expect_cut.thr      = m_cut_thr[bank][j];
         if (s_cut[bank][j] !== expect_cut) begin
           $fatal(1, "%s: edge %0d o_cut[%0d][%0d] expected %h seen %h", name, cyc, bank, j,
@@ -1260,15 +1289,15 @@ package tb_tree_pkg;
       d_bank_sel = sel_next;
       d_evt_tag = TAG_W'(rnd32());
 
-      // Start pulse
-      slot = slot_started(e);
+      // Early start pulse, one clock ahead of the start
+      slot = slot_started(e + 1);
       if (slot >= 0) begin
-        d_start = 1'b1;
-        d_start_bank = slot_bank[slot];
+        d_start_early = 1'b1;
+        d_start_bank  = slot_bank[slot];
         if (e == rst_to + 1) cov_first_start++;
       end else begin
-        d_start = 1'b0;
-        d_start_bank = 1'(rnd32());
+        d_start_early = 1'b0;
+        d_start_bank  = 1'(rnd32());
       end
 
       // Copy k holds the event from start + 1 + 2k to start + 8 + 2k
@@ -1349,7 +1378,7 @@ package tb_tree_pkg;
       d_bank_sel    = 1'b0;
       last_rst_n    = 1'b0;
       last_bank_sel = 1'b0;
-      d_start       = 1'b0;
+      d_start_early = 1'b0;
       d_start_bank  = 1'b0;
       d_tbl_req     = '0;
       d_evt_tag     = '0;
@@ -1381,6 +1410,8 @@ package tb_tree_pkg;
       if (cov_axis == 0) missing = {missing, " axis-node"};
       if (cov_oblique == 0) missing = {missing, " oblique-node"};
       if (cov_merged_visits == 0) missing = {missing, " merged-node-evaluated"};
+      if (cov_past_vector == 0) missing = {missing, " index-past-vector"};
+      if (cov_track_group == 0) missing = {missing, " track-group-entry"};
       for (int k = 0; k < int'(LEVELS); k++) begin
         if (cov_merge_words[k] == 0) missing = {missing, $sformatf(" merge-level-%0d", k)};
       end
@@ -1424,6 +1455,8 @@ package tb_tree_pkg;
         name, cov_axis, cov_oblique, cov_zero_weights, cov_merge_words[0], cov_merge_words[1],
         cov_merge_words[2], cov_merge_words[3], cov_merge_words[4], cov_merge_words[5],
         cov_merge_reads, cov_merged_visits);
+      $display("%s: used indices past the vector %0d, valid track group entries used %0d", name,
+               cov_past_vector, cov_track_group);
     endfunction
 
   endclass

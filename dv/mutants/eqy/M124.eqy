@@ -1,42 +1,0 @@
-# =============================================================================
-# M124.eqy : shape pick of the single-port wrapper proved unchanged
-# =============================================================================
-
-# The mutant also replaces the pick by a later shape of the same depth that
-# does not fit the word, where the pick fits or is no wider. The shape list
-# orders the shapes of one depth from wide to narrow, so a later shape is
-# narrower than the pick and fits whenever the pick does, and the mutant picks
-# the same macro at every shape. The proof takes the wrapper at each
-# single-port shape of the ASAP7 mapping that the block and the RAM unit tests
-# use (gv_ram_shapes.sv). The macro instances are cut out, so their inputs are
-# proved equal and their read data are free inputs shared by gold and gate.
-
-# Gold from the repository
-[gold]
-read_slang -DGV_ASAP7 -DSYNTHESIS -DFORMAL ../../../rtl/common/gv_ram_1rw.sv ../../../rtl/asap7/gv_fakeram_1rw_model.sv ../../../rtl/asap7/fakeram7_2048x39.sv ../../../rtl/asap7/fakeram7_256x256.sv ../../../rtl/asap7/fakeram7_256x32.sv ../../../rtl/asap7/fakeram7_128x64.sv ../../../rtl/asap7/fakeram7_64x28.sv ../../../rtl/asap7/fakeram7_64x25.sv ../../../dv/mutants/eqy/gv_ram_shapes.sv --top gv_ram_1rw_all_shapes --best-effort-hierarchy
-prep -top gv_ram_1rw_all_shapes
-setattr -mod -set keep_hierarchy 1 fakeram7_*
-flatten
-expose -evert gv_ram_1rw_all_shapes/t:fakeram7_*
-hierarchy -top gv_ram_1rw_all_shapes
-
-# Gate from the mutated copy, the working directory
-[gate]
-read_slang -DGV_ASAP7 -DSYNTHESIS -DFORMAL rtl/common/gv_ram_1rw.sv rtl/asap7/gv_fakeram_1rw_model.sv rtl/asap7/fakeram7_2048x39.sv rtl/asap7/fakeram7_256x256.sv rtl/asap7/fakeram7_256x32.sv rtl/asap7/fakeram7_128x64.sv rtl/asap7/fakeram7_64x28.sv rtl/asap7/fakeram7_64x25.sv dv/mutants/eqy/gv_ram_shapes.sv --top gv_ram_1rw_all_shapes --best-effort-hierarchy
-prep -top gv_ram_1rw_all_shapes
-setattr -mod -set keep_hierarchy 1 fakeram7_*
-flatten
-expose -evert gv_ram_1rw_all_shapes/t:fakeram7_*
-hierarchy -top gv_ram_1rw_all_shapes
-
-# Ports, registers and the cut macro pins
-[match gv_ram_1rw_all_shapes]
-nodefault
-gold-match *_r,i_*,o_*,*u_macro*
-
-[collect gv_ram_1rw_all_shapes]
-join *
-
-[strategy sat]
-use sat
-depth 2
