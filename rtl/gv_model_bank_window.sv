@@ -47,42 +47,42 @@ module gv_model_bank_window
   logic        [     LEVELS-1:0] heap_next;
   logic                          node_half;
   logic                          lane_ok;
-  tbl_global_t                   global_dec;
+  tbl_global_t                   global_decode;
 
-  logic                          dec_mapped;
-  logic        [ TREE_LANES-1:0] dec_lane;
-  logic        [     LEVELS-1:0] dec_node;
-  logic                          dec_leaf;
-  logic                          dec_class;
-  logic        [NODE_ADDR_W-1:0] dec_addr;
+  logic                          decode_mapped;
+  logic        [ TREE_LANES-1:0] decode_lane;
+  logic        [     LEVELS-1:0] decode_node;
+  logic                          decode_leaf;
+  logic                          decode_class;
+  logic        [NODE_ADDR_W-1:0] decode_addr;
 
   // Lane block, tree slot, heap index and node word
-  assign word       = i_tbl_req.addr;
-  assign in_lanes   = (32'(word) >= TBL_LANE0);
-  assign lane_word  = word - TBL_ADDR_W'(TBL_LANE0);
-  assign word_lane  = lane_word[LANE_OFF_W+:LANE_IDX_W];
-  assign word_off   = lane_word[LANE_OFF_W-1:0];
-  assign leaf_row   = NODE_ADDR_W'(word_off - LANE_OFF_W'(TBL_LEAF0));
-  assign node_tree  = word_off[TREE_OFF_W+:TREE_W];
-  assign heap_next  = word_off[1+:LEVELS] + LEVELS'(1);
-  assign node_half  = word_off[0];
-  assign lane_ok    = in_lanes && (32'(word_lane) < TREE_LANES);
+  assign word          = i_tbl_req.addr;
+  assign in_lanes      = (32'(word) >= TBL_LANE0);
+  assign lane_word     = word - TBL_ADDR_W'(TBL_LANE0);
+  assign word_lane     = lane_word[LANE_OFF_W+:LANE_IDX_W];
+  assign word_off      = lane_word[LANE_OFF_W-1:0];
+  assign leaf_row      = NODE_ADDR_W'(word_off - LANE_OFF_W'(TBL_LEAF0));
+  assign node_tree     = word_off[TREE_OFF_W+:TREE_W];
+  assign heap_next     = word_off[1+:LEVELS] + LEVELS'(1);
+  assign node_half     = word_off[0];
+  assign lane_ok       = in_lanes && (32'(word_lane) < TREE_LANES);
 
   // The model-wide tables decode their own words from the same request
-  assign global_dec = tbl_global(word, BASE_N);
+  assign global_decode = tbl_global(word, BASE_N);
 
   always_comb begin
     for (int l = 0; l < TREE_LANES; l++) begin
-      dec_lane[l] = in_lanes && (32'(word_lane) == l);
+      decode_lane[l] = in_lanes && (32'(word_lane) == l);
     end
   end
 
   always_comb begin
-    dec_mapped = 1'b0;
-    dec_node   = '0;
-    dec_leaf   = 1'b0;
-    dec_class  = 1'b0;
-    dec_addr   = '0;
+    decode_mapped = 1'b0;
+    decode_node   = '0;
+    decode_leaf   = 1'b0;
+    decode_class  = 1'b0;
+    decode_addr   = '0;
 
     if (in_lanes) begin
       if (32'(word_off) < TBL_LEAF0) begin
@@ -90,22 +90,22 @@ module gv_model_bank_window
         // level and is refused.
         for (int k = 0; k < LEVELS; k++) begin
           if ((heap_next >> k) == LEVELS'(1)) begin
-            dec_node[k] = lane_ok;
-            dec_mapped  = lane_ok;
-            dec_addr    = (NODE_ADDR_W'(node_tree) << k) | NODE_ADDR_W'(heap_next ^ (1 << k));
+            decode_node[k] = lane_ok;
+            decode_mapped  = lane_ok;
+            decode_addr    = (NODE_ADDR_W'(node_tree) << k) | NODE_ADDR_W'(heap_next ^ (1 << k));
           end
         end
       end else if (32'(word_off) < TBL_CLASS) begin
-        dec_mapped = lane_ok;
-        dec_leaf   = lane_ok;
-        dec_addr   = leaf_row;
+        decode_mapped = lane_ok;
+        decode_leaf   = lane_ok;
+        decode_addr   = leaf_row;
       end else if (32'(word_off) == TBL_CLASS) begin
-        dec_mapped = lane_ok;
-        dec_class  = lane_ok && MULTICLASS_EN;
+        decode_mapped = lane_ok;
+        decode_class  = lane_ok && MULTICLASS_EN;
       end
     end else begin
-      dec_mapped = global_dec.mapped;
-      dec_addr   = global_dec.addr;
+      decode_mapped = global_decode.mapped;
+      decode_addr   = global_decode.addr;
     end
   end
 
@@ -132,11 +132,11 @@ module gv_model_bank_window
   always_ff @(posedge i_clk) begin
     if (i_tbl_req.valid) begin
       req_write_r <= i_tbl_req.write;
-      req_err_r   <= !dec_mapped;
-      req_lane_r  <= dec_lane;
-      req_node_r  <= dec_node;
-      req_leaf_r  <= dec_leaf;
-      req_class_r <= dec_class;
+      req_err_r   <= !decode_mapped;
+      req_lane_r  <= decode_lane;
+      req_node_r  <= decode_node;
+      req_leaf_r  <= decode_leaf;
+      req_class_r <= decode_class;
     end
   end
 
@@ -165,10 +165,10 @@ module gv_model_bank_window
     // This copy also holds through the clock after the lane request, which
     // a_lane_req_held checks.
     always_ff @(posedge i_clk) begin
-      if (i_tbl_req.valid && dec_lane[l]) begin
+      if (i_tbl_req.valid && decode_lane[l]) begin
         host_write_r     <= i_tbl_req.write;
         host_bank_r      <= !i_bank_sel;
-        host_addr_r      <= dec_addr;
+        host_addr_r      <= decode_addr;
         host_node_word_r <= node_half;
         host_wdata_r     <= i_tbl_req.wdata;
       end
@@ -264,16 +264,17 @@ module gv_model_bank_window
   a_one_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tbl_req.valid |-> $onehot0(
     {
-      dec_node,
-      dec_leaf,
-      dec_class,
-      global_dec.base,
-      global_dec.cut_thr,
-      global_dec.cut_cfg,
-      global_dec.trig_lo,
-      global_dec.trig_hi,
-      global_dec.trig_mode,
-      global_dec.prescale
+      decode_node,
+      decode_leaf,
+      decode_class,
+      global_decode.base,
+      global_decode.cut_thr,
+      global_decode.cut_cfg,
+      global_decode.trig_lo,
+      global_decode.trig_hi,
+      global_decode.trig_mode,
+      global_decode.prescale,
+      global_decode.track
     }
   ));
 

@@ -23,8 +23,12 @@ module tb_window;
   localparam int PRESCALE0 = 'hC200;
   localparam int LANE_END = LANE0 + 32 * LANE_WORDS;
 
+  // Track parameter words, mapped but never accessed by this test
+  localparam int TRACK0 = 'hC300;
+  localparam int TRACK_WORDS = 8;
+
   // Bits a word keeps, the others read as zero
-  localparam bit [31:0] SPLIT_BITS = 32'hFFFF_7F7F;
+  localparam bit [31:0] SPLIT_BITS = 32'hFFFF_FFFF;
   localparam bit [31:0] THR_BITS = 32'h81FF_FFFF;
   localparam bit [31:0] CLASS_BITS = 32'h0000_FFFF;
 
@@ -116,7 +120,8 @@ module tb_window;
     W_TRIG_LO,
     W_TRIG_HI,
     W_TRIG_MODE,
-    W_PRESCALE
+    W_PRESCALE,
+    W_TRACK
   } word_e;
 
   // Known contents per bank and word
@@ -157,6 +162,7 @@ module tb_window;
       endcase
     end
     if (word >= PRESCALE0 && word < PRESCALE0 + 64) return W_PRESCALE;
+    if (word >= TRACK0 && word < TRACK0 + TRACK_WORDS) return W_TRACK;
     return W_REFUSED;
   endfunction
 
@@ -168,7 +174,7 @@ module tb_window;
       W_CLASS:     return CLASS_BITS;
       W_BASE:      return 32'h00FF_FFFF;
       W_CUT_THR:   return 32'h00FF_FFFF;
-      W_CUT_CFG:   return 32'h0000_01FF;
+      W_CUT_CFG:   return 32'h0000_03FF;
       W_TRIG_LO:   return 32'hFFFF_FFFF;
       W_TRIG_HI:   return 32'hFFFF_FFFF;
       W_TRIG_MODE: return 32'h0000_0001;
@@ -190,8 +196,8 @@ module tb_window;
   // Node fields from its two words
   function automatic node_t node_of(input bit [31:0] split, input bit [31:0] thr);
     node_t node;
-    node.fidx_a     = split[6:0];
-    node.fidx_b     = split[14:8];
+    node.fidx_a     = split[7:0];
+    node.fidx_b     = split[15:8];
     node.weight_a   = split[23:16];
     node.weight_b   = split[31:24];
     node.thr        = thr[24:0];
@@ -423,8 +429,8 @@ module tb_window;
         if (global_known(
             b, CUT0 + 2 * j + 1, value
           ) &&
-            {cut_out[b][j].op_lt, cut_out[b][j].src_feat, cut_out[b][j].idx} !== value[8:0]) begin
-          fail($sformatf("cut %0d configuration bank %0d", j, b), $sformatf("%h", value[8:0]),
+            {cut_out[b][j].op_lt, cut_out[b][j].src_feat, cut_out[b][j].idx} !== value[9:0]) begin
+          fail($sformatf("cut %0d configuration bank %0d", j, b), $sformatf("%h", value[9:0]),
                $sformatf("%h", {cut_out[b][j].op_lt, cut_out[b][j].src_feat, cut_out[b][j].idx}));
         end
       end
@@ -536,7 +542,10 @@ module tb_window;
       end
       4: return GLOBAL0 + 4 + int'(rnd() % (CUT0 - GLOBAL0 - 4));
       5: return TRIG0 + 4 * int'(rnd() % 64) + 3;
-      6: return PRESCALE0 + 64 + int'(rnd() % (LANE0 - PRESCALE0 - 64));
+      6: begin
+        if (chance(50)) return PRESCALE0 + 64 + int'(rnd() % (TRACK0 - PRESCALE0 - 64));
+        return TRACK0 + TRACK_WORDS + int'(rnd() % (LANE0 - TRACK0 - TRACK_WORDS));
+      end
       7: return CUT0 + 128 + int'(rnd() % (TRIG0 - CUT0 - 128));
       8: return LANE0 - 1;
       default: return LANE0 + LANE_WORDS * int'(rnd() % TREE_LANES) + LANE_WORDS - 1;
