@@ -13,7 +13,7 @@
 
 # Gold from the repository
 [gold]
-read_slang -DGV_ASAP7 -DSYNTHESIS -DFORMAL ../../../rtl/common/gv_ram_1rw.sv ../../../rtl/asap7/gv_fakeram_1rw_model.sv ../../../rtl/asap7/fakeram7_2048x39.sv ../../../rtl/asap7/fakeram7_256x256.sv ../../../rtl/asap7/fakeram7_256x32.sv ../../../rtl/asap7/fakeram7_128x64.sv ../../../rtl/asap7/fakeram7_64x28.sv ../../../rtl/asap7/fakeram7_64x25.sv ../../../dv/mutants/eqy/gv_ram_shapes.sv --top gv_ram_1rw_shapes --best-effort-hierarchy
+read_slang -DGV_ASAP7 -DSYNTHESIS -DFORMAL ../../../rtl/common/gv_ram_1rw.sv ../../../rtl/asap7/gv_fakeram_1rw_model.sv ../../../rtl/asap7/fakeram7_2048x39.sv ../../../rtl/asap7/fakeram7_256x256.sv ../../../rtl/asap7/fakeram7_256x32.sv ../../../rtl/asap7/fakeram7_128x64.sv ../../../rtl/asap7/fakeram7_64x28.sv ../../../rtl/asap7/fakeram7_64x25.sv ../../../rtl/asap7/fakeram7_64x21.sv ../../../rtl/asap7/fakeram7_256x34.sv ../../../dv/mutants/eqy/gv_ram_shapes.sv --top gv_ram_1rw_shapes --best-effort-hierarchy
 prep -top gv_ram_1rw_shapes
 setattr -mod -set keep_hierarchy 1 fakeram7_*
 flatten
@@ -22,7 +22,7 @@ hierarchy -top gv_ram_1rw_shapes
 
 # Gate from the mutated copy, the working directory
 [gate]
-read_slang -DGV_ASAP7 -DSYNTHESIS -DFORMAL rtl/common/gv_ram_1rw.sv rtl/asap7/gv_fakeram_1rw_model.sv rtl/asap7/fakeram7_2048x39.sv rtl/asap7/fakeram7_256x256.sv rtl/asap7/fakeram7_256x32.sv rtl/asap7/fakeram7_128x64.sv rtl/asap7/fakeram7_64x28.sv rtl/asap7/fakeram7_64x25.sv dv/mutants/eqy/gv_ram_shapes.sv --top gv_ram_1rw_shapes --best-effort-hierarchy
+read_slang -DGV_ASAP7 -DSYNTHESIS -DFORMAL rtl/common/gv_ram_1rw.sv rtl/asap7/gv_fakeram_1rw_model.sv rtl/asap7/fakeram7_2048x39.sv rtl/asap7/fakeram7_256x256.sv rtl/asap7/fakeram7_256x32.sv rtl/asap7/fakeram7_128x64.sv rtl/asap7/fakeram7_64x28.sv rtl/asap7/fakeram7_64x25.sv rtl/asap7/fakeram7_64x21.sv rtl/asap7/fakeram7_256x34.sv dv/mutants/eqy/gv_ram_shapes.sv --top gv_ram_1rw_shapes --best-effort-hierarchy
 prep -top gv_ram_1rw_shapes
 setattr -mod -set keep_hierarchy 1 fakeram7_*
 flatten

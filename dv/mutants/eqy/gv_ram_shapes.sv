@@ -5,11 +5,11 @@
 
 // One wrapper instance per shape, each on its own slice of the shared inputs.
 // The shapes are the single-port and two-port shapes of the ASAP7 mapping
-// that the block and the RAM unit tests use. The first two modules leave out
-// those at which the mutant of their proof does not elaborate.
+// that the block and the RAM unit tests use, less those at which the mutant of
+// their proof does not elaborate.
 
 module gv_ram_1rw_shapes #(
-  localparam int SN = 5
+  localparam int SN = 6
 ) (
   input  logic                 i_clk,
   input  logic [SN-1:0]        i_en,
@@ -19,11 +19,11 @@ module gv_ram_1rw_shapes #(
   output logic [SN-1:0][927:0] o_rdata
 );
 
-  // Tree level 5 pairs, the RAM unit test's row and column arrays, and the
-  // spy input and record arrays. The pairs of levels 3 and 4 and the 256 x 32
-  // leaf rows fill their macro columns exactly.
-  localparam int unsigned DEPTHS[SN] = '{128, 192, 512, 2048, 512};
-  localparam int unsigned WIDTHS[SN] = '{112, 24, 48, 928, 384};
+  // Tree level 5 pairs, the RAM unit test's row, column, odd-width and mixed
+  // column arrays, and the spy input array. The pairs of levels 3 and 4, the
+  // 256 x 32 leaf rows and the spy records fill their macro columns exactly.
+  localparam int unsigned DEPTHS[SN] = '{128, 192, 512, 2048, 256, 64};
+  localparam int unsigned WIDTHS[SN] = '{116, 24, 48, 928, 33, 300};
 
   for (genvar s = 0; s < SN; s++) begin : g_shape
     localparam int unsigned ADDR_W = $clog2(DEPTHS[s]);
@@ -80,43 +80,6 @@ module gv_ram_1r1w_shapes #(
     );
 
     assign o_rdata[s] = 128'(rdata);
-  end
-
-endmodule
-
-module gv_ram_1rw_all_shapes #(
-  localparam int SN = 8
-) (
-  input  logic                 i_clk,
-  input  logic [SN-1:0]        i_en,
-  input  logic [SN-1:0]        i_we,
-  input  logic [  10:0]        i_addr,
-  input  logic [ 927:0]        i_wdata,
-  output logic [SN-1:0][927:0] o_rdata
-);
-
-  // Every single-port shape: the pairs of tree levels 3 to 5 and the leaf
-  // rows, the RAM unit test's row and column arrays, and the spy arrays
-  localparam int unsigned DEPTHS[SN] = '{32, 64, 128, 256, 192, 512, 2048, 512};
-  localparam int unsigned WIDTHS[SN] = '{112, 112, 112, 32, 24, 48, 928, 384};
-
-  for (genvar s = 0; s < SN; s++) begin : g_shape
-    localparam int unsigned ADDR_W = $clog2(DEPTHS[s]);
-    logic [WIDTHS[s]-1:0] rdata;
-
-    gv_ram_1rw #(
-      .DEPTH(DEPTHS[s]),
-      .WIDTH(WIDTHS[s])
-    ) u_ram (
-      .i_clk  (i_clk),
-      .i_en   (i_en[s]),
-      .i_we   (i_we[s]),
-      .i_addr (i_addr[ADDR_W-1:0]),
-      .i_wdata(i_wdata[WIDTHS[s]-1:0]),
-      .o_rdata(rdata)
-    );
-
-    assign o_rdata[s] = 928'(rdata);
   end
 
 endmodule

@@ -102,13 +102,17 @@ What changed in the table since the rows were drawn, in one place:
   drives the root port twice and a pair port outside its range. M123 inverted
   the divide test of the macro shape pick of `gv_ram_1rw`, which leaves the
   level 3 pairs (32 x 112) in flops, and the macro plan check of the
-  `ram_asap7` test then names a macro block that does not exist.
+  `ram_asap7` test then names a macro block that does not exist. M124 left
+  with its proof file when its line went: the width choice of the shape pick
+  of `gv_ram_1rw` gave way to a column plan of least placed area for the
+  116-bit pair words.
 - Came back: M35, whose line the registered arm check removed, on the line
   that now makes the not-ahead refusal; the eleven rows listed above whose
   logic moved into new modules, each under its own id on the line where its
   logic now lives; and M78, whose line went when the macro shapes of
   `gv_ram_1rw` became a table with a shape pick. It now inverts the depth match
-  of the pick (`SHAPE_DEPTH[s] == depth`), and `ram_asap7` still catches it.
+  that admits a shape to the column plan (`SHAPE_DEPTH[s] == depth`), and
+  `ram_asap7` still catches it.
 - Rewritten: M32. Its original fault (the pair valid `&&` made `||`) now
   lives in `gv_pair_entry`, where row M111 carries exactly that fault, so M32
   was given the key fault described above rather than a second copy of M111.
@@ -123,12 +127,16 @@ What changed in the table since the rows were drawn, in one place:
   busy flag of `gv_final`, which lies nearer its table line, so its text now
   starts with the `else if` of the busy end. The text of M71 also matches the
   depth of the new bank and run-start delay line of `gv_top`, so it now runs
-  on to the instance name `u_leaf_info`.
+  on to the instance name `u_leaf_info`. The text of M23, M55 and M107
+  follows the `decode_` names of `gv_model_bank_window`, and that of M125 and
+  M127 the node word functions of `gv_pkg`, which now place the fields at
+  named positions.
 - Survivors among these: M68 was a waived survivor when its line moved. It
   came back with its original fault (the flag's reset value set to one) and is
   now closed by a proof (section 4). M35, M72 and the other moved rows were not
   survivors when they left. Of the rows of the oblique splits, M116, M117,
-  M122, M124 and M126 are equivalent to the RTL and closed by proofs.
+  M122 and M126 are equivalent to the RTL and closed by proofs, as M124 was
+  until its line went.
 - Moved with their logic: M69, M71 and M112, when the three side-band delay
   lines of `gv_top` became the module `gv_side_band`. Each keeps its id, test,
   text and fault, now in that file.
@@ -244,14 +252,14 @@ elaborate (a reversed part-select, or two drivers of the read data), or the
 original stops with its fatal error. Their proofs take the wrapper at every
 shape of the ASAP7 mapping that the block or the RAM unit tests use and at
 which the mutant elaborates, one instance per shape in `eqy/gv_ram_shapes.sv`:
-for M77 the tree's level 5 pairs (128 x 112), the unit test's 192 x 24 and
-512 x 48 and the spy's 2048 x 928 and 512 x 384, and for M79 the
+for M77 the tree's level 5 pairs (128 x 116), the unit test's 192 x 24,
+512 x 48, 256 x 33 and 64 x 300 and the spy's 2048 x 928, and for M79 the
 readout's 96 x 128 and the unit test's 128 x 96 and 64 x 128. The macro
 instances are the same in both and are cut out with `expose -evert`, so the
 proof shows that every macro pin is driven alike and takes their read data as
 free inputs shared by gold and gate. The pairs of levels 3 and 4 (32 and 64
-x 112) and the leaf rows (256 x 32) fill their macro columns exactly, where
-the mutant of M77 does not elaborate. M77 takes about 70 s and M79 about 5 s.
+x 116), the leaf rows (256 x 32) and the spy records (512 x 512) fill their
+macro columns exactly, where the mutant of M77 does not elaborate. M77 takes about 70 s and M79 about 5 s.
 Each proof fails on a copy of its wrapper with a real fault (the single-port
 read row taken from the address instead of its register, or the two-port write
 data without its enable gate), which was run by hand when the proofs were
@@ -260,7 +268,7 @@ bounded at 10 clocks (6 at the two spy shapes) and so did not prove them; the
 miters were replaced by these proofs.
 Row M78 is killed by the macro plan check of the `ram_asap7` test.
 
-Five rows of the oblique splits change nothing that a test can see, and each
+Four rows of the oblique splits change nothing that a test can see, and each
 is closed by a proof of its own module.
 
 | Row | Module | Why gold and gate agree |
@@ -268,12 +276,9 @@ is closed by a proof of its own module.
 | M116 | `gv_tree_node` | The prefix loop of the sign runs at spans 1, 2, 4, 8 and 16 under either bound |
 | M117 | `gv_tree_lane` | The extra loop steps write direction registers 5 and 6, which do not exist |
 | M122 | `gv_model_bank_window` | In the 11 bits of the word offset, adding 1024 equals taking it away |
-| M124 | `gv_ram_1rw` | The shapes of one depth are listed from wide to narrow, so the extra pick condition never holds |
 | M126 | `gv_tree_node` | The extra increment falls at bit -2 of the first Booth row and is dropped |
 
-The proof of M124 takes the wrapper at every single-port shape that the block
-and the RAM unit tests use (`gv_ram_1rw_all_shapes`), because that mutant
-elaborates at all of them. The proofs of M116 and M126 read the node alone,
+The proofs of M116 and M126 read the node alone,
 and that of M117 the whole lane with its six nodes, without the assertions.
 These three prove their partitions by PDR (`abc pdr` through SymbiYosys)
 instead of SAT induction, because SAT ran for over five minutes on the sign
@@ -311,8 +316,9 @@ checked by a test are never cached and run in every `make mutants`.
 
 ## 5. Results
 
-The table holds 124 rows, of which 109 are checked by a test and 15 by a proof.
-The last complete `make mutants` was run on the table of 124 rows, inside
+The table holds 123 rows, of which 109 are checked by a test and 14 by a proof.
+The last complete `make mutants` was run on the table of 124 rows, before
+M124 left, inside
 `make ci` by `.ci/run` on two cores beside the other checks. All 124 rows
 passed in 44.2 minutes: 109 killed by their tests and the 15 proof rows proved
 (each taken from the proof record, its inputs unchanged). No row survived. The
@@ -367,3 +373,10 @@ The proofs of the proof rows were last run after the oblique splits changed
 the shared package and the RAM wrapper, with every proof file and the proof
 record updated. M68 took 1,312 s on two cores of a loaded machine, M31 785 s,
 M124 106 s, and the others at most 100 s each.
+
+The 8-bit feature index changed the tree lane, the table window, the shared
+package and the RAM wrapper. The proofs of M77, M79, M116, M117, M122 and
+M126 were run again and recorded then, and each passed within 105 s. M78,
+M125 and M127 were run by id and killed by `ram_asap7` and `window` on their
+first seed. The proofs of M12, M14, M15 and M68 also read changed files and
+were not run again, so `make mutants` proves them again.
