@@ -134,48 +134,46 @@ module tb_ram_asap7;
     end
   endtask
 
-  // Plan of one wrapper, and the width of its column c in row 0
+  // Column widths of a plan in column order, the shapes of the wrapper's table
+  // taken in turn
+  localparam int unsigned SHAPES = 8;
+
+  function automatic string column_widths(input logic [SHAPES-1:0][7:0] plan,
+                                          input int unsigned shape_width[SHAPES]);
+    string text;
+    text = "";
+    for (int s = 0; s < SHAPES; s++) begin
+      for (int c = 0; c < int'(plan[s]); c++) begin
+        text = (text == "") ? $sformatf("%0d", shape_width[s]) :
+          $sformatf("%s %0d", text, shape_width[s]);
+      end
+    end
+    return text;
+  endfunction
+
+  function automatic string repeated(input int unsigned width, input int unsigned count);
+    string text;
+    text = $sformatf("%0d", width);
+    for (int c = 1; c < int'(count); c++) text = $sformatf("%s %0d", text, width);
+    return text;
+  endfunction
+
   `define GV_PLAN(inst) \
-    inst.u_single.MACRO_DEPTH, inst.u_single.g_macro.ROWS, inst.u_single.g_macro.COLUMNS
-  `define GV_COLUMN(inst, c) inst.u_single.g_macro.g_row[0].g_column[c].MACRO_WIDTH
+    inst.u_single.MACRO_DEPTH, inst.u_single.g_macro.ROWS, inst.u_single.g_macro.COLUMNS, \
+    column_widths(inst.u_single.PLAN, inst.u_single.SHAPE_WIDTH)
 
   initial begin
     errors = 0;
-    check_plan("192x24", `GV_PLAN(u_check), $sformatf("%0d", `GV_COLUMN(u_check, 0)), 64, 3, 1,
-               "25");
-    check_plan("512x48", `GV_PLAN(u_columns), $sformatf(
-               "%0d %0d", `GV_COLUMN(u_columns, 0), `GV_COLUMN(u_columns, 1)), 256, 2, 2, "32 32");
-    check_plan("level 3", `GV_PLAN(u_level3), $sformatf(
-               "%0d %0d %0d %0d %0d",
-               `GV_COLUMN(u_level3, 0),
-               `GV_COLUMN(u_level3, 1),
-               `GV_COLUMN(u_level3, 2),
-               `GV_COLUMN(u_level3, 3),
-               `GV_COLUMN(u_level3, 4)
-               ), 64, 1, 5, "28 25 21 21 21");
-    check_plan("level 4", `GV_PLAN(u_level4), $sformatf(
-               "%0d %0d %0d %0d %0d",
-               `GV_COLUMN(u_level4, 0),
-               `GV_COLUMN(u_level4, 1),
-               `GV_COLUMN(u_level4, 2),
-               `GV_COLUMN(u_level4, 3),
-               `GV_COLUMN(u_level4, 4)
-               ), 64, 1, 5, "28 25 21 21 21");
-    check_plan("level 5", `GV_PLAN(u_level5), $sformatf(
-               "%0d %0d", `GV_COLUMN(u_level5, 0), `GV_COLUMN(u_level5, 1)), 128, 1, 2, "64 64");
-    check_plan("leaf rows", `GV_PLAN(u_leaf), $sformatf("%0d", `GV_COLUMN(u_leaf, 0)), 256, 1, 1,
-               "32");
-    check_plan("spy input", `GV_PLAN(u_spy_in), $sformatf(
-               "%0d to %0d", `GV_COLUMN(u_spy_in, 0), `GV_COLUMN(u_spy_in, 23)), 2048, 1, 24,
-               "39 to 39");
-    check_plan("spy record", `GV_PLAN(u_spy_rec), $sformatf(
-               "%0d %0d", `GV_COLUMN(u_spy_rec, 0), `GV_COLUMN(u_spy_rec, 1)), 256, 2, 2,
-               "256 256");
-    check_plan("256x33", `GV_PLAN(u_odd), $sformatf("%0d", `GV_COLUMN(u_odd, 0)), 256, 1, 1, "34");
-    check_plan(
-      "64x300", `GV_PLAN(u_wide), $sformatf(
-      "%0d to %0d %0d", `GV_COLUMN(u_wide, 0), `GV_COLUMN(u_wide, 9), `GV_COLUMN(u_wide, 10)), 64,
-      1, 11, "28 to 28 21");
+    check_plan("192x24", `GV_PLAN(u_check), 64, 3, 1, "25");
+    check_plan("512x48", `GV_PLAN(u_columns), 256, 2, 2, "32 32");
+    check_plan("level 3", `GV_PLAN(u_level3), 64, 1, 5, "28 25 21 21 21");
+    check_plan("level 4", `GV_PLAN(u_level4), 64, 1, 5, "28 25 21 21 21");
+    check_plan("level 5", `GV_PLAN(u_level5), 128, 1, 2, "64 64");
+    check_plan("leaf rows", `GV_PLAN(u_leaf), 256, 1, 1, "32");
+    check_plan("spy input", `GV_PLAN(u_spy_in), 2048, 1, 24, repeated(39, 24));
+    check_plan("spy record", `GV_PLAN(u_spy_rec), 256, 2, 2, "256 256");
+    check_plan("256x33", `GV_PLAN(u_odd), 256, 1, 1, "34");
+    check_plan("64x300", `GV_PLAN(u_wide), 64, 1, 11, {repeated(28, 10), " 21"});
 
     wait (u_check.done && u_columns.done && u_level3.done && u_level4.done && u_level5.done &&
           u_leaf.done && u_spy_in.done && u_spy_rec.done && u_odd.done && u_wide.done);
