@@ -128,14 +128,18 @@ module gv_tree_lane
                                            input logic [FEAT_IDX_W-1:0] index);
     feat_t                  low;
     feat_t                  high;
+    feat_t                  selected;
     logic  [FEAT_IDX_W-1:0] high_index;
     high_index = FEAT_IDX_W'(LOW_ENTRIES) | FEAT_IDX_W'(index[HIGH_W-1:0]);
     low        = copy[index[FEAT_IDX_W-2:0]];
     high       = copy[high_index];
+    selected   = '0;
     if (!index[FEAT_IDX_W-1]) begin
-      return low;
+      selected = low;
+    end else if (index[FEAT_IDX_W-2:HIGH_W] == '0) begin
+      selected = high;
     end
-    return (index[FEAT_IDX_W-2:HIGH_W] == '0) ? high : '0;
+    return selected;
   endfunction
 
   if (N_FEAT <= LOW_ENTRIES || HIGH_ENTRIES != (1 << HIGH_W)) begin : g_select_check
