@@ -14,6 +14,7 @@ module gv_feat
   input  sorted_evt_t              i_sorted,
   input  track_feat_t              i_track_feat,
   input  vertex_sum_t              i_vertex,
+  output logic                     o_start_early,
   output logic                     o_start,
   output logic                     o_start_bank,
   output evt_info_t                o_info,
@@ -61,7 +62,8 @@ module gv_feat
     assign copy_load[k] = load_r[START_DELAY+2*k];
   end
 
-  assign o_start = copy_load[0];
+  assign o_start_early = load_r[START_DELAY-1];
+  assign o_start       = copy_load[0];
 
   // ===========================================================================
   // Event capture

@@ -70,6 +70,7 @@ module gv_top
   unpacked_evt_t                                                                unpacked;
   evt_info_t                                                                    sort_info;
   sorted_evt_t                                                                  sorted;
+  logic                                                                         tree_start_early;
   logic                                                                         tree_start;
   logic                                                                         tree_start_bank;
   evt_info_t                                                                    feat_info;
@@ -261,16 +262,17 @@ module gv_top
     .PAIRWISE_EN(PAIRWISE_EN),
     .TRACK_EN   (TRACK_EN)
   ) u_feat (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_info      (sort_info),
-    .i_sorted    (sorted),
-    .i_track_feat(track_feat),
-    .i_vertex    (vertex),
-    .o_start     (tree_start),
-    .o_start_bank(tree_start_bank),
-    .o_info      (feat_info),
-    .o_feat      (feat)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_info       (sort_info),
+    .i_sorted     (sorted),
+    .i_track_feat (track_feat),
+    .i_vertex     (vertex),
+    .o_start_early(tree_start_early),
+    .o_start      (tree_start),
+    .o_start_bank (tree_start_bank),
+    .o_info       (feat_info),
+    .o_feat       (feat)
   );
 
   // ===========================================================================
@@ -327,7 +329,7 @@ module gv_top
     gv_tree_lane u_tree_lane (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_start       (tree_start),
+      .i_start_early (tree_start_early),
       .i_start_bank  (tree_start_bank),
       .i_feat        (feat),
       .o_rd_en       (rd_en[lane]),

@@ -58,7 +58,7 @@ export SYNTH_KEEP_MODULES = \
 endif
 
 # Macros instantiated by the RAM wrappers, one platform shape per name
-GV_MACROS = fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64
+GV_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64
 
 export ADDITIONAL_LEFS = $(foreach m,$(GV_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(GV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
