@@ -90,6 +90,10 @@ module gv_unpack
 
   assign o_obj = obj_r;
 
+  // Track words and lanes, read by the vertex unit
+  logic unused_tracks;
+  assign unused_tracks = ^{i_evt.tracks, i_evt.lane_good[LANES-1:TRACK_LANE0]};
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
