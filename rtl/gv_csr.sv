@@ -9,54 +9,55 @@ module gv_csr
   parameter int unsigned TREE_LANES    = 32,
   parameter bit          PAIRWISE_EN   = 1'b1,
   parameter bit          SPY_EN        = 1'b1,
-  parameter bit          MULTICLASS_EN = 1'b1
+  parameter bit          MULTICLASS_EN = 1'b1,
+  parameter bit          TRACK_EN      = 1'b1
 ) (
-  input  logic                                      i_clk,
-  input  logic                                      i_rst_n,
-  input  logic                                      i_psel,
-  input  logic                                      i_penable,
-  input  logic                                      i_pwrite,
-  input  logic        [ APB_ADDR_W-1:0]             i_paddr,
-  input  logic        [           31:0]             i_pwdata,
-  input  logic        [            3:0]             i_pstrb,
-  input  logic        [            2:0]             i_pprot,
-  output logic        [           31:0]             o_prdata,
-  output logic                                      o_pready,
-  output logic                                      o_pslverr,
-  output logic                                      o_run_en,
-  output logic        [  LATENCY_W-1:0]             o_latency,
-  output logic                                      o_bank_sel,
-  output logic        [     N_TRIG-1:0]             o_veto_mask,
-  output logic        [     N_TRIG-1:0]             o_accept_mask,
-  output rule_t       [    N_RULES-1:0]             o_rule,
-  output tbl_req_t                                  o_tbl_req,
-  input  tbl_rsp_t                                  i_tbl_rsp,
-  input  logic                                      i_busy,
-  input  logic                                      i_open,
-  input  logic        [      TAG_W-1:0]             i_open_tag,
-  input  logic                                      i_accept,
-  input  logic                                      i_marker_drop,
-  input  logic                                      i_marker_idle,
-  input  logic                                      i_tag_seq,
-  input  logic        [      LANES-1:0][N_LCNT-1:0] i_lane_inc,
-  input  logic                                      i_raw_valid,
-  input  logic        [     N_TRIG-1:0]             i_raw,
-  input  logic                                      i_spy_valid,
-  input  spy_in_t                                   i_spy_in,
-  input  logic                                      i_rec_valid,
-  input  decision_rec_t                                  i_rec,
-  input  logic        [  EVT_NUM_W-1:0]             i_rec_number,
-  output logic        [DAQ_COUNT_W-1:0]             o_water_high,
-  output logic        [DAQ_COUNT_W-1:0]             o_water_low,
-  output logic                                      o_cnt_clr,
-  input  logic        [DAQ_COUNT_W-1:0]             i_daq_held,
-  input  logic                                      i_daq_busy,
-  input  logic        [      CNT_W-1:0]             i_daq_drops,
-  output logic                                      o_run_stop,
-  output swap_cmd_t                                 o_swap_cmd,
-  input  logic                                      i_swap_refuse,
-  input  logic                                      i_swap_commit,
-  input  swap_state_t                               i_swap_state
+  input  logic                                        i_clk,
+  input  logic                                        i_rst_n,
+  input  logic                                        i_psel,
+  input  logic                                        i_penable,
+  input  logic                                        i_pwrite,
+  input  logic          [ APB_ADDR_W-1:0]             i_paddr,
+  input  logic          [           31:0]             i_pwdata,
+  input  logic          [            3:0]             i_pstrb,
+  input  logic          [            2:0]             i_pprot,
+  output logic          [           31:0]             o_prdata,
+  output logic                                        o_pready,
+  output logic                                        o_pslverr,
+  output logic                                        o_run_en,
+  output logic          [  LATENCY_W-1:0]             o_latency,
+  output logic                                        o_bank_sel,
+  output logic          [     N_TRIG-1:0]             o_veto_mask,
+  output logic          [     N_TRIG-1:0]             o_accept_mask,
+  output rule_t         [    N_RULES-1:0]             o_rule,
+  output tbl_req_t                                    o_tbl_req,
+  input  tbl_rsp_t                                    i_tbl_rsp,
+  input  logic                                        i_busy,
+  input  logic                                        i_open,
+  input  logic          [      TAG_W-1:0]             i_open_tag,
+  input  logic                                        i_accept,
+  input  logic                                        i_marker_drop,
+  input  logic                                        i_marker_idle,
+  input  logic                                        i_tag_seq,
+  input  logic          [      LANES-1:0][N_LCNT-1:0] i_lane_inc,
+  input  logic                                        i_raw_valid,
+  input  logic          [     N_TRIG-1:0]             i_raw,
+  input  logic                                        i_spy_valid,
+  input  spy_in_t                                     i_spy_in,
+  input  logic                                        i_rec_valid,
+  input  decision_rec_t                               i_rec,
+  input  logic          [  EVT_NUM_W-1:0]             i_rec_number,
+  output logic          [DAQ_COUNT_W-1:0]             o_water_high,
+  output logic          [DAQ_COUNT_W-1:0]             o_water_low,
+  output logic                                        o_cnt_clr,
+  input  logic          [DAQ_COUNT_W-1:0]             i_daq_held,
+  input  logic                                        i_daq_busy,
+  input  logic          [      CNT_W-1:0]             i_daq_drops,
+  output logic                                        o_run_stop,
+  output swap_cmd_t                                   o_swap_cmd,
+  input  logic                                        i_swap_refuse,
+  input  logic                                        i_swap_commit,
+  input  swap_state_t                                 i_swap_state
 );
 
   // ===========================================================================
@@ -64,7 +65,14 @@ module gv_csr
   // ===========================================================================
 
   localparam logic [WORD_W-1:0] BUILD_VALUE = {
-    BUILD_VERSION, 8'(NATURAL_LATENCY), 5'd0, MULTICLASS_EN, SPY_EN, PAIRWISE_EN, 8'(TREE_LANES)
+    BUILD_VERSION,
+    8'(NATURAL_LATENCY),
+    4'd0,
+    TRACK_EN,
+    MULTICLASS_EN,
+    SPY_EN,
+    PAIRWISE_EN,
+    8'(TREE_LANES)
   };
 
   // ===========================================================================
@@ -81,6 +89,7 @@ module gv_csr
   logic                   page_lane;
   logic                   page_rate;
   logic [    INDEX_W-1:0] index;
+  logic [  LANE_ID_W-1:0] lane;
   logic                   reg_run_const;
   logic [       N_WR-1:0] reg_wsel;
   logic                   refuse;
@@ -120,6 +129,7 @@ module gv_csr
     .o_page_lane  (page_lane),
     .o_page_rate  (page_rate),
     .o_index      (index),
+    .o_lane       (lane),
     .o_run_const  (reg_run_const),
     .o_wsel       (reg_wsel),
     .o_refuse     (refuse),
@@ -144,6 +154,7 @@ module gv_csr
   logic                  read_marker_r;
   logic                  read_lane_r;
   logic [   INDEX_W-1:0] index_r;
+  logic [ LANE_ID_W-1:0] lane_r;
   logic                  tbl_valid_r;
   logic                  tbl_write_r;
   logic [TBL_ADDR_W-1:0] tbl_addr_r;
@@ -169,6 +180,7 @@ module gv_csr
       read_marker_r <= 1'b0;
       read_lane_r   <= 1'b0;
       index_r       <= '0;
+      lane_r        <= '0;
     end else begin
       reg_ready_r <= hold_r;
       hold_r      <= 1'b0;
@@ -189,6 +201,7 @@ module gv_csr
         read_marker_r <= page_marker;
         read_lane_r   <= page_lane;
         index_r       <= index;
+        lane_r        <= lane;
 
         if ((in_table || in_spy) && !refuse) begin
           tbl_wait_r  <= 1'b1;
@@ -381,7 +394,9 @@ module gv_csr
   logic [WORD_W-1:0] marker_rdata;
   logic [WORD_W-1:0] lane_rdata;
 
-  gv_csr_counters u_counters (
+  gv_csr_counters #(
+    .TRACK_EN(TRACK_EN)
+  ) u_counters (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_clr         (cnt_clr),
@@ -392,6 +407,7 @@ module gv_csr
     .i_tag_seq     (i_tag_seq),
     .i_lane_inc    (i_lane_inc),
     .i_rd_index    (index_r),
+    .i_rd_lane     (lane_r),
     .o_events      (events),
     .o_accepts     (accepts),
     .o_marker_rdata(marker_rdata),
@@ -469,7 +485,9 @@ module gv_csr
   assign spy_release  = write_ok && spy_release_r && !spy_cmd_held;
 
   if (SPY_EN) begin : g_spy
-    gv_spy u_spy (
+    gv_spy #(
+      .TRACK_EN(TRACK_EN)
+    ) u_spy (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_open      (i_open),

@@ -5,26 +5,33 @@
 module gv_csr_counters
   import gv_pkg::*;
   import gv_csr_pkg::*;
-(
-  input  logic                           i_clk,
-  input  logic                           i_rst_n,
-  input  logic                           i_clr,
-  input  logic                           i_open,
-  input  logic                           i_accept,
-  input  logic                           i_marker_drop,
-  input  logic                           i_marker_idle,
-  input  logic                           i_tag_seq,
-  input  logic [  LANES-1:0][N_LCNT-1:0] i_lane_inc,
-  input  logic [INDEX_W-1:0]             i_rd_index,
-  output logic [ WORD_W-1:0]             o_events,
-  output logic [ WORD_W-1:0]             o_accepts,
-  output logic [ WORD_W-1:0]             o_marker_rdata,
-  output logic [ WORD_W-1:0]             o_lane_rdata
+#(
+  parameter bit TRACK_EN = 1'b1
+) (
+  input  logic                             i_clk,
+  input  logic                             i_rst_n,
+  input  logic                             i_clr,
+  input  logic                             i_open,
+  input  logic                             i_accept,
+  input  logic                             i_marker_drop,
+  input  logic                             i_marker_idle,
+  input  logic                             i_tag_seq,
+  input  logic [    LANES-1:0][N_LCNT-1:0] i_lane_inc,
+  input  logic [  INDEX_W-1:0]             i_rd_index,
+  input  logic [LANE_ID_W-1:0]             i_rd_lane,
+  output logic [   WORD_W-1:0]             o_events,
+  output logic [   WORD_W-1:0]             o_accepts,
+  output logic [   WORD_W-1:0]             o_marker_rdata,
+  output logic [   WORD_W-1:0]             o_lane_rdata
 );
 
   // ===========================================================================
   // Counters
   // ===========================================================================
+
+  // Lanes with counters. Without track lanes, lanes 8 to 11 hold no counter
+  // and read zero.
+  localparam int unsigned RX_LANES = TRACK_EN ? LANES : OBJ_LANES;
 
   // Marker counters, in address order
   localparam int unsigned MCNT_DROP = 0;
@@ -32,11 +39,11 @@ module gv_csr_counters
   localparam int unsigned MCNT_TAG_SEQ = 2;
   localparam int unsigned N_MCNT = 3;
 
-  logic [WORD_W-1:0]                         events_r;
-  logic [WORD_W-1:0]                         accepts_r;
-  logic [N_MCNT-1:0][WORD_W-1:0]             marker_cnt_r;
-  logic [ LANES-1:0][N_LCNT-1:0][WORD_W-1:0] lane_cnt_r;
-  logic [N_MCNT-1:0]                         marker_inc;
+  logic [  WORD_W-1:0]                         events_r;
+  logic [  WORD_W-1:0]                         accepts_r;
+  logic [  N_MCNT-1:0][WORD_W-1:0]             marker_cnt_r;
+  logic [RX_LANES-1:0][N_LCNT-1:0][WORD_W-1:0] lane_cnt_r;
+  logic [  N_MCNT-1:0]                         marker_inc;
 
   assign marker_inc[MCNT_DROP]    = i_marker_drop;
   assign marker_inc[MCNT_IDLE]    = i_marker_idle;
@@ -60,7 +67,7 @@ module gv_csr_counters
       for (int c = 0; c < N_MCNT; c++) begin
         marker_cnt_r[c] <= sat_inc(marker_cnt_r[c], marker_inc[c]);
       end
-      for (int l = 0; l < LANES; l++) begin
+      for (int l = 0; l < RX_LANES; l++) begin
         for (int c = 0; c < N_LCNT; c++) begin
           lane_cnt_r[l][c] <= sat_inc(lane_cnt_r[l][c], i_lane_inc[l][c]);
         end
@@ -72,7 +79,8 @@ module gv_csr_counters
   // Read selection
   // ===========================================================================
 
-  logic [N_LCNT-1:0][WORD_W-1:0] lane_row;
+  logic [    N_LCNT-1:0][WORD_W-1:0] lane_row;
+  logic [LCNT_SEL_W-1:0]             lane_counter;
 
   always_comb begin
     o_marker_rdata = '0;
@@ -81,11 +89,24 @@ module gv_csr_counters
     end
   end
 
-  assign lane_row     = lane_cnt_r[i_rd_index[5:3]];
-  assign o_lane_rdata = (32'(i_rd_index[2:0]) < N_LCNT) ? lane_row[i_rd_index[2:0]] : '0;
+  assign lane_counter = i_rd_index[LCNT_SEL_W-1:0];
+
+  always_comb begin
+    lane_row = '0;
+    for (int l = 0; l < RX_LANES; l++) begin
+      if (i_rd_lane == LANE_ID_W'(l)) lane_row = lane_cnt_r[l];
+    end
+  end
+
+  assign o_lane_rdata = (32'(lane_counter) < N_LCNT) ? lane_row[lane_counter] : '0;
 
   assign o_events     = events_r;
   assign o_accepts    = accepts_r;
+
+  if (RX_LANES < LANES) begin : g_no_track
+    logic unused_track_inc;
+    assign unused_track_inc = ^i_lane_inc[LANES-1:RX_LANES];
+  end
 
   // ===========================================================================
   // Assertions
@@ -102,7 +123,7 @@ module gv_csr_counters
       (&marker_cnt_r[c]) && !i_clr |=> (&marker_cnt_r[c]));
   end
 
-  for (genvar l = 0; l < LANES; l++) begin : g_lane_check
+  for (genvar l = 0; l < RX_LANES; l++) begin : g_lane_check
     for (genvar c = 0; c < N_LCNT; c++) begin : g_counter
       a_lane_held_full :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -25,6 +25,7 @@ module gv_csr_decode
   output logic                   o_page_lane,
   output logic                   o_page_rate,
   output logic [    INDEX_W-1:0] o_index,
+  output logic [  LANE_ID_W-1:0] o_lane,
   output logic                   o_run_const,
   output logic [       N_WR-1:0] o_wsel,
   output logic                   o_refuse,
@@ -36,11 +37,17 @@ module gv_csr_decode
   // Address decode
   // ===========================================================================
 
+  // The spy window runs to the top of the address space, so it has no end test
+  if (SPY_END != {APB_ADDR_W{1'b1}}) begin : g_bad_spy_end
+    $fatal(1, "gv_csr_decode: spy window ends at 0x%05h", SPY_END);
+  end
+
   logic                    in_regs;
   logic                    in_table;
   logic                    in_spy;
   logic [      PAGE_W-1:0] page;
   logic [     INDEX_W-1:0] index;
+  logic [   LANE_ID_W-1:0] lane;
   logic                    page_main;
   logic                    page_marker;
   logic                    page_lane;
@@ -58,13 +65,14 @@ module gv_csr_decode
 
   assign in_regs     = (i_paddr < TABLE_BASE);
   assign in_table    = (i_paddr >= TABLE_BASE) && (i_paddr <= TABLE_END);
-  assign in_spy      = (i_paddr >= SPY_BASE) && (i_paddr <= SPY_END);
+  assign in_spy      = (i_paddr >= SPY_BASE);
   assign page        = i_paddr[15:8];
   assign index       = i_paddr[7:2];
+  assign lane        = i_paddr[LANE_SEL_LSB+:LANE_ID_W];
 
   assign page_main   = in_regs && (page == PAGE_MAIN);
   assign page_marker = in_regs && (page == PAGE_MARKER);
-  assign page_lane   = in_regs && (page == PAGE_LANE);
+  assign page_lane   = in_regs && (i_paddr[15:LANE_AREA_LSB] == REG_LANE_CNT0[15:LANE_AREA_LSB]);
   assign page_rate   = in_regs && (page == PAGE_RATE);
 
   assign rule_window = i_pwdata[RULE_W_LSB+:RULE_FIELD_W];
@@ -76,6 +84,7 @@ module gv_csr_decode
   always_comb begin
     spy_read_ok = SPY_EN && !i_pwrite && i_spy_frozen;
     if (spy_word >= SPY_WORD_W'(SPY_WORDS)) spy_read_ok = 1'b0;
+    if (spy_word == SPY_WORD_W'(SPY_WORD_GAP)) spy_read_ok = 1'b0;
     if (SPY_HELD_W'(spy_entry) >= i_spy_held) spy_read_ok = 1'b0;
   end
 
@@ -163,7 +172,7 @@ module gv_csr_decode
     end
 
     if (page_lane) begin
-      reg_mapped = (32'(index[2:0]) < N_LCNT);
+      reg_mapped = (32'(lane) < LANES) && (32'(index[LCNT_SEL_W-1:0]) < N_LCNT);
     end
 
     if (page_rate) begin
@@ -178,7 +187,6 @@ module gv_csr_decode
     if (i_pwrite && (i_pstrb != STRB_FULL)) refuse = 1'b1;
     if (in_regs && !reg_mapped) refuse = 1'b1;
     if (in_regs && i_pwrite && (reg_read_only || value_bad)) refuse = 1'b1;
-    if (!in_regs && !in_table && !in_spy) refuse = 1'b1;
     if (in_spy && !spy_read_ok) refuse = 1'b1;
 
     if (in_table && i_swap_lock) refuse = 1'b1;
@@ -196,6 +204,7 @@ module gv_csr_decode
   assign o_page_lane   = page_lane;
   assign o_page_rate   = page_rate;
   assign o_index       = index;
+  assign o_lane        = lane;
   assign o_run_const   = reg_run_const;
   assign o_wsel        = reg_wsel;
   assign o_refuse      = refuse;
@@ -218,7 +227,7 @@ module gv_csr_decode
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reg_run_const |-> (reg_wsel != '0));
 
   a_one_space :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({in_regs, in_table, in_spy}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot({in_regs, in_table, in_spy}));
 `endif
 
 endmodule

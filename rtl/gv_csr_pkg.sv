@@ -13,13 +13,12 @@ package gv_csr_pkg;
   localparam int unsigned WORD_W = 32;
   localparam int unsigned PAGE_W = 8;
   localparam int unsigned INDEX_W = 6;
-  localparam logic [7:0] BUILD_VERSION = 8'h11;  // major and minor, 1.1
+  localparam logic [7:0] BUILD_VERSION = 8'h12;  // major and minor, 1.2
   localparam logic [3:0] STRB_FULL = 4'hF;
 
   // Register pages, address bits 15:8
   localparam logic [PAGE_W-1:0] PAGE_MAIN = REG_ID[15:8];
   localparam logic [PAGE_W-1:0] PAGE_MARKER = REG_MARKER_DROP[15:8];
-  localparam logic [PAGE_W-1:0] PAGE_LANE = REG_LANE_CNT0[15:8];
   localparam logic [PAGE_W-1:0] PAGE_RATE = REG_RATE0[15:8];
 
   // Word index of each register within its page
@@ -49,6 +48,15 @@ package gv_csr_pkg;
   localparam logic [INDEX_W-1:0] IDX_MARKER_DROP = REG_MARKER_DROP[7:2];
   localparam logic [INDEX_W-1:0] IDX_MARKER_IDLE = REG_MARKER_IDLE[7:2];
   localparam logic [INDEX_W-1:0] IDX_TAG_SEQ = REG_TAG_SEQ[7:2];
+
+  // Lane counter area from REG_LANE_CNT0, lane in address bits 8:5 and
+  // counter in bits 4:2
+  localparam int unsigned LANE_SEL_LSB = $clog2(LANE_CNT_STRIDE);
+  localparam int unsigned LANE_AREA_LSB = LANE_SEL_LSB + LANE_ID_W;
+  localparam int unsigned LCNT_SEL_W = LANE_SEL_LSB - 2;
+
+  // Spy word between the track lane flags and the track words, refused
+  localparam int unsigned SPY_WORD_GAP = SPY_WORD_TRACK_FLAGS + 1;
 
   // ===========================================================================
   // Write selects

@@ -4,27 +4,29 @@
 
 module gv_spy
   import gv_pkg::*;
-(
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
-  input  logic                       i_open,
-  input  logic                       i_in_valid,
-  input  spy_in_t                    i_in,
-  input  logic                       i_rec_valid,
+#(
+  parameter bit TRACK_EN = 1'b1
+) (
+  input  logic                            i_clk,
+  input  logic                            i_rst_n,
+  input  logic                            i_open,
+  input  logic                            i_in_valid,
+  input  spy_in_t                         i_in,
+  input  logic                            i_rec_valid,
   input  decision_rec_t                   i_rec,
-  input  logic     [  EVT_NUM_W-1:0] i_rec_number,
-  input  logic                       i_freeze,
-  input  logic                       i_release,
-  input  logic                       i_rd_valid,
-  input  logic     [SPY_ENTRY_W-1:0] i_rd_entry,
-  input  logic     [ SPY_WORD_W-1:0] i_rd_word,
-  output logic                       o_rd_valid,
-  output logic     [           31:0] o_rd_data,
-  output logic                       o_running,
-  output logic                       o_freezing,
-  output logic                       o_frozen,
-  output logic     [SPY_ENTRY_W-1:0] o_newest,
-  output logic     [ SPY_HELD_W-1:0] o_held
+  input  logic          [  EVT_NUM_W-1:0] i_rec_number,
+  input  logic                            i_freeze,
+  input  logic                            i_release,
+  input  logic                            i_rd_valid,
+  input  logic          [SPY_ENTRY_W-1:0] i_rd_entry,
+  input  logic          [ SPY_WORD_W-1:0] i_rd_word,
+  output logic                            o_rd_valid,
+  output logic          [           31:0] o_rd_data,
+  output logic                            o_running,
+  output logic                            o_freezing,
+  output logic                            o_frozen,
+  output logic          [SPY_ENTRY_W-1:0] o_newest,
+  output logic          [ SPY_HELD_W-1:0] o_held
 );
 
   // ===========================================================================
@@ -33,20 +35,33 @@ module gv_spy
 
   localparam int unsigned WORD_W = 32;
 
-  // The input half is written in four phases. Phase q holds the spy words
-  // 4j + q (slot j), so a read finds its word in one RAM row.
+  // The decision half is the four record beats, written in one clock
+  localparam int unsigned REC_WORDS = REC_BEATS * DAQ_W / WORD_W;
+  localparam int unsigned REC_ROW_W = REC_BEATS * DAQ_W;
+  localparam int unsigned REC_IDX_W = $clog2(REC_WORDS);
+  localparam int unsigned REC_END = SPY_WORD_REC0 + REC_WORDS;
+
+  // The input half holds the spy words below the record words, and those
+  // from REC_END up, which are stored REC_WORDS lower. Storage word 4j + q
+  // is in slot j of phase q, and the four phases are written on four edges,
+  // so a read finds its word in one RAM row. The record words are a whole
+  // number of slots, so a spy word and its stored word share the phase.
+  // Without track lanes only the words below the record words are stored.
   localparam int unsigned PHASES = 4;
   localparam int unsigned PHASE_W = 2;
-  localparam int unsigned IN_WORDS = SPY_WORD_REC0;
+  localparam int unsigned REC_SLOTS = REC_WORDS / PHASES;
+  localparam int unsigned STORE_TRACK_FLAGS = SPY_WORD_TRACK_FLAGS - REC_WORDS;
+  localparam int unsigned STORE_TRACK0 = SPY_WORD_TRACK0 - REC_WORDS;
+  localparam int unsigned STORE_WORDS = SPY_WORDS - REC_WORDS;
+  localparam int unsigned IN_WORDS = TRACK_EN ? STORE_WORDS : SPY_WORD_REC0;
   localparam int unsigned SLOTS_PER_PHASE = (IN_WORDS + PHASES - 1) / PHASES;
   localparam int unsigned IN_ROW_W = SLOTS_PER_PHASE * WORD_W;
   localparam int unsigned IN_DEPTH = SPY_ENTRIES * PHASES;
   localparam int unsigned SLOT_W = SPY_WORD_W - PHASE_W;
 
-  // The decision half is the three record beats, written in one clock
-  localparam int unsigned REC_WORDS = REC_BEATS * DAQ_W / WORD_W;
-  localparam int unsigned REC_ROW_W = REC_BEATS * DAQ_W;
-  localparam int unsigned REC_IDX_W = $clog2(REC_WORDS);
+  if (REC_END != SPY_WORD_TRACK_FLAGS || REC_WORDS % PHASES != 0) begin : g_bad_layout
+    $fatal(1, "gv_spy: record words %0d to %0d do not fit the phases", SPY_WORD_REC0, REC_END);
+  end
 
   // Clocks from the open strobe to the aligned read, and from there to the record
   localparam int unsigned OPEN_TO_READ = READ_AT - 1;
@@ -165,29 +180,39 @@ module gv_spy
   // Input half
   // ===========================================================================
 
-  logic [   IN_WORDS-1:0][  WORD_W-1:0] in_word;
-  logic [     PHASES-1:0][IN_ROW_W-1:0] in_row;
-  logic [     PHASES-1:0][IN_ROW_W-1:0] stage_r;
-  logic                                 stage_busy_r;
-  logic [    PHASE_W-1:0]               phase_r;
-  logic [SPY_ENTRY_W-1:0]               stage_entry_r;
+  logic [           STORE_WORDS-1:0][  WORD_W-1:0] in_word;
+  logic [PHASES*SLOTS_PER_PHASE-1:0][  WORD_W-1:0] row_word;
+  logic [                PHASES-1:0][IN_ROW_W-1:0] in_row;
+  logic [                PHASES-1:0][IN_ROW_W-1:0] stage_r;
+  logic                                            stage_busy_r;
+  logic [               PHASE_W-1:0]               phase_r;
+  logic [           SPY_ENTRY_W-1:0]               stage_entry_r;
 
-  // Spy words of the aligned read
+  // Spy words of the aligned read, in storage order
   always_comb begin
+    in_word = '0;
     for (int k = 0; k < SPY_WORD_TAG; k++) begin
       in_word[k] = i_in.words[k/2][(k%2)*WORD_W+:WORD_W];
     end
-    in_word[SPY_WORD_TAG]   = WORD_W'({i_in.seq_err, i_in.bank, i_in.tag});
-    in_word[SPY_WORD_FLAGS] = i_in.lane_flags;
+    in_word[SPY_WORD_TAG] = WORD_W'({i_in.seq_err, i_in.bank, i_in.tag});
+    in_word[SPY_WORD_FLAGS] = i_in.lane_flags[OBJ_LANES-1:0];
+    in_word[STORE_TRACK_FLAGS] = WORD_W'(i_in.lane_flags[LANES-1:TRACK_LANE0]);
+    for (int k = 0; k < 2 * N_TRACKS; k++) begin
+      in_word[STORE_TRACK0+k] = i_in.tracks[k/2][(k%2)*WORD_W+:WORD_W];
+    end
+  end
+
+  if (IN_WORDS < STORE_WORDS) begin : g_no_track
+    logic unused_track;
+    assign unused_track = ^in_word[STORE_WORDS-1:IN_WORDS];
   end
 
   always_comb begin
-    in_row = '0;
+    row_word = '0;
+    row_word[IN_WORDS-1:0] = in_word[IN_WORDS-1:0];
     for (int q = 0; q < PHASES; q++) begin
       for (int j = 0; j < SLOTS_PER_PHASE; j++) begin
-        if (PHASES * j + q < IN_WORDS) begin
-          in_row[q][j*WORD_W+:WORD_W] = in_word[PHASES*j+q];
-        end
+        in_row[q][j*WORD_W+:WORD_W] = row_word[PHASES*j+q];
       end
     end
   end
@@ -228,8 +253,9 @@ module gv_spy
   logic [       REC_ROW_W-1:0] rec_rdata;
 
   // Reads come only while frozen, when no captured event is being written
-  assign rd_in   = i_rd_valid && (i_rd_word < SPY_WORD_W'(SPY_WORD_REC0));
-  assign rd_rec  = i_rd_valid && !rd_in;
+  assign rd_in   = i_rd_valid &&
+      ((i_rd_word < SPY_WORD_W'(SPY_WORD_REC0)) || (i_rd_word >= SPY_WORD_W'(REC_END)));
+  assign rd_rec = i_rd_valid && !rd_in;
   assign in_addr = stage_busy_r ? {stage_entry_r, phase_r} : {i_rd_entry, i_rd_word[PHASE_W-1:0]};
 
   gv_ram_1rw #(
@@ -292,14 +318,16 @@ module gv_spy
     end
   end
 
-  assign rd_slot     = rd_word_r[SPY_WORD_W-1:PHASE_W];
+  // Spy words past the record words sit REC_SLOTS slots lower
+  assign rd_slot = (rd_word_r < SPY_WORD_W'(SPY_WORD_REC0)) ? rd_word_r[SPY_WORD_W-1:PHASE_W] :
+      rd_word_r[SPY_WORD_W-1:PHASE_W] - SLOT_W'(REC_SLOTS);
   assign rd_rec_word = REC_IDX_W'(rd_word_r - SPY_WORD_W'(SPY_WORD_REC0));
 
   always_comb begin
     rd_word_data = '0;
     if (rd_in_r) begin
       if (32'(rd_slot) < SLOTS_PER_PHASE) rd_word_data = in_rdata[rd_slot*WORD_W+:WORD_W];
-    end else if (32'(rd_rec_word) < REC_WORDS) begin
+    end else begin
       rd_word_data = rec_rdata[rd_rec_word*WORD_W+:WORD_W];
     end
   end
@@ -343,7 +371,8 @@ module gv_spy
   assert property (i_rd_valid |-> frozen_r && !i_release);
 
   a_read_of_held_entry :
-  assert property (i_rd_valid |-> ({2'b00, i_rd_entry} < held_r) && (i_rd_word < SPY_WORD_W'(SPY_WORDS)));
+  assert property (i_rd_valid |-> ({2'b00, i_rd_entry} < held_r) && (i_rd_word < SPY_WORD_W'(SPY_WORDS))
+    && (i_rd_word != SPY_WORD_W'(SPY_WORD_TRACK_FLAGS + 1)));
 
   a_no_port_clash :
   assert property (!(stage_busy_r && rd_in) && !(rec_write && rd_rec));

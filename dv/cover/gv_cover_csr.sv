@@ -15,7 +15,9 @@ module gv_cover_csr
   input logic                   i_in_spy,
   input logic                   i_swap_lock,
   input logic                   i_page_main,
+  input logic                   i_page_lane,
   input logic [    INDEX_W-1:0] i_index,
+  input logic [  LANE_ID_W-1:0] i_lane,
   input logic                   i_spy_frozen,
   input logic [ SPY_HELD_W-1:0] i_spy_held,
   input logic [SPY_ENTRY_W-1:0] i_spy_entry,
@@ -60,6 +62,9 @@ module gv_cover_csr
   c_spy_read_not_held :
   cover property (spy_read && i_spy_frozen && (SPY_HELD_W'(i_spy_entry) >= i_spy_held));
 
+  c_spy_read_gap :
+  cover property (spy_read && i_spy_frozen && (i_spy_word == SPY_WORD_W'(SPY_WORD_GAP)));
+
   c_spy_read_served :
   cover property (spy_read && i_spy_frozen && (i_spy_word < SPY_WORD_W'(SPY_WORDS)) &&
                   (SPY_HELD_W'(i_spy_entry) < i_spy_held));
@@ -79,6 +84,17 @@ module gv_cover_csr
   c_release_not_frozen :
   cover property (i_write_ok && i_spy_release_r && !i_spy_frozen);
 
+  // ===========================================================================
+  // Lane counters
+  // ===========================================================================
+
+  c_lane_track_read :
+  cover property (i_setup && i_page_lane && !i_pwrite && (32'(i_lane) >= TRACK_LANE0) &&
+                  (32'(i_lane) < LANES));
+
+  c_lane_past :
+  cover property (i_setup && i_page_lane && (32'(i_lane) >= LANES));
+
 endmodule
 
 bind gv_csr gv_cover_csr u_cover (
@@ -91,7 +107,9 @@ bind gv_csr gv_cover_csr u_cover (
   .i_in_spy       (in_spy),
   .i_swap_lock    (swap_lock),
   .i_page_main    (page_main),
+  .i_page_lane    (page_lane),
   .i_index        (index),
+  .i_lane         (lane),
   .i_spy_frozen   (spy_frozen),
   .i_spy_held     (spy_held),
   .i_spy_entry    (spy_entry),

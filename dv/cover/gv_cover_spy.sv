@@ -12,7 +12,9 @@ module gv_cover_spy
   input logic                  i_frozen,
   input logic                  i_freeze,
   input logic                  i_release,
-  input logic [SPY_HELD_W-1:0] i_held
+  input logic [SPY_HELD_W-1:0] i_held,
+  input logic                  i_rd_valid,
+  input logic [SPY_WORD_W-1:0] i_rd_word
 );
 
   default clocking @(posedge i_clk);
@@ -64,6 +66,20 @@ module gv_cover_spy
   c_release :
   cover property (i_release);
 
+  // ===========================================================================
+  // Reads of the words past the record
+  // ===========================================================================
+
+  c_read_record_beat3 :
+  cover property (i_rd_valid && (i_rd_word >= SPY_WORD_W'(SPY_WORD_REC0 + 4 * (REC_BEATS - 1))) &&
+                  (i_rd_word < SPY_WORD_W'(SPY_WORD_TRACK_FLAGS)));
+
+  c_read_track_flags :
+  cover property (i_rd_valid && (i_rd_word == SPY_WORD_W'(SPY_WORD_TRACK_FLAGS)));
+
+  c_read_track_last :
+  cover property (i_rd_valid && (i_rd_word == SPY_WORD_W'(SPY_WORDS - 1)));
+
 endmodule
 
 bind gv_spy gv_cover_spy u_cover (
@@ -74,5 +90,7 @@ bind gv_spy gv_cover_spy u_cover (
   .i_frozen  (o_frozen),
   .i_freeze  (i_freeze),
   .i_release (i_release),
-  .i_held    (o_held)
+  .i_held    (o_held),
+  .i_rd_valid(i_rd_valid),
+  .i_rd_word (i_rd_word)
 );

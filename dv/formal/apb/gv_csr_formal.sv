@@ -190,10 +190,17 @@ module gv_csr_formal
 
   logic bad_shape;
   logic unmapped_space;
+  logic unmapped_word;
   logic read_only_write;
 
   assign bad_shape = (addr_r[1:0] != 2'b00) || (write_r && (strb_r != 4'hF));
   assign unmapped_space = ((addr_r > TABLE_END) && (addr_r < SPY_BASE)) || (addr_r > SPY_END);
+
+  // Lane counters of lanes 12 to 15 and counter offsets 0x18 and 0x1C, and spy
+  // word 131 and words 188 to 255 of an entry
+  assign unmapped_word =
+      ((addr_r[19:9] == 11'd1) && ((addr_r[8:5] >= 4'd12) || (addr_r[4:2] >= 3'd6))) ||
+      ((addr_r >= SPY_BASE) && ((addr_r[9:2] >= 8'd188) || (addr_r[9:2] == 8'd131)));
   assign read_only_write = write_r && ((addr_r == REG_ID) || (addr_r == REG_BUILD) ||
       (addr_r == REG_STATUS) || (addr_r == REG_SWAP_STATUS) || (addr_r == REG_EVENTS) ||
       (addr_r == REG_DAQ_DROPS) || (addr_r == REG_RATE0) || (addr_r >= SPY_BASE));
@@ -248,14 +255,17 @@ module gv_csr_formal
       end
 
       // Refusals that the address, the strobes and the direction decide
-      if (done && (bad_shape || unmapped_space || read_only_write)) assert (pslverr);
+      if (done && (bad_shape || unmapped_space || unmapped_word || read_only_write))
+        assert (pslverr);
 
       // Transfer state, one phase at a time and only inside a transfer
       assert ($countones({u_dut.reg_ready_r, u_dut.hold_r, u_dut.tbl_wait_r}) <= 1);
       if (u_dut.reg_ready_r || u_dut.hold_r || u_dut.tbl_wait_r) assert (access_r);
       if (access_r && !setup) assert (u_dut.reg_ready_r || u_dut.hold_r || u_dut.tbl_wait_r);
       if (access_r) assert (u_dut.write_r == write_r);
-      if (access_r && (bad_shape || unmapped_space || read_only_write)) assert (u_dut.refuse_r);
+      if (access_r && (bad_shape || unmapped_space || unmapped_word || read_only_write)) begin
+        assert (u_dut.refuse_r);
+      end
       if (u_dut.tbl_wait_r) assert (!u_dut.refuse_r);
       if (u_dut.tbl_valid_r || (rsp_due_r != '0) || u_dut.spy_req_r || (spy_due_r != '0)) begin
         assert (u_dut.tbl_wait_r);

@@ -10,6 +10,7 @@ module tb_csr;
   parameter bit PAIRWISE_EN = 1'b1;
   parameter bit SPY_EN = 1'b1;
   parameter bit MULTICLASS_EN = 1'b1;
+  parameter bit TRACK_EN = 1'b1;
 
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned RANDOM_OPS = 6000;
@@ -17,6 +18,7 @@ module tb_csr;
   localparam int unsigned RANDOM_WRITE_REGS = 28;  // main page, MARKER_DROP, MARKER_IDLE
   localparam int unsigned MARKER_COUNTERS = 3;
   localparam int unsigned N_PULSES = 5 + LANES * N_LCNT;
+  localparam int unsigned RX_LANES = TRACK_EN ? 12 : 8;  // lanes that count errors
 
   // Transfer classes
   localparam int unsigned XFER_REG = 0;
@@ -66,7 +68,8 @@ module tb_csr;
     .TREE_LANES   (TREE_LANES),
     .PAIRWISE_EN  (PAIRWISE_EN),
     .SPY_EN       (SPY_EN),
-    .MULTICLASS_EN(MULTICLASS_EN)
+    .MULTICLASS_EN(MULTICLASS_EN),
+    .TRACK_EN     (TRACK_EN)
   ) dut (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -113,7 +116,7 @@ module tb_csr;
   bit            m_bank;
   bit     [63:0] m_veto;
   bit     [63:0] m_accept;
-  bit     [31:0] m_rule          [4];
+  bit     [31:0] m_rule          [ 4];
   bit     [31:0] m_boundary;
   bit     [31:0] m_water;
   bit            m_run_event;
@@ -121,8 +124,8 @@ module tb_csr;
   bit     [15:0] m_last_tag;
   bit     [31:0] m_events;
   bit     [31:0] m_accepts;
-  bit     [31:0] m_marker        [3];
-  bit     [31:0] m_lane          [8] [6];
+  bit     [31:0] m_marker        [ 3];
+  bit     [31:0] m_lane          [12] [6];
 
   // Boundaries and spy state. No raw fire, aligned read or record reaches the
   // unit here, so RATE stays zero, no entry is held and a captured open leaves
@@ -135,7 +138,7 @@ module tb_csr;
   longint        m_spy_last_open;
 
   function automatic bit [31:0] build_word();
-    return {8'h11, 8'd58, 5'd0, MULTICLASS_EN, SPY_EN, PAIRWISE_EN, 8'(TREE_LANES)};
+    return {8'h12, 8'd58, 4'd0, TRACK_EN, MULTICLASS_EN, SPY_EN, PAIRWISE_EN, 8'(TREE_LANES)};
   endfunction
 
   function automatic void model_reset();
@@ -175,9 +178,10 @@ module tb_csr;
                                     output bit [31:0] data);
     data = '0;
     if (addr[1:0] != 2'b00) return 1'b0;
-    if (addr >= 20'h200 && addr < 20'h300) begin
-      if ((addr & 20'h1F) >= 20'h18) return 1'b0;
-      data = m_lane[3'((addr-20'h200)>>5)][3'((addr&20'h1F)>>2)];
+    // Lane l at 0x200 + 0x20 l, l = 0 to 11, six counters each
+    if (addr >= 20'h200 && addr < 20'h400) begin
+      if ((addr & 20'h1F) >= 20'h18 || addr >= 20'h380) return 1'b0;
+      data = m_lane[4'((addr-20'h200)>>5)][3'((addr&20'h1F)>>2)];
       return 1'b1;
     end
     if (addr >= 20'h400 && addr < 20'h500) return 1'b1;
@@ -270,7 +274,7 @@ module tb_csr;
       if (addr[1:0] != 2'b00 || (write && strb != 4'hF)) return XFER_LOCAL;
       return XFER_TABLE;
     end
-    if (addr >= 20'h80000 && addr <= 20'hBFFFF) return XFER_LOCAL;
+    if (addr >= 20'h80000) return XFER_LOCAL;
     return XFER_REG;
   endfunction
 
@@ -520,7 +524,7 @@ module tb_csr;
         if (marker_idle && m_marker[1] != '1) m_marker[1]++;
         if (tag_seq && m_marker[2] != '1) m_marker[2]++;
         foreach (m_lane[l, c]) begin
-          if (lane_inc[l][c] && m_lane[l][c] != '1) m_lane[l][c]++;
+          if (l < RX_LANES && lane_inc[l][c] && m_lane[l][c] != '1) m_lane[l][c]++;
         end
       end
       rsp_valid[3] = rsp_valid[2];
@@ -819,11 +823,11 @@ module tb_csr;
         preload_error = op.data;
         preload_event = op.expected;
         force dut.u_csr.u_counters.marker_cnt_r = {MARKER_COUNTERS{preload_error}};
-        force dut.u_csr.u_counters.lane_cnt_r = {(LANES * N_LCNT) {preload_error}};
+        force dut.u_csr.u_counters.lane_cnt_r = {(RX_LANES * N_LCNT) {preload_error}};
         force dut.u_csr.u_counters.events_r = preload_event;
         force dut.u_csr.u_counters.accepts_r = preload_event;
         foreach (m_marker[c]) m_marker[c] = op.data;
-        foreach (m_lane[l, c]) m_lane[l][c] = op.data;
+        foreach (m_lane[l, c]) m_lane[l][c] = (l < RX_LANES) ? op.data : '0;
         m_events  = op.expected;
         m_accepts = op.expected;
         step();
@@ -850,7 +854,7 @@ module tb_csr;
     mapped_regs.push_back(20'h100);
     mapped_regs.push_back(20'h104);
     mapped_regs.push_back(20'h108);
-    for (int l = 0; l < 8; l++) begin
+    for (int l = 0; l < 12; l++) begin
       for (int c = 0; c < 6; c++) mapped_regs.push_back(20'(32'h200 + 32 * l + 4 * c));
     end
     for (int i = 0; i < 64; i++) mapped_regs.push_back(20'(32'h400 + 4 * i));
@@ -958,7 +962,13 @@ module tb_csr;
       20'h21C,
       20'h2F8,
       20'h2FC,
-      20'h300,
+      20'h318,
+      20'h31C,
+      20'h378,
+      20'h37C,
+      20'h380,
+      20'h394,
+      20'h3E0,
       20'h3FC,
       20'h500,
       20'h800,
@@ -992,6 +1002,8 @@ module tb_csr;
       20'h200,
       20'h214,
       20'h2F4,
+      20'h300,
+      20'h374,
       20'h400,
       20'h4FC
     };
@@ -1049,10 +1061,12 @@ module tb_csr;
     wr(20'h018, 32'h0001_1234, 1'b1);
     rd_expect(20'h018, 32'h0);
 
-    // Spy window
+    // Spy window, refused while not frozen
     rd_expect(20'h80000, 32'h0, 1'b1);
+    rd_expect(20'h8020C, 32'h0, 1'b1);
     rd_expect(20'hBFFFC, 32'h0, 1'b1);
-    wr(20'h80200, 32'h1, 1'b1);
+    rd_expect(20'hFFEEC, 32'h0, 1'b1);
+    wr(20'h80400, 32'h1, 1'b1);
   endfunction
 
   function automatic void write_run_constants(input bit refused, input bit [31:0] salt);
@@ -1181,6 +1195,7 @@ module tb_csr;
     pulses_off();
     rd_expect(20'h064, 32'h1);
     rd_expect(20'h200, 32'h1);
+    rd_expect(20'h360, TRACK_EN ? 32'h1 : 32'h0);
 
     // Clear together with a run enable
     pulses_all(16'h0202);
@@ -1205,6 +1220,8 @@ module tb_csr;
     rd_expect(20'h108, 32'hFFFF_FFFF);
     rd_expect(20'h200, 32'hFFFF_FFFF);
     rd_expect(20'h2F4, 32'hFFFF_FFFF);
+    rd_expect(20'h300, TRACK_EN ? 32'hFFFF_FFFF : 32'h0);
+    rd_expect(20'h374, TRACK_EN ? 32'hFFFF_FFFF : 32'h0);
     rd_expect(20'h064, 32'h0000_0002);
     rd_expect(20'h068, 32'h0000_0002);
     read_all();
@@ -1341,10 +1358,12 @@ module tb_csr;
     // The first access has its setup phase at the first edge after reset
     reset_for(4);
     rd_expect(20'h000, 32'h4756_4254);
-    if (TREE_LANES == 32 && PAIRWISE_EN && SPY_EN && MULTICLASS_EN)
-      rd_expect(20'h004, 32'h113A_0720);
-    if (TREE_LANES == 8 && !PAIRWISE_EN && !SPY_EN && !MULTICLASS_EN)
-      rd_expect(20'h004, 32'h113A_0008);
+    if (TREE_LANES == 32 && PAIRWISE_EN && SPY_EN && MULTICLASS_EN && TRACK_EN)
+      rd_expect(20'h004, 32'h123A_0F20);
+    if (TREE_LANES == 8 && !PAIRWISE_EN && !SPY_EN && !MULTICLASS_EN && TRACK_EN)
+      rd_expect(20'h004, 32'h123A_0808);
+    if (TREE_LANES == 32 && PAIRWISE_EN && SPY_EN && MULTICLASS_EN && !TRACK_EN)
+      rd_expect(20'h004, 32'h123A_0720);
     test_reset_values();
     test_read_write();
     test_refusals();

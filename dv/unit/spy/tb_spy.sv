@@ -6,10 +6,14 @@ module tb_spy;
   import gv_pkg::*;
   import tb_rng_pkg::*;
 
+  parameter bit TRACK_EN = 1'b1;
+
   localparam int unsigned WATCHDOG_CYCLES = 3000000;
   localparam int unsigned MAX_WAITS = 8;
   localparam int unsigned ENTRIES = 512;
-  localparam int unsigned WORDS = 126;
+  localparam int unsigned WORDS = 188;
+  localparam int unsigned WORD_GAP = 131;
+  localparam int unsigned ENTRY_BYTES = 'h400;
 
   // Event timing, edges after the marker
   localparam int unsigned OPEN_AT = 1;
@@ -26,21 +30,23 @@ module tb_spy;
   // Clock and DUT
   // ===========================================================================
 
-  logic                     clk;
-  logic                     rst_n;
-  logic                     open;
-  logic                     in_valid;
-  spy_in_t                  in_data;
-  logic                     rec_valid;
+  logic                          clk;
+  logic                          rst_n;
+  logic                          open;
+  logic                          in_valid;
+  spy_in_t                       in_data;
+  logic                          rec_valid;
   decision_rec_t                 rec;
-  logic     [EVT_NUM_W-1:0] rec_number;
+  logic          [EVT_NUM_W-1:0] rec_number;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
 
   tb_apb_driver #(.MAX_WAITS(MAX_WAITS)) bus (clk);
 
-  tb_csr_dut dut (
+  tb_csr_dut #(
+    .TRACK_EN(TRACK_EN)
+  ) dut (
     .clk       (clk),
     .rst_n     (rst_n),
     .apb       (bus),
@@ -59,7 +65,7 @@ module tb_spy;
   typedef struct {
     longint             marker;
     spy_in_t            in;
-    decision_rec_t           rec;
+    decision_rec_t      rec;
     bit [EVT_NUM_W-1:0] number;
     bit                 captured;
     int                 entry;
@@ -132,7 +138,7 @@ module tb_spy;
     case (b)
       0: begin
         d[127:112] = r.tag;
-        d[111:80] = r.lane_flags;
+        d[111:80] = r.lane_flags[7:0];
         d[79:76] = r.rule_veto;
         d[75] = r.seq_err;
         d[74] = r.bank;
@@ -145,10 +151,16 @@ module tb_spy;
         d[95:64]  = {{8{r.scores[0][23]}}, r.scores[0]};
         d[127:96] = {{8{r.scores[1][23]}}, r.scores[1]};
       end
-      default: begin
+      2: begin
         d[31:0]  = {{8{r.scores[2][23]}}, r.scores[2]};
         d[63:32] = {{8{r.scores[3][23]}}, r.scores[3]};
         d[95:64] = number;
+      end
+      default: begin
+        d[15:0]  = r.lane_flags[11:8];
+        d[27:16] = r.vertex.z_pv;
+        d[48:32] = r.vertex.peak;
+        d[60:56] = r.vertex.assoc_count;
       end
     endcase
     return d;
@@ -159,18 +171,22 @@ module tb_spy;
     e = events[m_entry_event[entry]];
     if (word < 112) return e.in.words[word/2][(word%2)*32+:32];
     if (word == 112) return {14'd0, e.in.seq_err, e.in.bank, e.in.tag};
-    if (word == 113) return e.in.lane_flags;
-    return beat(e.rec, e.number, (word - 114) / 4) [((word-114)%4)*32+:32];
+    if (word == 113) return e.in.lane_flags[7:0];
+    if (word < 130) return beat(e.rec, e.number, (word - 114) / 4) [((word-114)%4)*32+:32];
+    // Track lanes: none stored without them
+    if (!TRACK_EN) return '0;
+    if (word == 130) return 32'(e.in.lane_flags[11:8]);
+    return e.in.tracks[(word-132)/2][((word-132)%2)*32+:32];
   endfunction
 
   // Spy read as the model sees it at the setup edge
   function automatic bit model_spy_read(input bit [19:0] addr, output bit [31:0] data);
     int entry;
     int word;
-    entry = int'(addr[17:9]);
-    word  = int'(addr[8:2]);
+    entry = int'(addr[18:10]);
+    word  = int'(addr[9:2]);
     data  = '0;
-    if (!m_frozen || word >= WORDS || entry >= m_held) return 1'b0;
+    if (!m_frozen || word >= WORDS || word == WORD_GAP || entry >= m_held) return 1'b0;
     if (m_entry_event[entry] < 0 || !m_entry_rec[entry])
       $fatal(1, "model: held entry %0d empty", entry);
     data = entry_word(entry, word);
@@ -378,7 +394,7 @@ module tb_spy;
   endtask
 
   function automatic bit [19:0] spy_addr(input int entry, input int word);
-    return 20'(A_SPY + 32'h200 * entry + 4 * word);
+    return 20'(A_SPY + ENTRY_BYTES * entry + 4 * word);
   endfunction
 
   // Polls SPY_STATUS until FROZEN
@@ -402,11 +418,13 @@ module tb_spy;
     for (int n = 0; n < full_entries && held > 0; n++) begin
       int entry;
       entry = (n == 0) ? m_newest : (n == 1) ? (m_newest + 1) % held : int'(rnd() % held);
-      for (int w = 0; w < WORDS + 2; w++) rd(spy_addr(entry, w), data);
+      for (int w = 0; w < ENTRY_BYTES / 4; w++) rd(spy_addr(entry, w), data);
     end
     for (int entry = 0; entry < held; entry++) begin
       rd(spy_addr(entry, 112), data);
       rd(spy_addr(entry, 122), data);
+      rd(spy_addr(entry, 130), data);
+      rd(spy_addr(entry, 132 + int'(rnd() % 56)), data);
       rd(spy_addr(entry, int'(rnd() % WORDS)), data);
     end
     if (held < ENTRIES) begin
@@ -540,9 +558,9 @@ module tb_spy;
       if (kind < 40) begin
         rd(A_SPY_STATUS, data);
       end else if (kind < 60) begin
-        rd(spy_addr(int'(rnd() % ENTRIES), int'(rnd() % 128)), data);
+        rd(spy_addr(int'(rnd() % ENTRIES), int'(rnd() % 256)), data);
       end else if (kind < 65) begin
-        if (m_frozen && m_held > 0) rd(spy_addr(int'(rnd() % m_held), int'(rnd() % 128)), data);
+        if (m_frozen && m_held > 0) rd(spy_addr(int'(rnd() % m_held), int'(rnd() % 256)), data);
       end else if (kind < 75) begin
         wr(A_SPY_CTRL, chance(80) ? (chance(50) ? FREEZE : RELEASE) : rnd() % 4);
       end else if (kind < 99) begin
