@@ -5,22 +5,22 @@
 module gv_readout
   import gv_pkg::*;
 (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
-  input  logic                       i_rec_valid,
+  input  logic                            i_clk,
+  input  logic                            i_rst_n,
+  input  logic                            i_rec_valid,
   input  decision_rec_t                   i_rec,
-  input  logic     [  EVT_NUM_W-1:0] i_rec_number,
-  input  logic     [DAQ_COUNT_W-1:0] i_water_high,
-  input  logic     [DAQ_COUNT_W-1:0] i_water_low,
-  input  logic                       i_cnt_clr,
-  output logic     [      DAQ_W-1:0] o_tdata,
-  output logic                       o_tvalid,
-  input  logic                       i_tready,
-  output logic                       o_tlast,
-  output logic                       o_busy,
-  output logic                       o_held_busy,
-  output logic     [DAQ_COUNT_W-1:0] o_held,
-  output logic     [      CNT_W-1:0] o_drops
+  input  logic          [  EVT_NUM_W-1:0] i_rec_number,
+  input  logic          [DAQ_COUNT_W-1:0] i_water_high,
+  input  logic          [DAQ_COUNT_W-1:0] i_water_low,
+  input  logic                            i_cnt_clr,
+  output logic          [      DAQ_W-1:0] o_tdata,
+  output logic                            o_tvalid,
+  input  logic                            i_tready,
+  output logic                            o_tlast,
+  output logic                            o_busy,
+  output logic                            o_held_busy,
+  output logic          [DAQ_COUNT_W-1:0] o_held,
+  output logic          [      CNT_W-1:0] o_drops
 );
 
   localparam int unsigned WORDS = DAQ_RECORDS * REC_BEATS;
@@ -87,7 +87,7 @@ module gv_readout
   // Record write
   // ===========================================================================
 
-  // Beat 0 is written at the arrival edge and beats 1 and 2 on the next two
+  // Beat 0 is written at the arrival edge and beats 1 to 3 on the next three
   // edges. The record and its number hold until the next record, which is at
   // least 8 clocks later, so they are not copied here. The RAM is never
   // enabled in reset, where the pointers can still be out of range.
@@ -273,6 +273,7 @@ module gv_readout
 
   // Every taken record is the oldest one held, whole and in beat order
   localparam int unsigned SHADOW_W = $clog2(DAQ_RECORDS);
+  localparam int unsigned NUMBER_BEAT = 2;
 
   logic [DAQ_RECORDS-1:0][EVT_NUM_W-1:0] shadow_number_r;
   logic [   SHADOW_W-1:0]                shadow_in_r;
@@ -297,11 +298,12 @@ module gv_readout
     end
   end
 
-  a_last_on_beat2 :
+  a_last_on_final_beat :
   assert property (o_tvalid |-> (o_tlast == (out_beat_r == BEAT_LAST)));
 
   a_order :
-  assert property (leave |-> (o_tdata[95:64] == shadow_number_r[shadow_out_r]));
+  assert property (pop && (out_beat_r == BEAT_W'(NUMBER_BEAT)) |->
+    (o_tdata[95:64] == shadow_number_r[shadow_out_r]));
 
   a_shadow_count :
   assert property ((held_r == HELD_MAX) || (DAQ_COUNT_W'(shadow_used) == held_r));

@@ -44,8 +44,8 @@ module gv_ram_1r1w #(
   assign o_rdata = read_r ? rdata_r : undefined;
 
   always @(posedge i_clk) begin
-    if (i_re) assert (i_raddr < ADDR_W'(DEPTH));
-    if (i_we) assert (i_waddr < ADDR_W'(DEPTH));
+    if (i_re) assert (32'(i_raddr) < DEPTH);
+    if (i_we) assert (32'(i_waddr) < DEPTH);
   end
 
 endmodule

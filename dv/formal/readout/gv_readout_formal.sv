@@ -21,20 +21,21 @@ module gv_readout_formal
   localparam logic [1:0] SYM_B = 2'd2;
   localparam int unsigned RECORDS = DAQ_RECORDS;
   localparam int unsigned BEAT_W = 2;
+  localparam logic [BEAT_W-1:0] BEAT_LAST = BEAT_W'(REC_BEATS - 1);
 
   // ===========================================================================
   // Stimulus
   // ===========================================================================
 
-  // A record holds its value for its three write clocks, so records are at
-  // least three clocks apart here. Events are eight apart in the block, so
+  // A record holds its value for its four write clocks, so records are at
+  // least four clocks apart here. Events are eight apart in the block, so
   // this covers more traffic than the block can send.
-  logic                     first_r = 1'b1;
-  logic     [          1:0] gap_r;
-  logic     [          1:0] symbol_r;
-  logic                     rec_valid;
+  logic                          first_r = 1'b1;
+  logic          [          1:0] gap_r;
+  logic          [          1:0] symbol_r;
+  logic                          rec_valid;
   decision_rec_t                 rec;
-  logic     [EVT_NUM_W-1:0] rec_number;
+  logic          [EVT_NUM_W-1:0] rec_number;
 
   always_ff @(posedge i_clk) begin
     first_r <= 1'b0;
@@ -46,7 +47,7 @@ module gv_readout_formal
     if (!i_rst_n) begin
       gap_r <= '0;
     end else if (rec_valid) begin
-      gap_r    <= 2'd2;
+      gap_r    <= 2'd3;
       symbol_r <= i_symbol;
     end else if (gap_r != '0) begin
       gap_r <= gap_r - 1'b1;
@@ -59,13 +60,15 @@ module gv_readout_formal
 
   // Only the symbol and one marker bit per beat are non-zero
   always_comb begin
-    rec           = '0;
-    rec.tag       = TAG_W'(symbol);
-    rec.accept    = 1'b1;
-    rec.prescaled = N_TRIG'(1);
-    rec.scores[0] = SCORE_W'(symbol);
-    rec.scores[3] = SCORE_W'(1);
-    rec_number    = EVT_NUM_W'(symbol);
+    rec                    = '0;
+    rec.tag                = TAG_W'(symbol);
+    rec.accept             = 1'b1;
+    rec.prescaled          = N_TRIG'(1);
+    rec.scores[0]          = SCORE_W'(symbol);
+    rec.scores[3]          = SCORE_W'(1);
+    rec.vertex.peak        = WINDOW_SUM_W'(symbol);
+    rec.vertex.assoc_count = TRACK_COUNT_W'(1);
+    rec_number             = EVT_NUM_W'(symbol);
   end
 
   // ===========================================================================
@@ -112,7 +115,7 @@ module gv_readout_formal
   logic [      CNT_W-1:0] drops_r;
 
   assign take     = tvalid && i_tready;
-  assign leave    = take && (out_beat_r == 2'd2);
+  assign leave    = take && (out_beat_r == BEAT_LAST);
   assign accept   = rec_valid && (held_r != DAQ_COUNT_W'(RECORDS));
   assign drop     = rec_valid && (held_r == DAQ_COUNT_W'(RECORDS));
   assign held_nxt = held_r + DAQ_COUNT_W'(accept) - DAQ_COUNT_W'(leave);
@@ -123,7 +126,7 @@ module gv_readout_formal
       held_r     <= '0;
       busy_r     <= 1'b0;
     end else begin
-      if (take) out_beat_r <= (out_beat_r == 2'd2) ? '0 : out_beat_r + 1'b1;
+      if (take) out_beat_r <= (out_beat_r == BEAT_LAST) ? '0 : out_beat_r + 1'b1;
       held_r <= held_nxt;
       if (held_nxt >= i_water_high) begin
         busy_r <= 1'b1;
@@ -195,9 +198,13 @@ module gv_readout_formal
         word[0]     = 1'b1;
         word[95:64] = 32'(sym);
       end
-      default: begin
+      2'd2: begin
         word[32]    = 1'b1;
         word[95:64] = 32'(sym);
+      end
+      default: begin
+        word[56]    = 1'b1;
+        word[48:32] = 17'(sym);
       end
     endcase
     return word;
@@ -288,17 +295,17 @@ module gv_readout_formal
       if (u_dut.second_valid_r) assert (u_dut.head_valid_r);
       if (u_dut.head_valid_r) begin
         assert (int'(head_word) % REC_BEATS == int'(out_beat_r));
-        assert (u_dut.head_last_r == (out_beat_r == 2'd2));
+        assert (u_dut.head_last_r == (out_beat_r == BEAT_LAST));
         assert (u_dut.head_data_r == beat_word(out_beat_r, word_symbol(head_word)));
       end
       if (u_dut.second_valid_r) begin
-        assert (u_dut.second_last_r == (int'(second_word) % REC_BEATS == 2));
+        assert (u_dut.second_last_r == (int'(second_word) % REC_BEATS == REC_BEATS - 1));
         assert (u_dut.second_data_r == beat_word(
           2'(int'(second_word) % REC_BEATS), word_symbol(second_word)
         ));
       end
       if (u_dut.fetch_r) begin
-        assert (u_dut.fetch_last_r == (int'(fetch_word) % REC_BEATS == 2));
+        assert (u_dut.fetch_last_r == (int'(fetch_word) % REC_BEATS == REC_BEATS - 1));
         assert (u_dut.u_ram.read_r);
         assert (u_dut.u_ram.rdata_r == beat_word(
           2'(int'(fetch_word) % REC_BEATS), word_symbol(fetch_word)
@@ -312,7 +319,7 @@ module gv_readout_formal
           assert (u_dut.u_ram.mem_r[w] == beat_word(2'(w % REC_BEATS), word_symbol(WORD_W'(w))));
         end
       end
-      assert (out_beat_r <= 2'd2);
+      assert (out_beat_r <= BEAT_LAST);
       if (out_beat_r != '0) assert (out_symbol_r == word_symbol(next_word));
 
       // The marked records sit in arrival order among the held records
@@ -324,7 +331,7 @@ module gv_readout_formal
       if (b_in_r && !b_out_r) assert (FILL_W'(b_offset) < FILL_W'(REC_BEATS) * FILL_W'(held_r));
       if (a_in_r && !a_out_r && b_in_r) assert (a_offset < b_offset);
       if (u_dut.write_more_r) begin
-        assert (gap_r != '0);
+        assert (gap_r == 2'(REC_BEATS - int'(u_dut.write_beat_r)));
         assert (symbol_r == word_symbol(word_back(u_dut.write_word_r, int'(u_dut.write_beat_r))));
       end
     end
@@ -364,7 +371,7 @@ module gv_readout_formal
 
       // Stream rules
       if (!tvalid) assert ((tdata == '0) && !tlast);
-      if (tvalid) assert (tlast == (out_beat_r == 2'd2));
+      if (tvalid) assert (tlast == (out_beat_r == BEAT_LAST));
       if (tvalid) assert (tdata == beat_word(out_beat_r, out_symbol));
       if (present_due_r[2]) assert (tvalid);
 

@@ -41,21 +41,21 @@ module tb_readout;
   // Clock and unit under test
   // ===========================================================================
 
-  logic                       clk;
-  logic                       rst_n;
-  logic                       rec_valid;
+  logic                            clk;
+  logic                            rst_n;
+  logic                            rec_valid;
   decision_rec_t                   rec;
-  logic     [  EVT_NUM_W-1:0] rec_number;
-  logic     [DAQ_COUNT_W-1:0] water_high;
-  logic     [DAQ_COUNT_W-1:0] water_low;
-  logic                       cnt_clr;
-  logic     [      DAQ_W-1:0] tdata;
-  logic                       tvalid;
-  logic                       tready;
-  logic                       tlast;
-  logic                       busy;
-  logic     [DAQ_COUNT_W-1:0] held;
-  logic     [      CNT_W-1:0] drops;
+  logic          [  EVT_NUM_W-1:0] rec_number;
+  logic          [DAQ_COUNT_W-1:0] water_high;
+  logic          [DAQ_COUNT_W-1:0] water_low;
+  logic                            cnt_clr;
+  logic          [      DAQ_W-1:0] tdata;
+  logic                            tvalid;
+  logic                            tready;
+  logic                            tlast;
+  logic                            busy;
+  logic          [DAQ_COUNT_W-1:0] held;
+  logic          [      CNT_W-1:0] drops;
 
   initial clk = 1'b1;
   always #2 clk = ~clk;
@@ -89,7 +89,7 @@ module tb_readout;
     data = '0;
     if (b == 0) begin
       data[127:112] = r.tag;
-      for (int l = 0; l < LANES; l++) begin
+      for (int l = 0; l < 8; l++) begin
         data[80+4*l+3] = r.lane_flags[l].skew;
         data[80+4*l+2] = r.lane_flags[l].tag;
         data[80+4*l+1] = r.lane_flags[l].crc;
@@ -107,12 +107,22 @@ module tb_readout;
         data[64+k] = r.scores[0][(k<SCORE_W)?k : SCORE_W-1];
         data[96+k] = r.scores[1][(k<SCORE_W)?k : SCORE_W-1];
       end
-    end else begin
+    end else if (b == 2) begin
       for (int k = 0; k < 32; k++) begin
         data[k]    = r.scores[2][(k < SCORE_W) ? k : SCORE_W-1];
         data[32+k] = r.scores[3][(k < SCORE_W) ? k : SCORE_W-1];
       end
       data[95:64] = number;
+    end else begin
+      for (int i = 0; i < 4; i++) begin
+        data[4*i+3] = r.lane_flags[8+i].skew;
+        data[4*i+2] = r.lane_flags[8+i].tag;
+        data[4*i+1] = r.lane_flags[8+i].crc;
+        data[4*i]   = r.lane_flags[8+i].absent;
+      end
+      data[27:16] = r.vertex.z_pv;
+      data[48:32] = r.vertex.peak;
+      data[60:56] = r.vertex.assoc_count;
     end
     return data;
   endfunction
@@ -291,7 +301,17 @@ module tb_readout;
       if (phase < PHASES && !in_reset && (n >= next_record || n == after_reset)) begin
         rec_valid = 1'b1;
         rec = decision_rec_t'({
-          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom
         });
         number = ($urandom_range(0, 9) == 0) ? $urandom : number + 1;
         rec_number = number;
