@@ -171,6 +171,7 @@ module gv_final
     rec_nxt            = '0;
     rec_nxt.tag        = i_info.tag;
     rec_nxt.lane_flags = i_info.lane_flags;
+    rec_nxt.vertex     = i_info.vertex;
     rec_nxt.rule_veto  = rule_veto;
     rec_nxt.seq_err    = i_info.seq_err;
     rec_nxt.bank       = i_info.bank;
@@ -181,10 +182,10 @@ module gv_final
     rec_nxt.scores     = i_scores;
   end
 
-  logic                     rec_valid_r;
+  logic                          rec_valid_r;
   decision_rec_t                 rec_r;
-  logic     [EVT_NUM_W-1:0] rec_number_r;
-  logic     [EVT_NUM_W-1:0] rec_count_r;
+  logic          [EVT_NUM_W-1:0] rec_number_r;
+  logic          [EVT_NUM_W-1:0] rec_count_r;
 
   // Every event opened since reset reaches this stage once and in order, so the
   // record count is the event number

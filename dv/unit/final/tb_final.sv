@@ -33,32 +33,32 @@ module tb_final;
     evt_info_t         info;
     scores_t           scores;
     logic [N_TRIG-1:0] raw;
-    decision_rec_t          rec;
+    decision_rec_t     rec;
   } event_t;
 
   // ===========================================================================
   // Clock and unit under test
   // ===========================================================================
 
-  logic                                                  clk;
-  logic                                                  rst_n;
-  logic      [LATENCY_W-1:0]                             latency;
-  logic      [   N_TRIG-1:0]                             veto_mask;
-  logic      [   N_TRIG-1:0]                             accept_mask;
-  rule_t     [  N_RULES-1:0]                             rule;
-  logic      [          1:0][N_TRIG-1:0][PRESCALE_W-1:0] prescale;
-  logic                                                  open;
-  evt_info_t                                             info;
-  scores_t                                               scores;
-  logic      [   N_TRIG-1:0]                             raw;
-  logic                                                  dec_valid;
-  logic                                                  dec_accept;
-  logic      [    TAG_W-1:0]                             dec_tag;
-  logic                                                  rec_valid;
-  decision_rec_t                                              rec;
-  logic                                                  busy;
-  logic                                                  done;
-  logic                                                  accepted;
+  logic                                                      clk;
+  logic                                                      rst_n;
+  logic          [LATENCY_W-1:0]                             latency;
+  logic          [   N_TRIG-1:0]                             veto_mask;
+  logic          [   N_TRIG-1:0]                             accept_mask;
+  rule_t         [  N_RULES-1:0]                             rule;
+  logic          [          1:0][N_TRIG-1:0][PRESCALE_W-1:0] prescale;
+  logic                                                      open;
+  evt_info_t                                                 info;
+  scores_t                                                   scores;
+  logic          [   N_TRIG-1:0]                             raw;
+  logic                                                      dec_valid;
+  logic                                                      dec_accept;
+  logic          [    TAG_W-1:0]                             dec_tag;
+  logic                                                      rec_valid;
+  decision_rec_t                                             rec;
+  logic                                                      busy;
+  logic                                                      done;
+  logic                                                      accepted;
 
   initial clk = 1'b1;
   always #2 clk = ~clk;
@@ -173,6 +173,7 @@ module tb_final;
     ev.rec            = '0;
     ev.rec.tag        = ev.info.tag;
     ev.rec.lane_flags = ev.info.lane_flags;
+    ev.rec.vertex     = ev.info.vertex;
     ev.rec.seq_err    = ev.info.seq_err;
     ev.rec.bank       = ev.info.bank;
     ev.rec.vetoed     = (ev.raw & ph.veto) != '0;
@@ -351,6 +352,10 @@ module tb_final;
       2: phases[p].veto = sparse_mask(3);
       default: phases[p].veto = sparse_mask(6);
     endcase
+    // Bits 0 and 2 fire on every event, so a veto on either would veto every
+    // event of the phase and leave its rules untested
+    phases[p].veto[0] = 1'b0;
+    phases[p].veto[2] = 1'b0;
     case (p % 3)
       0: phases[p].accept = '1;
       1: phases[p].accept = sparse_mask(8);
@@ -397,7 +402,8 @@ module tb_final;
       ev.info.bank       = bank;
       ev.info.seq_err    = ($urandom_range(0, 31) == 0);
       ev.info.run_first  = (k == 0) || ($urandom_range(1, phases[p].run_start) == 1);
-      ev.info.lane_flags = 32'($urandom);
+      ev.info.lane_flags = {$urandom, $urandom};
+      ev.info.vertex     = {$urandom, $urandom};
       ev.scores          = {$urandom, $urandom, $urandom};
       for (int i = 0; i < N_TRIG; i++) begin
         ev.raw[i] = ($urandom_range(1, 100) <= phases[p].fire_percent[i]);
