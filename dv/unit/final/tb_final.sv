@@ -51,9 +51,9 @@ module tb_final;
   evt_info_t                                                 info;
   scores_t                                                   scores;
   logic          [   N_TRIG-1:0]                             raw;
-  logic                                                      dec_valid;
-  logic                                                      dec_accept;
-  logic          [    TAG_W-1:0]                             dec_tag;
+  logic                                                      decision_valid;
+  logic                                                      decision_accept;
+  logic          [    TAG_W-1:0]                             decision_tag;
   logic                                                      rec_valid;
   decision_rec_t                                             rec;
   logic                                                      busy;
@@ -75,9 +75,9 @@ module tb_final;
     .i_info       (info),
     .i_scores     (scores),
     .i_raw        (raw),
-    .o_dec_valid  (dec_valid),
-    .o_dec_accept (dec_accept),
-    .o_dec_tag    (dec_tag),
+    .o_dec_valid  (decision_valid),
+    .o_dec_accept (decision_accept),
+    .o_dec_tag    (decision_tag),
     .o_done       (done),
     .o_accepted   (accepted),
     .o_rec_valid  (rec_valid),
@@ -88,7 +88,8 @@ module tb_final;
 
   // The decision strobes for the other units equal the port outside reset
   a_done_is_valid :
-  assert property (@(posedge clk) rst_n |-> (done == dec_valid) && (accepted == dec_accept));
+  assert property (@(posedge clk) rst_n |->
+    (done == decision_valid) && (accepted == decision_accept));
 
   // ===========================================================================
   // Reference model, one event at a time in event order
@@ -492,7 +493,7 @@ module tb_final;
 
     // Inputs and checks for edge n are placed at the falling edge before it
     for (int n = 0; n <= last_edge; n++) begin
-      bit               dec_exp;
+      bit               decision_exp;
       bit               accept_exp;
       logic [TAG_W-1:0] tag_exp;
       bit               busy_exp;
@@ -503,7 +504,7 @@ module tb_final;
       while (first_ev < events.size() && events[first_ev].marker + LATENCY_MAX + 1 < n) first_ev++;
 
       // Expected outputs from every event that can still be seen
-      dec_exp    = 1'b0;
+      decision_exp    = 1'b0;
       accept_exp = 1'b0;
       tag_exp    = '0;
       busy_exp   = 1'b0;
@@ -516,8 +517,8 @@ module tb_final;
         if (in_flight && (!ev.dropped || n <= ev.drop_at)) busy_exp = 1'b1;
         if (ev.dropped && n > ev.drop_at) continue;
         if (n == ev.marker + ev.latency) begin
-          if (dec_exp) $fatal(1, "test bench error: two decisions at edge %0d", n);
-          dec_exp    = 1'b1;
+          if (decision_exp) $fatal(1, "test bench error: two decisions at edge %0d", n);
+          decision_exp    = 1'b1;
           accept_exp = ev.rec.accept;
           tag_exp    = ev.rec.tag;
         end
@@ -532,16 +533,18 @@ module tb_final;
       end
 
       if (n > 0) begin
-        if (dec_valid !== dec_exp || dec_accept !== accept_exp || dec_tag !== tag_exp) begin
-          $fatal(
-            1, "edge %0d: decision expected %0b/%0b/%h seen %0b/%0b/%h (phase %0d latency %0d)", n,
-            dec_exp, accept_exp, tag_exp, dec_valid, dec_accept, dec_tag, phase_now, latency);
+        if (decision_valid !== decision_exp || decision_accept !== accept_exp ||
+            decision_tag !== tag_exp) begin
+          $fatal(1,
+                 "edge %0d: decision expected %0b/%0b/%h seen %0b/%0b/%h (phase %0d latency %0d)",
+                 n, decision_exp, accept_exp, tag_exp, decision_valid, decision_accept,
+                 decision_tag, phase_now, latency);
         end
         if (!rec_exp && rec_valid !== 1'b0) begin
           $fatal(1, "edge %0d: no record expected, seen one", n);
         end
       end
-      if (dec_exp) begin
+      if (decision_exp) begin
         decisions++;
         if (accept_exp) accepts++;
       end
