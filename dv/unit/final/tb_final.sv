@@ -33,32 +33,32 @@ module tb_final;
     evt_info_t         info;
     scores_t           scores;
     logic [N_TRIG-1:0] raw;
-    decision_rec_t          rec;
+    decision_rec_t     rec;
   } event_t;
 
   // ===========================================================================
   // Clock and unit under test
   // ===========================================================================
 
-  logic                                                  clk;
-  logic                                                  rst_n;
-  logic      [LATENCY_W-1:0]                             latency;
-  logic      [   N_TRIG-1:0]                             veto_mask;
-  logic      [   N_TRIG-1:0]                             accept_mask;
-  rule_t     [  N_RULES-1:0]                             rule;
-  logic      [          1:0][N_TRIG-1:0][PRESCALE_W-1:0] prescale;
-  logic                                                  open;
-  evt_info_t                                             info;
-  scores_t                                               scores;
-  logic      [   N_TRIG-1:0]                             raw;
-  logic                                                  dec_valid;
-  logic                                                  dec_accept;
-  logic      [    TAG_W-1:0]                             dec_tag;
-  logic                                                  rec_valid;
-  decision_rec_t                                              rec;
-  logic                                                  busy;
-  logic                                                  done;
-  logic                                                  accepted;
+  logic                                                      clk;
+  logic                                                      rst_n;
+  logic          [LATENCY_W-1:0]                             latency;
+  logic          [   N_TRIG-1:0]                             veto_mask;
+  logic          [   N_TRIG-1:0]                             accept_mask;
+  rule_t         [  N_RULES-1:0]                             rule;
+  logic          [          1:0][N_TRIG-1:0][PRESCALE_W-1:0] prescale;
+  logic                                                      open;
+  evt_info_t                                                 info;
+  scores_t                                                   scores;
+  logic          [   N_TRIG-1:0]                             raw;
+  logic                                                      decision_valid;
+  logic                                                      decision_accept;
+  logic          [    TAG_W-1:0]                             decision_tag;
+  logic                                                      rec_valid;
+  decision_rec_t                                             rec;
+  logic                                                      busy;
+  logic                                                      done;
+  logic                                                      accepted;
 
   initial clk = 1'b1;
   always #2 clk = ~clk;
@@ -75,9 +75,9 @@ module tb_final;
     .i_info       (info),
     .i_scores     (scores),
     .i_raw        (raw),
-    .o_dec_valid  (dec_valid),
-    .o_dec_accept (dec_accept),
-    .o_dec_tag    (dec_tag),
+    .o_dec_valid  (decision_valid),
+    .o_dec_accept (decision_accept),
+    .o_dec_tag    (decision_tag),
     .o_done       (done),
     .o_accepted   (accepted),
     .o_rec_valid  (rec_valid),
@@ -88,7 +88,8 @@ module tb_final;
 
   // The decision strobes for the other units equal the port outside reset
   a_done_is_valid :
-  assert property (@(posedge clk) rst_n |-> (done == dec_valid) && (accepted == dec_accept));
+  assert property (@(posedge clk) rst_n |->
+    (done == decision_valid) && (accepted == decision_accept));
 
   // ===========================================================================
   // Reference model, one event at a time in event order
@@ -173,6 +174,7 @@ module tb_final;
     ev.rec            = '0;
     ev.rec.tag        = ev.info.tag;
     ev.rec.lane_flags = ev.info.lane_flags;
+    ev.rec.vertex     = ev.info.vertex;
     ev.rec.seq_err    = ev.info.seq_err;
     ev.rec.bank       = ev.info.bank;
     ev.rec.vetoed     = (ev.raw & ph.veto) != '0;
@@ -351,6 +353,10 @@ module tb_final;
       2: phases[p].veto = sparse_mask(3);
       default: phases[p].veto = sparse_mask(6);
     endcase
+    // Bits 0 and 2 fire on every event, so a veto on either would veto every
+    // event of the phase and leave its rules untested
+    phases[p].veto[0] = 1'b0;
+    phases[p].veto[2] = 1'b0;
     case (p % 3)
       0: phases[p].accept = '1;
       1: phases[p].accept = sparse_mask(8);
@@ -397,7 +403,8 @@ module tb_final;
       ev.info.bank       = bank;
       ev.info.seq_err    = ($urandom_range(0, 31) == 0);
       ev.info.run_first  = (k == 0) || ($urandom_range(1, phases[p].run_start) == 1);
-      ev.info.lane_flags = 32'($urandom);
+      ev.info.lane_flags = {$urandom, $urandom};
+      ev.info.vertex     = {$urandom, $urandom};
       ev.scores          = {$urandom, $urandom, $urandom};
       for (int i = 0; i < N_TRIG; i++) begin
         ev.raw[i] = ($urandom_range(1, 100) <= phases[p].fire_percent[i]);
@@ -486,7 +493,7 @@ module tb_final;
 
     // Inputs and checks for edge n are placed at the falling edge before it
     for (int n = 0; n <= last_edge; n++) begin
-      bit               dec_exp;
+      bit               decision_exp;
       bit               accept_exp;
       logic [TAG_W-1:0] tag_exp;
       bit               busy_exp;
@@ -497,7 +504,7 @@ module tb_final;
       while (first_ev < events.size() && events[first_ev].marker + LATENCY_MAX + 1 < n) first_ev++;
 
       // Expected outputs from every event that can still be seen
-      dec_exp    = 1'b0;
+      decision_exp    = 1'b0;
       accept_exp = 1'b0;
       tag_exp    = '0;
       busy_exp   = 1'b0;
@@ -510,8 +517,8 @@ module tb_final;
         if (in_flight && (!ev.dropped || n <= ev.drop_at)) busy_exp = 1'b1;
         if (ev.dropped && n > ev.drop_at) continue;
         if (n == ev.marker + ev.latency) begin
-          if (dec_exp) $fatal(1, "test bench error: two decisions at edge %0d", n);
-          dec_exp    = 1'b1;
+          if (decision_exp) $fatal(1, "test bench error: two decisions at edge %0d", n);
+          decision_exp    = 1'b1;
           accept_exp = ev.rec.accept;
           tag_exp    = ev.rec.tag;
         end
@@ -526,16 +533,18 @@ module tb_final;
       end
 
       if (n > 0) begin
-        if (dec_valid !== dec_exp || dec_accept !== accept_exp || dec_tag !== tag_exp) begin
-          $fatal(
-            1, "edge %0d: decision expected %0b/%0b/%h seen %0b/%0b/%h (phase %0d latency %0d)", n,
-            dec_exp, accept_exp, tag_exp, dec_valid, dec_accept, dec_tag, phase_now, latency);
+        if (decision_valid !== decision_exp || decision_accept !== accept_exp ||
+            decision_tag !== tag_exp) begin
+          $fatal(1,
+                 "edge %0d: decision expected %0b/%0b/%h seen %0b/%0b/%h (phase %0d latency %0d)",
+                 n, decision_exp, accept_exp, tag_exp, decision_valid, decision_accept,
+                 decision_tag, phase_now, latency);
         end
         if (!rec_exp && rec_valid !== 1'b0) begin
           $fatal(1, "edge %0d: no record expected, seen one", n);
         end
       end
-      if (dec_exp) begin
+      if (decision_exp) begin
         decisions++;
         if (accept_exp) accepts++;
       end
