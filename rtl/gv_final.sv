@@ -399,15 +399,38 @@ module gv_final
     if (i_info.valid) run_history_r <= {run_history[RULE_W_MAX-2:0], accept};
   end
 
+  // Events of the run before this one, up to the longest window. The events
+  // before a run count as accepts, as the history loaded at a restart does.
+  int unsigned run_events_r;
+  int unsigned run_events;
+
+  assign run_events = restart ? 0 : run_events_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_events_r <= 0;
+    end else if (i_info.valid) begin
+      run_events_r <= (run_events < RULE_W_MAX) ? run_events + 1 : run_events;
+    end
+  end
+
   a_rule_settled :
   assert property (i_info.valid |-> !rule_shift_r && !rule_step_r);
 
   for (genvar r = 0; r < N_RULES; r++) begin : g_rule_check
     int unsigned window;
     int unsigned in_window;
+    int unsigned before_run;
+    int unsigned held;
+    logic        full;
 
     assign window = int'(i_rule[r].window);
     assign in_window = window_count(run_history, window - 1) + int'(accept);
+
+    // Accepts among the previous W - 1 events
+    assign before_run = (window > run_events + 1) ? window - 1 - run_events : 0;
+    assign held = window_count(run_history, window - 1) + before_run;
+    assign full = (window >= 1) && (held >= int'(i_rule[r].max_accepts));
 
     a_rule_legal :
     assert property (i_info.valid && i_rule[r].enable |-> (window >= 1) && (window <= RULE_W_MAX));
@@ -423,7 +446,7 @@ module gv_final
       (in_window <= int'(i_rule[r].max_accepts)));
 
     a_rule_flag :
-    assert property (i_info.valid && rule_veto[r] |-> i_rule[r].enable && candidate && !accept);
+    assert property (i_info.valid |-> rule_veto[r] == (i_rule[r].enable && candidate && full));
   end
 `endif
 

@@ -74,6 +74,10 @@ module gv_menu
   // The menu answers each scored event in the next clock
   a_info_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_info.valid |=> o_info.valid);
+
+  // Trigger bits only with their event
+  a_raw_in_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_info.valid |-> (o_raw == '0));
 `endif
 
 endmodule

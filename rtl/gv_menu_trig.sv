@@ -48,14 +48,4 @@ module gv_menu_trig
 
   assign o_raw = raw_r;
 
-  // ===========================================================================
-  // Assertions
-  // ===========================================================================
-
-`ifndef SYNTHESIS
-  // No bit fires outside an event
-  a_raw_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(i_valid) |-> (raw_r == '0));
-`endif
-
 endmodule

@@ -179,9 +179,11 @@ module gv_model_bank_tables
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // A request in the register is either a write or a read
-  a_write_or_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_write && i_read));
+  // Active bank tables held
+  a_active_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_bank_sel == BANK) |=> $stable(
+    {o_base, o_cut, o_trig, o_prescale}
+  ));
 `endif
 
 endmodule

@@ -276,11 +276,29 @@ module gv_swap
   a_commit_ends_arm :
   assert property (commit |=> !armed_r && done_r);
 
-  a_refuse_with_cmd :
-  assert property (o_refuse |-> cmd_valid);
+  // Command outcomes in the status after the edge
+  logic [TAG_W-1:0] command_tag_r;
+  logic [TAG_W+2:0] kept_state;
+  logic [TAG_W+2:0] kept_state_r;
 
-  a_one_outcome :
-  assert property ($onehot0({arm_ok, cancel_ok, o_refuse}));
+  assign kept_state = {o_state.armed, o_state.done, o_state.cancelled, o_state.tag};
+
+  always_ff @(posedge i_clk) begin
+    command_tag_r <= i_cmd.tag;
+    kept_state_r  <= kept_state;
+  end
+
+  a_arm_taken :
+  assert property (i_cmd.arm && !o_refuse |=> o_state.armed && (o_state.tag == command_tag_r) &&
+    (o_state.code == SWAP_OK) && !o_state.done && !o_state.cancelled);
+
+  a_cancel_taken :
+  assert property (i_cmd.cancel && !o_refuse |=> !o_state.armed && o_state.cancelled &&
+    (o_state.code == SWAP_OK));
+
+  a_refused_kept :
+  assert property (o_refuse && !commit && !i_run_stop |=> (o_state.code != SWAP_OK) &&
+    (kept_state == kept_state_r));
 
   // The registered commit and drain equal their definitions at the edge they act
   a_commit_at_open :
