@@ -12,29 +12,30 @@ module gv_side_band
   output evt_info_t o_info
 );
 
-  logic      hold_first;
-  logic      hold_first_data;
-  logic      leaf_valid;
-  evt_info_t leaf_data;
-  logic      leaf_ctrl_valid;
-  logic      leaf_bank;
-  logic      leaf_run_first;
+  localparam int unsigned HOLD_DEPTH = FEAT_AT - START_AT;
+
+  logic      [HOLD_DEPTH-1:0] hold_r;
+  logic                       hold_first;
+  logic                       leaf_valid;
+  evt_info_t                  leaf_data;
+  logic                       leaf_ctrl_valid;
+  logic                       leaf_bank;
+  logic                       leaf_run_first;
 
   // ===========================================================================
   // Delay lines
   // ===========================================================================
 
-  gv_delay #(
-    .WIDTH(1),
-    .DEPTH(FEAT_AT - START_AT)
-  ) u_hold_first (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(i_start),
-    .i_data (1'b0),
-    .o_valid(hold_first),
-    .o_data (hold_first_data)
-  );
+  // First clock of the feature hold
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= '0;
+    end else begin
+      hold_r <= HOLD_DEPTH'({hold_r, i_start});
+    end
+  end
+
+  assign hold_first = hold_r[HOLD_DEPTH-1];
 
   gv_delay #(
     .WIDTH($bits(evt_info_t)),
@@ -75,7 +76,7 @@ module gv_side_band
   end
 
   logic unused_side;
-  assign unused_side = ^{hold_first_data, leaf_ctrl_valid};
+  assign unused_side = leaf_ctrl_valid;
 
   // ===========================================================================
   // Assertions

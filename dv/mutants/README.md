@@ -131,7 +131,10 @@ What changed in the table since the rows were drawn, in one place:
   M122, M124 and M126 are equivalent to the RTL and closed by proofs.
 - Moved with their logic: M69, M71 and M112, when the three side-band delay
   lines of `gv_top` became the module `gv_side_band`. Each keeps its id, test,
-  text and fault, now in that file.
+  text and fault, now in that file. The first of those lines delayed a
+  constant data bit with its strobe and is now a plain shift register of the
+  strobe, so M69 names the depth of that register (`HOLD_DEPTH`) and still
+  turns its difference of stages into a sum.
 
 ## 2. Running the rows
 
