@@ -42,29 +42,29 @@ module gv_final
   // of it.
   logic                              last_bank_r;
   logic                              count_clear;
-  logic [N_TRIG-1:0][PRESCALE_W-1:0] fire_pos_r;
-  logic [N_TRIG-1:0][PRESCALE_W-1:0] fire_pos_nxt;
+  logic [N_TRIG-1:0][PRESCALE_W-1:0] fire_position_r;
+  logic [N_TRIG-1:0][PRESCALE_W-1:0] fire_position_nxt;
   logic [N_TRIG-1:0]                 prescaled;
 
   assign count_clear = i_info.run_first || (i_info.bank != last_bank_r);
 
   for (genvar i = 0; i < N_TRIG; i++) begin : g_prescale
     logic [PRESCALE_W-1:0] scale;
-    logic [PRESCALE_W-1:0] fire_pos;
+    logic [PRESCALE_W-1:0] fire_position;
     logic                  enabled;
     logic                  reached;
 
     assign scale = i_prescale[i_info.bank][i];
-    assign fire_pos = count_clear ? PRESCALE_W'(1) : fire_pos_r[i];
+    assign fire_position = count_clear ? PRESCALE_W'(1) : fire_position_r[i];
     assign enabled = (scale != '0);
-    assign reached = enabled && (fire_pos >= scale);
+    assign reached = enabled && (fire_position >= scale);
 
     assign prescaled[i] = i_raw[i] && reached;
 
     always_comb begin
-      fire_pos_nxt[i] = fire_pos;
+      fire_position_nxt[i] = fire_position;
       if (i_raw[i] && enabled) begin
-        fire_pos_nxt[i] = reached ? PRESCALE_W'(1) : fire_pos + 1'b1;
+        fire_position_nxt[i] = reached ? PRESCALE_W'(1) : fire_position + 1'b1;
       end
     end
   end
@@ -72,10 +72,10 @@ module gv_final
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_bank_r <= 1'b0;
-      fire_pos_r  <= {N_TRIG{PRESCALE_W'(1)}};
+      fire_position_r <= {N_TRIG{PRESCALE_W'(1)}};
     end else if (i_info.valid) begin
       last_bank_r <= i_info.bank;
-      fire_pos_r  <= fire_pos_nxt;
+      fire_position_r <= fire_position_nxt;
     end
   end
 
@@ -83,23 +83,23 @@ module gv_final
   // Vetoes, accept mask and trigger rules
   // ===========================================================================
 
-  localparam int unsigned RULE_CNT_W = $bits(i_rule[0].window);
-  localparam int unsigned HISTORY_IDX_W = $clog2(RULE_W_MAX);
+  localparam int unsigned RULE_COUNT_W = $bits(i_rule[0].window);
+  localparam int unsigned HISTORY_INDEX_W = $clog2(RULE_W_MAX);
 
-  logic                                  vetoed;
-  logic                                  candidate;
-  logic                                  restart;
-  logic                                  restart_r;
-  logic [   N_RULES-1:0]                 rule_stop;
-  logic [   N_RULES-1:0]                 rule_veto;
-  logic                                  accept;
-  logic [RULE_W_MAX-1:0]                 history_r;
-  logic [   N_RULES-1:0][RULE_CNT_W-1:0] rule_count_r;
-  logic [   N_RULES-1:0][RULE_CNT_W-1:0] rule_full;
-  logic [   N_RULES-1:0]                 rule_leave_r;
-  logic                                  rule_enter_r;
-  logic                                  rule_shift_r;
-  logic                                  rule_step_r;
+  logic                                    vetoed;
+  logic                                    candidate;
+  logic                                    restart;
+  logic                                    restart_r;
+  logic [   N_RULES-1:0]                   rule_stop;
+  logic [   N_RULES-1:0]                   rule_veto;
+  logic                                    accept;
+  logic [RULE_W_MAX-1:0]                   history_r;
+  logic [   N_RULES-1:0][RULE_COUNT_W-1:0] rule_count_r;
+  logic [   N_RULES-1:0][RULE_COUNT_W-1:0] rule_full;
+  logic [   N_RULES-1:0]                   rule_leave_r;
+  logic                                    rule_enter_r;
+  logic                                    rule_shift_r;
+  logic                                    rule_step_r;
 
   assign vetoed    = (i_raw & i_veto_mask) != '0;
   assign candidate = ((prescaled & i_accept_mask) != '0) && !vetoed;
@@ -140,8 +140,8 @@ module gv_final
         if (restart) rule_count_r <= rule_full;
       end else if (rule_step_r) begin
         for (int r = 0; r < N_RULES; r++) begin
-          rule_count_r[r] <= rule_count_r[r] + RULE_CNT_W'(rule_enter_r) -
-              RULE_CNT_W'(rule_leave_r[r]);
+          rule_count_r[r] <= rule_count_r[r] + RULE_COUNT_W'(rule_enter_r) -
+              RULE_COUNT_W'(rule_leave_r[r]);
         end
       end
     end
@@ -156,7 +156,7 @@ module gv_final
     end else if (rule_shift_r) begin
       rule_enter_r <= history_r[0];
       for (int r = 0; r < N_RULES; r++) begin
-        rule_leave_r[r] <= history_r[rule_full[r][HISTORY_IDX_W-1:0]];
+        rule_leave_r[r] <= history_r[rule_full[r][HISTORY_INDEX_W-1:0]];
       end
     end
   end
@@ -165,50 +165,50 @@ module gv_final
   // Record
   // ===========================================================================
 
-  dec_rec_t rec_nxt;
+  dec_rec_t record_nxt;
 
   always_comb begin
-    rec_nxt            = '0;
-    rec_nxt.tag        = i_info.tag;
-    rec_nxt.lane_flags = i_info.lane_flags;
-    rec_nxt.rule_veto  = rule_veto;
-    rec_nxt.seq_err    = i_info.seq_err;
-    rec_nxt.bank       = i_info.bank;
-    rec_nxt.vetoed     = vetoed;
-    rec_nxt.accept     = accept;
-    rec_nxt.raw        = i_raw;
-    rec_nxt.prescaled  = prescaled;
-    rec_nxt.scores     = i_scores;
+    record_nxt            = '0;
+    record_nxt.tag        = i_info.tag;
+    record_nxt.lane_flags = i_info.lane_flags;
+    record_nxt.rule_veto  = rule_veto;
+    record_nxt.seq_err    = i_info.seq_err;
+    record_nxt.bank       = i_info.bank;
+    record_nxt.vetoed     = vetoed;
+    record_nxt.accept     = accept;
+    record_nxt.raw        = i_raw;
+    record_nxt.prescaled  = prescaled;
+    record_nxt.scores     = i_scores;
   end
 
-  logic                     rec_valid_r;
-  dec_rec_t                 rec_r;
-  logic     [EVT_NUM_W-1:0] rec_number_r;
-  logic     [EVT_NUM_W-1:0] rec_count_r;
+  logic                     record_valid_r;
+  dec_rec_t                 record_r;
+  logic     [EVT_NUM_W-1:0] record_number_r;
+  logic     [EVT_NUM_W-1:0] record_count_r;
 
   // Every event opened since reset reaches this stage once and in order, so the
   // record count is the event number
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rec_valid_r  <= 1'b0;
-      rec_number_r <= '0;
-      rec_count_r  <= '0;
+      record_valid_r  <= 1'b0;
+      record_number_r <= '0;
+      record_count_r  <= '0;
     end else begin
-      rec_valid_r <= i_info.valid;
+      record_valid_r <= i_info.valid;
       if (i_info.valid) begin
-        rec_number_r <= rec_count_r;
-        rec_count_r  <= rec_count_r + 1'b1;
+        record_number_r <= record_count_r;
+        record_count_r  <= record_count_r + 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_info.valid) rec_r <= rec_nxt;
+    if (i_info.valid) record_r <= record_nxt;
   end
 
-  assign o_rec_valid  = rec_valid_r;
-  assign o_rec        = rec_r;
-  assign o_rec_number = rec_number_r;
+  assign o_rec_valid  = record_valid_r;
+  assign o_rec        = record_r;
+  assign o_rec_number = record_number_r;
 
   // ===========================================================================
   // Latency line
@@ -262,30 +262,30 @@ module gv_final
   end
 
   // Decision port
-  logic             dec_valid_r;
-  logic             dec_accept_r;
-  logic [TAG_W-1:0] dec_tag_r;
+  logic             decision_valid_r;
+  logic             decision_accept_r;
+  logic [TAG_W-1:0] decision_tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dec_valid_r  <= 1'b0;
-      dec_accept_r <= 1'b0;
-      dec_tag_r    <= '0;
+      decision_valid_r  <= 1'b0;
+      decision_accept_r <= 1'b0;
+      decision_tag_r    <= '0;
     end else begin
-      dec_valid_r  <= line_pop;
-      dec_accept_r <= line_pop && line_accept_r[line_rd_r];
-      dec_tag_r    <= line_pop ? line_tag_r[line_rd_r] : '0;
+      decision_valid_r  <= line_pop;
+      decision_accept_r <= line_pop && line_accept_r[line_rd_r];
+      decision_tag_r    <= line_pop ? line_tag_r[line_rd_r] : '0;
     end
   end
 
   // A decision due at the first reset edge belongs to a discarded event. The
   // other units take the registers without the reset gate, so that no reset
   // path leaves this unit towards them.
-  assign o_dec_valid  = dec_valid_r && i_rst_n;
-  assign o_dec_accept = dec_accept_r && i_rst_n;
-  assign o_dec_tag    = i_rst_n ? dec_tag_r : '0;
-  assign o_done       = dec_valid_r;
-  assign o_accepted   = dec_accept_r;
+  assign o_dec_valid  = decision_valid_r && i_rst_n;
+  assign o_dec_accept = decision_accept_r && i_rst_n;
+  assign o_dec_tag    = i_rst_n ? decision_tag_r : '0;
+  assign o_done       = decision_valid_r;
+  assign o_accepted   = decision_accept_r;
 
   // ===========================================================================
   // Busy
@@ -369,10 +369,10 @@ module gv_final
   a_none_left :
   assert property (!in_flight |-> (records_open_r == '0) && !o_rec_valid);
 
-  a_dec_spacing :
+  a_decision_spacing :
   assert property (o_dec_valid |=> !o_dec_valid [* (MARKER_SPACING - 1)]);
 
-  a_dec_zero :
+  a_decision_zero :
   assert property (!o_dec_valid |-> !o_dec_accept && (o_dec_tag == '0));
 
   a_info_known :

@@ -11,12 +11,12 @@ module gv_mass_term
   input  logic                   i_clk,
   input  logic                   i_rst_n,
   input  logic                   i_valid,
-  input  logic [ MASS_ARG_W-1:0] i_arg,
-  output logic [MASS_KEXP_W-1:0] o_exp,    // one clock after i_arg
-  output logic [MASS_TERM_W-1:0] o_mant    // two clocks after i_arg
+  input  logic [ MASS_ARG_W-1:0] i_argument,
+  output logic [MASS_KEXP_W-1:0] o_exponent,  // one clock after i_argument
+  output logic [MASS_TERM_W-1:0] o_mantissa   // two clocks after i_argument
 );
 
-  localparam int unsigned SEGS = SIN ? MASS_SIN_SEGS : MASS_SINH_SEGS;
+  localparam int unsigned SEGMENTS = SIN ? MASS_SIN_SEGS : MASS_SINH_SEGS;
   localparam int unsigned SQUARE_W = 2 * MASS_OFS_W;
   localparam int unsigned SUM_W = MASS_BASE_W + MASS_EXTRA_W + 3;
 
@@ -25,7 +25,7 @@ module gv_mass_term
   // ===========================================================================
 
   function automatic mass_seg_t segment(input logic [MASS_SEG_W-1:0] index);
-    if (32'(index) >= SEGS) return '0;
+    if (32'(index) >= SEGMENTS) return '0;
     return SIN ? MASS_SIN_SEG[index] : MASS_SINH_SEG[index];
   endfunction
 
@@ -37,8 +37,8 @@ module gv_mass_term
   logic      [MASS_OFS_W-1:0] offset;
   mass_seg_t                  entry_nxt;
 
-  assign segment_number = i_arg[MASS_ARG_W-1:MASS_OFS_W];
-  assign offset         = i_arg[MASS_OFS_W-1:0];
+  assign segment_number = i_argument[MASS_ARG_W-1:MASS_OFS_W];
+  assign offset         = i_argument[MASS_OFS_W-1:0];
 
   // Direct entries carry zero slope and curve, so the offset can stay
   assign entry_nxt      = (segment_number == '0) ? direct(offset) : segment(segment_number);
@@ -53,7 +53,7 @@ module gv_mass_term
     square_r <= SQUARE_W'(offset) * SQUARE_W'(offset);
   end
 
-  assign o_exp = entry_r.exp;
+  assign o_exponent = entry_r.exp;
 
   // ===========================================================================
   // Quadratic segment
@@ -70,9 +70,13 @@ module gv_mass_term
   assign curve_rows = $signed(SUM_W'(square_r)) * SUM_W'(entry_r.curve);
   assign sum        = base_row + slope_rows + curve_rows;
 
+  logic [MASS_TERM_W-1:0] mantissa_r;
+
   always_ff @(posedge i_clk) begin
-    o_mant <= sum[MASS_EXTRA_W+:MASS_TERM_W];
+    mantissa_r <= sum[MASS_EXTRA_W+:MASS_TERM_W];
   end
+
+  assign o_mantissa = mantissa_r;
 
   // ===========================================================================
   // Assertions
@@ -80,19 +84,20 @@ module gv_mass_term
 
 `ifndef SYNTHESIS
   logic [            1:0] valid_r;
-  logic [MASS_KEXP_W-1:0] mant_exp_r;
+  logic [MASS_KEXP_W-1:0] mantissa_exponent_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) valid_r <= '0;
     else valid_r <= {valid_r[0], i_valid};
   end
 
-  always_ff @(posedge i_clk) mant_exp_r <= entry_r.exp;
+  always_ff @(posedge i_clk) mantissa_exponent_r <= entry_r.exp;
 
   // The sinh table covers every argument, so only the sin term has a range
   if (SIN) begin : g_sin_check
     a_arg_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_arg <= MASS_ARG_W'(2048));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> i_argument <= MASS_ARG_W'(2048));
   end
 
   a_sum_sign :
@@ -101,8 +106,8 @@ module gv_mass_term
   // Zero only for a zero argument, otherwise with the leading one at bit 15, 16 or 17
   a_mant_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[1] |-> ((o_mant == '0) == (mant_exp_r == '0)) &&
-      ((o_mant == '0) || (o_mant >= MASS_TERM_W'(1 << (MASS_NORM_W - 1)))));
+    valid_r[1] |-> ((o_mantissa == '0) == (mantissa_exponent_r == '0)) &&
+      ((o_mantissa == '0) || (o_mantissa >= MASS_TERM_W'(1 << (MASS_NORM_W - 1)))));
 `endif
 
 endmodule

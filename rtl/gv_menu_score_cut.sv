@@ -23,13 +23,13 @@ module gv_menu_score_cut
   for (genvar j = 0; j < N_CUTS; j++) begin : g_score_cut
     cut_t                      cut;
     logic signed [SCORE_W-1:0] score;
-    logic signed [SCORE_W-1:0] thr;
+    logic signed [SCORE_W-1:0] threshold;
     logic                      score_pass;
 
     assign cut = i_cut[i_info.bank][j];
     assign score = i_scores[cut.idx[CLASS_W-1:0]];
-    assign thr = cut.thr;
-    assign score_pass = cut.op_lt ? (score < thr) : (score >= thr);
+    assign threshold = cut.thr;
+    assign score_pass = cut.op_lt ? (score < threshold) : (score >= threshold);
     assign o_cut_pass[j] = cut.src_feat ? i_feat_pass[j] : score_pass;
   end
 

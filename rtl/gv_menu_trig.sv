@@ -24,12 +24,13 @@ module gv_menu_trig
   assign cut_pass = i_cut_pass;
 
   for (genvar i = 0; i < N_TRIG; i++) begin : g_trig
-    trig_t              trig;
+    trig_t              trigger;
     logic  [N_CUTS-1:0] hits;
 
-    assign trig = i_trig[i_bank][i];
-    assign hits = cut_pass & trig.mask;
-    assign fire[i] = (trig.mask != '0) && (trig.mode_or ? (hits != '0) : (hits == trig.mask));
+    assign trigger = i_trig[i_bank][i];
+    assign hits = cut_pass & trigger.mask;
+    assign fire[i] = (trigger.mask != '0) &&
+        (trigger.mode_or ? (hits != '0) : (hits == trigger.mask));
   end
 
   // ===========================================================================

@@ -45,72 +45,77 @@ module gv_pair_mass
     product_r <= PRODUCT_W'(i_pt_a) * PRODUCT_W'(i_pt_b);
   end
 
-  logic [MASS_KEXP_W-1:0] sinh_exp;
-  logic [MASS_KEXP_W-1:0] sin_exp;
-  logic [MASS_TERM_W-1:0] sinh_mant;
-  logic [MASS_TERM_W-1:0] sin_mant;
+  logic [MASS_KEXP_W-1:0] sinh_exponent;
+  logic [MASS_KEXP_W-1:0] sin_exponent;
+  logic [MASS_TERM_W-1:0] sinh_mantissa;
+  logic [MASS_TERM_W-1:0] sin_mantissa;
 
   gv_mass_term #(
     .SIN(1'b0)
   ) u_sinh (
-    .i_clk  (i_clk),
+    .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_valid(i_valid),
-    .i_arg  (i_deta),
-    .o_exp  (sinh_exp),
-    .o_mant (sinh_mant)
+    .i_argument(i_deta),
+    .o_exponent(sinh_exponent),
+    .o_mantissa(sinh_mantissa)
   );
 
   gv_mass_term #(
     .SIN(1'b1)
   ) u_sin (
-    .i_clk  (i_clk),
+    .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_valid(i_valid),
-    .i_arg  (i_dphi),
-    .o_exp  (sin_exp),
-    .o_mant (sin_mant)
+    .i_argument(i_dphi),
+    .o_exponent(sin_exponent),
+    .o_mantissa(sin_mantissa)
   );
 
   // ===========================================================================
   // Stage 2: term order and product normalization
   // ===========================================================================
 
+  logic                   sin_larger;
+  logic [MASS_KEXP_W-1:0] exponent_gap;
   logic                   sin_base_r;
   logic [MASS_KEXP_W-1:0] shift_r;
-  logic [MASS_KEXP_W-1:0] base_exp_r;
-  logic [MASS_NORM_W-1:0] norm_product_r;
+  logic [MASS_KEXP_W-1:0] base_exponent_r;
+  logic [MASS_NORM_W-1:0] normalized_product_r;
   logic [     LEAD_W-1:0] product_lead_r;
   logic                   product_zero_r;
   logic [     LEAD_W-1:0] product_lead;
-  logic [MASS_NORM_W-1:0] norm_product;
+  logic [MASS_NORM_W-1:0] normalized_product;
 
   assign product_lead = lead_one(product_r);
-  assign norm_product    = MASS_NORM_W'((product_r << (LEAD_W'(PRODUCT_W - 1) - product_lead)) >>
+  assign normalized_product = MASS_NORM_W'((product_r << (LEAD_W'(PRODUCT_W - 1) - product_lead)) >>
     (PRODUCT_W - MASS_NORM_W));
 
   // The delta-eta term is the base when both exponents are equal
+  assign sin_larger = sin_exponent > sinh_exponent;
+  assign exponent_gap = sin_larger ? sin_exponent - sinh_exponent : sinh_exponent - sin_exponent;
+
   always_ff @(posedge i_clk) begin
-    sin_base_r     <= sin_exp > sinh_exp;
-    shift_r        <= (sin_exp > sinh_exp) ? sin_exp - sinh_exp : sinh_exp - sin_exp;
-    base_exp_r     <= (sin_exp > sinh_exp) ? sin_exp : sinh_exp;
-    norm_product_r <= norm_product;
-    product_lead_r <= product_lead;
-    product_zero_r <= (product_r == '0);
+    sin_base_r           <= sin_larger;
+    shift_r              <= exponent_gap;
+    base_exponent_r      <= sin_larger ? sin_exponent : sinh_exponent;
+    normalized_product_r <= normalized_product;
+    product_lead_r       <= product_lead;
+    product_zero_r       <= (product_r == '0);
   end
 
   // ===========================================================================
   // Stage 3: term sum
   // ===========================================================================
 
-  logic [MASS_TERM_W-1:0] base_mant;
-  logic [MASS_TERM_W-1:0] other_mant;
+  logic [MASS_TERM_W-1:0] base_mantissa;
+  logic [MASS_TERM_W-1:0] other_mantissa;
   logic [      SUM_W-1:0] sum;
   logic [    SHIFT_W-1:0] sum_shift;
 
-  assign base_mant  = sin_base_r ? sin_mant : sinh_mant;
-  assign other_mant = sin_base_r ? sinh_mant : sin_mant;
-  assign sum        = SUM_W'(base_mant) + SUM_W'(other_mant >> shift_r);
+  assign base_mantissa  = sin_base_r ? sin_mantissa : sinh_mantissa;
+  assign other_mantissa = sin_base_r ? sinh_mantissa : sin_mantissa;
+  assign sum            = SUM_W'(base_mantissa) + SUM_W'(other_mantissa >> shift_r);
 
   always_comb begin
     sum_shift = '0;
@@ -119,20 +124,20 @@ module gv_pair_mass
     end
   end
 
-  logic [MASS_NORM_W-1:0] norm_sum_r;
+  logic [MASS_NORM_W-1:0] normalized_sum_r;
   logic [    SHIFT_W-1:0] sum_shift_r;
-  logic [MASS_KEXP_W-1:0] base_exp_3_r;
-  logic [MASS_NORM_W-1:0] norm_product_3_r;
+  logic [MASS_KEXP_W-1:0] base_exponent_3_r;
+  logic [MASS_NORM_W-1:0] normalized_product_3_r;
   logic [     LEAD_W-1:0] product_lead_3_r;
   logic                   zero_3_r;
 
   always_ff @(posedge i_clk) begin
-    norm_sum_r       <= MASS_NORM_W'(sum >> sum_shift);
-    sum_shift_r      <= sum_shift;
-    base_exp_3_r     <= base_exp_r;
-    norm_product_3_r <= norm_product_r;
-    product_lead_3_r <= product_lead_r;
-    zero_3_r         <= product_zero_r || (sum == '0);
+    normalized_sum_r       <= MASS_NORM_W'(sum >> sum_shift);
+    sum_shift_r            <= sum_shift;
+    base_exponent_3_r      <= base_exponent_r;
+    normalized_product_3_r <= normalized_product_r;
+    product_lead_3_r       <= product_lead_r;
+    zero_3_r               <= product_zero_r || (sum == '0);
   end
 
   // ===========================================================================
@@ -140,13 +145,13 @@ module gv_pair_mass
   // ===========================================================================
 
   logic [2*MASS_NORM_W-1:0] full_r;
-  logic [    PARTIAL_W-1:0] partial_exp_r;
+  logic [    PARTIAL_W-1:0] partial_exponent_r;
   logic                     zero_4_r;
 
   always_ff @(posedge i_clk) begin
-    full_r <= (2 * MASS_NORM_W)'(norm_sum_r) * (2 * MASS_NORM_W)'(norm_product_3_r);
-    partial_exp_r <= PARTIAL_W'(product_lead_3_r) + PARTIAL_W'(sum_shift_r) +
-      PARTIAL_W'(base_exp_3_r) + PARTIAL_W'(MASS_CODE_OFS + PRODUCT_TOP);
+    full_r <= (2 * MASS_NORM_W)'(normalized_sum_r) * (2 * MASS_NORM_W)'(normalized_product_3_r);
+    partial_exponent_r <= PARTIAL_W'(product_lead_3_r) + PARTIAL_W'(sum_shift_r) +
+      PARTIAL_W'(base_exponent_3_r) + PARTIAL_W'(MASS_CODE_OFS + PRODUCT_TOP);
     zero_4_r <= zero_3_r;
   end
 
@@ -158,17 +163,17 @@ module gv_pair_mass
   logic [  ROUND_W-1:0] kept;
   logic                 round_bit;
   logic [    ROUND_W:0] rounded;
-  logic [PARTIAL_W-1:0] exp_full;
+  logic [PARTIAL_W-1:0] exponent_full;
 
-  assign top       = full_r[2*MASS_NORM_W-1];
-  assign kept      = top ? full_r[2*MASS_NORM_W-1-:ROUND_W] : full_r[2*MASS_NORM_W-2-:ROUND_W];
-  assign round_bit = top ? full_r[2*MASS_NORM_W-1-ROUND_W] : full_r[2*MASS_NORM_W-2-ROUND_W];
-  assign rounded   = {1'b0, kept} + (ROUND_W + 1)'(round_bit);
+  assign top           = full_r[2*MASS_NORM_W-1];
+  assign kept          = top ? full_r[2*MASS_NORM_W-1-:ROUND_W] : full_r[2*MASS_NORM_W-2-:ROUND_W];
+  assign round_bit     = top ? full_r[2*MASS_NORM_W-1-ROUND_W] : full_r[2*MASS_NORM_W-2-ROUND_W];
+  assign rounded       = {1'b0, kept} + (ROUND_W + 1)'(round_bit);
 
   // A carry out of the mantissa leaves it at zero and raises the exponent
-  assign exp_full  = partial_exp_r + PARTIAL_W'(top) + PARTIAL_W'(rounded[ROUND_W]);
+  assign exponent_full = partial_exponent_r + PARTIAL_W'(top) + PARTIAL_W'(rounded[ROUND_W]);
 
-  assign o_code    = zero_4_r ? '0 : {exp_full[MASS_EXP_W-1:0], rounded[MASS_MANT_W-1:0]};
+  assign o_code        = zero_4_r ? '0 : {exponent_full[MASS_EXP_W-1:0], rounded[MASS_MANT_W-1:0]};
 
   // ===========================================================================
   // Assertions
@@ -185,11 +190,11 @@ module gv_pair_mass
 
   a_product_norm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[1] |-> product_zero_r || norm_product_r[MASS_NORM_W-1]);
+    valid_r[1] |-> product_zero_r || normalized_product_r[MASS_NORM_W-1]);
 
   a_sum_norm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[2] |-> zero_3_r || norm_sum_r[MASS_NORM_W-1]);
+    valid_r[2] |-> zero_3_r || normalized_sum_r[MASS_NORM_W-1]);
 
   a_full_norm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -198,7 +203,7 @@ module gv_pair_mass
   // The code's exponent never overflows its field and is never zero
   a_exp_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[3] && !zero_4_r |-> exp_full > '0 && exp_full < PARTIAL_W'(1 << MASS_EXP_W));
+    valid_r[3] && !zero_4_r |-> exponent_full > '0 && exponent_full < PARTIAL_W'(1 << MASS_EXP_W));
 
   a_zero_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

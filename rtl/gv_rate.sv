@@ -5,18 +5,18 @@
 module gv_rate
   import gv_pkg::*;
 #(
-  localparam int unsigned TRIG_IDX_W = $clog2(N_TRIG)
+  localparam int unsigned TRIGGER_INDEX_W = $clog2(N_TRIG)
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  input  logic                  i_raw_valid,
-  input  logic [    N_TRIG-1:0] i_raw,
-  input  logic                  i_period_we,
-  input  logic [     CNT_W-1:0] i_period_wdata,
-  input  logic [     CNT_W-1:0] i_period,
-  input  logic [TRIG_IDX_W-1:0] i_rd_index,
-  output logic [     CNT_W-1:0] o_rate,
-  output logic [     CNT_W-1:0] o_snap_seq
+  input  logic                       i_clk,
+  input  logic                       i_rst_n,
+  input  logic                       i_raw_valid,
+  input  logic [         N_TRIG-1:0] i_raw,
+  input  logic                       i_period_we,
+  input  logic [          CNT_W-1:0] i_period_wdata,
+  input  logic [          CNT_W-1:0] i_period,
+  input  logic [TRIGGER_INDEX_W-1:0] i_rd_index,
+  output logic [          CNT_W-1:0] o_rate,
+  output logic [          CNT_W-1:0] o_snap_seq
 );
 
   // ===========================================================================

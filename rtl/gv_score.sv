@@ -30,7 +30,7 @@ module gv_score
   localparam int unsigned OPERANDS = BASE_TERM + 1;
 
   // Largest operand magnitude sum, so no input pattern can wrap the tree
-  function automatic int unsigned acc_width();
+  function automatic int unsigned total_width();
     longint unsigned bound;
     bound = longint'(LEAF_TERM0) * (64'd1 << (LANE_SUM_W - 1));
     bound += longint'(TREE_LANES) * (64'd1 << (LEAF_W - 1));
@@ -38,7 +38,7 @@ module gv_score
     return $clog2(bound) + 1;
   endfunction
 
-  localparam int unsigned ACC_W = acc_width();
+  localparam int unsigned TOTAL_W = total_width();
 
   // ===========================================================================
   // Carry-save tree shape
@@ -48,8 +48,8 @@ module gv_score
   localparam int unsigned ROWS = csa_level_offset(OPERANDS, DEPTH) + 2;
   localparam int unsigned LAST = csa_level_offset(OPERANDS, DEPTH);
 
-  localparam logic signed [ACC_W-1:0] SCORE_MAX = ACC_W'((64'sd1 <<< (SCORE_W - 1)) - 1);
-  localparam logic signed [ACC_W-1:0] SCORE_MIN = -ACC_W'(64'sd1 <<< (SCORE_W - 1));
+  localparam logic signed [TOTAL_W-1:0] SCORE_MAX = TOTAL_W'((64'sd1 <<< (SCORE_W - 1)) - 1);
+  localparam logic signed [TOTAL_W-1:0] SCORE_MIN = -TOTAL_W'(64'sd1 <<< (SCORE_W - 1));
 
   // ===========================================================================
   // Stage 1: operand routing and carry-save reduction
@@ -59,22 +59,22 @@ module gv_score
 
   assign base = i_base[i_info.bank];
 
-  logic [CLASSES-1:0][ACC_W-1:0] save_sum_r;
-  logic [CLASSES-1:0][ACC_W-1:0] save_carry_r;
+  logic [CLASSES-1:0][TOTAL_W-1:0] save_sum_r;
+  logic [CLASSES-1:0][TOTAL_W-1:0] save_carry_r;
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_class
-    logic [ROWS-1:0][ACC_W-1:0] row;
+    logic [ROWS-1:0][TOTAL_W-1:0] row;
 
     // Lane class sums
     for (genvar l = 0; l < TREE_LANES; l++) begin : g_lane
       for (genvar k = 0; k < LANE_TERMS; k++) begin : g_term
-        assign row[LANE_TERMS*l+k] = ACC_W'($signed(i_sum[l].class_sum[c+k]));
+        assign row[LANE_TERMS*l+k] = TOTAL_W'($signed(i_sum[l].class_sum[c+k]));
       end
 
       // Last tree of the lane, routed to its class
-      logic [ACC_W-1:0] leaf;
+      logic [TOTAL_W-1:0] leaf;
 
-      assign leaf = ACC_W'($signed(i_sum[l].last_leaf));
+      assign leaf = TOTAL_W'($signed(i_sum[l].last_leaf));
 
       if (MULTICLASS_EN) begin : g_route
         assign row[LEAF_TERM0+l] = (i_sum[l].last_class == CLASS_W'(c)) ? leaf : '0;
@@ -83,7 +83,7 @@ module gv_score
       end
     end
 
-    assign row[BASE_TERM] = ACC_W'($signed(base[c]));
+    assign row[BASE_TERM] = TOTAL_W'($signed(base[c]));
 
     // 3:2 compressor levels
     for (genvar v = 0; v < DEPTH; v++) begin : g_level
@@ -93,9 +93,9 @@ module gv_score
       localparam int unsigned SPARE = csa_level_rows(OPERANDS, v) % 3;
 
       for (genvar g = 0; g < GROUPS; g++) begin : g_group
-        logic [ACC_W-1:0] a;
-        logic [ACC_W-1:0] b;
-        logic [ACC_W-1:0] d;
+        logic [TOTAL_W-1:0] a;
+        logic [TOTAL_W-1:0] b;
+        logic [TOTAL_W-1:0] d;
 
         assign a = row[IN0+3*g];
         assign b = row[IN0+3*g+1];
@@ -133,20 +133,20 @@ module gv_score
 
   // The total fits the score when its bits from the score sign up are equal,
   // which avoids a second compare after the add.
-  logic    [CLASSES-1:0][ACC_W-1:0] total;
-  logic    [CLASSES-1:0]            in_range;
-  logic    [CLASSES-1:0]            sat_high;
-  logic    [CLASSES-1:0]            sat_low;
-  scores_t                          scores_nxt;
-  scores_t                          scores_r;
+  logic    [CLASSES-1:0][TOTAL_W-1:0] total;
+  logic    [CLASSES-1:0]              in_range;
+  logic    [CLASSES-1:0]              sat_high;
+  logic    [CLASSES-1:0]              sat_low;
+  scores_t                            scores_nxt;
+  scores_t                            scores_r;
 
   always_comb begin
     scores_nxt = '0;
     for (int c = 0; c < CLASSES; c++) begin
       total[c] = save_sum_r[c] + save_carry_r[c];
-      in_range[c] = (total[c][ACC_W-1:SCORE_W-1] == '0) || (total[c][ACC_W-1:SCORE_W-1] == '1);
-      sat_high[c] = !in_range[c] && !total[c][ACC_W-1];
-      sat_low[c] = !in_range[c] && total[c][ACC_W-1];
+      in_range[c] = (total[c][TOTAL_W-1:SCORE_W-1] == '0) || (total[c][TOTAL_W-1:SCORE_W-1] == '1);
+      sat_high[c] = !in_range[c] && !total[c][TOTAL_W-1];
+      sat_low[c] = !in_range[c] && total[c][TOTAL_W-1];
       if (sat_high[c]) begin
         scores_nxt[c] = SCORE_MAX[SCORE_W-1:0];
       end else if (sat_low[c]) begin
@@ -218,9 +218,9 @@ module gv_score
   endclocking
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_class_check
-    logic [ACC_W-1:0] score_wide;
+    logic [TOTAL_W-1:0] score_wide;
 
-    assign score_wide = ACC_W'($signed(o_scores[c]));
+    assign score_wide = TOTAL_W'($signed(o_scores[c]));
 
     a_sat_high :
     assert property ($signed(total[c]) > SCORE_MAX |=> (o_scores[c] == SCORE_MAX[SCORE_W-1:0]));

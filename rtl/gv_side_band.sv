@@ -18,7 +18,7 @@ module gv_side_band
   logic                       hold_first;
   logic                       leaf_valid;
   evt_info_t                  leaf_data;
-  logic                       leaf_ctrl_valid;
+  logic                       leaf_control_valid;
   logic                       leaf_bank;
   logic                       leaf_run_first;
 
@@ -55,12 +55,12 @@ module gv_side_band
     .WIDTH     (2),
     .DEPTH     (LEAF_AT - FEAT_AT),
     .RESET_DATA(1'b1)
-  ) u_leaf_ctrl (
+  ) u_leaf_control (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_valid(hold_first),
     .i_data ({i_info.bank, i_info.run_first}),
-    .o_valid(leaf_ctrl_valid),
+    .o_valid(leaf_control_valid),
     .o_data ({leaf_bank, leaf_run_first})
   );
 
@@ -76,7 +76,7 @@ module gv_side_band
   end
 
   logic unused_side;
-  assign unused_side = leaf_ctrl_valid;
+  assign unused_side = leaf_control_valid;
 
   // ===========================================================================
   // Assertions
@@ -84,7 +84,7 @@ module gv_side_band
 
 `ifndef SYNTHESIS
   a_ctrl_in_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) leaf_ctrl_valid == leaf_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leaf_control_valid == leaf_valid);
 `endif
 
 endmodule

@@ -18,7 +18,7 @@ module gv_sort
   // ===========================================================================
 
   localparam int unsigned GROUPS = 4;
-  localparam int unsigned SORT_OBJS = N_JETS + N_EGAM + N_MUON + N_TAU;
+  localparam int unsigned SORT_OBJECTS = N_JETS + N_EGAM + N_MUON + N_TAU;
   localparam int unsigned GROUP_MAX = 16;
   localparam int unsigned COUNT_W = $clog2(GROUP_MAX + 1);
   localparam int unsigned STAGES = 3;
@@ -76,22 +76,22 @@ module gv_sort
     return i * n - i * (i + 1) / 2 + (j - i - 1);
   endfunction
 
-  obj_t [SORT_OBJS-1:0] in_obj;
+  obj_t [SORT_OBJECTS-1:0] objects;
 
-  assign in_obj = {i_obj.tau, i_obj.muon, i_obj.egam, i_obj.jet};
+  assign objects = {i_obj.tau, i_obj.muon, i_obj.egam, i_obj.jet};
 
   // ===========================================================================
   // Payload and control pipeline
   // ===========================================================================
 
-  logic      [STAGES-1:0]                             valid_r;
-  logic      [STAGES-1:0]                             bank_r;
-  logic      [STAGES-1:0]                             run_first_r;
-  evt_info_t [STAGES-1:0]                             info_r;
-  obj_t      [       1:0][   N_SUMS-1:0]              sums_r;
-  obj_t      [       1:0][SORT_OBJS-1:0]              obj_r;
-  logic      [       1:0][   GROUPS-1:0][COUNT_W-1:0] count_r;
-  logic      [GROUPS-1:0][  COUNT_W-1:0]              count_nxt;
+  logic      [STAGES-1:0]                                valid_r;
+  logic      [STAGES-1:0]                                bank_r;
+  logic      [STAGES-1:0]                                run_first_r;
+  evt_info_t [STAGES-1:0]                                info_r;
+  obj_t      [       1:0][      N_SUMS-1:0]              sums_r;
+  obj_t      [       1:0][SORT_OBJECTS-1:0]              objects_r;
+  logic      [       1:0][      GROUPS-1:0][COUNT_W-1:0] count_r;
+  logic      [GROUPS-1:0][     COUNT_W-1:0]              count_nxt;
 
   // Valid, bank and run start select state further down, so they are reset
   always_ff @(posedge i_clk) begin
@@ -107,9 +107,9 @@ module gv_sort
   end
 
   always_ff @(posedge i_clk) begin
-    info_r  <= {info_r[STAGES-2:0], i_info};
-    sums_r  <= {sums_r[0], i_obj.sums};
-    obj_r   <= {obj_r[0], in_obj};
+    info_r <= {info_r[STAGES-2:0], i_info};
+    sums_r <= {sums_r[0], i_obj.sums};
+    objects_r <= {objects_r[0], objects};
     count_r <= {count_r[0], count_nxt};
   end
 
@@ -124,12 +124,12 @@ module gv_sort
     localparam int unsigned BASE = group_base(g);
     localparam int unsigned LEAD = group_lead(g);
     localparam int unsigned LEAD0 = group_lead0(g);
-    localparam int unsigned PAIRS_N = N * (N - 1) / 2;
+    localparam int unsigned PAIR_COUNT = N * (N - 1) / 2;
 
     logic [N-1:0] valid_in;
 
     for (genvar i = 0; i < N; i++) begin : g_valid
-      assign valid_in[i] = in_obj[BASE+i].valid;
+      assign valid_in[i] = objects[BASE+i].valid;
     end
 
     always_comb begin
@@ -141,8 +141,8 @@ module gv_sort
 
     // Stage 1: i beats j. Only the upper triangle is kept, because j beats i
     // exactly when i does not beat j.
-    logic [PAIRS_N-1:0] beat_nxt;
-    logic [PAIRS_N-1:0] beat_r;
+    logic [PAIR_COUNT-1:0] beat_nxt;
+    logic [PAIR_COUNT-1:0] beat_r;
 
     for (genvar i = 0; i < N; i++) begin : g_row
       for (genvar j = i + 1; j < N; j++) begin : g_col
@@ -153,10 +153,10 @@ module gv_sort
         logic [15:0] pt_i;
         logic [15:0] pt_j;
 
-        assign valid_i = in_obj[BASE+i].valid;
-        assign valid_j = in_obj[BASE+j].valid;
-        assign pt_i = in_obj[BASE+i].pt;
-        assign pt_j = in_obj[BASE+j].pt;
+        assign valid_i = objects[BASE+i].valid;
+        assign valid_j = objects[BASE+j].valid;
+        assign pt_i = objects[BASE+i].pt;
+        assign pt_j = objects[BASE+j].pt;
 
         // Equal valid and pT: the lower slot i wins
         assign beat_nxt[PAIR] = (valid_i && !valid_j) || ((valid_i == valid_j) && (pt_i >= pt_j));
@@ -168,8 +168,8 @@ module gv_sort
     end
 
     // Stage 2: rank of j is the number of objects that beat it
-    logic [LEAD-1:0][N-1:0] sel_nxt;
-    logic [LEAD-1:0][N-1:0] sel_r;
+    logic [LEAD-1:0][N-1:0] select_nxt;
+    logic [LEAD-1:0][N-1:0] select_r;
 
     for (genvar j = 0; j < N; j++) begin : g_rank
       logic [GROUP_MAX-1:0] beaten_by;
@@ -188,13 +188,13 @@ module gv_sort
 
       assign rank = count_ones(beaten_by);
 
-      for (genvar r = 0; r < LEAD; r++) begin : g_sel
-        assign sel_nxt[r][j] = (rank == COUNT_W'(r));
+      for (genvar r = 0; r < LEAD; r++) begin : g_select
+        assign select_nxt[r][j] = (rank == COUNT_W'(r));
       end
     end
 
     always_ff @(posedge i_clk) begin
-      sel_r <= sel_nxt;
+      select_r <= select_nxt;
     end
 
     // Stage 3: AND-OR select of the leading objects
@@ -202,7 +202,7 @@ module gv_sort
       always_comb begin
         lead_nxt[LEAD0+r] = '0;
         for (int j = 0; j < N; j++) begin
-          lead_nxt[LEAD0+r] |= obj_r[1][BASE+j] & {$bits(obj_t) {sel_r[r][j]}};
+          lead_nxt[LEAD0+r] |= objects_r[1][BASE+j] & {$bits(obj_t) {select_r[r][j]}};
         end
       end
     end
@@ -286,13 +286,13 @@ module gv_sort
     end
 
     // Exactly one object per leading rank
-    for (genvar r = 0; r < LEAD; r++) begin : g_sel_check
-      logic [N-1:0] sel;
+    for (genvar r = 0; r < LEAD; r++) begin : g_select_check
+      logic [N-1:0] select;
 
-      assign sel = g_group[g].sel_r[r];
+      assign select = g_group[g].select_r[r];
 
-      a_sel_onehot :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[1] |-> $onehot(sel));
+      a_select_onehot :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[1] |-> $onehot(select));
     end
   end
 `endif

@@ -55,12 +55,12 @@ module gv_swap
   logic       [   TAG_W-1:0]               tag_r;
   logic                                    seen_r;
   logic       [   TAG_W-1:0]               newest_r;
-  logic                                    prev_after_r;
+  logic                                    previous_after_r;
   logic                                    commit_r;
   logic                                    drain_r;
-  logic                                    evt_bank_r;
+  logic                                    event_bank_r;
   logic       [FLIGHT_W-1:0]               flight_r;
-  logic       [         1:0][FLIGHT_W-1:0] last_pos_r;
+  logic       [         1:0][FLIGHT_W-1:0] last_position_r;
 
   logic                                    armed_nxt;
   logic                                    done_nxt;
@@ -69,44 +69,44 @@ module gv_swap
   logic       [   TAG_W-1:0]               tag_nxt;
   logic                                    seen_nxt;
   logic       [   TAG_W-1:0]               newest_nxt;
-  logic                                    prev_after_nxt;
+  logic                                    previous_after_nxt;
   logic                                    commit_nxt;
   logic                                    drain_nxt;
   logic       [FLIGHT_W-1:0]               flight_nxt;
-  logic       [         1:0][FLIGHT_W-1:0] last_pos_nxt;
+  logic       [         1:0][FLIGHT_W-1:0] last_position_nxt;
 
   // ===========================================================================
   // Bank choice and commit
   // ===========================================================================
 
   logic                                    marker_open;
-  logic                                    seq_ok;
+  logic                                    sequence_ok;
   logic                                    arm_ok;
   logic                                    after_armed;
-  logic                                    after_cmd;
-  logic                                    evt_new;
-  logic                                    evt_bank;
+  logic                                    after_command;
+  logic                                    event_new;
+  logic                                    event_bank;
   logic                                    commit;
   logic                                    drain;
 
   // The marker rule of the alignment unit, from its registered qualifier
   assign marker_open = i_evt_marker && i_run_en && i_open_ready;
-  assign seq_ok = i_run_first || (i_evt_tag == i_tag_next);
+  assign sequence_ok = i_run_first || (i_evt_tag == i_tag_next);
 
   // A marker at the completing edge of an accepted arm is already armed
   assign after_armed = at_or_after(i_evt_tag, tag_r);
-  assign after_cmd = at_or_after(i_evt_tag, i_cmd.tag);
-  assign evt_bank = i_bank_sel ^ evt_new;
-  assign o_evt_bank = evt_bank_r;
+  assign after_command = at_or_after(i_evt_tag, i_cmd.tag);
+  assign event_bank = i_bank_sel ^ event_new;
+  assign o_evt_bank = event_bank_r;
 
   // The tag is valid only with the marker, so the compare is qualified by an
   // opening marker to keep an undriven tag between markers out of the bank.
-  assign evt_new = marker_open && (armed_r ? after_armed : (arm_ok && after_cmd));
+  assign event_new = marker_open && (armed_r ? after_armed : (arm_ok && after_command));
 
   // Second of two in-sequence events at or after the armed tag, one edge after
   // its marker. It is formed from the marker at the marker edge and registered,
   // so that the commit leaves this unit on a flop.
-  assign commit_nxt = armed_nxt && marker_open && seq_ok && prev_after_nxt && at_or_after(
+  assign commit_nxt = armed_nxt && marker_open && sequence_ok && previous_after_nxt && at_or_after(
     i_evt_tag, tag_nxt
   );
   assign commit = commit_r;
@@ -115,7 +115,7 @@ module gv_swap
   // An event in flight on the window bank. The register takes the bank after a
   // commit at this edge. A BANK_SEL write is accepted only with nothing in
   // flight, so it never changes the result.
-  assign drain_nxt = (last_pos_nxt[!(i_bank_sel^commit)] != '0);
+  assign drain_nxt = (last_position_nxt[!(i_bank_sel^commit)] != '0);
   assign drain = drain_r;
 
   // ===========================================================================
@@ -123,15 +123,15 @@ module gv_swap
   // ===========================================================================
 
   swap_code_e code;
-  logic       cmd_valid;
+  logic       command_valid;
   logic       ahead_newest;
   logic       cancel_ok;
   logic       stop_cancel;
 
   // The checks read registered state only, as it stands after the wait-state
   // edge, so no marker or tag input reaches PSLVERR.
-  assign cmd_valid    = i_cmd.arm || i_cmd.cancel;
-  assign ahead_newest = ahead(i_cmd.tag, newest_r);
+  assign command_valid = i_cmd.arm || i_cmd.cancel;
+  assign ahead_newest  = ahead(i_cmd.tag, newest_r);
 
   always_comb begin
     code = SWAP_OK;
@@ -162,20 +162,20 @@ module gv_swap
   // ===========================================================================
 
   always_comb begin
-    armed_nxt      = arm_ok || (armed_r && !commit && !cancel_ok && !stop_cancel);
-    done_nxt       = commit || (done_r && !arm_ok);
-    cancelled_nxt  = cancel_ok || stop_cancel || (cancelled_r && !arm_ok);
-    code_nxt       = cmd_valid ? code : code_r;
-    tag_nxt        = arm_ok ? i_cmd.tag : tag_r;
-    seen_nxt       = !i_run_stop && (seen_r || marker_open);
-    newest_nxt     = marker_open ? i_evt_tag : newest_r;
+    armed_nxt          = arm_ok || (armed_r && !commit && !cancel_ok && !stop_cancel);
+    done_nxt           = commit || (done_r && !arm_ok);
+    cancelled_nxt      = cancel_ok || stop_cancel || (cancelled_r && !arm_ok);
+    code_nxt           = command_valid ? code : code_r;
+    tag_nxt            = arm_ok ? i_cmd.tag : tag_r;
+    seen_nxt           = !i_run_stop && (seen_r || marker_open);
+    newest_nxt         = marker_open ? i_evt_tag : newest_r;
 
     // The newest event at an accepted arm is before the armed tag
-    prev_after_nxt = prev_after_r;
+    previous_after_nxt = previous_after_r;
     if (arm_ok) begin
-      prev_after_nxt = 1'b0;
+      previous_after_nxt = 1'b0;
     end else if (i_open) begin
-      prev_after_nxt = at_or_after(i_open_tag, tag_r);
+      previous_after_nxt = at_or_after(i_open_tag, tag_r);
     end
   end
 
@@ -184,45 +184,45 @@ module gv_swap
   always_comb begin
     flight_nxt = flight_r + FLIGHT_W'(marker_open) - FLIGHT_W'(i_dec_valid);
     for (int b = 0; b < 2; b++) begin
-      last_pos_nxt[b] = last_pos_r[b];
-      if (i_dec_valid && (last_pos_r[b] != '0)) begin
-        last_pos_nxt[b] = last_pos_r[b] - FLIGHT_W'(1);
+      last_position_nxt[b] = last_position_r[b];
+      if (i_dec_valid && (last_position_r[b] != '0)) begin
+        last_position_nxt[b] = last_position_r[b] - FLIGHT_W'(1);
       end
-      if (marker_open && (evt_bank == 1'(b))) begin
-        last_pos_nxt[b] = flight_nxt;
+      if (marker_open && (event_bank == 1'(b))) begin
+        last_position_nxt[b] = flight_nxt;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      armed_r      <= 1'b0;
-      done_r       <= 1'b0;
-      cancelled_r  <= 1'b0;
-      code_r       <= SWAP_OK;
-      tag_r        <= '0;
-      seen_r       <= 1'b0;
-      newest_r     <= '0;
-      prev_after_r <= 1'b0;
-      commit_r     <= 1'b0;
-      drain_r      <= 1'b0;
-      evt_bank_r   <= 1'b0;
-      flight_r     <= '0;
-      last_pos_r   <= '0;
+      armed_r          <= 1'b0;
+      done_r           <= 1'b0;
+      cancelled_r      <= 1'b0;
+      code_r           <= SWAP_OK;
+      tag_r            <= '0;
+      seen_r           <= 1'b0;
+      newest_r         <= '0;
+      previous_after_r <= 1'b0;
+      commit_r         <= 1'b0;
+      drain_r          <= 1'b0;
+      event_bank_r     <= 1'b0;
+      flight_r         <= '0;
+      last_position_r  <= '0;
     end else begin
-      armed_r      <= armed_nxt;
-      done_r       <= done_nxt;
-      cancelled_r  <= cancelled_nxt;
-      code_r       <= code_nxt;
-      tag_r        <= tag_nxt;
-      seen_r       <= seen_nxt;
-      newest_r     <= newest_nxt;
-      prev_after_r <= prev_after_nxt;
-      commit_r     <= commit_nxt;
-      drain_r      <= drain_nxt;
-      evt_bank_r   <= evt_bank;
-      flight_r     <= flight_nxt;
-      last_pos_r   <= last_pos_nxt;
+      armed_r          <= armed_nxt;
+      done_r           <= done_nxt;
+      cancelled_r      <= cancelled_nxt;
+      code_r           <= code_nxt;
+      tag_r            <= tag_nxt;
+      seen_r           <= seen_nxt;
+      newest_r         <= newest_nxt;
+      previous_after_r <= previous_after_nxt;
+      commit_r         <= commit_nxt;
+      drain_r          <= drain_nxt;
+      event_bank_r     <= event_bank;
+      flight_r         <= flight_nxt;
+      last_position_r  <= last_position_nxt;
     end
   end
 
@@ -252,22 +252,23 @@ module gv_swap
   a_decision_in_flight :
   assert property (i_dec_valid |-> (flight_r != '0) || marker_open);
 
-  a_last_pos_in_flight :
-  assert property ((last_pos_r[0] <= flight_r) && (last_pos_r[1] <= flight_r));
+  a_last_position_in_flight :
+  assert property ((last_position_r[0] <= flight_r) && (last_position_r[1] <= flight_r));
 
   // The newest event in flight holds the larger position
-  a_last_pos_newest :
-  assert property ((flight_r != '0) |-> (last_pos_r[0] == flight_r) || (last_pos_r[1] == flight_r));
+  a_last_position_newest :
+  assert property ((flight_r != '0) |->
+    (last_position_r[0] == flight_r) || (last_position_r[1] == flight_r));
 
   a_armed_in_run :
   assert property (armed_r |-> i_run_en);
 
   a_unarmed_bank :
-  assert property (!armed_r && !arm_ok |-> (evt_bank == i_bank_sel));
+  assert property (!armed_r && !arm_ok |-> (event_bank == i_bank_sel));
 
   // A marker at the completing edge of an accepted arm takes the armed bank
   a_arm_marker_bank :
-  assert property (arm_ok && marker_open |-> (evt_bank == (i_bank_sel ^ after_cmd)));
+  assert property (arm_ok && marker_open |-> (event_bank == (i_bank_sel ^ after_command)));
 
   // No arm is accepted for a tag at or behind the newest seen tag
   a_arm_ahead_of_newest :
@@ -302,14 +303,14 @@ module gv_swap
 
   // The registered commit and drain equal their definitions at the edge they act
   a_commit_at_open :
-  assert property (commit_r == (armed_r && i_open && prev_after_r && at_or_after(
+  assert property (commit_r == (armed_r && i_open && previous_after_r && at_or_after(
     i_open_tag, tag_r
   ) && $past(
-    seq_ok
+    sequence_ok
   )));
 
   a_drain_now :
-  assert property (drain_r == (last_pos_r[!i_bank_sel] != '0));
+  assert property (drain_r == (last_position_r[!i_bank_sel] != '0));
 
   a_state_known :
   assert property (!$isunknown({o_refuse, o_commit, o_evt_bank, o_state}));

@@ -124,6 +124,12 @@ What changed in the table since the rows were drawn, in one place:
   starts with the `else if` of the busy end. The text of M71 also matches the
   depth of the new bank and run-start delay line of `gv_top`, so it now runs
   on to the instance name `u_leaf_info`.
+- Text only, for whole-word names: the lines of M25, M27, M28, M31, M34,
+  M36, M38, M70, M83, M85, M91, M95 and M105 now spell their signals in
+  whole words (for example `decision_accept_r` for `dec_accept_r` in
+  `gv_final`, `last_position_r` for `last_pos_r` in `gv_swap` and
+  `threshold` for `thr` in `gv_menu_score_cut`). Their old and new text took
+  the new names, and each fault is the same.
 - Survivors among these: M68 was a waived survivor when its line moved. It
   came back with its original fault (the flag's reset value set to one) and is
   now closed by a proof (section 4). M35, M72 and the other moved rows were not
