@@ -27,7 +27,7 @@ module gv_final
   output logic                                                  o_busy
 );
 
-  // Decisions held between the record and the port at the largest LATENCY
+  // Line depth at largest LATENCY
   localparam int unsigned LINE_HOLD =
       (LATENCY_MAX - FINAL_AT + MARKER_SPACING - 1) / MARKER_SPACING + 1;
   localparam int unsigned LINE_PTR_W = $clog2(LINE_HOLD);
@@ -105,11 +105,11 @@ module gv_final
   assign candidate = ((prescaled & i_accept_mask) != '0) && !vetoed;
 
   // The first event after reset sees a full history, as the first event of a
-  // run does
+  // run does.
   assign restart   = i_info.run_first || restart_r;
 
-  // Count of accepts among the previous W - 1 events. A full history holds
-  // W - 1, so the stop test at a restart reduces to W > N.
+  // Accepts among the previous W - 1 events. A full history holds W - 1, so
+  // at a restart the stop test reduces to W > N.
   for (genvar r = 0; r < N_RULES; r++) begin : g_rule
     assign rule_full[r] = i_rule[r].window - 1'b1;
     assign rule_stop[r] = restart ? (i_rule[r].window > i_rule[r].max_accepts) :
@@ -119,11 +119,10 @@ module gv_final
 
   assign accept = candidate && (rule_veto == '0);
 
-  // History bit k is the accept of the event k + 1 before the next one. It
-  // shifts at the decision, and the counts follow over the next two clocks:
-  // the entering and leaving bits are registered first, then the count moves
-  // by their difference. Events are 8 clocks apart, so the count is settled
-  // long before the next decision.
+  // History bit k is the accept of the event k + 1 before the next one. The
+  // counts follow the shift over two clocks, the entering and leaving bits
+  // first and then their difference. Events are 8 clocks apart, so the count
+  // settles long before the next decision.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       restart_r    <= 1'b1;
@@ -186,8 +185,7 @@ module gv_final
   logic     [EVT_NUM_W-1:0] record_number_r;
   logic     [EVT_NUM_W-1:0] record_count_r;
 
-  // Every event opened since reset reaches this stage once and in order, so the
-  // record count is the event number
+  // Record count as event number
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       record_valid_r  <= 1'b0;
@@ -214,8 +212,8 @@ module gv_final
   // Latency line
   // ===========================================================================
 
-  // Each decision waits with its due time on a free-running clock count. The
-  // wait never reaches the count's wrap, so an equality compare is enough.
+  // Due times on a free-running count. The wait never reaches the count's
+  // wrap, so an equality compare is enough.
   logic [LATENCY_W-1:0] now_r;
   logic [LATENCY_W-1:0] push_due;
 
@@ -291,10 +289,9 @@ module gv_final
   // Busy
   // ===========================================================================
 
-  // Busy runs from the edge after the open strobe to the decision edge of the
-  // newest open event. The register block adds the open edge itself from the
-  // open strobe. Busy does not count records, so an event lost upstream can
-  // never hold it high.
+  // Busy until the newest decision. The register block adds the open edge
+  // itself from the open strobe. Busy does not count records, so an event
+  // lost upstream can never hold it high.
   logic                 busy_r;
   logic [LATENCY_W-1:0] busy_end_r;
 
@@ -324,7 +321,7 @@ module gv_final
   assign line_wait     = line_due_r[line_rd_r] - now_r;
   assign line_tail_due = line_due_r[line_wr_r-1'b1];
 
-  // Records not yet decided, counted apart from the line
+  // Records awaiting their decision
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       records_open_r <= '0;
@@ -378,8 +375,7 @@ module gv_final
   a_info_known :
   assert property (!$isunknown({o_dec_valid, o_rec_valid, o_busy}));
 
-  // Trigger rules, checked against direct counts of the history and of a
-  // shadow history of the run's own accepts
+  // Rule checks against direct counts
   function automatic int unsigned window_count(input logic [RULE_W_MAX-1:0] bits,
                                                input int unsigned length);
     int unsigned total;
@@ -399,8 +395,8 @@ module gv_final
     if (i_info.valid) run_history_r <= {run_history[RULE_W_MAX-2:0], accept};
   end
 
-  // Events of the run before this one, up to the longest window. The events
-  // before a run count as accepts, as the history loaded at a restart does.
+  // Run events so far. Events before a run count as accepts, as they do in
+  // the history loaded at a restart.
   int unsigned run_events_r;
   int unsigned run_events;
 
@@ -427,7 +423,7 @@ module gv_final
     assign window = int'(i_rule[r].window);
     assign in_window = window_count(run_history, window - 1) + int'(accept);
 
-    // Accepts among the previous W - 1 events
+    // Accepts in the last W - 1
     assign before_run = (window > run_events + 1) ? window - 1 - run_events : 0;
     assign held = window_count(run_history, window - 1) + before_run;
     assign full = (window >= 1) && (held >= int'(i_rule[r].max_accepts));

@@ -40,7 +40,7 @@ module gv_mass_term
   assign segment_number = i_argument[MASS_ARG_W-1:MASS_OFS_W];
   assign offset         = i_argument[MASS_OFS_W-1:0];
 
-  // Direct entries carry zero slope and curve, so the offset can stay
+  // The offset is kept for direct entries, whose slope and curve are zero.
   assign entry_nxt      = (segment_number == '0) ? direct(offset) : segment(segment_number);
 
   mass_seg_t                  entry_r;
@@ -59,7 +59,7 @@ module gv_mass_term
   // Quadratic segment
   // ===========================================================================
 
-  // One multiplier tree: the base row, five slope rows and ten curve rows
+  // Base, slope and curve rows
   logic signed [SUM_W-1:0] base_row;
   logic signed [SUM_W-1:0] slope_rows;
   logic signed [SUM_W-1:0] curve_rows;
@@ -93,7 +93,7 @@ module gv_mass_term
 
   always_ff @(posedge i_clk) mantissa_exponent_r <= entry_r.exp;
 
-  // The sinh table covers every argument, so only the sin term has a range
+  // Sin argument range
   if (SIN) begin : g_sin_check
     a_arg_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -103,7 +103,8 @@ module gv_mass_term
   a_sum_sign :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[0] |-> !sum[SUM_W-1]);
 
-  // Zero only for a zero argument, otherwise with the leading one at bit 15, 16 or 17
+  // The mantissa is zero only for a zero argument, and otherwise has its
+  // leading one at bit 15, 16 or 17.
   a_mant_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[1] |-> ((o_mantissa == '0) == (mantissa_exponent_r == '0)) &&

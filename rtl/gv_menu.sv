@@ -71,7 +71,7 @@ module gv_menu
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // The menu answers each scored event in the next clock
+  // One-clock event latency
   a_info_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_info.valid |=> o_info.valid);
 

@@ -43,8 +43,7 @@ module gv_menu_score_cut
   evt_info_t info_r;
   scores_t   scores_r;
 
-  // Valid, bank and run start select the prescale and rule state of the final
-  // unit, so they are reset
+  // Reset control bits
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       info_valid_r     <= 1'b0;

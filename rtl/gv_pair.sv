@@ -7,9 +7,9 @@ module gv_pair
 (
   input  logic                                      i_clk,
   input  logic                                      i_rst_n,
-  input  logic                                      i_valid,  // present at SORT_AT
+  input  logic                                      i_valid,  // at SORT_AT
   input  obj_t  [LEAD_OBJS-1:0]                     i_lead,
-  input  logic  [   LEVELS-1:0]                     i_load,   // copy k loads at START_AT + 2k
+  input  logic  [   LEVELS-1:0]                     i_load,   // copy k at START_AT + 2k
   output feat_t [   LEVELS-1:0][N_FEAT-F_PAIR0-1:0] o_copy
 );
 

@@ -38,7 +38,7 @@ module gv_pair_entry
   assign o_deta     = deta;
   assign o_dphi     = dphi;
 
-  // Held from the event until the next, which is at least 8 clocks later
+  // Held until the next event
   logic                  pair_valid_r;
   logic [MASS_ARG_W-1:0] deta_r;
   logic [MASS_ARG_W-1:0] dphi_r;
@@ -55,8 +55,8 @@ module gv_pair_entry
   // Level copies
   // ===========================================================================
 
-  // The mass code of the fourth stage is rounded on its way into copy 0, so
-  // copy 0 sits in the same layout unit as the mass engine.
+  // Copy 0 takes the mass code straight from the rounding of the fourth
+  // stage, so it is placed in the same layout unit as the mass engine.
   feat_t [PAIR_FIELDS-1:0]                  entry;
   feat_t [     LEVELS-1:0][PAIR_FIELDS-1:0] copy_r;
 
@@ -69,7 +69,7 @@ module gv_pair_entry
     entry[PAIR_MASS].key   = pair_valid_r ? KEY_W'(i_code) : '0;
   end
 
-  // The copies are data and are not reset, as in gv_feat
+  // Data copies, not reset
   always_ff @(posedge i_clk) begin
     if (i_load[0]) copy_r[0] <= entry;
     for (int k = 1; k < LEVELS; k++) begin
@@ -84,7 +84,7 @@ module gv_pair_entry
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // Event strobe through the mass stages, for the checks only
+  // Event strobe for the checks
   logic [STAGES-1:0] strobe_r;
 
   always_ff @(posedge i_clk) begin
@@ -95,7 +95,7 @@ module gv_pair_entry
   a_event_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !(|strobe_r[STAGES-2:0]));
 
-  // The copy-0 load meets the mass code of its own event
+  // Copy 0 loads its own event
   a_load_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load[0] == strobe_r[STAGES-1]);
 

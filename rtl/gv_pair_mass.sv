@@ -12,7 +12,7 @@ module gv_pair_mass
   input  logic [                      15:0] i_pt_b,
   input  logic [            MASS_ARG_W-1:0] i_deta,
   input  logic [            MASS_ARG_W-1:0] i_dphi,
-  output logic [MASS_EXP_W+MASS_MANT_W-1:0] o_code    // from the fourth register, unregistered
+  output logic [MASS_EXP_W+MASS_MANT_W-1:0] o_code    // unregistered, after stage 4
 );
 
   localparam int unsigned PRODUCT_W = 32;
@@ -22,10 +22,11 @@ module gv_pair_mass
   localparam int unsigned PARTIAL_W = MASS_EXP_W + 1;
   localparam int unsigned ROUND_W = MASS_MANT_W + 1;
 
-  // The product of two normalized 16-bit values has its leading one at 30 or 31
+  // Two normalized 16-bit values give a product with its leading one at bit 30
+  // or 31.
   localparam int unsigned PRODUCT_TOP = 2 * MASS_NORM_W - 2;
 
-  // Bit position of the leading one, 0 for a zero value
+  // Leading-one position (0 for zero)
   function automatic logic [LEAD_W-1:0] lead_one(input logic [PRODUCT_W-1:0] value);
     logic [LEAD_W-1:0] position;
     position = '0;
@@ -91,7 +92,7 @@ module gv_pair_mass
   assign normalized_product = MASS_NORM_W'((product_r << (LEAD_W'(PRODUCT_W - 1) - product_lead)) >>
     (PRODUCT_W - MASS_NORM_W));
 
-  // The delta-eta term is the base when both exponents are equal
+  // Delta-eta term wins a tie
   assign sin_larger = sin_exponent > sinh_exponent;
   assign exponent_gap = sin_larger ? sin_exponent - sinh_exponent : sinh_exponent - sin_exponent;
 
@@ -170,7 +171,7 @@ module gv_pair_mass
   assign round_bit     = top ? full_r[2*MASS_NORM_W-1-ROUND_W] : full_r[2*MASS_NORM_W-2-ROUND_W];
   assign rounded       = {1'b0, kept} + (ROUND_W + 1)'(round_bit);
 
-  // A carry out of the mantissa leaves it at zero and raises the exponent
+  // Rounding carry into the exponent
   assign exponent_full = partial_exponent_r + PARTIAL_W'(top) + PARTIAL_W'(rounded[ROUND_W]);
 
   assign o_code        = zero_4_r ? '0 : {exponent_full[MASS_EXP_W-1:0], rounded[MASS_MANT_W-1:0]};
@@ -180,7 +181,7 @@ module gv_pair_mass
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // Bit k is set when stage k + 1 holds a pair
+  // Stage occupancy for the checks
   logic [3:0] valid_r;
 
   always_ff @(posedge i_clk) begin
@@ -200,7 +201,7 @@ module gv_pair_mass
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[3] |-> zero_4_r || (full_r[2*MASS_NORM_W-1-:2] != 2'b00));
 
-  // The code's exponent never overflows its field and is never zero
+  // Exponent inside its field
   a_exp_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[3] && !zero_4_r |-> exponent_full > '0 && exponent_full < PARTIAL_W'(1 << MASS_EXP_W));

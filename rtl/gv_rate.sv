@@ -26,9 +26,8 @@ module gv_rate
   localparam logic [CNT_W-1:0] ONE = CNT_W'(1);
   localparam logic [CNT_W-1:0] TWO = CNT_W'(2);
 
-  // left_r counts down to 1 at a boundary edge and 0 means stopped. The
-  // boundary flag is registered one edge ahead so that its compare stays off
-  // the path into the 64 counters.
+  // The boundary flag is registered one edge ahead, to keep its compare off
+  // the path into the 64 counters. A zero count means the timer is stopped.
   logic [CNT_W-1:0] left_r;
   logic [CNT_W-1:0] left_nxt;
   logic             hit_r;
@@ -70,7 +69,7 @@ module gv_rate
 
   assign fire = i_raw_valid ? i_raw : '0;
 
-  // At a boundary the count restarts with the fires of the boundary edge itself
+  // A fire at the boundary edge counts towards the new period.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r    <= '0;

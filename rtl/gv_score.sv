@@ -29,7 +29,7 @@ module gv_score
   localparam int unsigned BASE_TERM = LEAF_TERM0 + TREE_LANES;
   localparam int unsigned OPERANDS = BASE_TERM + 1;
 
-  // Largest operand magnitude sum, so no input pattern can wrap the tree
+  // Width of the largest total
   function automatic int unsigned total_width();
     longint unsigned bound;
     bound = longint'(LEAF_TERM0) * (64'd1 << (LANE_SUM_W - 1));
@@ -71,7 +71,7 @@ module gv_score
         assign row[LANE_TERMS*l+k] = TOTAL_W'($signed(i_sum[l].class_sum[c+k]));
       end
 
-      // Last tree of the lane, routed to its class
+      // Last tree, routed by class
       logic [TOTAL_W-1:0] leaf;
 
       assign leaf = TOTAL_W'($signed(i_sum[l].last_leaf));
@@ -104,7 +104,7 @@ module gv_score
         assign row[OUT0+2*g+1] = ((a & b) | (a & d) | (b & d)) << 1;
       end
 
-      // Rows left over pass to the next level
+      // Leftover rows pass through
       for (genvar s = 0; s < SPARE; s++) begin : g_spare
         assign row[OUT0+2*GROUPS+s] = row[IN0+3*GROUPS+s];
       end
@@ -116,7 +116,7 @@ module gv_score
     end
   end
 
-  // Ignored inputs in a single-class build
+  // Single-class unused inputs
   if (!MULTICLASS_EN) begin : g_unused
     logic [TREE_LANES-1:0][CLASS_W-1:0] unused_class;
     logic [N_CLASS-1:1][SCORE_W-1:0]    unused_base;
@@ -131,8 +131,8 @@ module gv_score
   // Stage 2: carry-propagate add and saturation
   // ===========================================================================
 
-  // The total fits the score when its bits from the score sign up are equal,
-  // which avoids a second compare after the add.
+  // The range test compares the bits from the score sign up, to keep a second
+  // compare off the path after the add.
   logic    [CLASSES-1:0][TOTAL_W-1:0] total;
   logic    [CLASSES-1:0]              in_range;
   logic    [CLASSES-1:0]              sat_high;
@@ -176,7 +176,7 @@ module gv_score
   evt_info_t mid_info_r;
   evt_info_t out_info_r;
 
-  // Valid, bank and run start select state further down, so they are reset
+  // Reset control bits
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mid_valid_r     <= 1'b0;

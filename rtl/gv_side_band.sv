@@ -49,8 +49,7 @@ module gv_side_band
     .o_data (leaf_data)
   );
 
-  // The bank and run-start bits select and clear state in the score, menu
-  // and final units, so they are reset with the valid bit.
+  // Reset bank and run start
   gv_delay #(
     .WIDTH     (2),
     .DEPTH     (LEAF_AT - FEAT_AT),

@@ -24,7 +24,7 @@ module gv_sort
   localparam int unsigned STAGES = 3;
   localparam int unsigned SMALL_COUNT_W = $clog2(N_MUON + 1);
 
-  // Group g: jets, e/gamma, muons, taus
+  // Jets, e/gamma, muons and taus
   function automatic int unsigned group_size(input int unsigned g);
     case (g)
       0:       return N_JETS;
@@ -59,7 +59,7 @@ module gv_sort
     endcase
   endfunction
 
-  // Balanced adder tree, so the depth stays at four small adds
+  // Balanced four-level adder tree
   function automatic logic [COUNT_W-1:0] count_ones(input logic [GROUP_MAX-1:0] bits);
     logic [7:0][1:0] count2;
     logic [3:0][2:0] count4;
@@ -70,7 +70,7 @@ module gv_sort
     return {1'b0, count8[0]} + {1'b0, count8[1]};
   endfunction
 
-  // Pair (i, j) with i < j of n objects, row-major over the upper triangle
+  // Upper-triangle pair index
   function automatic int unsigned pair_index(input int unsigned n, input int unsigned i,
                                              input int unsigned j);
     return i * n - i * (i + 1) / 2 + (j - i - 1);
@@ -93,7 +93,7 @@ module gv_sort
   logic      [       1:0][      GROUPS-1:0][COUNT_W-1:0] count_r;
   logic      [GROUPS-1:0][     COUNT_W-1:0]              count_nxt;
 
-  // Valid, bank and run start select state further down, so they are reset
+  // Reset control bits
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r     <= '0;
@@ -139,8 +139,7 @@ module gv_sort
       count_nxt[g] = count_ones(bits);
     end
 
-    // Stage 1: i beats j. Only the upper triangle is kept, because j beats i
-    // exactly when i does not beat j.
+    // Stage 1: upper-triangle compares
     logic [PAIR_COUNT-1:0] beat_nxt;
     logic [PAIR_COUNT-1:0] beat_r;
 
@@ -158,7 +157,7 @@ module gv_sort
         assign pt_i = objects[BASE+i].pt;
         assign pt_j = objects[BASE+j].pt;
 
-        // Equal valid and pT: the lower slot i wins
+        // Ties go to the lower slot
         assign beat_nxt[PAIR] = (valid_i && !valid_j) || ((valid_i == valid_j) && (pt_i >= pt_j));
       end
     end
@@ -167,7 +166,7 @@ module gv_sort
       beat_r <= beat_nxt;
     end
 
-    // Stage 2: rank of j is the number of objects that beat it
+    // Stage 2: rank by beat count
     logic [LEAD-1:0][N-1:0] select_nxt;
     logic [LEAD-1:0][N-1:0] select_r;
 
@@ -197,7 +196,7 @@ module gv_sort
       select_r <= select_nxt;
     end
 
-    // Stage 3: AND-OR select of the leading objects
+    // Stage 3: AND-OR select
     for (genvar r = 0; r < LEAD; r++) begin : g_lead
       always_comb begin
         lead_nxt[LEAD0+r] = '0;
@@ -260,7 +259,7 @@ module gv_sort
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_info.valid |-> (out_count[g] <= COUNT_W'(N)));
 
-    // Leading objects: valid exactly when enough objects are, and in pT order
+    // Leading object validity and order
     for (genvar r = 0; r < LEAD; r++) begin : g_rank
       logic lead_valid;
 
@@ -285,7 +284,7 @@ module gv_sort
       end
     end
 
-    // Exactly one object per leading rank
+    // One object per rank
     for (genvar r = 0; r < LEAD; r++) begin : g_select_check
       logic [N-1:0] select;
 

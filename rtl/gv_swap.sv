@@ -25,19 +25,19 @@ module gv_swap
   output swap_state_t             o_state
 );
 
-  // Events in flight after an edge: marker at or before it, decision after it
+  // Most events in flight at once
   localparam int unsigned FLIGHT_MAX = (LATENCY_MAX + MARKER_SPACING - 1) / MARKER_SPACING;
   localparam int unsigned FLIGHT_W = $clog2(FLIGHT_MAX + 1);
   localparam logic [TAG_W-1:0] HALF_RANGE = TAG_W'(1) << (TAG_W - 1);
 
-  // Tag at or after the base, within half the tag space
+  // Tag at or after base
   function automatic logic at_or_after(input logic [TAG_W-1:0] tag, input logic [TAG_W-1:0] base);
     logic [TAG_W-1:0] diff;
     diff = tag - base;
     return diff < HALF_RANGE;
   endfunction
 
-  // Armed tag strictly ahead of the newest tag
+  // Armed tag strictly ahead
   function automatic logic ahead(input logic [TAG_W-1:0] armed, input logic [TAG_W-1:0] newest);
     logic [TAG_W-1:0] diff;
     diff = armed - newest;
@@ -89,7 +89,7 @@ module gv_swap
   logic                                    commit;
   logic                                    drain;
 
-  // The marker rule of the alignment unit, from its registered qualifier
+  // Alignment unit marker rule
   assign marker_open = i_evt_marker && i_run_en && i_open_ready;
   assign sequence_ok = i_run_first || (i_evt_tag == i_tag_next);
 
@@ -99,22 +99,20 @@ module gv_swap
   assign event_bank = i_bank_sel ^ event_new;
   assign o_evt_bank = event_bank_r;
 
-  // The tag is valid only with the marker, so the compare is qualified by an
-  // opening marker to keep an undriven tag between markers out of the bank.
+  // The tag compare is qualified by an opening marker, because the tag is
+  // undriven between markers.
   assign event_new = marker_open && (armed_r ? after_armed : (arm_ok && after_command));
 
-  // Second of two in-sequence events at or after the armed tag, one edge after
-  // its marker. It is formed from the marker at the marker edge and registered,
-  // so that the commit leaves this unit on a flop.
+  // The commit is formed at the marker edge of the second in-sequence event
+  // at or after the armed tag and registered, so it leaves this unit on a flop.
   assign commit_nxt = armed_nxt && marker_open && sequence_ok && previous_after_nxt && at_or_after(
     i_evt_tag, tag_nxt
   );
   assign commit = commit_r;
   assign o_commit = commit;
 
-  // An event in flight on the window bank. The register takes the bank after a
-  // commit at this edge. A BANK_SEL write is accepted only with nothing in
-  // flight, so it never changes the result.
+  // The drain takes the window bank after a commit at this edge. A BANK_SEL
+  // write is accepted only with nothing in flight, so it never moves the drain.
   assign drain_nxt = (last_position_nxt[!(i_bank_sel^commit)] != '0);
   assign drain = drain_r;
 
@@ -179,8 +177,8 @@ module gv_swap
     end
   end
 
-  // Decisions leave in marker order, so the position of the newest event of
-  // each bank counted from the oldest in flight says when that bank is free.
+  // Newest position of each bank. The count relies on decisions leaving in
+  // marker order.
   always_comb begin
     flight_nxt = flight_r + FLIGHT_W'(marker_open) - FLIGHT_W'(i_dec_valid);
     for (int b = 0; b < 2; b++) begin
@@ -255,7 +253,7 @@ module gv_swap
   a_last_position_in_flight :
   assert property ((last_position_r[0] <= flight_r) && (last_position_r[1] <= flight_r));
 
-  // The newest event in flight holds the larger position
+  // Newest event, larger position
   a_last_position_newest :
   assert property ((flight_r != '0) |->
     (last_position_r[0] == flight_r) || (last_position_r[1] == flight_r));
@@ -266,18 +264,18 @@ module gv_swap
   a_unarmed_bank :
   assert property (!armed_r && !arm_ok |-> (event_bank == i_bank_sel));
 
-  // A marker at the completing edge of an accepted arm takes the armed bank
+  // Marker at the arm edge
   a_arm_marker_bank :
   assert property (arm_ok && marker_open |-> (event_bank == (i_bank_sel ^ after_command)));
 
-  // No arm is accepted for a tag at or behind the newest seen tag
+  // Arms only ahead of newest
   a_arm_ahead_of_newest :
   assert property (arm_ok |-> seen_r && ahead(i_cmd.tag, newest_r));
 
   a_commit_ends_arm :
   assert property (commit |=> !armed_r && done_r);
 
-  // Command outcomes in the status after the edge
+  // Command outcomes in status
   logic [TAG_W-1:0] command_tag_r;
   logic [TAG_W+2:0] kept_state;
   logic [TAG_W+2:0] kept_state_r;
@@ -301,7 +299,7 @@ module gv_swap
   assert property (o_refuse && !commit && !i_run_stop |=> (o_state.code != SWAP_OK) &&
     (kept_state == kept_state_r));
 
-  // The registered commit and drain equal their definitions at the edge they act
+  // Registered commit and drain
   a_commit_at_open :
   assert property (commit_r == (armed_r && i_open && previous_after_r && at_or_after(
     i_open_tag, tag_r

@@ -20,7 +20,7 @@ module gv_delay #(
   end
 
   if (DEPTH == 0) begin : g_wire
-    // Clock and reset are unused at zero depth
+    // Unused at zero depth
     logic unused_ctrl;
 
     assign unused_ctrl = i_clk ^ i_rst_n;
@@ -42,7 +42,7 @@ module gv_delay #(
       end
     end
 
-    // Data stages, reset only where the data selects state downstream
+    // Data stages, optionally reset
     if (RESET_DATA) begin : g_data_reset
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
