@@ -1116,7 +1116,7 @@ travel with. The table below gives these fields and the state they drive.
 Field      State it selects, clears or loads
 =========  ====================================================================
 Bank       Prescale column and bank-change clear of the prescale counters
-           (``fire_pos_r``, ``last_bank_r`` of ``gv_final``), read bank of the
+           (``fire_position_r``, ``last_bank_r`` of ``gv_final``), read bank of the
            tree lanes (``seq_bank_r``), cut and trigger tables in front of the
            raw bits (``raw_r`` of ``gv_menu_trig``)
 Run start  Clear of the prescale counters, restart of the trigger-rule history
@@ -1128,7 +1128,7 @@ Tag        Frame match of each lane receiver, which places the frame and sets
 Bank and run start are reset in the open-event entries of ``gv_link_events``,
 in ``gv_unpack``, in every stage of ``gv_sort``, in the held event and copy 0
 of ``gv_feat``, in the bank and run-start delay line of ``gv_side_band``
-(``u_leaf_ctrl``, with ``RESET_DATA`` set), in both stages of ``gv_score`` and
+(``u_leaf_control``, with ``RESET_DATA`` set), in both stages of ``gv_score`` and
 in ``gv_menu_score_cut``. The sequence flag and the lane flags go only into the
 record and the spy, and are not reset. ``gv_top`` asserts that bank and run
 start are 0 at every stage until the first event after reset.
@@ -1417,8 +1417,10 @@ Module                                                  Layout unit
 
 The units below meet setup and hold at WC and BC after detailed route, with TNS
 0 and no router DRC violation (``make pnr UNIT=<unit>``). They were laid out
-from the RTL before oblique splits and the reset gate mapping. ``gv_score`` and
-``gv_unpack`` were laid out with the port budget of ``syn/io_budget.tcl``. The
+from the RTL before oblique splits and the reset gate mapping, except
+``gv_final``, which was laid out from release 1.1 at 30 % utilization on 4
+threads, beside unit builds and tests only. ``gv_score``, ``gv_unpack`` and
+``gv_final`` were laid out with the port budget of ``syn/io_budget.tcl``. The
 others were repaired for hold against the ideal clock edge, with more buffers
 than the budget needs, and their routed netlists were timed again with the
 budget (``make pnr-sta-<unit>``), which gives the figures below.
@@ -1435,11 +1437,12 @@ Unit                      Setup WC (ps)  Setup BC (ps)  Hold BC (ps)  Hold WC (p
 ``gv_side_band``          +1,042.9       +1,190.0       +29.3         +57.3
 ``gv_model_bank_window``  +701.2         +1,040.2       +47.0         +93.2
 ``gv_unpack``             +729.9         +1,039.6       +20.4         +27.9
+``gv_final``              +52.5          +640.4         +31.6         +55.6
 ========================  =============  =============  ============  ============
 
 The size and run of each routed unit are given below. Cells include taps, the
-clock tree and hold buffers, and every run took 2 threads of a loaded machine,
-those of ``gv_score`` and ``gv_unpack`` at low priority.
+clock tree and hold buffers. Every run but that of ``gv_final`` took 2 threads
+of a loaded machine, those of ``gv_score`` and ``gv_unpack`` at low priority.
 
 ========================  =======  ==========  ===============  =========  ==========  =========
 Unit                      Cells    Area (um2)  Utilization (%)  Wire (um)  Run time    Peak (GB)
@@ -1453,6 +1456,7 @@ Unit                      Cells    Area (um2)  Utilization (%)  Wire (um)  Run t
 ``gv_side_band``          1,855    416.1       47.6             2,228      25 min      1.77
 ``gv_model_bank_window``  3,061    355.4       58.5             9,197      29 min      3.14
 ``gv_unpack``             19,146   2,507.3     31.3             184,381    1 h 39 min  7.28
+``gv_final``              31,083   3,538.7     31.6             158,104    1 h 17 min  10.84
 ========================  =======  ==========  ===============  =========  ==========  =========
 
 ``gv_readout``, ``gv_side_band``, ``gv_model_bank_window`` and ``gv_unpack``
@@ -1480,10 +1484,6 @@ Unit                      Cells    Best attempt                          How it 
                                    with pins at one track, a 6 um halo
                                    and 27 % utilization
 ``gv_lane_tables``                 As ``gv_tree_lane``                   As ``gv_tree_lane``
-``gv_final``              26,594   Hold met after the clock tree with    Out-of-memory killer at 9.8
-                                   2,641 buffers, 5,264 violations at    GB, beside four other
-                                   90 % of the first detailed route      layouts and a netlist
-                                   iteration                             simulation
 ``gv_feat``               19,608   Hold met after the clock tree with    Out-of-memory killer at 9.4
                                    11,469 buffers, 4,102 violations at   GB, beside other runs
                                    60 % of the first detailed route

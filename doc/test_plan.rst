@@ -726,11 +726,12 @@ readout     ``gv_readout`` a_held_range, a_no_underflow, a_read_written,
             a_shadow_count, a_tvalid_held, a_tdata_stable, a_idle_zero,
             a_busy_set, a_busy_clear, a_present_bound, and the readout
             testbench's record model
-swap        ``gv_swap`` a_unarmed_bank, a_commit_ends_arm, a_refuse_with_cmd,
-            a_one_outcome, a_last_pos_in_flight, a_last_pos_newest, and the
+swap        ``gv_swap`` a_unarmed_bank, a_commit_ends_arm, a_arm_taken,
+            a_cancel_taken, a_refused_kept, a_last_position_in_flight,
+            a_last_position_newest, and the
             swap testbench's model of the swap rules
 latency     ``gv_final`` a_line_overflow, a_line_underflow, a_line_due,
-            a_line_order, a_one_decision, a_dec_spacing, a_dec_zero, and the
+            a_line_order, a_one_decision, a_decision_spacing, a_decision_zero, and the
             top-level harness, which checks every decision at its clock
 rules       ``gv_final`` a_rule_settled, a_rule_count, a_rule_window,
             a_rule_flag, and the rule checker of every top-level test
@@ -1086,7 +1087,7 @@ first record, and stopped at edge 10,260 on beat 1 of the second record (event
 build took 255 s and 10.1 GB, and the run 52 min 41 s and 3.6 GB, beside
 layouts and a CI run. A second run of the same netlist dumped ``gv_top``'s own
 nets, ``gv_final`` and ``gv_readout`` from the end of the configuration. In
-``gv_final``, 27 of the 1,024 prescale counter bits (``fire_pos_r``) were
+``gv_final``, 27 of the 1,024 prescale counter bits (``fire_pos_r``, now ``fire_position_r``) were
 already x before the first event, although they are reset, and every cell
 input in the fan-in of the failing counter bits was known at event 1 except
 those counters. Before the first event reaches ``gv_final``, the bank and
@@ -1249,15 +1250,15 @@ Points                         Reason
 gv_sort.sv 28 to 58            Constant functions group_size, group_base, group_lead and
                                group_lead0. They are called only in localparam declarations
                                of the generate blocks, which are evaluated at elaboration.
-gv_score.sv 33                 Constant function acc_width, called only for ACC_W
+gv_score.sv 33                 Constant function total_width, called only for TOTAL_W
 gv_tree_node.sv 31 to 34       Constant function sum_bias, called only for SUM_BIAS
 gv_ram_1rw.sv 40 to 65         Constant function pick_shape, called only for SHAPE
 gv_unpack.sv 19 to 23          Constant function slot_type, called only for the genvar
                                localparam SLOT_TYPE
 gv_mass_term.sv 28             Segment guard. In the sinh instance the 7-bit segment number
-                               is always below SEGS = 128. In the sin instance the argument
+                               is always below SEGMENTS = 128. In the sin instance the argument
                                is the wrapped delta-phi, at most 2048 LSB, so the segment
-                               number is at most 64, below SEGS = 65. The equivalence proof
+                               number is at most 64, below SEGMENTS = 65. The equivalence proof
                                of mutant M31 shows the same bound.
 =============================  ==============================================================
 

@@ -132,19 +132,20 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 | Timing at 533 MHz before placement, 32-lane build | no negative setup or hold slack at WC and BC | setup +397.3 ps at WC, hold +1.8 ps at BC | `make synth-lanes-32` |
 | Timing at 533 MHz before placement, 8-lane build | no negative setup or hold slack at WC and BC | setup +408.1 ps at WC, hold +1.8 ps at BC | `make synth-lanes-8` |
 | Unit outputs into other units | not later than the 562.8 ps input delay, or listed with a reason | 496.1 ps in the 8-lane build. Not met in the 32-lane build, 611.7 ps (known issues) | `make synth-lanes-8`, `make synth-lanes-32` |
-| Layout of the 8-lane build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with separate minimum and maximum port delays | Met by 9 of the 18 units, worst setup +19.5 ps and hold +20.4 ps. The other 9 have no routed figure (known issues) | `make pnr` |
+| Layout of the 8-lane build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with separate minimum and maximum port delays | Met by 10 of the 18 units, worst setup +19.5 ps and hold +20.4 ps; `gv_final` of release 1.1 with +52.5 ps and +31.6 ps in 1 h 17 min at 10.84 GB. The other 8 have no routed figure (known issues) | `make pnr` |
 | Netlist simulation | one top-level test passes on the netlist, every control output known from x through reset | Passed on the 8-lane netlist with 210 events, and both fault copies caught | `make gls T="top top_mutant top_mutant_raw"` |
 | CI run time | aims at half an hour for the six checks | 32 min 26 s on eight cores beside a 32-lane synthesis. Held to two cores, 1 h 30 min 25 s, before the design review's assertions | `make ci` (`.ci/run`) |
 
 ## Known issues
 
-- Nine of the 18 layout units (`gv_tree_lane`, `gv_lane_tables`, `gv_final`,
+- Eight of the 18 layout units (`gv_tree_lane`, `gv_lane_tables`,
   `gv_feat`, `gv_sort`, `gv_menu_feat_cut`, `gv_menu_score_trig`, `gv_csr`,
   `gv_model_bank_tables`) have no routed figure (`make pnr`), because no
   attempt reached the end of detailed route, most being stopped for memory on a
   shared machine (design notes, section 7.5).
-- The routed figures of `make pnr` are of the RTL before oblique splits and the
-  reset gate mapping, because no unit has been laid out since.
+- The routed figures of `make pnr` other than that of `gv_final` are of the RTL
+  before oblique splits and the reset gate mapping, because those units have
+  not been laid out since.
 - The level-0 read outputs of every `gv_tree_lane` reach its lane tables at up
   to 611.7 ps in the 32-lane build (`make synth-lanes-32`), later than the
   562.8 ps input delay, most likely because one tree start flop of `gv_feat`
@@ -202,20 +203,19 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
   - The spy capture enable takes a late unit input in front of 3,712 flops,
     and the commit of `gv_swap` passes a chain of two tag compares that can
     never set it (a false path, +165.0 ps after route).
-  - `a_write_or_read` (`gv_model_bank_tables`), `a_refuse_with_cmd` and
-    `a_one_outcome` (`gv_swap`), `a_rule_flag` (`gv_final`) and `a_raw_idle`
-    (`gv_menu_trig`) restate the assignment above them. The check that a
-    captured open reaches the spy's input write is made in `gv_top` only,
-    because the register block testbench sends opens with no aligned read.
+  - The check that a captured open reaches the spy's input write is made in
+    `gv_top` only, because the register block testbench sends opens with no
+    aligned read.
   - `o_open_first` and `o_open_seq_ok` of `gv_link_align` reach nothing in
     `gv_top` and are kept for the unit testbench and mutant rows M102 and
-    M103. The first line of `gv_side_band` delays a constant data bit.
-  - House style. Most comments explain rather than label, `gv_lane_rx` and
+    M103.
+  - House style in the alignment units and the package. `gv_lane_rx` and
     `gv_link_events` declare types of their own instead of taking them from a
-    package, registered outputs of `gv_link_events` and `gv_mass_term` have no
-    `_r`, `vd_` stands for verdict and `dec_` for both decode and decision, and
-    `node_word` and `node_merge` of `gv_pkg` place the split-word fields at
-    bare bit positions, in columns that the formatter does not align.
+    package, registered outputs of `gv_link_events` have no `_r`, `vd_` stands
+    for verdict, and `node_word` and `node_merge` of `gv_pkg` place the
+    split-word fields at bare bit positions. Comments outside the units of the
+    clean-up (sort, pair, score, menu, rate, swap, final, side band) still
+    explain more than they label.
 - A misreading of the interface specification shared by the reference model
   and the RTL would not be found, because both are written from it. The
   pairwise unit test's Python reference (`dv/scripts/mass_ref.py`) was written
