@@ -141,6 +141,12 @@ What changed in the table since the rows were drawn, in one place:
   twelve lanes (`verdict_` for `vd_`, `word_count_r` for `word_cnt_r`, and
   the registered outputs of `gv_link_events` end in `_r`). Their text follows
   the new names, and every fault is the same.
+- Text only, for whole-word names: the lines of M25, M27, M28, M31, M34,
+  M36, M38, M70, M83, M85, M91, M95 and M105 now spell their signals in
+  whole words (for example `decision_accept_r` for `dec_accept_r` in
+  `gv_final`, `last_position_r` for `last_pos_r` in `gv_swap` and
+  `threshold` for `thr` in `gv_menu_score_cut`). Their old and new text took
+  the new names, and each fault is the same.
 - Survivors among these: M68 was a waived survivor when its line moved. It
   came back with its original fault (the flag's reset value set to one) and is
   now closed by a proof (section 4). M35, M72 and the other moved rows were not
@@ -149,7 +155,10 @@ What changed in the table since the rows were drawn, in one place:
   until its line went.
 - Moved with their logic: M69, M71 and M112, when the three side-band delay
   lines of `gv_top` became the module `gv_side_band`. Each keeps its id, test,
-  text and fault, now in that file.
+  text and fault, now in that file. The first of those lines delayed a
+  constant data bit with its strobe and is now a plain shift register of the
+  strobe, so M69 names the depth of that register (`HOLD_DEPTH`) and still
+  turns its difference of stages into a sum.
 
 ## 2. Running the rows
 
