@@ -42,7 +42,12 @@ uint64_t objectWord(bool present, int type, uint16_t pt, int eta, uint16_t phi, 
 }
 
 uint64_t trailerWord(uint16_t tag, int lane, uint16_t crc) {
-  return (uint64_t(tag) << 48) | (uint64_t(lane & 7) << 45) | crc;
+  return (uint64_t(tag) << 48) | (uint64_t(lane & 0xF) << 44) | crc;
+}
+
+// A release 1.1 cut word (6:0 index, 7 src, 8 op) in the layout of this release
+uint32_t cutWordFromRelease11(uint32_t word) {
+  return (word & 0x7F) | (((word >> 7) & 1) << kCutSrcBit) | (((word >> 8) & 1) << kCutOpBit);
 }
 
 uint16_t etaKey(uint16_t eta12) {
@@ -83,10 +88,24 @@ int slotType(int slot) {
   return 5;
 }
 
+// Object lanes 0-7, as in record beat 0
 uint32_t EventResult::lane_flag_word() const {
   uint32_t word = 0;
-  for (int l = 0; l < kLanes; ++l) word |= flags[l].nibble() << (4 * l);
+  for (int l = 0; l < kObjLanes; ++l) word |= flags[l].nibble() << (4 * l);
   return word;
+}
+
+// Track lanes 8-11, as in record beat 3
+uint32_t EventResult::track_flag_word() const {
+  uint32_t word = 0;
+  for (int l = 0; l < kTrackLanes; ++l) word |= flags[kTrackLane0 + l].nibble() << (4 * l);
+  return word;
+}
+
+// Indices 144 to 255 select an entry that is never valid
+const Feature& EventResult::feature(int index) const {
+  static const Feature never;
+  return index >= 0 && index < kFeatures ? feat[index] : never;
 }
 
 // =============================================================================
@@ -168,7 +187,7 @@ bool Model::tableWordMask(uint32_t word, uint32_t* mask) const {
     return true;
   }
   if (word >= kCut0 && word < kCut0 + 2 * kCuts) {
-    *mask = ((word - kCut0) % 2 == 0) ? 0xFFFFFF : 0x1FF;
+    *mask = ((word - kCut0) % 2 == 0) ? 0xFFFFFF : kCutMask;
     return true;
   }
   if (word >= kTrig0 && word < kTrig0 + 4 * kTriggers) {
@@ -181,6 +200,10 @@ bool Model::tableWordMask(uint32_t word, uint32_t* mask) const {
   }
   if (word >= kPrescale0 && word < kPrescale0 + kTriggers) {
     *mask = 0xFFFF;
+    return true;
+  }
+  if (word >= kTrackParam0 && word < kTrackParam0 + kTrackParamWords) {
+    *mask = !config_.track_en ? 0 : (word == kTrackParam0 ? kTrackSelectMask : kTrackValueMask);
     return true;
   }
   return false;
@@ -304,6 +327,7 @@ void Model::countStray(uint64_t edge, int lane, int counter) {
 }
 
 void Model::laneWord(uint64_t edge, int lane, bool start, uint64_t data) {
+  if (lane >= kTrackLane0 && !config_.track_en) return;
   last_activity_edge_ = edge;
   Frame& frame = frame_[lane];
 
@@ -328,7 +352,7 @@ void Model::laneWord(uint64_t edge, int lane, bool start, uint64_t data) {
 void Model::attribute(uint64_t edge, int lane, const Frame& frame) {
   const uint64_t trailer = frame.words[kObjWords];
   const uint16_t tag = uint16_t(trailer >> 48);
-  const int lane_field = int((trailer >> 45) & 7);
+  const int lane_field = int((trailer >> 44) & 0xF);
   const bool crc_ok = frameCrc(frame.words) == uint16_t(trailer & 0xFFFF);
   const uint64_t s = frame.start;
 
@@ -422,10 +446,14 @@ void Model::readEvent(OpenEvent& event, uint64_t edge) {
   result.seq_err       = event.seq_err;
 
   for (int l = 0; l < kLanes; ++l) {
+    if (l >= kTrackLane0 && !config_.track_en) continue;
     const bool good = event.held[l] && !event.flags[l].tag;
     result.lane_good[l] = good;
     if (good) {
-      for (int w = 0; w < kObjWords; ++w) result.words[kObjWords * l + w] = event.words[l][w];
+      for (int w = 0; w < kObjWords; ++w) {
+        if (l < kTrackLane0) result.words[kObjWords * l + w] = event.words[l][w];
+        else result.tracks[kObjWords * (l - kTrackLane0) + w] = event.words[l][w];
+      }
       continue;
     }
     LaneFlags flags = event.flags[l];
@@ -527,7 +555,8 @@ HostResult Model::registerRead(uint64_t edge, uint32_t addr) {
     case kRegId: result.value = kIdValue; break;
     case kRegBuild:
       result.value = uint32_t(config_.tree_lanes & 0xFF) | (config_.pairwise_en << 8) | (config_.spy_en << 9) |
-                     (config_.multiclass_en << 10) | (uint32_t(kNaturalLatency) << 16) | (kVersion << 24);
+                     (config_.multiclass_en << 10) | (config_.track_en << 11) | (uint32_t(kNaturalLatency) << 16) |
+                     (kVersion << 24);
       break;
     case kRegCtrl: result.value = run_en_ ? 1 : 0; break;
     case kRegStatus: {

@@ -13,6 +13,7 @@
 
 #include "gv_model_swap.h"
 #include "gv_model_readout.h"
+#include "gv_model_vertex.h"
 
 namespace gv {
 
@@ -20,10 +21,14 @@ namespace gv {
 // Constants
 // =============================================================================
 
-constexpr int kLanes          = 8;
+constexpr int kObjLanes       = 8;
+constexpr int kTrackLanes     = 4;
+constexpr int kTrackLane0     = kObjLanes;
+constexpr int kLanes          = kObjLanes + kTrackLanes;
 constexpr int kFrameWords     = 8;
 constexpr int kObjWords       = 7;
 constexpr int kSlots          = 56;
+constexpr int kTracks         = kTrackLanes * 7;
 constexpr int kSkewMax        = 16;
 constexpr int kTrailerLast    = 23;
 constexpr int kReadAt         = 25;
@@ -31,7 +36,9 @@ constexpr int kRecordAt       = 57;
 constexpr int kNaturalLatency = 58;
 constexpr int kLatencyMax     = 255;
 constexpr int kMarkerSpacing  = 8;
-constexpr int kFeatures       = 128;
+constexpr int kFeatures       = 144;
+constexpr int kFeatureIndices = 256;
+constexpr int kTrackFeature0  = 128;
 constexpr int kLeadObjects    = 10;
 constexpr int kTreesPerLane   = 8;
 constexpr int kLevels         = 6;
@@ -68,13 +75,24 @@ constexpr uint32_t kBaseScore0  = 0xC000;
 constexpr uint32_t kCut0        = 0xC040;
 constexpr uint32_t kTrig0       = 0xC100;
 constexpr uint32_t kPrescale0   = 0xC200;
+constexpr uint32_t kTrackParam0 = 0xC300;
 
 // Node words: split word (fa, fb, wa, wb) and threshold word (threshold, dflt)
-constexpr uint32_t kSplitMask     = 0xFFFF7F7F;
+constexpr uint32_t kSplitMask     = 0xFFFFFFFF;
 constexpr uint32_t kThresholdMask = 0x81FFFFFF;
 constexpr int      kThresholdBits = 25;
 constexpr int32_t  kAlwaysLeft    = 16777215;
 constexpr int32_t  kAlwaysRight   = -16777216;
+
+// Cut word: 7:0 index, 8 src, 9 op
+constexpr uint32_t kCutMask      = 0x3FF;
+constexpr uint32_t kCutIndexMask = 0xFF;
+constexpr int      kCutSrcBit    = 8;
+constexpr int      kCutOpBit     = 9;
+
+// Track selection word and the eta bound and association window words
+constexpr uint32_t kTrackSelectMask = 0x03FF0077;
+constexpr uint32_t kTrackValueMask  = 0xFFF;
 
 constexpr uint32_t tableByte(uint32_t word) { return 4 * word; }
 constexpr uint32_t laneWord(int lane, uint32_t offset) { return kLaneBlock0 + kLaneWords * uint32_t(lane) + offset; }
@@ -120,7 +138,7 @@ enum Reg : uint32_t {
 };
 
 constexpr uint32_t kIdValue      = 0x47564254;
-constexpr uint32_t kVersion      = 0x11;
+constexpr uint32_t kVersion      = 0x12;
 constexpr uint32_t kLaneCntStride = 0x20;
 
 enum LaneCounter { kCntAbsent = 0, kCntCrc, kCntTag, kCntSkew, kCntStray, kCntTrunc, kLaneCounters };
@@ -134,6 +152,7 @@ struct BuildConfig {
   bool pairwise_en   = true;
   bool spy_en        = true;
   bool multiclass_en = true;
+  bool track_en      = true;
 };
 
 // =============================================================================
@@ -143,6 +162,7 @@ struct BuildConfig {
 uint16_t crc16Bits(uint16_t crc, uint64_t data, int bits);
 uint16_t frameCrc(const uint64_t words[kFrameWords]);
 uint16_t crc16Bytes(const uint8_t* data, size_t len);
+uint32_t cutWordFromRelease11(uint32_t word);
 uint64_t objectWord(bool present, int type, uint16_t pt, int eta, uint16_t phi, uint32_t quality);
 uint64_t trailerWord(uint16_t tag, int lane, uint16_t crc);
 uint16_t etaKey(uint16_t eta12);
@@ -239,6 +259,8 @@ struct EventResult {
   bool      lane_good[kLanes] = {};
   LaneFlags flags[kLanes];
   uint64_t  words[kSlots] = {};
+  uint64_t  tracks[kTracks] = {};
+  VertexResult vertex = {};
   Object    slots[kSlots];
   Object    lead[kLeadObjects];
   int       counts[4] = {};
@@ -250,6 +272,8 @@ struct EventResult {
   uint32_t  rule_flags = 0;
   bool      accept     = false;
   uint32_t  lane_flag_word() const;
+  uint32_t  track_flag_word() const;
+  const Feature& feature(int index) const;
 };
 
 // Result of one host access. A bit clear in check_mask is not predicted.

@@ -52,8 +52,8 @@ Feature feature(bool valid, uint32_t key) {
 
 Node decodeNode(uint32_t split, uint32_t threshold) {
   Node node;
-  node.fa        = int(split & 0x7F);
-  node.fb        = int((split >> 8) & 0x7F);
+  node.fa        = int(split & 0xFF);
+  node.fb        = int((split >> 8) & 0xFF);
   node.wa        = signExtend(split >> 16, 8);
   node.wb        = signExtend(split >> 24, 8);
   node.threshold = signExtend(threshold, kThresholdBits);
@@ -62,7 +62,7 @@ Node decodeNode(uint32_t split, uint32_t threshold) {
 }
 
 uint32_t nodeSplit(const Node& node) {
-  return uint32_t(node.fa & 0x7F) | (uint32_t(node.fb & 0x7F) << 8) | (uint32_t(node.wa & 0xFF) << 16) |
+  return uint32_t(node.fa & 0xFF) | (uint32_t(node.fb & 0xFF) << 8) | (uint32_t(node.wa & 0xFF) << 16) |
          (uint32_t(node.wb & 0xFF) << 24);
 }
 
@@ -145,6 +145,17 @@ void Model::evaluate(EventResult& r) {
 
   pairFeatures(r.lead, config_.pairwise_en, r.feat);
 
+  // Track group, from the selection and windows of the event's own bank
+  r.vertex = VertexResult{};
+  if (config_.track_en) {
+    uint32_t words[kTrackParamWords];
+    for (int i = 0; i < kTrackParamWords; ++i) words[i] = tableWord(r.bank, kTrackParam0 + uint32_t(i));
+    bool good[kTrackLanes];
+    for (int l = 0; l < kTrackLanes; ++l) good[l] = r.lane_good[kTrackLane0 + l];
+    r.vertex = gv_vertex_eval(r.tracks, good, trackParamsFromWords(words));
+  }
+  for (int i = 0; i < kTrackFeatures; ++i) r.feat[kTrackFeature0 + i] = feature(r.vertex.valid[i], r.vertex.key[i]);
+
   // Trees
   int64_t sums[kClasses] = {};
   for (int lane = 0; lane < config_.tree_lanes; ++lane) {
@@ -155,7 +166,7 @@ void Model::evaluate(EventResult& r) {
         const int heap = (1 << k) - 1 + n;
         const Node node =
             decodeNode(tableWord(r.bank, splitWord(lane, t, heap)), tableWord(r.bank, thresholdWord(lane, t, heap)));
-        n = 2 * n + (nodeRight(node, r.feat[node.fa], r.feat[node.fb]) ? 1 : 0);
+        n = 2 * n + (nodeRight(node, r.feature(node.fa), r.feature(node.fb)) ? 1 : 0);
       }
       const uint32_t row = tableWord(r.bank, leafRowWord(lane, t, n / 2));
       const int32_t leaf = signExtend((n & 1) ? (row >> 16) : (row & 0xFFFF), 16);
@@ -177,12 +188,12 @@ void Model::evaluate(EventResult& r) {
   for (int j = 0; j < kCuts; ++j) {
     const uint32_t threshold = tableWord(r.bank, kCut0 + 2 * j);
     const uint32_t config = tableWord(r.bank, kCut0 + 2 * j + 1);
-    const uint32_t index = config & 0x7F;
-    const bool src_feature = (config >> 7) & 1;
-    const bool op_less = (config >> 8) & 1;
+    const uint32_t index = config & kCutIndexMask;
+    const bool src_feature = (config >> kCutSrcBit) & 1;
+    const bool op_less = (config >> kCutOpBit) & 1;
     bool pass = false;
     if (src_feature) {
-      const Feature& f = r.feat[index];
+      const Feature& f = r.feature(int(index));
       if (f.valid) pass = op_less ? (f.key < (threshold & 0xFFFF)) : (f.key >= (threshold & 0xFFFF));
     } else {
       const int32_t value = r.scores[index & 3];

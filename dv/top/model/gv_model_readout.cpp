@@ -27,6 +27,10 @@ void recordBeats(const EventResult& result, uint32_t beat[kRecordBeats][kBeatWor
   lo[2] = uint64_t(uint32_t(result.scores[2])) | (uint64_t(uint32_t(result.scores[3])) << 32);
   hi[2] = result.number;
 
+  lo[3] = uint64_t(result.track_flag_word()) | (uint64_t(uint32_t(result.vertex.z_pv) & 0xFFF) << 16) |
+          (uint64_t(result.vertex.peak & 0x1FFFF) << 32) | (uint64_t(result.vertex.assoc_count & 0x1F) << 56);
+  hi[3] = 0;
+
   for (int b = 0; b < kRecordBeats; ++b) {
     beat[b][0] = uint32_t(lo[b]);
     beat[b][1] = uint32_t(lo[b] >> 32);
@@ -110,6 +114,11 @@ void Readout::read(const EventResult& result) {
     words[kSpyWordFlags] = result.lane_flag_word();
     for (int b = 0; b < kRecordBeats; ++b)
       for (int j = 0; j < kBeatWords; ++j) words[size_t(kSpyWordRec0 + kBeatWords * b + j)] = record.beat[b][j];
+    words[kSpyWordTrackFlags] = result.track_flag_word();
+    for (int t = 0; t < kTracks; ++t) {
+      words[size_t(kSpyWordTrack0 + 2 * t)]     = uint32_t(result.tracks[t]);
+      words[size_t(kSpyWordTrack0 + 2 * t + 1)] = uint32_t(result.tracks[t] >> 32);
+    }
   }
 }
 
@@ -230,7 +239,8 @@ HostResult Readout::spyRead(uint64_t edge, uint32_t addr) const {
   const uint32_t offset = addr - kSpyBase;
   const uint32_t entry = offset / kSpyStride;
   const uint32_t word = (offset % kSpyStride) / 4;
-  const bool served = setup_frozen_ && word < uint32_t(kSpyWords) && entry < setup_held_;
+  const bool served =
+      setup_frozen_ && word < uint32_t(kSpyWords) && word != uint32_t(kSpyWordHole) && entry < setup_held_;
   result.err = !served;
   if (served) result.value = spy_[entry][word];
   return result;

@@ -16,19 +16,22 @@ namespace gv {
 struct EventResult;
 struct HostResult;
 
-constexpr int      kRecordBeats  = 3;
+constexpr int      kRecordBeats  = 4;
 constexpr int      kBeatWords    = 4;
 constexpr int      kDaqRecords   = 32;
 constexpr int      kRateAt       = 56;
 constexpr int      kPresentBy    = 60;
 constexpr int      kSpyEntries   = 512;
-constexpr int      kSpyWords     = 126;
+constexpr int      kSpyWords     = 188;
 constexpr int      kSpyWordTag   = 112;
 constexpr int      kSpyWordFlags = 113;
 constexpr int      kSpyWordRec0  = 114;
+constexpr int      kSpyWordTrackFlags = 130;
+constexpr int      kSpyWordHole  = 131;
+constexpr int      kSpyWordTrack0 = 132;
 constexpr uint32_t kSpyBase      = 0x80000;
-constexpr uint32_t kSpyEnd       = 0xBFFFF;
-constexpr uint32_t kSpyStride    = 0x200;
+constexpr uint32_t kSpyEnd       = 0xFFFFF;
+constexpr uint32_t kSpyStride    = 0x400;
 constexpr uint32_t kDaqWaterReset = 0x0818;
 
 // One decision record as it leaves on the DAQ stream

@@ -67,6 +67,7 @@ void loadNeutral(Model& model, int bank) {
     for (int w = 0; w < 3; ++w) model.pokeTable(bank, kTrig0 + 4 * i + w, 0);
     model.pokeTable(bank, kPrescale0 + i, 1);
   }
+  for (int i = 0; i < kTrackParamWords; ++i) model.pokeTable(bank, kTrackParam0 + uint32_t(i), 0);
 }
 
 // A tree of depth 1 stored full: the real split at the root, release 1.0
@@ -87,11 +88,18 @@ void checkCrcAndWords(Checker& check) {
   frame[1] = objectWord(true, 1, 0x45, 200, 0xF00, 0x10);
   check.equal("worked example word 0", static_cast<long long>(frame[0]), static_cast<long long>(0x90123F9C10000042ull));
   check.equal("worked example word 1", static_cast<long long>(frame[1]), static_cast<long long>(0x900450C8F0000010ull));
+  // The release 1.1 trailer of the worked example (lane field 47:45) still
+  // checks the CRC, and the same frame with the 4-bit lane field at 47:44
+  // gives the CRC of this release
+  frame[7] = 0x1234400000000000ull;
+  check.equal("worked example CRC, release 1.1 trailer", frameCrc(frame), 0x2320);
   frame[7] = trailerWord(0x1234, 2, 0);
+  check.equal("trailer with lane 2 in 47:44", static_cast<long long>(frame[7]),
+              static_cast<long long>(0x1234200000000000ull));
   const uint16_t crc = frameCrc(frame);
-  check.equal("worked example CRC", crc, 0x2320);
-  check.equal("worked example trailer", static_cast<long long>(trailerWord(0x1234, 2, crc)),
-              static_cast<long long>(0x1234400000002320ull));
+  check.equal("worked example CRC", crc, 0x7AF2);
+  check.equal("trailer of lane 11", static_cast<long long>(trailerWord(0xFFFF, 11, 0xABCD)),
+              static_cast<long long>(0xFFFFB0000000ABCDull));
 }
 
 void checkKeys(Checker& check) {
@@ -268,11 +276,13 @@ void checkTreesAndMenu(Checker& check) {
   model.pokeTable(0, kCut0 + 0, 997);
   model.pokeTable(0, kCut0 + 1, 0x000);
   model.pokeTable(0, kCut0 + 2, uint32_t(-10) & 0xFFFFFF);
-  model.pokeTable(0, kCut0 + 3, 0x100 | 2);
+  model.pokeTable(0, kCut0 + 3, 0x200 | 2);
   model.pokeTable(0, kCut0 + 4, 50);
-  model.pokeTable(0, kCut0 + 5, 0x180 | 8);
+  model.pokeTable(0, kCut0 + 5, 0x300 | 8);
   model.pokeTable(0, kCut0 + 6, 0);
-  model.pokeTable(0, kCut0 + 7, 0x080 | 8);
+  model.pokeTable(0, kCut0 + 7, cutWordFromRelease11(0x080 | 8));
+  check.equal("release 1.1 cut word, op and src", cutWordFromRelease11(0x1FF), 0x37F);
+  check.equal("release 1.1 cut word, op only", cutWordFromRelease11(0x100 | 2), 0x202);
 
   // Triggers: 0 AND {0, 2}, 1 OR {1, 3}, 2 empty OR, 3 AND {1}
   model.pokeTable(0, kTrig0 + 0, 0x5);
@@ -448,6 +458,7 @@ void checkAlignment(Checker& check) {
   const EventResult first = model.frontResult();
   model.popResult();
   check.equal("event 1 lane flags", first.lane_flag_word(), 0x04818420);
+  check.equal("event 1 track lane flags", first.track_flag_word(), 0x1111);
   check.equal("event 1 good lanes", (first.lane_good[0] << 0) | (first.lane_good[7] << 7), 0x81);
   check.equal("event 1 sequence flag", first.seq_err, 0);
   check.equal("event 1 decision edge", static_cast<long long>(first.decision_edge), 158);
@@ -462,7 +473,8 @@ void checkAlignment(Checker& check) {
 
   const int expected[kLanes][kLaneCounters] = {
       {0, 0, 0, 1, 2, 1}, {1, 1, 0, 0, 0, 0}, {1, 0, 1, 0, 1, 0}, {0, 0, 1, 1, 1, 0},
-      {2, 0, 0, 0, 0, 0}, {1, 0, 0, 1, 0, 0}, {1, 0, 1, 0, 0, 0}, {1, 0, 0, 0, 0, 0}};
+      {2, 0, 0, 0, 0, 0}, {1, 0, 0, 1, 0, 0}, {1, 0, 1, 0, 0, 0}, {1, 0, 0, 0, 0, 0},
+      {2, 0, 0, 0, 0, 0}, {2, 0, 0, 0, 0, 0}, {2, 0, 0, 0, 0, 0}, {2, 0, 0, 0, 0, 0}};
   for (int l = 0; l < kLanes; ++l) {
     for (int c = 0; c < kLaneCounters; ++c) {
       char what[64];
@@ -636,7 +648,7 @@ void checkHostWindow(Checker& check) {
   check.equal("prescale 63 byte address", tableByte(kPrescale0 + 63), 0x308FC);
 
   // Masks and holes of a lane block
-  check.equal("split word mask", model.tableWordMask(0x10000 + 128 + 10, &mask) ? mask : 1, 0xFFFF7F7F);
+  check.equal("split word mask", model.tableWordMask(0x10000 + 128 + 10, &mask) ? mask : 1, 0xFFFFFFFF);
   check.equal("threshold word mask", model.tableWordMask(0x10000 + 128 + 11, &mask) ? mask : 1, 0x81FFFFFF);
   check.equal("leaf row mask", model.tableWordMask(0x10000 + 1024 + 5, &mask) ? mask : 1, 0xFFFFFFFF);
   check.equal("offset 124 (heap 62) kept", model.tableWordMask(0x10000 + 124, &mask), 1);
@@ -655,6 +667,12 @@ void checkHostWindow(Checker& check) {
   check.equal("base score 1 ignored without multi-class", model.tableWordMask(kBaseScore0 + 1, &mask) ? mask : 1, 0);
   check.equal("word after the prescales refused", model.tableWordMask(kPrescale0 + 64, &mask), 0);
   check.equal("word 0xBFFF refused", model.tableWordMask(0xBFFF, &mask), 0);
+  check.equal("cut config mask", model.tableWordMask(kCut0 + 1, &mask) ? mask : 1, 0x3FF);
+  check.equal("track selection mask", model.tableWordMask(0xC300, &mask) ? mask : 1, 0x03FF0077);
+  check.equal("eta bound 0 mask", model.tableWordMask(0xC301, &mask) ? mask : 1, 0xFFF);
+  check.equal("association window 3 mask", model.tableWordMask(0xC307, &mask) ? mask : 1, 0xFFF);
+  check.equal("word 0xC308 refused", model.tableWordMask(0xC308, &mask), 0);
+  check.equal("word 0xC2FF refused", model.tableWordMask(0xC2FF, &mask), 0);
 
   // Refused byte addresses outside the two window ranges
   check.equal("read of 0x10000 refused", refusedRead(1, 0x10000), 1);
@@ -672,19 +690,25 @@ void checkHostWindow(Checker& check) {
   check.equal("split write", model.hostWrite(10, split_addr, 0xFFFFFFFF, 0xF).err, 0);
   check.equal("threshold write", model.hostWrite(11, thr_addr, 0xFFFFFFFF, 0xF).err, 0);
   check.equal("sibling split write", model.hostWrite(12, sibling_addr, 0x12345678, 0xF).err, 0);
-  check.equal("split read back, bits 7 and 15 zero", model.hostRead(13, split_addr).value, 0xFFFF7F7F);
+  check.equal("split read back, every bit kept", model.hostRead(13, split_addr).value, 0xFFFFFFFF);
   check.equal("threshold read back, bits 30:25 zero", model.hostRead(14, thr_addr).value, 0x81FFFFFF);
-  check.equal("sibling read back", model.hostRead(15, sibling_addr).value, 0x12345678 & 0xFFFF7F7F);
+  check.equal("sibling read back", model.hostRead(15, sibling_addr).value, 0x12345678);
   check.equal("threshold rewrite", model.hostWrite(16, thr_addr, 0x00000005, 0xF).err, 0);
-  check.equal("split kept over a threshold write", model.hostRead(17, split_addr).value, 0xFFFF7F7F);
+  check.equal("split kept over a threshold write", model.hostRead(17, split_addr).value, 0xFFFFFFFF);
   check.equal("threshold after its rewrite", model.hostRead(18, thr_addr).value, 5);
-  check.equal("sibling kept over both writes", model.hostRead(19, sibling_addr).value, 0x12345678 & 0xFFFF7F7F);
-  check.equal("bank 1 holds the split word", model.peekTable(1, split_addr / 4), 0xFFFF7F7F);
+  check.equal("sibling kept over both writes", model.hostRead(19, sibling_addr).value, 0x12345678);
+  check.equal("bank 1 holds the split word", model.peekTable(1, split_addr / 4), 0xFFFFFFFF);
   check.equal("bank 0 untouched", model.peekTable(0, split_addr / 4), 0);
   check.equal("leaf row write", model.hostWrite(20, 0x42000 + 4 * 1024, 0x8001FFFF, 0xF).err, 0);
   check.equal("leaf row read back", model.hostRead(21, 0x42000 + 4 * 1024).value, 0x8001FFFF);
   check.equal("base score write", model.hostWrite(22, 0x30000, 0xFF876543, 0xF).err, 0);
   check.equal("base score read back", model.hostRead(23, 0x30000).value, 0x876543);
+  check.equal("track selection write", model.hostWrite(24, 0x30C00, 0xFFFFFFFF, 0xF).err, 0);
+  check.equal("track selection read back", model.hostRead(25, 0x30C00).value, 0x03FF0077);
+  check.equal("association window 3 write", model.hostWrite(26, 0x30C1C, 0x12345678, 0xF).err, 0);
+  check.equal("association window 3 read back", model.hostRead(27, 0x30C1C).value, 0x678);
+  check.equal("track words in bank 1 only", model.peekTable(0, 0xC307), 0);
+  check.equal("read of 0x30C20 refused", refusedRead(28, 0x30C20), 1);
 
   // Registers and the moved edges of the register map
   check.equal("bad strobe refused", model.hostWrite(30, kRegLatency, 60, 0x7).err, 1);
@@ -700,7 +724,10 @@ void checkHostWindow(Checker& check) {
   model.hostWrite(40, kRegCtrl, 1, 0xF);
   check.equal("run constant refused while running", model.hostWrite(41, kRegBankSel, 1, 0xF).err, 1);
   check.equal("unmapped read refused", model.hostRead(42, 0x05C).err, 1);
-  check.equal("BUILD", model.hostRead(43, kRegBuild).value, 0x113A0302);
+  check.equal("BUILD", model.hostRead(43, kRegBuild).value, 0x123A0B02);
+  check.equal("lane 11 TRUNC read", model.hostRead(44, 0x374).err, 0);
+  check.equal("lane 11 offset 0x18 refused", model.hostRead(45, 0x378).err, 1);
+  check.equal("lane 12 refused", model.hostRead(46, 0x380).err, 1);
 
   Model reset_value(config);
   check.equal("LATENCY reset value", reset_value.hostRead(1, kRegLatency).value, 58);
@@ -715,13 +742,13 @@ void checkNodes(Checker& check) {
 
   // Field decode, unused bits ignored
   const Node decoded = decodeNode(0x7F808A85, 0xFF000000);
-  check.equal("decode fa", decoded.fa, 0x05);
-  check.equal("decode fb", decoded.fb, 0x0A);
+  check.equal("decode fa", decoded.fa, 0x85);
+  check.equal("decode fb", decoded.fb, 0x8A);
   check.equal("decode wa", decoded.wa, -128);
   check.equal("decode wb", decoded.wb, 127);
   check.equal("decode threshold", decoded.threshold, -16777216);
   check.equal("decode dflt", decoded.dflt, 1);
-  check.equal("encode split", nodeSplit(decoded), 0x7F800A05);
+  check.equal("encode split", nodeSplit(decoded), 0x7F808A85);
   check.equal("encode threshold", nodeThreshold(decoded), 0x81000000);
   const Node positive = decodeNode(0x00010000, 0x00FFFFFF);
   check.equal("decode threshold 16777215", positive.threshold, 16777215);
@@ -939,7 +966,8 @@ bool modelSelfTest() {
   checkObliqueTrees(check);
   checkEventEdges(check);
   std::printf("model self-test: %d checks, %d failed\n", check.checks, check.failures);
-  return check.failures == 0;
+  const bool vertex = vertexSelfTest();
+  return check.failures == 0 && vertex;
 }
 
 }  // namespace gv

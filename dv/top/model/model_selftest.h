@@ -8,6 +8,7 @@
 namespace gv {
 
 bool modelSelfTest();
+bool vertexSelfTest();
 
 }  // namespace gv
 
