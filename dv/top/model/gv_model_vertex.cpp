@@ -7,6 +7,8 @@
 #include <algorithm>
 #include <cstdlib>
 
+namespace gv {
+
 namespace {
 
 int signed12(uint32_t value) {
@@ -175,3 +177,5 @@ VertexResult gv_vertex_eval(const uint64_t tracks[28], const bool lane_good[4], 
   set(15, false, 0);
   return result;
 }
+
+}  // namespace gv

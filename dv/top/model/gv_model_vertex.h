@@ -7,6 +7,8 @@
 
 #include <cstdint>
 
+namespace gv {
+
 // =============================================================================
 // Track group
 // =============================================================================
@@ -68,5 +70,7 @@ int      trackZ0(uint64_t word);
 int      z0Bin(int z0);
 int      binCentre(int bin);
 uint16_t z0Key(int z0);
+
+}  // namespace gv
 
 #endif

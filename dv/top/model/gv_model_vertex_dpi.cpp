@@ -19,6 +19,10 @@
 
 namespace {
 
+using gv::kTrackFeatures;
+using gv::kVertexLanes;
+using gv::kVertexTracks;
+
 // Bit field of a packed vector, lsb counted from bit 0 of word 0
 uint32_t field(const svBitVecVal* vector, int lsb, int width) {
   uint32_t value = 0;
@@ -68,14 +72,14 @@ extern "C" void gv_vertex_eval_dpi(const svBitVecVal* tracks, const svBitVecVal*
   bool good[kVertexLanes];
   for (int l = 0; l < kVertexLanes; ++l) good[l] = (lane_good[0] >> l) & 1u;
 
-  TrackParams p{};
+  gv::TrackParams p{};
   p.min_stubs   = field(params, kParamStubs, 3);
   p.max_chi2    = field(params, kParamChi2, 3);
   p.weight_clip = field(params, kParamClip, 10);
   for (int r = 0; r < 3; ++r) p.eta_bound[r] = field(params, kParamBound0 + 12 * r, 12);
   for (int r = 0; r < 4; ++r) p.assoc_window[r] = field(params, kParamWindow0 + 12 * r, 12);
 
-  const VertexResult result = gv_vertex_eval(words, good, p);
+  const gv::VertexResult result = gv::gv_vertex_eval(words, good, p);
 
   for (int i = 0; i < kTrackFeatures; ++i) {
     setField(feat, kFeatBits * i, 16, result.key[i]);
