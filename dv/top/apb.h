@@ -114,9 +114,10 @@ constexpr uint32_t kBaseScore   = 0xC000;
 constexpr uint32_t kCut         = 0xC040;
 constexpr uint32_t kTrigger     = 0xC100;
 constexpr uint32_t kPrescale    = 0xC200;
+constexpr uint32_t kTrackParams = 0xC300;
 
 // Bits that a node word keeps
-constexpr uint32_t kSplitMask     = 0xFFFF7F7F;
+constexpr uint32_t kSplitMask     = 0xFFFFFFFF;
 constexpr uint32_t kThresholdMask = 0x81FFFFFF;
 
 constexpr int32_t kThresholdMin = -16777216;
@@ -139,8 +140,13 @@ inline uint32_t classWord(int lane_number) { return lane(lane_number, kClassOffs
 inline uint32_t wide(uint32_t word) { return 4 * word; }
 
 inline uint32_t splitWord(int fa, int fb, int wa, int wb) {
-  return uint32_t(fa & 0x7F) | (uint32_t(fb & 0x7F) << 8) | (uint32_t(wa & 0xFF) << 16) | (uint32_t(wb & 0xFF) << 24);
+  return uint32_t(fa & 0xFF) | (uint32_t(fb & 0xFF) << 8) | (uint32_t(wa & 0xFF) << 16) | (uint32_t(wb & 0xFF) << 24);
 }
+// Cut word: 7:0 index, 8 src (1 feature), 9 op (1 less than)
+inline uint32_t cutWord(uint32_t index, bool feature, bool less) {
+  return (index & 0xFF) | (uint32_t(feature) << 8) | (uint32_t(less) << 9);
+}
+
 inline uint32_t thresholdWord(int32_t threshold, bool dflt) {
   return (uint32_t(threshold) & 0x1FFFFFF) | (uint32_t(dflt) << 31);
 }

@@ -7,8 +7,10 @@
 
 #include <algorithm>
 #include <array>
+#include <cmath>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <random>
 #include <vector>
 
@@ -28,6 +30,7 @@ class Random {
   bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(engine_) < p; }
   double exponential(double mean) { return std::exponential_distribution<double>(1.0 / mean)(engine_); }
   double uniform(double hi) { return std::uniform_real_distribution<double>(0.0, hi)(engine_); }
+  double normal(double mean, double sigma) { return std::normal_distribution<double>(mean, sigma)(engine_); }
 
  private:
   std::mt19937_64 engine_;
@@ -73,6 +76,116 @@ class LaneDriver {
 };
 
 // =============================================================================
+// Track words
+// =============================================================================
+
+// Tracks of one event: a hard-scatter vertex with tracks close to it in z0
+// among pileup tracks spread uniformly over the z0 range. The tracks fill
+// random track numbers, so a lane holds anything from none to seven.
+struct TrackConfig {
+  double p_vertex    = 0.92;  // events with a hard-scatter vertex
+  int    hs_min      = 1;     // hard-scatter tracks of such an event
+  int    hs_max      = 14;
+  double hs_spread   = 5.0;   // z0 sigma of hard-scatter tracks, in z0 codes
+  int    pileup_max  = 22;    // pileup tracks, 0 to this many
+  double p_no_tracks = 0.04;  // events with no track word present
+  double p_full      = 0.08;  // events with all 28 track words present
+  double p_unusable  = 0.06;  // track words of another type, or not present
+  double p_edge_z    = 0.06;  // vertex within the first or last z0 bin
+};
+
+struct GeneratedTracks {
+  uint64_t marker_edge   = 0;
+  uint16_t tag           = 0;
+  bool     vertex        = false;  // a hard-scatter vertex was generated
+  int      z0            = 0;      // its z0, in z0 codes
+  int      hs_tracks     = 0;
+  int      pileup_tracks = 0;
+  uint64_t words[gv::kTracks] = {};
+};
+
+inline int clampZ0(double z0) { return std::max(-2048, std::min(2047, int(std::lround(z0)))); }
+
+// One track word of random fields, for scripted frames
+inline uint64_t randomTrackWord(Random& random) {
+  const bool present = random.chance(0.8);
+  const uint16_t pt = uint16_t(random.chance(0.1) ? random.range(0, 65535) : random.range(0, 400));
+  uint64_t word = gv::trackWord(present, pt, random.range(-700, 700), uint16_t(random.range(0, 4095)),
+                                random.range(-2048, 2047), random.range(0, 7), random.range(0, 7), random.chance(0.5));
+  if (random.chance(0.06)) word = (word & ~(7ull << 60)) | (uint64_t(random.range(0, 7)) << 60);
+  return word;
+}
+
+class TrackGenerator {
+ public:
+  explicit TrackGenerator(uint64_t seed) : random_(seed * 6364136223846793005ull + 1442695040888963407ull) {}
+
+  void setConfig(const TrackConfig& config) { config_ = config; }
+  const TrackConfig& config() const { return config_; }
+
+  void make(bool empty, GeneratedTracks* out) {
+    for (auto& word : out->words) word = 0;
+    out->vertex = false;
+    out->hs_tracks = out->pileup_tracks = 0;
+    if (empty) {
+      for (auto& word : out->words) word = random_.chance(0.5) ? random_.bits() & ~(1ull << 63) : 0;
+      return;
+    }
+    if (random_.chance(config_.p_no_tracks)) {
+      for (auto& word : out->words)
+        if (random_.chance(0.3)) word = random_.bits() & ~(1ull << 63);
+      return;
+    }
+
+    // Vertex position, now and then in the first or last bin
+    out->vertex = random_.chance(config_.p_vertex);
+    if (out->vertex) {
+      out->z0 = random_.range(-1800, 1800);
+      if (random_.chance(config_.p_edge_z)) out->z0 = random_.chance(0.5) ? random_.range(-2048, -1985) : random_.range(1984, 2047);
+      out->hs_tracks = random_.range(config_.hs_min, config_.hs_max);
+    }
+    out->pileup_tracks = random_.range(0, config_.pileup_max);
+    int total = out->hs_tracks + out->pileup_tracks;
+    if (random_.chance(config_.p_full) || total > gv::kTracks) {
+      total = gv::kTracks;
+      out->pileup_tracks = std::max(0, total - out->hs_tracks);
+      out->hs_tracks = total - out->pileup_tracks;
+    }
+
+    // Random track numbers, so that lanes fill unevenly
+    int order[gv::kTracks];
+    for (int t = 0; t < gv::kTracks; ++t) order[t] = t;
+    for (int t = gv::kTracks - 1; t > 0; --t) std::swap(order[t], order[random_.range(0, t)]);
+    for (int k = 0; k < total; ++k) out->words[order[k]] = track(k < out->hs_tracks, out->z0);
+  }
+
+ private:
+  uint64_t track(bool hard, int vertex_z0) {
+    uint16_t pt;
+    const int pick = random_.range(0, 99);
+    if (pick < 4) pt = 0;
+    else if (pick < 90) pt = uint16_t(std::min(65535.0, random_.exponential(hard ? 60.0 : 12.0)));
+    else if (pick < 97) pt = uint16_t(random_.range(900, 1200));
+    else pt = uint16_t(random_.range(1200, 65535));
+    const int z0 = hard ? clampZ0(random_.normal(vertex_z0, config_.hs_spread)) : random_.range(-2048, 2047);
+    int eta = random_.range(-640, 640);
+    if (random_.chance(0.05)) eta = random_.range(-2048, 2047);
+    const uint16_t phi = uint16_t(random_.range(0, 4095));
+    const int stubs = hard ? random_.range(4, 7) : random_.range(2, 7);
+    const int chi2 = hard ? random_.range(0, 3) : random_.range(0, 7);
+    uint64_t word = gv::trackWord(true, pt, eta, phi, z0, stubs, chi2, random_.chance(0.5));
+    if (random_.chance(config_.p_unusable)) {
+      if (random_.chance(0.5)) word &= ~(1ull << 63);
+      else word = (word & ~(7ull << 60)) | (uint64_t(random_.range(0, 5)) << 60);
+    }
+    return word;
+  }
+
+  Random      random_;
+  TrackConfig config_;
+};
+
+// =============================================================================
 // Traffic generator
 // =============================================================================
 
@@ -112,7 +225,7 @@ class Traffic {
  public:
   static constexpr int kLookahead = 64;
 
-  Traffic(uint64_t seed, const TrafficConfig& config) : random_(seed), config_(config) {
+  Traffic(uint64_t seed, const TrafficConfig& config) : random_(seed), config_(config), tracks_(seed) {
     // Lane skews cover both ends of the window
     for (int l = 0; l < gv::kLanes; ++l) skew_[l] = random_.range(0, gv::kSkewMax);
     skew_[0] = 0;
@@ -142,6 +255,13 @@ class Traffic {
 
   // Object words taken in turn from a list of events instead of drawn
   void setObjects(const std::vector<std::array<uint64_t, gv::kSlots>>& events) { objects_ = events; }
+
+  // Track words: the generator's knobs, words taken in turn from a list of
+  // events instead, and a hook that sees every event's tracks as generated
+  void setTrackConfig(const TrackConfig& config) { tracks_.setConfig(config); }
+  const TrackConfig& trackConfig() const { return tracks_.config(); }
+  void setTracks(const std::vector<std::array<uint64_t, gv::kTracks>>& events) { forced_tracks_ = events; }
+  void setTrackHook(std::function<void(const GeneratedTracks&)> hook) { track_hook_ = std::move(hook); }
 
   // Queue markers and frames whose marker is within the lookahead
   void generate(uint64_t edge, std::deque<std::pair<uint64_t, uint16_t>>& markers, LaneDriver* lanes) {
@@ -201,6 +321,18 @@ class Traffic {
       ++faults_.close_marker;
     }
 
+    GeneratedTracks tracks;
+    tracks.marker_edge = marker_edge;
+    tracks.tag = tag;
+    if (forced_tracks_.empty()) {
+      tracks_.make(config_.content == Content::kEmpty, &tracks);
+    } else {
+      const auto& words = forced_tracks_[track_event_ % forced_tracks_.size()];
+      for (int t = 0; t < gv::kTracks; ++t) tracks.words[t] = words[size_t(t)];
+    }
+    ++track_event_;
+    if (track_hook_) track_hook_(tracks);
+
     const bool faulty = config_.fault_event > 0 && random_.chance(config_.fault_event);
     bool fault_lane[gv::kLanes] = {};
     const int faulty_lanes = faulty ? random_.range(1, std::max(1, config_.max_fault_lanes)) : 0;
@@ -215,7 +347,9 @@ class Traffic {
       uint64_t words[gv::kFrameWords];
       for (int w = 0; w < gv::kObjWords; ++w) {
         const int slot = gv::kObjWords * l + w;
-        words[w] = objects_.empty() ? objectFor(slot) : objects_[object_event_ % objects_.size()][size_t(slot)];
+        if (l >= gv::kTrackLane0) words[w] = tracks.words[slot - gv::kSlots];
+        else if (objects_.empty()) words[w] = objectFor(slot);
+        else words[w] = objects_[object_event_ % objects_.size()][size_t(slot)];
       }
       makeFrame(marker_edge, tag, l, words, fault_lane[l], lanes[l]);
     }
@@ -250,7 +384,11 @@ class Traffic {
           trailer_tag = uint16_t(tag + (random_.chance(0.3) ? 1 : random_.range(2, 60000)));
           ++faults_.tag;
           break;
-        case 2: lane_field = (lane + random_.range(1, 7)) & 7; ++faults_.lane_field; break;
+        case 2:
+          // Another lane's number, or one past the last lane
+          lane_field = (lane + random_.range(1, 15)) & 15;
+          ++faults_.lane_field;
+          break;
         case 3:
           first = int64_t(marker_edge) + gv::kSkewMax + random_.range(1, 10);
           if (config_.late_replaces) replaced_[lane] = int(first - int64_t(marker_edge) - skew_[lane] + 7) / 8;
@@ -310,6 +448,10 @@ class Traffic {
   FaultStats    faults_;
   std::vector<std::array<uint64_t, gv::kSlots>> objects_;
   size_t        object_event_ = 0;
+  TrackGenerator tracks_;
+  std::vector<std::array<uint64_t, gv::kTracks>> forced_tracks_;
+  size_t        track_event_ = 0;
+  std::function<void(const GeneratedTracks&)> track_hook_;
 };
 
 }  // namespace gvtb

@@ -46,12 +46,14 @@ class EdgeScript {
   }
 
   // Frame of lane for the marker at edge, queued behind the lane's earlier
-  // items, with random objects or the given slot words
+  // items, with random objects or the given slot words. Track lanes carry
+  // random track words.
   void frame(uint64_t marker, int lane, const FramePlan& plan, const uint64_t* slots = nullptr) {
     uint64_t words[gv::kFrameWords];
     for (int w = 0; w < gv::kObjWords; ++w) {
       const int slot = gv::kObjWords * lane + w;
-      words[w] = slots != nullptr ? slots[slot] : object(slot);
+      if (lane >= gv::kTrackLane0) words[w] = randomTrackWord(random_);
+      else words[w] = slots != nullptr ? slots[slot] : object(slot);
     }
     const int field = plan.lane_field < 0 ? lane : plan.lane_field;
     words[gv::kObjWords] = gv::trailerWord(plan.tag, field, 0);
@@ -183,7 +185,7 @@ Ensemble loadBothBanks(Bench& bench, int latency) {
   return ensemble;
 }
 
-const int kSpreadSkew[gv::kLanes] = {0, 2, 4, 6, 8, 10, 12, 14};
+const int kSpreadSkew[gv::kLanes] = {0, 2, 4, 6, 8, 10, 12, 14, 3, 7, 11, 15};
 
 // =============================================================================
 // LATENCY changed between runs, STATUS.BUSY at its two ends
@@ -370,6 +372,8 @@ int testEdgeSpacing(Bench& bench) {
   const uint64_t c = bench.edge() + 10;
   script.orphan(1, c);
   script.orphan(2, c + 1);
+  script.orphan(8, c);
+  script.orphan(9, c + 1);
   FramePlan partial;
   partial.start = 0;
   partial.words = 2;
@@ -380,14 +384,17 @@ int testEdgeSpacing(Bench& bench) {
   const uint64_t d = c + 6;
   script.orphan(3, d);
   script.orphan(4, d + 1);
+  script.orphan(10, d);
+  script.orphan(11, d + 1);
   script.frame(d - 3, 6, partial);
   script.frame(d, 6, partial);
   script.frame(d + 1, 6, partial);
   writeAtEdge(bench, gv::kRegCtrl, 1, d);
   writeAtEdge(bench, gv::kRegCtrl, 0, d + 20);
   quiet(bench);
-  const uint32_t stray[gv::kLanes] = {0, 1, 0, 0, 1, 0, 0, 0};
-  const uint32_t trunc[gv::kLanes] = {0, 0, 0, 0, 0, 1, 1, 0};
+  const uint32_t track = bench.model().config().track_en ? 1 : 0;
+  const uint32_t stray[gv::kLanes] = {0, 1, 0, 0, 1, 0, 0, 0, track, 0, 0, track};
+  const uint32_t trunc[gv::kLanes] = {0, 0, 0, 0, 0, 1, 1, 0, 0, 0, 0, 0};
   for (int l = 0; l < gv::kLanes; ++l) {
     char what[64];
     std::snprintf(what, sizeof what, "lane %d STRAY at a RUN_EN edge", l);
@@ -748,7 +755,9 @@ int testEdgeAlign(Bench& bench) {
     const std::array<ExpectFlags, gv::kLanes> lanes = found->second.front();
     found->second.pop_front();
     for (int l = 0; l < gv::kLanes; ++l) {
-      const ExpectFlags& e = lanes[size_t(l)];
+      // A lane that the build does not receive is never good and never flagged
+      ExpectFlags e = lanes[size_t(l)];
+      if (l >= bench.receivedLanes()) e = ExpectFlags{false, 0};
       if (x.lane_good[l] != e.good || x.flags[l].nibble() != e.nibble) {
         char text[200];
         std::snprintf(text, sizeof text, "model against the attribution rules: tag 0x%04x lane %d good %d flags 0x%x, "
@@ -805,8 +814,30 @@ int testEdgeAlign(Bench& bench) {
       p.start = 4;
       p.words = gv::kFrameWords;
       script.frame(t1, 7, p);
+
+      // Track lanes: the window end, one clock late, the trailer limit
+      // passed by a gap, and a truncated frame
+      p = FramePlan();
+      p.tag = tag1;
+      p.start = 16;
+      script.frame(t1, 8, p);
+      p.start = 17;
+      script.frame(t1, 9, p);
+      p.start = 9;
+      p.gaps = 8;
+      p.gap_word = 7 - round;
+      script.frame(t1, 10, p);
+      p = FramePlan();
+      p.tag = tag1;
+      p.start = 2;
+      p.words = 5;
+      script.frame(t1, 11, p);
+      p.start = 7;
+      p.words = gv::kFrameWords;
+      script.frame(t1, 11, p);
     }
-    expect[tag1].push_back({flags(0), flags(0), flags(kSkew), flags(kSkew), flags(kSkew), flags(0), flags(kSkew), flags(0)});
+    expect[tag1].push_back({flags(0), flags(0), flags(kSkew), flags(kSkew), flags(kSkew), flags(0), flags(kSkew),
+                            flags(0), flags(0), flags(kSkew), flags(kSkew), flags(0)});
 
     // E2: CRC, duplicate, wrong lane field, unknown tag, absent, orphans
     const uint64_t t2 = t1 + 48;
@@ -825,8 +856,11 @@ int testEdgeAlign(Bench& bench) {
       script.frame(t2, 2, p);
       p.start = 8 + round;
       script.frame(t2, 2, p);
+      // The lane field names an object lane, a track lane, and lane 6 as a
+      // release 1.1 sender of lane 3 would
+      const int object_fields[3] = {4, 11, 6};
       p.start = 3;
-      p.lane_field = 4;
+      p.lane_field = object_fields[round];
       script.frame(t2, 3, p);
       p.lane_field = -1;
       p.tag = uint16_t(tag2 + 5);
@@ -838,9 +872,24 @@ int testEdgeAlign(Bench& bench) {
       p.start = 16;
       p.start_bit = false;
       script.frame(t2, 7, p);
+
+      // Track lanes: CRC, a duplicate, a lane field of another lane, none
+      const int track_fields[3] = {9, 2, 12};
+      p = FramePlan();
+      p.tag = tag2;
+      p.corrupt = true;
+      script.frame(t2, 8, p);
+      p.corrupt = false;
+      p.start = 1;
+      script.frame(t2, 9, p);
+      p.start = 9 + round;
+      script.frame(t2, 9, p);
+      p.start = 5;
+      p.lane_field = track_fields[round];
+      script.frame(t2, 10, p);
     }
     expect[tag2].push_back({flags(0), flags(kCrc), flags(kTag), flags(kTag), flags(kTag), flags(kAbsent), flags(0),
-                           flags(kAbsent)});
+                           flags(kAbsent), flags(kCrc), flags(kTag), flags(kTag), flags(kAbsent)});
 
     // E3 and E4 eight clocks apart: a late frame of E3 falls under rule 2 for
     // E4, an early frame of E4 is skew, and E4's tag before E4 opens is unknown
@@ -1227,7 +1276,7 @@ int testEdgeApbMap(Bench& bench) {
     const ApbOp done = bench.transfer(op);
     expectField(bench, done, 0xFFFFFFFF, gv::kIdValue, "ID read with PSTRB 0");
   }
-  const uint32_t unmapped[] = {0x01000, 0x0FFFC, 0x08000, 0xC0000, 0xE0000, 0xFFFFC};
+  const uint32_t unmapped[] = {0x01000, 0x0FFFC, 0x08000, 0x0A5A4};
   for (uint32_t addr : unmapped) {
     expectRefused(bench, bench.read(addr), true, "read outside the address map");
     expectRefused(bench, bench.write(addr, 1), true, "write outside the address map");
@@ -1238,7 +1287,8 @@ int testEdgeApbMap(Bench& bench) {
   // tree, and offsets 1281 to 2047 of the first and last lane block
   const int lanes = bench.model().config().tree_lanes;
   std::vector<uint32_t> holes = {0x10000, 0x10004, 0x1FFFC, 0x20000, 0x2A5A4, 0x2FFFC};
-  const uint32_t wide_holes[] = {0xC004, 0xC03F, 0xC0C0, 0xC0FF, 0xC103, 0xC1FF, 0xC240, 0xCFFF, 0xFFFF};
+  const uint32_t wide_holes[] = {0xC004, 0xC03F, 0xC0C0, 0xC0FF, 0xC103, 0xC1FF, 0xC240, 0xC2FF,
+                                 0xC308, 0xC3FF, 0xCFFF, 0xFFFF};
   for (uint32_t word : wide_holes) holes.push_back(window::wide(word));
   for (int lane : {0, lanes - 1}) {
     for (int tree : {0, 7}) {
@@ -1274,12 +1324,17 @@ int testEdgeApbMap(Bench& bench) {
                                    window::wide(window::kBaseScore + 3),
                                    window::wide(window::kCut + 127),
                                    window::wide(window::kTrigger + 4 * 63 + 2),
-                                   window::wide(window::kPrescale + 63)};
+                                   window::wide(window::kPrescale + 63),
+                                   window::wide(window::kTrackParams),
+                                   window::wide(window::kTrackParams + 7)};
   for (uint32_t addr : mapped_words) expectRefused(bench, bench.read(addr), false, "read of a table window word");
 
-  // Spy window while running, and written
-  expectRefused(bench, bench.read(gv::kSpyBase), true, "spy read while not frozen");
-  expectRefused(bench, bench.write(gv::kSpyBase, 1), true, "spy write");
+  // Spy window while running, and written, up to the end of the address space
+  const uint32_t spy_words[] = {gv::kSpyBase, 0xC0000, 0xE0000, 0xFFFFC};
+  for (uint32_t addr : spy_words) {
+    expectRefused(bench, bench.read(addr), true, "spy read while not frozen");
+    expectRefused(bench, bench.write(addr, 1), true, "spy write");
+  }
   if (!spy) {
     expectRefused(bench, bench.write(gv::kRegSpyCtrl, 1), true, "SPY_CTRL write without the spy buffer");
     expectCount(bench, gv::kRegSpyStatus, 0, "SPY_STATUS without the spy buffer");
@@ -1289,7 +1344,7 @@ int testEdgeApbMap(Bench& bench) {
   const gv::BuildConfig& config = bench.model().config();
   const uint32_t build = uint32_t(config.tree_lanes) | (uint32_t(config.pairwise_en) << 8) |
                          (uint32_t(config.spy_en) << 9) | (uint32_t(config.multiclass_en) << 10) |
-                         (uint32_t(kLatencyMin) << 16) | (0x11u << 24);
+                         (uint32_t(config.track_en) << 11) | (uint32_t(kLatencyMin) << 16) | (0x12u << 24);
   expectCount(bench, gv::kRegBuild, build, "BUILD");
   const uint32_t class_word = window::classWord(0);
   const uint32_t base_one = window::wide(window::kBaseScore + 1);
@@ -1297,6 +1352,15 @@ int testEdgeApbMap(Bench& bench) {
   expectRefused(bench, bench.write(base_one, 0xFFFFFFFF), false, "base score 1 write");
   expectCount(bench, class_word, config.multiclass_en ? 0xFFFF : 0, "class word with every bit written");
   expectCount(bench, base_one, config.multiclass_en ? 0xFFFFFF : 0, "base score 1 with every bit written");
+
+  // Track words of the window bank with every bit written: the fields alone
+  // stay, and nothing without track lanes
+  const uint32_t selection = window::wide(window::kTrackParams);
+  const uint32_t last_window = window::wide(window::kTrackParams + 7);
+  expectRefused(bench, bench.write(selection, 0xFFFFFFFF), false, "track selection write");
+  expectRefused(bench, bench.write(last_window, 0xFFFFFFFF), false, "association window 3 write");
+  expectCount(bench, selection, config.track_en ? 0x03FF0077 : 0, "track selection with every bit written");
+  expectCount(bench, last_window, config.track_en ? 0xFFF : 0, "association window 3 with every bit written");
 
   // Registers unchanged: the run goes on with its constants
   expectCount(bench, gv::kRegLatency, kLatencyMin, "LATENCY after refused writes");
@@ -1351,14 +1415,20 @@ int testEdgeSpyDegraded(Bench& bench) {
     const uint32_t at = gv::kSpyBase + gv::kSpyStride * entry;
     for (int l = 0; l < gv::kLanes; ++l) {
       if (x.lane_good[l]) continue;
+      const bool track = l >= gv::kTrackLane0;
+      const uint32_t first = track ? uint32_t(gv::kSpyWordTrack0 + 2 * gv::kObjWords * (l - gv::kTrackLane0))
+                                   : uint32_t(2 * gv::kObjWords * l);
       for (int w = 0; w < 2 * gv::kObjWords; ++w) {
-        const ApbOp op = bench.read(at + 4 * uint32_t(2 * gv::kObjWords * l + w));
-        expectField(bench, op, 0xFFFFFFFF, 0, "spy object word of a lane that is not good");
+        const ApbOp op = bench.read(at + 4 * (first + uint32_t(w)));
+        expectField(bench, op, 0xFFFFFFFF, 0,
+                    track ? "spy track word of a lane that is not good" : "spy object word of a lane that is not good");
         ++zero_checked;
       }
     }
     const ApbOp flags = bench.read(at + 4 * gv::kSpyWordFlags);
     expectField(bench, flags, 0xFFFFFFFF, x.lane_flag_word(), "spy lane flags word");
+    const ApbOp track_flags = bench.read(at + 4 * gv::kSpyWordTrackFlags);
+    expectField(bench, track_flags, 0xFFFFFFFF, x.track_flag_word(), "spy track lane flags word");
     const ApbOp tag = bench.read(at + 4 * gv::kSpyWordTag);
     expectField(bench, tag, 0x3FFFF, uint32_t(x.tag) | (uint32_t(x.bank) << 16) | (uint32_t(x.seq_err) << 17),
                 "spy tag word");

@@ -29,9 +29,15 @@ struct ObliqueNode {
   bool    dflt      = false;
 };
 
+// Entry of a 144-entry vector by an 8-bit index; 144 to 255 are never valid
+const gv::Feature& entry(const gv::Feature* feat, int index) {
+  static const gv::Feature never;
+  return index >= 0 && index < gv::kFeatures ? feat[index] : never;
+}
+
 bool goesRight(const ObliqueNode& node, const gv::Feature* feat) {
-  const gv::Feature& a = feat[node.fa];
-  const gv::Feature& b = feat[node.fb];
+  const gv::Feature& a = entry(feat, node.fa);
+  const gv::Feature& b = entry(feat, node.fb);
   if ((node.wa != 0 && !a.valid) || (node.wb != 0 && !b.valid)) return node.dflt;
   const int64_t sum = int64_t(node.wa) * a.key + int64_t(node.wb) * b.key;
   return sum >= node.threshold;
@@ -76,7 +82,8 @@ TableWords lastTreeWords(int lanes, const LastTreeModel& m) {
   // score 0 < -299, each alone in the mask of the trigger of its number.
   for (uint32_t c = 0; c < uint32_t(gv::kClasses); ++c) words.push_back({window::wide(window::kBaseScore + c), 0});
   const uint32_t cut_thr[3] = {100, uint32_t(-299) & 0xFFFFFF, uint32_t(-299) & 0xFFFFFF};
-  const uint32_t cut_ctl[3] = {0, 1u | (1u << 8), 0 | (1u << 8)};
+  const uint32_t cut_ctl[3] = {window::cutWord(0, false, false), window::cutWord(1, false, true),
+                               window::cutWord(0, false, true)};
   for (uint32_t j = 0; j < uint32_t(gv::kCuts); ++j) {
     words.push_back({window::wide(window::kCut + 2 * j), j < 3 ? cut_thr[j] : 0u});
     words.push_back({window::wide(window::kCut + 2 * j + 1), j < 3 ? cut_ctl[j] : 0u});
@@ -142,8 +149,10 @@ int testEdgeLastTree(Bench& bench) {
   resetFor(bench, 4);
   expectRead(bench, gv::kRegId, gv::kIdValue);
   loadWords(bench, lastTreeWords(config.tree_lanes, first));
+  loadTrackParams(bench);
   bench.write(gv::kRegBankSel, 1);
   loadWords(bench, lastTreeWords(config.tree_lanes, last));
+  loadTrackParams(bench);
   const ApbOp leaf = bench.read(window::leafRow(last.lane, gv::kTreesPerLane - 1, 31));
   if (leaf.err || leaf.rdata != uint32_t(uint16_t(last.leaf)) << 16)
     bench.fail("leaf row of the last tree read back wrong");
@@ -192,7 +201,10 @@ uint32_t nodeWordMask(uint32_t addr) {
 uint32_t randomNodeWord(Random& random, uint32_t addr) {
   uint32_t value;
   if (nodeWordMask(addr) == window::kSplitMask) {
-    auto feature = [&]() { return random.chance(0.8) ? random.range(0, 55) : random.range(0, 127); };
+    auto feature = [&]() {
+      if (random.chance(0.7)) return random.range(0, 55);
+      return random.chance(0.5) ? random.range(128, 143) : random.range(0, 255);
+    };
     auto weight = [&]() {
       const int pick = random.range(0, 9);
       if (pick == 0) return 0;
@@ -343,7 +355,7 @@ struct NodeCounts {
 
 void countNode(const ObliqueNode& node, const gv::Feature* feat, NodeCounts* counts) {
   const bool used_a = node.wa != 0, used_b = node.wb != 0;
-  const bool bad_a = used_a && !feat[node.fa].valid, bad_b = used_b && !feat[node.fb].valid;
+  const bool bad_a = used_a && !entry(feat, node.fa).valid, bad_b = used_b && !entry(feat, node.fb).valid;
   if (!used_a && !used_b) {
     ++counts->zero_weights;
   } else if (used_a && used_b) {
@@ -353,7 +365,7 @@ void countNode(const ObliqueNode& node, const gv::Feature* feat, NodeCounts* cou
     if (node.wa == 1 && node.wb == 0) ++counts->axis;
     if (bad_a || bad_b) ++counts->one_used_default;
     const int unused = used_a ? node.fb : node.fa;
-    if (!(bad_a || bad_b) && !feat[unused].valid) ++counts->unused_invalid;
+    if (!(bad_a || bad_b) && !entry(feat, unused).valid) ++counts->unused_invalid;
   }
 }
 
@@ -371,8 +383,8 @@ void tableScores(Word word, const gv::BuildConfig& config, const gv::Feature* fe
         const uint32_t split = word(window::node(l, t, h, 0));
         const uint32_t thr = word(window::node(l, t, h, 1));
         ObliqueNode node;
-        node.fa = int(split & 0x7F);
-        node.fb = int((split >> 8) & 0x7F);
+        node.fa = int(split & 0xFF);
+        node.fb = int((split >> 8) & 0xFF);
         node.wa = int(int8_t(uint8_t(split >> 16)));
         node.wb = int(int8_t(uint8_t(split >> 24)));
         node.threshold = int32_t((thr & 0x1FFFFFF) ^ 0x1000000) - 0x1000000;

@@ -25,7 +25,7 @@ void loadAlwaysTrigger(Bench& bench, uint32_t prescale) {
   const uint32_t trig = window::kTrigger + 4 * kAlwaysBit;
   const uint32_t words[][2] = {
       {cut, 0},
-      {cut + 1, 40u | (1u << 7)},
+      {cut + 1, window::cutWord(40, true, false)},
       {trig, 0},
       {trig + 1, 1u << (kAlwaysBit - 32)},
       {trig + 2, 0},

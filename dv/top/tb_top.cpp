@@ -43,8 +43,13 @@
 #ifndef GV_MULTICLASS_EN
 #define GV_MULTICLASS_EN 1
 #endif
+#ifndef GV_TRACK_EN
+#define GV_TRACK_EN 1
+#endif
 
 namespace gvtb {
+
+constexpr uint32_t kLaneMask = (1u << gv::kLanes) - 1;
 
 // Smallest LATENCY of the interface specification (section 3.2), kept apart
 // from the model's own constant so that literal checks do not share its faults
@@ -72,6 +77,7 @@ struct Options {
   std::string objects;
   std::string trace;
   std::string nodes;
+  std::string track_params = "mixed";
 };
 
 std::string plusarg(int argc, char** argv, const char* name, const std::string& fallback) {
@@ -143,9 +149,10 @@ bool loadEnsemble(const std::string& path, Ensemble* ensemble, std::string* erro
   return true;
 }
 
-// Object words of whole events, 56 hex words a line, for +objects=FILE
+// Input words of whole events for +objects=FILE: 56 hex object words a line,
+// or 84 with the 28 track words after them
 bool loadObjects(const std::string& path, std::vector<std::array<uint64_t, gv::kSlots>>* events,
-                 std::string* error) {
+                 std::vector<std::array<uint64_t, gv::kTracks>>* tracks, std::string* error) {
   std::ifstream file(path);
   if (!file) {
     *error = "cannot open object file " + path;
@@ -157,23 +164,38 @@ bool loadObjects(const std::string& path, std::vector<std::array<uint64_t, gv::k
     ++number;
     if (line.empty() || line[0] == '#') continue;
     std::istringstream fields(line);
-    std::array<uint64_t, gv::kSlots> words{};
+    std::array<uint64_t, gv::kSlots + gv::kTracks> words{};
     std::string field;
     int count = 0;
     while (fields >> field) {
       char* end = nullptr;
       const unsigned long long value = std::strtoull(field.c_str(), &end, 16);
-      if (*end != '\0' || count >= gv::kSlots) {
+      if (*end != '\0' || count >= gv::kSlots + gv::kTracks) {
         *error = path + ":" + std::to_string(number) + ": bad object line";
         return false;
       }
       words[size_t(count++)] = value;
     }
-    if (count != gv::kSlots) {
-      *error = path + ":" + std::to_string(number) + ": expected 56 object words";
+    if (count != gv::kSlots && count != gv::kSlots + gv::kTracks) {
+      *error = path + ":" + std::to_string(number) + ": expected 56 object words, or 84 with the track words";
       return false;
     }
-    events->push_back(words);
+    if (count > gv::kSlots && tracks->size() != events->size()) {
+      *error = path + ":" + std::to_string(number) + ": track words on some lines only";
+      return false;
+    }
+    std::array<uint64_t, gv::kSlots> objects{};
+    std::copy(words.begin(), words.begin() + gv::kSlots, objects.begin());
+    events->push_back(objects);
+    if (count > gv::kSlots) {
+      std::array<uint64_t, gv::kTracks> event_tracks{};
+      std::copy(words.begin() + gv::kSlots, words.end(), event_tracks.begin());
+      tracks->push_back(event_tracks);
+    }
+  }
+  if (!tracks->empty() && tracks->size() != events->size()) {
+    *error = path + ": track words on some lines only";
+    return false;
   }
   if (events->empty()) {
     *error = path + ": no events";
@@ -197,6 +219,7 @@ struct ExpectedDecision {
 struct Stats {
   uint64_t events = 0, accepts = 0, vetoed = 0, records = 0, seq_err = 0, discarded = 0, dropped = 0;
   uint64_t lanes_good = 0, lane_flag[4] = {};
+  uint64_t vertices = 0, usable_tracks = 0, associated_tracks = 0, track_lanes_bad = 0;
   uint64_t raw_seen = 0, prescaled_seen = 0, saturated = 0;
   uint64_t latency_min = ~0ull, latency_max = 0;
   uint64_t window_waits[5] = {};
@@ -212,6 +235,7 @@ class Bench {
         daq_(daqMode(options.daq), options.seed) {
     top_ = std::make_unique<Vgv_top>(context);
     max_cycles_ = options.max_cycles;
+    chooseTrackParams(options.track_params, options.seed);
     if (!options.dump.empty()) openDump(config);
     if (!options.trace.empty()) trace_ = std::make_unique<Trace>(options.trace);
   }
@@ -234,6 +258,13 @@ class Bench {
   void setMaxCycles(uint64_t cycles) {
     if (max_cycles_ == 0) max_cycles_ = cycles;
   }
+
+  // Lanes that the build receives, whose flags and counters can be non-zero
+  int receivedLanes() const { return model_.config().track_en ? gv::kLanes : gv::kObjLanes; }
+
+  // Track selection that loadTables writes into each bank
+  const gv::TrackParams& trackParams(int bank) const { return track_params_[bank]; }
+  void setTrackParams(int bank, const gv::TrackParams& params) { track_params_[bank] = params; }
 
   [[noreturn]] void fail(const std::string& text) {
     std::printf("MISMATCH at edge %" PRIu64 ": %s\n", edge_, text.c_str());
@@ -422,8 +453,8 @@ class Bench {
     const uint32_t start = top->i_lane_start;
     top->i_evt_marker = !marker;
     top->i_evt_tag = uint16_t(~tag);
-    top->i_lane_valid = ~valid & 0xFF;
-    top->i_lane_start = ~start & 0xFF;
+    top->i_lane_valid = ~valid & kLaneMask;
+    top->i_lane_start = ~start & kLaneMask;
     top->eval();
     const bool seen_ready = top->o_apb_pready;
     const bool seen_error = top->o_apb_pslverr;
@@ -494,6 +525,8 @@ class Bench {
                 x.marker_edge);
     for (int l = 0; l < gv::kLanes; ++l)
       std::printf("  lane %d good %d flags 0x%x\n", l, x.lane_good[l], x.flags[l].nibble());
+    std::printf("  vertex %d z_PV %d peak %u associated %u usable %u\n", int(x.vertex.exists), x.vertex.z_pv,
+                x.vertex.peak, x.vertex.assoc_count, x.vertex.usable_count);
     std::printf("  scores %d %d %d %d raw 0x%016" PRIx64 " prescaled 0x%016" PRIx64 "\n", x.scores[0],
                 x.scores[1], x.scores[2], x.scores[3], x.raw, x.prescaled);
     std::printf("  counts %d %d %d %d, HT %u\n", x.counts[0], x.counts[1], x.counts[2], x.counts[3],
@@ -505,13 +538,14 @@ class Bench {
   // ===========================================================================
 
   // One line per decided event: number, tag, the accept seen at the port, the
-  // good lanes and the 56 object words of the aligned read
+  // good lanes (12 bits), the run start, the 56 object words and the 28 track
+  // words of the aligned read
   void openDump(const gv::BuildConfig& config) {
     dump_ = std::fopen(options_.dump.c_str(), "w");
     if (dump_ == nullptr) fail("cannot write the decision dump " + options_.dump);
     std::fprintf(dump_, "# Gravina-BDT decision dump\n");
-    std::fprintf(dump_, "build tree_lanes %d pairwise %d multiclass %d\n", config.tree_lanes,
-                 int(config.pairwise_en), int(config.multiclass_en));
+    std::fprintf(dump_, "build tree_lanes %d pairwise %d multiclass %d track %d\n", config.tree_lanes,
+                 int(config.pairwise_en), int(config.multiclass_en), int(config.track_en));
     std::fprintf(dump_, "ensemble %s\n", options_.ensemble.c_str());
   }
 
@@ -521,8 +555,9 @@ class Bench {
     const gv::EventResult& x = found->second;
     uint32_t good = 0;
     for (int l = 0; l < gv::kLanes; ++l) good |= uint32_t(x.lane_good[l]) << l;
-    std::fprintf(dump_, "event %u %04x %d %02x %d", x.number, x.tag, int(accept), good, int(x.run_first));
+    std::fprintf(dump_, "event %u %04x %d %03x %d", x.number, x.tag, int(accept), good, int(x.run_first));
     for (int s = 0; s < gv::kSlots; ++s) std::fprintf(dump_, " %016" PRIx64, x.words[s]);
+    for (int t = 0; t < gv::kTracks; ++t) std::fprintf(dump_, " %016" PRIx64, x.tracks[t]);
     std::fprintf(dump_, "\n");
     dump_inputs_.erase(found);
   }
@@ -545,7 +580,11 @@ class Bench {
         if (x.flags[l].crc) ++stats_.lane_flag[1];
         if (x.flags[l].tag) ++stats_.lane_flag[2];
         if (x.flags[l].skew) ++stats_.lane_flag[3];
+        if (l >= gv::kTrackLane0 && x.flags[l].nibble() != 0) ++stats_.track_lanes_bad;
       }
+      if (x.vertex.exists) ++stats_.vertices;
+      stats_.usable_tracks += x.vertex.usable_count;
+      stats_.associated_tracks += x.vertex.assoc_count;
       if (result_hook_) result_hook_(x);
       if (dump_ != nullptr) dump_inputs_[x.number] = x;
       stats_.raw_seen |= x.raw;
@@ -705,6 +744,51 @@ class Bench {
   FILE*                     dump_ = nullptr;
   std::unique_ptr<Trace>    trace_;
   std::map<uint32_t, gv::EventResult> dump_inputs_;
+  gv::TrackParams           track_params_[2] = {};
+
+  // Bank 1, which most tests run on, takes a nominal selection and bank 0
+  // one drawn from the seed (+track_params=mixed). "nominal" and "random"
+  // give both banks the one kind.
+  void chooseTrackParams(const std::string& style, uint64_t seed) {
+    Random random(seed * 2654435761u + 11);
+    for (int bank = 0; bank < 2; ++bank) {
+      const bool drawn = style == "random" || (style == "mixed" && bank == 0);
+      track_params_[bank] = drawn ? drawnTrackParams(random) : nominalTrackParams();
+    }
+  }
+
+  static gv::TrackParams nominalTrackParams() {
+    gv::TrackParams p{};
+    p.min_stubs = 4;
+    p.max_chi2 = 4;
+    p.weight_clip = 256;
+    const unsigned bounds[3] = {256, 435, 614};
+    const unsigned windows[4] = {15, 20, 30, 45};
+    for (int r = 0; r < 3; ++r) p.eta_bound[r] = bounds[r];
+    for (int r = 0; r < 4; ++r) p.assoc_window[r] = windows[r];
+    return p;
+  }
+
+  // Now and then a limit: no selection, nothing passing, clip 0 or full,
+  // bounds out of order, windows 0 or 4095
+  static gv::TrackParams drawnTrackParams(Random& random) {
+    gv::TrackParams p{};
+    p.min_stubs = unsigned(random.chance(0.1) ? random.range(0, 7) : random.range(2, 5));
+    p.max_chi2 = unsigned(random.chance(0.1) ? random.range(0, 7) : random.range(3, 7));
+    const int clip = random.range(0, 9);
+    p.weight_clip = unsigned(clip == 0 ? 1023 : clip == 1 ? random.range(0, 8) : random.range(20, 1023));
+    unsigned bound = unsigned(random.range(100, 400));
+    for (int r = 0; r < 3; ++r) {
+      p.eta_bound[r] = bound;
+      bound += unsigned(random.range(0, 400));
+      if (random.chance(0.1)) p.eta_bound[r] = unsigned(random.range(0, 4095));
+    }
+    for (int r = 0; r < 4; ++r) {
+      p.assoc_window[r] = unsigned(random.range(5, 80));
+      if (random.chance(0.05)) p.assoc_window[r] = random.chance(0.5) ? 0u : 4095u;
+    }
+    return p;
+  }
 };
 
 // Readout checks and scenarios, defined with the tests
@@ -733,12 +817,37 @@ void expectRead(Bench& bench, uint32_t addr, uint32_t value) {
   }
 }
 
+// Track selection of the bank that the window addresses, from the harness.
+// The words are written in every build, and read back.
+void loadTrackParams(Bench& bench) {
+  uint32_t words[gv::kTrackParamWords];
+  gv::trackParamsToWords(bench.trackParams(1 - bench.model().bankSel()), words);
+  for (int i = 0; i < gv::kTrackParamWords; ++i) {
+    ApbOp op;
+    op.write = true;
+    op.addr = window::wide(window::kTrackParams + uint32_t(i));
+    op.data = words[i];
+    bench.queue(op);
+  }
+  for (int i = 0; i < gv::kTrackParamWords; ++i) {
+    ApbOp op;
+    op.addr = window::wide(window::kTrackParams + uint32_t(i));
+    bench.queue(op);
+  }
+  bench.waitApb();
+}
+
+// The ensemble's words, then the harness's track selection unless the
+// ensemble sets its own
 void loadTables(Bench& bench, const Ensemble& ensemble) {
   // Lane blocks past the build's lanes are skipped, as their writes are refused
   const int lanes = bench.model().config().tree_lanes;
+  bool track_words = false;
   for (const auto& word : ensemble.words) {
     const uint32_t addr = ensembleAddr(word.first);
     if (addr >= window::kLaneBase && !window::inLaneBlock(addr, lanes)) continue;
+    if (word.first >= window::kTrackParams && word.first < window::kTrackParams + gv::kTrackParamWords)
+      track_words = true;
     ApbOp op;
     op.write = true;
     op.addr = addr;
@@ -746,6 +855,7 @@ void loadTables(Bench& bench, const Ensemble& ensemble) {
     bench.queue(op);
   }
   bench.waitApb();
+  if (!track_words) loadTrackParams(bench);
 }
 
 // Table words given by byte address, written back to back
@@ -828,12 +938,16 @@ void compareCounters(Bench& bench) {
 
 void printStats(Bench& bench) {
   const Stats& s = bench.stats();
+  const uint64_t received = uint64_t(bench.receivedLanes());
   std::printf("events %" PRIu64 ", records %" PRIu64 ", discarded by reset %" PRIu64 ", accepts %" PRIu64
               ", vetoed %" PRIu64 ", tag sequence flags %" PRIu64 "\n",
               s.events, s.records, s.discarded, s.accepts, s.vetoed, s.seq_err);
   std::printf("good lanes %" PRIu64 " of %" PRIu64 ", flags absent %" PRIu64 " crc %" PRIu64 " tag %" PRIu64
               " skew %" PRIu64 "\n",
-              s.lanes_good, s.events * gv::kLanes, s.lane_flag[0], s.lane_flag[1], s.lane_flag[2], s.lane_flag[3]);
+              s.lanes_good, s.events * received, s.lane_flag[0], s.lane_flag[1], s.lane_flag[2], s.lane_flag[3]);
+  std::printf("track lanes flagged %" PRIu64 ", vertex in %" PRIu64 " events, usable tracks %" PRIu64
+              ", associated %" PRIu64 "\n",
+              s.track_lanes_bad, s.vertices, s.usable_tracks, s.associated_tracks);
   std::printf("raw bits seen 0x%016" PRIx64 ", prescaled bits seen 0x%016" PRIx64 ", saturated scores %" PRIu64
               "\n",
               s.raw_seen, s.prescaled_seen, s.saturated);
@@ -913,7 +1027,24 @@ TrafficConfig degradedTraffic(const Options& options) {
 
 void requireAllGood(Bench& bench) {
   const Stats& s = bench.stats();
-  if (s.lanes_good != s.events * gv::kLanes) bench.fail("stimulus error: a lane was not good in a clean test");
+  if (s.lanes_good != s.events * uint64_t(bench.receivedLanes()))
+    bench.fail("stimulus error: a lane was not good in a clean test");
+}
+
+// Tracks reach the vertex in some events and not in others, and none is
+// usable when every object is absent
+void requireTracks(Bench& bench, Content content) {
+  const Stats& s = bench.stats();
+  if (!bench.model().config().track_en) {
+    if (s.usable_tracks != 0 || s.track_lanes_bad != 0) bench.fail("model: a track used or flagged without track lanes");
+    return;
+  }
+  if (content == Content::kEmpty) {
+    if (s.usable_tracks != 0) bench.fail("stimulus error: a usable track in an event of absent objects");
+    return;
+  }
+  if (s.events >= 200 && (s.vertices == 0 || s.vertices == s.events))
+    bench.fail("coverage: a vertex in every event or in none");
 }
 
 void requireDecisions(Bench& bench) {
@@ -933,9 +1064,11 @@ int testTraffic(Bench& bench, const TrafficConfig& config, Content content) {
   bench.setMaxCycles(budget(o.events, 24));
   if (!o.objects.empty()) {
     std::vector<std::array<uint64_t, gv::kSlots>> events;
+    std::vector<std::array<uint64_t, gv::kTracks>> tracks;
     std::string error;
-    if (!loadObjects(o.objects, &events, &error)) bench.fail(error);
+    if (!loadObjects(o.objects, &events, &tracks, &error)) bench.fail(error);
     bench.traffic().setObjects(events);
+    if (!tracks.empty()) bench.traffic().setTracks(tracks);
   }
   bringUp(bench, o.latency, o.test == "powerup");
   bench.traffic().start(bench.edge() + 20, o.events);
@@ -944,6 +1077,7 @@ int testTraffic(Bench& bench, const TrafficConfig& config, Content content) {
   printStats(bench);
   requireDecisions(bench);
   if (o.test == "latency" || o.test == "physics" || o.test == "powerup" || o.test == "empty") requireAllGood(bench);
+  requireTracks(bench, content);
   if (o.test == "latency") {
     const Stats& s = bench.stats();
     std::printf("latency: LATENCY %d, marker to o_dec_valid %" PRIu64 " to %" PRIu64 " clocks, variation %" PRIu64
@@ -970,6 +1104,7 @@ int testTraffic(Bench& bench, const TrafficConfig& config, Content content) {
     if (s.lane_flag[0] == 0 || s.lane_flag[1] == 0 || s.lane_flag[2] == 0 || s.lane_flag[3] == 0 ||
         s.seq_err == 0 || m.markerDrops() == 0 || stray == 0 || trunc == 0)
       bench.fail("coverage: the degraded run missed a flag, a counter or a marker case");
+    if (m.config().track_en && s.track_lanes_bad == 0) bench.fail("coverage: no fault reached a track lane");
   }
   if (o.test == "powerup") {
     // Counter clear with the run still enabled
@@ -1193,11 +1328,16 @@ int main(int argc, char** argv) {
   o.objects   = plusarg(argc, argv, "objects", "");
   o.trace     = plusarg(argc, argv, "trace", "");
   o.nodes     = plusarg(argc, argv, "nodes", "");
+  o.track_params = plusarg(argc, argv, "track_params", o.track_params);
+  if (o.track_params != "mixed" && o.track_params != "nominal" && o.track_params != "random") {
+    std::printf("unknown +track_params=%s (mixed, nominal or random)\nTEST FAILED\n", o.track_params.c_str());
+    return 1;
+  }
 
   std::printf("test %s, seed %" PRIu64 ", events %d, LATENCY %d, build TREE_LANES %d PAIRWISE %d SPY %d "
-              "MULTICLASS %d\n",
+              "MULTICLASS %d TRACK %d\n",
               o.test.c_str(), o.seed, o.events, o.latency, GV_TREE_LANES, GV_PAIRWISE_EN, GV_SPY_EN,
-              GV_MULTICLASS_EN);
+              GV_MULTICLASS_EN, GV_TRACK_EN);
 
   DaqMode daq_mode;
   if (!parseDaqMode(o.daq, &daq_mode)) {
@@ -1228,6 +1368,7 @@ int main(int argc, char** argv) {
   config.pairwise_en   = GV_PAIRWISE_EN;
   config.spy_en        = GV_SPY_EN;
   config.multiclass_en = GV_MULTICLASS_EN;
+  config.track_en      = GV_TRACK_EN;
 
   Bench bench(o, config, context.get());
 

@@ -245,8 +245,8 @@ std::vector<int> sampleHeld(Bench& bench, int count, uint64_t seed) {
   return entries;
 }
 
-// Reads of a running or freezing buffer, of entries not held and of words
-// 126 and 127, and spy writes, all refused
+// Reads of a running or freezing buffer, of entries not held, of word 131
+// and the last word of an entry, and spy writes, all refused
 void spyRefusals(Bench& bench) {
   const gv::Readout& readout = bench.model().readout();
   const uint32_t held = readout.spyHeld();
@@ -261,6 +261,10 @@ void spyRefusals(Bench& bench) {
     op.addr = gv::kSpyEnd - 3;
     bench.queue(op);
   }
+  op.addr = gv::kSpyBase + 4 * uint32_t(gv::kSpyWordHole);
+  bench.queue(op);
+  op.addr = gv::kSpyBase + gv::kSpyStride - 4;
+  bench.queue(op);
   op.write = true;
   op.addr = gv::kSpyBase + 4;
   op.data = 0x12345678;

@@ -52,8 +52,9 @@ class Trace {
     char text[200];
     const unsigned flags = (unsigned(rst_n) << 3) | (unsigned(marker) << 2) | (unsigned(daq_ready) << 1) |
                            unsigned(busy);
-    std::snprintf(text, sizeof text, "%08x%01x%04x%02x%02x", unsigned(edge), flags, tag, valid & 0xFF,
-                  start & 0xFF);
+    const unsigned lanes = (1u << gv::kLanes) - 1;
+    std::snprintf(text, sizeof text, "%08x%01x%04x%03x%03x", unsigned(edge), flags, tag, valid & lanes,
+                  start & lanes);
     std::string line = text;
     for (int l = gv::kLanes - 1; l >= 0; --l) {
       std::snprintf(text, sizeof text, "%016" PRIx64, data[l]);
