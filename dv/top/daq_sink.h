@@ -98,7 +98,7 @@ class DaqSink {
   }
 
   // Checks of one edge against the model state after the previous edge. A
-  // beat-2 handshake is reported to the model, which pops the record at endEdge.
+  // last-beat handshake is reported to the model, which pops the record at endEdge.
   std::string edge(uint64_t e, const DaqPort& port, gv::Readout& readout) {
     char text[256];
     if (port.busy != readout.daqBusy()) {

@@ -211,6 +211,9 @@ struct TrafficConfig {
   double  p_tag_jump     = 0.0;   // marker tag out of sequence
   double  p_close_marker = 0.0;   // extra marker less than 8 clocks after an event
   int     max_fault_lanes = 2;
+  // Share of lane field faults sent as a release 1.1 trailer would carry the
+  // lane number (bits 47:45), which reads as 2n in the 4-bit field
+  double  release11_share = 0.25;
   // A late frame takes the place of the frames it overlaps, so the lane is
   // back on time after it even at full occupancy
   bool    late_replaces  = false;
@@ -387,6 +390,7 @@ class Traffic {
         case 2:
           // Another lane's number, or one past the last lane
           lane_field = (lane + random_.range(1, 15)) & 15;
+          if ((lane & 7) != 0 && random_.chance(config_.release11_share)) lane_field = (lane & 7) << 1;
           ++faults_.lane_field;
           break;
         case 3:

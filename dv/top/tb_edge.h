@@ -1445,7 +1445,7 @@ int testEdgeSpyDegraded(Bench& bench) {
 }
 
 // =============================================================================
-// DAQ_WATER extremes and the full FIFO meeting a beat-2 handshake
+// DAQ_WATER extremes and the full FIFO meeting a last-beat handshake
 // =============================================================================
 
 int testEdgeDaqWater(Bench& bench) {
@@ -1458,16 +1458,18 @@ int testEdgeDaqWater(Bench& bench) {
   Traffic& traffic = bench.traffic();
   traffic.start(bench.edge() + 20, 1000000);
   const uint64_t arrival_phase = (traffic.nextMarker() + gv::kRecordAt) % 8;
-  // Edges a - 2, a - 1 and a of an arrival edge a share one period number
-  auto period = [&](uint64_t e) { return (e + 10 - arrival_phase) / 8; };
+  // The edges of a record's beats up to an arrival edge a, a - 3 to a, share
+  // one period number
+  const uint64_t lead = uint64_t(gv::kRecordBeats - 1);
+  auto period = [&](uint64_t e) { return (e + 8 + lead - arrival_phase) / 8; };
   auto dropEdge = [&](uint64_t e) { return e % 8 == arrival_phase && period(e) % 2 == 1; };
   int mode = 0;
   bench.daq().setScript([&]() -> bool {
     const uint64_t e = bench.edge();
     if (mode == 0) return true;
     if (mode == 1) return false;
-    // Beat 2 at an arrival edge in every other 8-clock period
-    return period(e) % 2 == 1 && (e + 10 - arrival_phase) % 8 <= 2;
+    // The last beat at an arrival edge in every other 8-clock period
+    return period(e) % 2 == 1 && (e + 8 + lead - arrival_phase) % 8 <= lead;
   });
   gv::Readout& readout = bench.model().readout();
   auto water = [&](uint32_t high, uint32_t low) {
@@ -1500,7 +1502,7 @@ int testEdgeDaqWater(Bench& bench) {
   bench.run(8 * 40);
   water(24, 8);
 
-  // Full FIFO, and beat 2 taken at the arrival edges of every other record
+  // Full FIFO, and the last beat taken at the arrival edges of every other record
   const uint64_t drops_before = readout.dropsTotal();
   mode = 2;
   bench.run(8 * 60);
@@ -1526,8 +1528,8 @@ int testEdgeDaqWater(Bench& bench) {
   bench.drain();
   compareCounters(bench);
   printStats(bench);
-  std::printf("DAQ: %" PRIu64 " records dropped while beat 2 of the oldest was taken at the same edge\n", met);
-  if (met < 20) bench.fail("coverage: the full FIFO met too few beat-2 handshakes");
+  std::printf("DAQ: %" PRIu64 " records dropped while the last beat of the oldest was taken at the same edge\n", met);
+  if (met < 20) bench.fail("coverage: the full FIFO met too few last-beat handshakes");
   return 0;
 }
 

@@ -219,7 +219,7 @@ struct ExpectedDecision {
 struct Stats {
   uint64_t events = 0, accepts = 0, vetoed = 0, records = 0, seq_err = 0, discarded = 0, dropped = 0;
   uint64_t lanes_good = 0, lane_flag[4] = {};
-  uint64_t vertices = 0, usable_tracks = 0, associated_tracks = 0, track_lanes_bad = 0;
+  uint64_t vertices = 0, usable_tracks = 0, associated_tracks = 0, track_lanes_bad = 0, track_entries_valid = 0;
   uint64_t raw_seen = 0, prescaled_seen = 0, saturated = 0;
   uint64_t latency_min = ~0ull, latency_max = 0;
   uint64_t window_waits[5] = {};
@@ -583,6 +583,7 @@ class Bench {
         if (l >= gv::kTrackLane0 && x.flags[l].nibble() != 0) ++stats_.track_lanes_bad;
       }
       if (x.vertex.exists) ++stats_.vertices;
+      for (int i = gv::kTrackFeature0; i < gv::kFeatures; ++i) stats_.track_entries_valid += x.feat[i].valid;
       stats_.usable_tracks += x.vertex.usable_count;
       stats_.associated_tracks += x.vertex.assoc_count;
       if (result_hook_) result_hook_(x);
@@ -792,6 +793,7 @@ class Bench {
 };
 
 // Readout checks and scenarios, defined with the tests
+void spySample(Bench& bench, int entries);
 void compareReadout(Bench& bench);
 void printReadout(Bench& bench);
 void requireReadout(Bench& bench);
@@ -1036,7 +1038,8 @@ void requireAllGood(Bench& bench) {
 void requireTracks(Bench& bench, Content content) {
   const Stats& s = bench.stats();
   if (!bench.model().config().track_en) {
-    if (s.usable_tracks != 0 || s.track_lanes_bad != 0) bench.fail("model: a track used or flagged without track lanes");
+    if (s.usable_tracks != 0 || s.track_lanes_bad != 0 || s.track_entries_valid != 0)
+      bench.fail("model: a track used, flagged or in a valid entry without track lanes");
     return;
   }
   if (content == Content::kEmpty) {
@@ -1106,6 +1109,8 @@ int testTraffic(Bench& bench, const TrafficConfig& config, Content content) {
       bench.fail("coverage: the degraded run missed a flag, a counter or a marker case");
     if (m.config().track_en && s.track_lanes_bad == 0) bench.fail("coverage: no fault reached a track lane");
   }
+  // Without track lanes, spy entries read whole: track words and beat 3 zero
+  if (!bench.model().config().track_en && bench.model().config().spy_en) spySample(bench, 12);
   if (o.test == "powerup") {
     // Counter clear with the run still enabled
     bench.write(gv::kRegCtrl, 3);

@@ -272,6 +272,14 @@ void spyRefusals(Bench& bench) {
   bench.waitApb();
 }
 
+// A quiet buffer frozen, a sample of its entries read whole, and released
+void spySample(Bench& bench, int entries) {
+  spyCtrl(bench, 1, false);
+  waitFrozen(bench);
+  readEntries(bench, sampleHeld(bench, entries, bench.options().seed));
+  spyCtrl(bench, 2, false);
+}
+
 int testSpy(Bench& bench) {
   const Options& o = bench.options();
   bench.setTrafficConfig(physicsTraffic());

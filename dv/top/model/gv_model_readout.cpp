@@ -147,7 +147,7 @@ void Readout::endEdge(uint64_t edge) {
     if (raw != 0) ++boundaries_on_fire_;
   }
 
-  // Readout FIFO: a record arriving at a full FIFO is dropped even when beat 2
+  // Readout FIFO: a record arriving at a full FIFO is dropped even when the last beat
   // of the oldest record is taken at the same edge
   const size_t held_before = fifo_.size();
   while (!arrivals_.empty() && arrivals_.front().edge <= edge) {

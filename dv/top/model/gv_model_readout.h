@@ -63,7 +63,7 @@ class Readout {
   bool       registerWrite(uint64_t edge, uint32_t addr, uint32_t data, HostResult* result);
   HostResult spyRead(uint64_t edge, uint32_t addr) const;
 
-  // DAQ port: the harness reports a beat-2 handshake before endEdge
+  // DAQ port: the harness reports a last-beat handshake before endEdge
   const DaqRecord* daqFront() const { return fifo_.empty() ? nullptr : &fifo_.front(); }
   void     daqTaken(uint64_t edge) { taken_edge_ = edge; taken_ = true; }
   int      held() const { return int(fifo_.size()); }

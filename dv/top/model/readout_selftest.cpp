@@ -96,7 +96,7 @@ bool readoutSelfTest() {
     check.equal("first record beat 2 number", d.readout.daqFront()->beat[2][2], 0);
     check.equal("first record beat 0 tag", d.readout.daqFront()->beat[0][3] >> 16, 0x100);
 
-    // A record that meets a beat-2 handshake at a full FIFO is dropped
+    // A record that meets a last-beat handshake at a full FIFO is dropped
     ReadoutDriver e(true);
     for (int k = 0; k < 33; ++k) {
       e.marker();

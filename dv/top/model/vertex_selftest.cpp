@@ -158,6 +158,34 @@ void checkSingleTrack(Checker& check) {
   for (int i = kTfLead1; i < kTrackFeatures; ++i) check.equal("entry " + std::to_string(128 + i) + " valid", v.valid[i], 0);
 }
 
+// Worked examples of the specification: weight clip 200, window 40, every
+// track usable and at eta 0
+void checkWorkedExamples(Checker& check) {
+  auto example = [&](const char* name) {
+    check.prefix = std::string("worked example ") + name + ": ";
+    TrackEvent event;
+    event.params.weight_clip = 200;
+    return event;
+  };
+  TrackEvent first = example("50 at 20");
+  first.add(50, 20);
+  expectVertex(check, first.eval(), true, 32, 50, 1);
+
+  TrackEvent second = example("ten of 100 and one of 5");
+  for (int z0 = 522; z0 <= 531; ++z0) second.add(100, z0);
+  second.add(5, 389);
+  expectVertex(check, second.eval(), true, 544, 1005, 10);
+
+  TrackEvent third = example("300 at the top of the range");
+  for (int z0 : {2045, 2046, 2047}) third.add(300, z0);
+  expectVertex(check, third.eval(), true, 2016, 600, 3);
+
+  TrackEvent fourth = example("80 at -500 and 80 at 700");
+  fourth.add(80, -500);
+  fourth.add(80, 700);
+  expectVertex(check, fourth.eval(), true, -480, 80, 1);
+}
+
 // Every track in one bin puts z_PV at that bin's centre, at both ends too
 void checkOneBin(Checker& check) {
   for (int bin : {0, 1, 32, 62, 63}) {
@@ -539,6 +567,7 @@ bool vertexSelfTest() {
   checkHelpers(check);
   checkNoTrack(check);
   checkSingleTrack(check);
+  checkWorkedExamples(check);
   checkOneBin(check);
   checkHeavyAndLight(check);
   checkTies(check);
