@@ -5,9 +5,11 @@
 """Compare the accept bits of top-level runs with a float64 evaluation.
 
 Each ensemble is run through the top-level testbench, which dumps the object
-words of every event and the accept seen at the decision port. The trees are
-evaluated in float64 by the NumPy walk of oblique_eval.py on the unrounded
-features in key units, computed with NumPy from the same objects, and the
+and track words of every event and the accept seen at the decision port. The
+trees are evaluated in float64 by the NumPy walk of oblique_eval.py on the
+unrounded features in key units, computed with NumPy from the same objects and
+tracks (the track entries by track_eval.py, with the track parameters of the
+ensemble file), and the
 menu, prescales, veto and accept masks are applied in float. An axis-only
 ensemble is also written as an ONNX graph with the ai.onnx.ml TreeEnsemble
 operator (opset 5, double thresholds, leaves and output) and evaluated with
@@ -33,27 +35,36 @@ sys.path.insert(0, HERE)
 import features  # noqa: E402
 import gen_ensemble  # noqa: E402
 import oblique_eval  # noqa: E402
+import track_eval  # noqa: E402
 
 TARGET = 0.998
 LANES = 32
 TREES = 8
 
 # Ensembles of the agreement run: name, recipe, seed, share of the events.
-# Every run but the first two has oblique nodes.
+# The trk_ recipes and the fitted ensemble read the track entries and take
+# about two thirds of the events. Every run but the first two and trk_uniform
+# has oblique nodes.
 RUNS = [
-    ("mix_uniform", "mix_uniform", 101, 1.0),
-    ("pair_uniform", "pair_uniform", 106, 1.0),
-    ("obl_uniform", "obl_uniform", 111, 1.5),
-    ("obl_deep", "obl_deep", 112, 1.0),
-    ("obl_pair", "obl_pair", 113, 1.0),
-    ("obl_corner", "obl_corner", 114, 1.0),
-    ("obl_shallow", "obl_shallow", 117, 0.5),
-    ("hybrid_uniform", "hybrid_uniform", 115, 1.0),
-    ("hybrid_pair", "hybrid_pair", 116, 1.0),
+    ("mix_uniform", "mix_uniform", 101, 0.5),
+    ("pair_uniform", "pair_uniform", 106, 0.5),
+    ("obl_uniform", "obl_uniform", 111, 0.5),
+    ("obl_deep", "obl_deep", 112, 0.5),
+    ("obl_pair", "obl_pair", 113, 0.5),
+    ("obl_corner", "obl_corner", 114, 0.5),
+    ("obl_shallow", "obl_shallow", 117, 0.25),
+    ("hybrid_uniform", "hybrid_uniform", 115, 0.5),
+    ("hybrid_pair", "hybrid_pair", 116, 0.5),
+    ("trk_uniform", "trk_uniform", 121, 1.0),
+    ("trk_oblique", "trk_oblique", 122, 1.5),
+    ("trk_hybrid", "trk_hybrid", 123, 1.0),
+    ("trk_deep", "trk_deep", 124, 1.0),
+    ("trk_shallow", "trk_shallow", 125, 0.5),
+    ("trk_pair", "trk_pair", 126, 1.0),
     ("boost", None, 108, 1.5),
 ]
 
-SCALES = {"quick": 600, "full": 10000}
+SCALES = {"quick": 550, "full": 10000}
 
 
 # =============================================================================
@@ -111,7 +122,7 @@ def final(tables, raw, run_first):
 def read_dump(path):
     pairwise = multiclass = None
     tree_lanes = LANES
-    port, first, good, words = [], [], [], []
+    port, first, good, words, tracks = [], [], [], [], []
     with open(path, encoding="ascii") as source:
         for line in source:
             fields = line.split()
@@ -123,19 +134,20 @@ def read_dump(path):
                 pairwise = options["pairwise"] == "1"
                 multiclass = options["multiclass"] == "1"
             elif fields[0] == "event":
-                if len(fields) != 6 + features.SLOTS:
-                    raise SystemExit(f"agreement: {path}: short event line")
+                if len(fields) != 6 + features.SLOTS + track_eval.TRACKS:
+                    raise SystemExit(f"agreement: {path}: event line without 56 object and 28 track words")
                 port.append(fields[3] == "1")
                 good.append(int(fields[4], 16))
                 first.append(fields[5] == "1")
-                words.append([int(w, 16) for w in fields[6:]])
+                words.append([int(w, 16) for w in fields[6:6 + features.SLOTS]])
+                tracks.append([int(w, 16) for w in fields[6 + features.SLOTS:]])
             elif fields[0] != "ensemble":
                 raise SystemExit(f"agreement: {path}: cannot parse '{line.strip()}'")
     if pairwise is None:
         raise SystemExit(f"agreement: {path}: no build line")
     return dict(port=np.array(port, dtype=bool), run_first=np.array(first, dtype=bool),
                 good=np.array(good, dtype=np.int64), words=np.array(words, dtype=np.uint64),
-                pairwise=pairwise, multiclass=multiclass, tree_lanes=tree_lanes)
+                tracks=np.array(tracks, dtype=np.uint64).reshape(-1, track_eval.TRACKS), pairwise=pairwise, multiclass=multiclass, tree_lanes=tree_lanes)
 
 
 def run_harness(harness, out, name, ensemble, seed, events, objects):
@@ -218,8 +230,12 @@ def compare(name, ensemble, dump_path, out):
     if count == 0:
         raise SystemExit(f"agreement: {name}: the dump holds no event")
     tables = oblique_eval.Tables.load(ensemble, dump["tree_lanes"], dump["multiclass"])
-    x = features.float_features(dump["words"], dump["good"], dump["pairwise"])
-    xu = features.unit_features(dump["words"], dump["good"], dump["pairwise"])
+    params = tables.track_params
+    if params is None and tables.uses_tracks():
+        raise SystemExit(f"agreement: {name}: the ensemble reads track entries but sets no track parameters")
+    inputs = (dump["words"], dump["good"], dump["pairwise"], dump["tracks"], params)
+    x = oblique_eval.widen(features.float_features(*inputs))
+    xu = oblique_eval.widen(features.unit_features(*inputs))
     scores = oblique_eval.scores(tables, xu)
 
     # onnxruntime on the physical features, where the ensemble has axis nodes only
@@ -242,14 +258,18 @@ def compare(name, ensemble, dump_path, out):
     _, raw = menu(tables, x, scores)
     accept = final(tables, raw, dump["run_first"])
     differ = np.flatnonzero(accept != dump["port"])
-    keys, valid_keys = features.key_features(dump["words"], dump["good"], dump["pairwise"])
-    keys_u = oblique_eval.key_values(keys, valid_keys)
+    keys, valid_keys = features.key_features(*inputs)
+    keys_u = oblique_eval.widen(oblique_eval.key_values(keys, valid_keys))
     for event in differ:
         print(f"  {name} event {event}: port accept {int(dump['port'][event])} float accept "
               f"{int(accept[event])}; nearest {nearest_margin(tables, x, xu, keys_u, scores, event)}")
     agree = count - len(differ)
+    tracks = ""
+    if tables.uses_tracks():
+        vertices = int(np.count_nonzero(~np.isnan(x[:, features.TRACK0])))
+        tracks = f", track entries read, a vertex in {vertices} events"
     print(f"{name}: {agree} of {count} events agree ({100.0 * agree / count:.3f}%), "
-          f"port accepts {int(dump['port'].sum())}, float accepts {int(accept.sum())} ({evaluator})")
+          f"port accepts {int(dump['port'].sum())}, float accepts {int(accept.sum())} ({evaluator}{tracks})")
     return agree, count
 
 

@@ -6,13 +6,17 @@
 
 Signal events hold a heavy resonance that decays to two jets or to two leptons,
 on top of QCD-like jets. Background events hold QCD-like jets only, with a few
-soft fake leptons. The ensemble is fitted with the logistic loss on the
+soft fake leptons. Every event has a hard-scatter vertex whose tracks sit close
+to it in z0 among pileup tracks spread over the whole z0 range, and the
+resonance gives harder and more numerous hard-scatter tracks. The track
+entries come from track_eval.py with the track parameters that the ensemble
+file carries. The ensemble is fitted with the logistic loss on the
 features of section 7 in key units before rounding. A node splits on one entry
 (wa = 1) or on one of a few fixed pairs of entries with small integer weights,
 at an integer threshold T, and goes right when the float sum is at least
 T - 1/2, which is the block's compare wherever the keys are exact. Leaves are
 rounded to integer score units. A separate sample of events that the fit did
-not use is written as object words for the testbench.
+not use is written as object and track words for the testbench.
 """
 
 import argparse
@@ -23,6 +27,7 @@ import numpy as np
 
 import features
 import gen_ensemble
+import track_eval
 
 SCALE = 256.0          # score units per unit of log-odds
 FIT_TREES = 64
@@ -43,7 +48,15 @@ PAIR_CANDIDATES = [
     (16, 1, 20, 1), (24, 1, 28, 1), (0, 1, 16, 1), (0, 1, 24, 1),
     (1, 1, 5, -1), (1, 1, 5, 1), (17, 1, 21, -1), (25, 1, 29, -1),
     (52, 1, 0, -2), (44, 1, 52, -1), (53, 1, 46, 1), (56, 5, 57, 2),
+    (131, 1, 133, -1), (131, 2, 133, -1), (134, 1, 138, 1), (134, 1, 137, -1),
+    (130, 2, 132, -1), (129, 1, 131, -1),
 ]
+
+# Track selection and association of the fitted ensemble
+TRACK_PARAMS = track_eval.TrackParams(4, 4, 256, [256, 435, 614], [15, 20, 30, 45])
+PILEUP = 10.0          # mean number of pileup tracks
+Z_SPREAD = 400.0       # sigma of the vertex position, in z0 codes
+TRACK_SPREAD = 5.0     # sigma of hard-scatter tracks about the vertex
 
 # A node that every event passes to the right
 PASS_THROUGH = gen_ensemble.Node(0, 0, 0, 0, gen_ensemble.ALWAYS_RIGHT, 1)
@@ -98,8 +111,39 @@ def decay(rng, mass):
     return out
 
 
+def make_tracks(rng, signal, daughters, leptons):
+    """The 28 track words: hard-scatter tracks about the vertex, with a track
+    for each charged lepton daughter, and pileup tracks anywhere in z0."""
+    vertex = float(np.clip(rng.normal(0.0, Z_SPREAD), -1900.0, 1900.0))
+    hard = []
+    if leptons:
+        hard.extend(daughters)
+    count = (4 + int(rng.poisson(5.0))) if signal else (2 + int(rng.poisson(3.0)))
+    for _ in range(count):
+        eta = daughters[int(rng.integers(0, 2))][1] + rng.normal(0.0, 0.3) if signal else rng.normal(0.0, 1.2)
+        hard.append((rng.exponential(35.0 if signal else 12.0), eta, rng.uniform(0.0, 2.0 * math.pi)))
+    words = []
+    for pt, eta, phi in hard:
+        z0 = int(np.clip(round(rng.normal(vertex, TRACK_SPREAD)), -2048, 2047))
+        words.append(track_word(pt, eta, phi, z0, int(rng.integers(4, 8)), int(rng.integers(0, 4)), rng))
+    for _ in range(int(rng.poisson(PILEUP))):
+        words.append(track_word(rng.exponential(6.0), rng.uniform(-2.5, 2.5), rng.uniform(0.0, 2.0 * math.pi),
+                                int(rng.integers(-2048, 2048)), int(rng.integers(2, 8)), int(rng.integers(0, 8)), rng))
+    words = words[:track_eval.TRACKS] + [0] * max(0, track_eval.TRACKS - len(words))
+    return [words[t] for t in rng.permutation(track_eval.TRACKS)]
+
+
+def track_word(pt, eta, phi, z0, stubs, chi2, rng):
+    pt = int(min(max(round(pt), 0), 65535))
+    eta = int(min(max(round(eta * 256.0), -2048), 2047))
+    phi = int(round((phi % (2.0 * math.pi)) / features.PHI_LSB)) % 4096
+    return track_eval.track_word(True, pt, eta, phi, z0, stubs, chi2, rng.random() < 0.5)
+
+
 def make_event(rng, signal):
     objects = {1: [], 2: [], 3: [], 4: []}
+    channel = 0
+    daughters = [(0.0, 0.0, 0.0), (0.0, 0.0, 0.0)]
     if signal:
         channel = rng.integers(0, 3)
         daughters = decay(rng, rng.normal(MASS, 30.0))
@@ -133,13 +177,14 @@ def make_event(rng, signal):
     ]
     for k, (value, phi) in enumerate(sums):
         words[48 + k] = object_word(5, value, 0.0, phi, 0)
-    return words
+    return words + make_tracks(rng, signal, daughters, signal and channel != 0)
 
 
 def make_events(rng, count, signal_share):
+    """Object words (events, 56), track words (events, 28) and labels."""
     labels = rng.random(count) < signal_share
-    words = np.array([make_event(rng, bool(s)) for s in labels], dtype=np.uint64)
-    return words, labels
+    rows = np.array([make_event(rng, bool(s)) for s in labels], dtype=np.uint64)
+    return rows[:, :features.SLOTS], rows[:, features.SLOTS:], labels
 
 
 # =============================================================================
@@ -249,7 +294,7 @@ def pad(nodes, leaves):
 
 
 def cut(index, threshold, op_less=False, feature=True):
-    return threshold & 0xFFFFFF, (int(op_less) << 8) | (int(feature) << 7) | index
+    return threshold & 0xFFFFFF, gen_ensemble.cut_word(index, int(feature), int(op_less))
 
 
 def tables(base, trees):
@@ -277,13 +322,15 @@ def tables(base, trees):
         cut(58 + 3 * 7, mass_cut),
         cut(52, 3000),
         cut(40, 6),
+        cut(131, 150),
+        cut(130, 12),
     ]
     for j in range(gen_ensemble.CUTS):
         threshold, config = menu_cuts[j] if j < len(menu_cuts) else (0, 0)
         words.append((gen_ensemble.CUT0 + 2 * j, threshold))
         words.append((gen_ensemble.CUT0 + 2 * j + 1, config))
     triggers = {0: ([0], 0, 1), 1: ([1, 3], 0, 1), 2: ([2], 0, 10), 3: ([5, 6, 7], 1, 1),
-                4: ([4], 0, 3), 5: ([8, 9], 0, 1)}
+                4: ([4], 0, 3), 5: ([8, 9], 0, 1), 6: ([10, 11], 0, 2)}
     for i in range(gen_ensemble.TRIGGERS):
         members, mode, prescale = triggers.get(i, ([], 0, 1))
         mask = sum(1 << j for j in members)
@@ -291,7 +338,9 @@ def tables(base, trees):
         words.append((gen_ensemble.TRIG0 + 4 * i + 1, mask >> 32))
         words.append((gen_ensemble.TRIG0 + 4 * i + 2, mode))
         words.append((gen_ensemble.PRESCALE0 + i, prescale))
-    return words, 1 << 5, 0b11111
+    for i, value in enumerate(TRACK_PARAMS.words()):
+        words.append((gen_ensemble.TRACK_PARAM0 + i, value))
+    return words, 1 << 5, 0b1011111
 
 
 # =============================================================================
@@ -302,25 +351,27 @@ def build(ensemble_path, events_path, seed, events):
     """Fit on one sample and write the ensemble and a separate test sample."""
     train_rng = np.random.default_rng([seed, 1])
     test_rng = np.random.default_rng([seed, 2])
-    train_words, train_labels = make_events(train_rng, TRAIN_EVENTS, 0.5)
-    x = features.unit_features(train_words, np.full(TRAIN_EVENTS, 0xFF))
+    train_words, train_tracks, train_labels = make_events(train_rng, TRAIN_EVENTS, 0.5)
+    x = features.unit_features(train_words, np.full(TRAIN_EVENTS, 0xFFF), True, train_tracks, TRACK_PARAMS)
     base, trees = fit(x, train_labels.astype(np.float64))
     words, veto, accept = tables(base, trees)
-    test_words, test_labels = make_events(test_rng, events, SIGNAL_SHARE)
+    test_words, test_tracks, test_labels = make_events(test_rng, events, SIGNAL_SHARE)
     with open(ensemble_path, "w", encoding="ascii") as out:
         out.write("# Gravina-BDT ensemble, fitted by boost.py\n")
         oblique = sum(1 for nodes, _ in trees for node in nodes if node.wb != 0)
+        track = sum(1 for nodes, _ in trees for node in nodes
+                    if node.fa >= features.TRACK0 or (node.wb != 0 and node.fb >= features.TRACK0))
         out.write(f"# seed {seed}, {len(trees)} trees of depth {FIT_DEPTH}, {TRAIN_EVENTS} training events, "
-                  f"{oblique} two-feature nodes\n")
+                  f"{oblique} two-feature nodes, {track} nodes on track entries\n")
         out.write(f"veto_mask 0x{veto:016x}\n")
         out.write(f"accept_mask 0x{accept:016x}\n")
         for word, value in words:
             out.write(f"0x{word:05x} 0x{value:08x}\n")
     with open(events_path, "w", encoding="ascii") as out:
-        out.write("# Gravina-BDT object words, written by boost.py, not used by the fit\n")
-        for row, label in zip(test_words, test_labels):
+        out.write("# Gravina-BDT object and track words, written by boost.py, not used by the fit\n")
+        for row, tracks, label in zip(test_words, test_tracks, test_labels):
             out.write(f"# {'signal' if label else 'background'}\n")
-            out.write(" ".join(f"{int(w):016x}" for w in row) + "\n")
+            out.write(" ".join(f"{int(w):016x}" for w in list(row) + list(tracks)) + "\n")
     return test_labels
 
 

@@ -1,23 +1,29 @@
 # =============================================================================
 # features.py : float and key feature vectors of lane object words
 # =============================================================================
-"""Feature vectors of events given as the 56 object words of the aligned read.
+"""Feature vectors of events given as the 56 object words of the aligned read
+and, for the track group, its 28 track words and the bank's track parameters.
 
 float_features() gives the physical quantities in float64 (pT and sums in LSB,
 eta in eta units, phi and delta-phi in radians, delta-eta in eta units, mass
-squared in pT LSB squared), with NaN for an invalid entry. key_features() gives
+squared in pT LSB squared, z0 and dz in mm), with NaN for an invalid entry. key_features() gives
 the 16-bit keys of the interface specification (section 7.1), with the mass code
 rounded from the exact mass squared. unit_features() gives the same entries in
 key units before any rounding: the keys themselves, with the mass code before
 rounding. The sums of entries 52 and 53 saturate at 65535 there, as section
-7.3 defines them.
+7.3 defines them. The track entries come from track_eval.py, and without track
+words or parameters they are all invalid.
 """
 
 import math
 
 import numpy as np
 
-FEATURES = 128
+import track_eval
+
+FEATURES = 144
+INDICES = 256
+TRACK0 = 128
 SLOTS = 56
 OBJ_WORDS = 7
 LEAD = 10
@@ -34,8 +40,14 @@ PAIRS = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3), (4, 5), (6, 7), (8, 9),
          (1, 8), (4, 6), (4, 7), (5, 6), (4, 8), (6, 8)]
 
 
+TRACK_KINDS = ["z0", "peak", "count", "pt", "count", "pt"] + ["pt", "eta", "phi", "dz"] * 2 + ["none"] * 2
+
+
 def kind(feature):
-    """Physical kind of a feature entry."""
+    """Physical kind of a feature entry. Indices 142 to 255 select an entry
+    that is never valid."""
+    if feature >= TRACK0:
+        return TRACK_KINDS[feature - TRACK0] if feature < FEATURES else "none"
     if feature < 40:
         return ("pt", "eta", "phi", "quality")[feature % 4]
     if feature < 44:
@@ -47,7 +59,7 @@ def kind(feature):
     return ("deta", "dphi", "mass")[(feature - 56) % 3]
 
 
-KINDS = [kind(f) for f in range(FEATURES)]
+KINDS = [kind(f) for f in range(INDICES)]
 
 
 # =============================================================================
@@ -94,8 +106,8 @@ def mass_value(code):
 # code with exponent 0 and a nonzero mantissa is never written, so such a
 # threshold lies between zero and the smallest nonzero code.
 
-LSB = {"eta": ETA_LSB, "phi": PHI_LSB, "dphi": PHI_LSB, "deta": ETA_LSB}
-OFFSET = {"eta": 2048}
+LSB = {"eta": ETA_LSB, "phi": PHI_LSB, "dphi": PHI_LSB, "deta": ETA_LSB, "z0": 0.1, "dz": 0.1}
+OFFSET = {"eta": 2048, "z0": 2048}
 
 
 def mass_threshold(key):
@@ -193,8 +205,8 @@ def pair_quantities(lead):
     return deta, dphi, m2, valid
 
 
-def float_features(words, lane_good, pairwise=True):
-    """(events, 128) float64 features, NaN where the entry is invalid."""
+def float_features(words, lane_good, pairwise=True, tracks=None, params=None):
+    """(events, 144) float64 features, NaN where the entry is invalid."""
     objects = decode(words, lane_good)
     lead, counts = leading(objects)
     events = counts.shape[0]
@@ -213,14 +225,23 @@ def float_features(words, lane_good, pairwise=True):
         x[:, entry] = np.where(objects["valid"][:, slot], objects["phi"][:, slot] * PHI_LSB, np.nan)
     if pairwise:
         deta, dphi, m2, valid = pair_quantities(lead)
-        x[:, 56::3] = np.where(valid, deta, np.nan)
-        x[:, 57::3] = np.where(valid, dphi, np.nan)
-        x[:, 58::3] = np.where(valid, m2, np.nan)
+        x[:, 56:TRACK0:3] = np.where(valid, deta, np.nan)
+        x[:, 57:TRACK0:3] = np.where(valid, dphi, np.nan)
+        x[:, 58:TRACK0:3] = np.where(valid, m2, np.nan)
+    x[:, TRACK0:] = track_entries(tracks, lane_good, params, physical=True)
     return x
 
 
-def key_features(words, lane_good, pairwise=True):
-    """(events, 128) keys and valid bits of section 7, the mass code rounded
+def track_entries(tracks, lane_good, params, physical=False):
+    """Entries 128 to 143, invalid without track words or parameters."""
+    events = np.asarray(lane_good).shape[0]
+    if tracks is None or params is None:
+        return np.full((events, FEATURES - TRACK0), np.nan)
+    return track_eval.features(tracks, lane_good, params, physical)
+
+
+def key_features(words, lane_good, pairwise=True, tracks=None, params=None):
+    """(events, 144) keys and valid bits of section 7, the mass code rounded
     from the exact mass squared."""
     objects = decode(words, lane_good)
     lead, counts = leading(objects)
@@ -248,17 +269,20 @@ def key_features(words, lane_good, pairwise=True):
         dphi = (lead["phi"][:, a] - lead["phi"][:, b]) % 4096
         dphi = np.where(dphi > 2048, 4096 - dphi, dphi)
         _, _, m2, pair_valid = pair_quantities(lead)
-        keys[:, 56::3] = np.abs(lead["eta"][:, a] - lead["eta"][:, b])
-        keys[:, 57::3] = dphi
-        keys[:, 58::3] = mass_code(m2)
+        keys[:, 56:TRACK0:3] = np.abs(lead["eta"][:, a] - lead["eta"][:, b])
+        keys[:, 57:TRACK0:3] = dphi
+        keys[:, 58:TRACK0:3] = mass_code(m2)
         for offset in range(3):
-            valid[:, 56 + offset::3] = pair_valid
+            valid[:, 56 + offset:TRACK0:3] = pair_valid
+    group = track_entries(tracks, lane_good, params)
+    valid[:, TRACK0:] = ~np.isnan(group)
+    keys[:, TRACK0:] = np.nan_to_num(group).astype(np.int64)
     keys = np.where(valid, keys, 0)
     return keys, valid
 
 
-def unit_features(words, lane_good, pairwise=True):
-    """(events, 128) float64 features in key units before rounding, NaN where
+def unit_features(words, lane_good, pairwise=True, tracks=None, params=None):
+    """(events, 144) float64 features in key units before rounding, NaN where
     the entry is invalid."""
     objects = decode(words, lane_good)
     lead, counts = leading(objects)
@@ -280,7 +304,8 @@ def unit_features(words, lane_good, pairwise=True):
         dphi = (lead["phi"][:, a] - lead["phi"][:, b]) % 4096
         dphi = np.where(dphi > 2048, 4096 - dphi, dphi)
         _, _, m2, valid = pair_quantities(lead)
-        x[:, 56::3] = np.where(valid, np.abs(lead["eta"][:, a] - lead["eta"][:, b]), np.nan)
-        x[:, 57::3] = np.where(valid, dphi, np.nan)
-        x[:, 58::3] = np.where(valid, unrounded_code(m2), np.nan)
+        x[:, 56:TRACK0:3] = np.where(valid, np.abs(lead["eta"][:, a] - lead["eta"][:, b]), np.nan)
+        x[:, 57:TRACK0:3] = np.where(valid, dphi, np.nan)
+        x[:, 58:TRACK0:3] = np.where(valid, unrounded_code(m2), np.nan)
+    x[:, TRACK0:] = track_entries(tracks, lane_good, params)
     return x

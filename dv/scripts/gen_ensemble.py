@@ -7,6 +7,11 @@
 The output starts with comment lines, then the veto and accept masks, then one
 line per table word: a hex word address (byte address divided by 4) and a hex
 value. Lane blocks start at word 0x10000 and the model-wide tables at 0xC000.
+The recipes whose names begin with trk_ draw about half of their node and cut
+features from the track entries 128 to 143 and a few from the never-valid
+indices above them, and also write the track parameters (words 0xC300 to
+0xC307). The other recipes use entries 0 to 127 only and leave the track
+parameters to the testbench.
 """
 
 import argparse
@@ -16,6 +21,7 @@ from collections import namedtuple
 import numpy as np
 
 import features
+import track_eval
 
 LANES = 32
 TREES = 8
@@ -24,7 +30,10 @@ NODES = 63
 CLASSES = 4
 CUTS = 64
 TRIGGERS = 64
-FEATURES = 128
+FEATURES = 144
+INDICES = 256
+TRACK0 = 128
+PAIR_END = 128
 RAW_FEATURES = 56
 
 # Table window words
@@ -37,9 +46,11 @@ BASE_SCORE0 = 0xC000
 CUT0 = 0xC040
 TRIG0 = 0xC100
 PRESCALE0 = 0xC200
+TRACK_PARAM0 = track_eval.PARAM_WORD0
 
 # Node words and the limits of the weighted sum
-SPLIT_MASK = 0xFFFF7F7F
+SPLIT_MASK = 0xFFFFFFFF
+CUT_MASK = 0x3FF
 THRESHOLD_MASK = 0x81FFFFFF
 WEIGHT_MIN = -128
 WEIGHT_MAX = 127
@@ -53,6 +64,10 @@ Node = namedtuple("Node", "fa fb wa wb threshold dflt")
 # Entries that are invalid in a good share of the testbench's events (the
 # second muon and the taus, the energy sums, and pairs built on them)
 OFTEN_INVALID = list(range(28, 40)) + list(range(44, 52)) + list(range(77, 83))
+
+# The same for the track recipes: the second leading track, the entries that
+# need a vertex, and the never-valid entries and indices
+OFTEN_INVALID_TRACK = OFTEN_INVALID + list(range(137, 144)) + [150, 200, 255]
 
 # Recipes: depth range, class split, leaf spread, base scores, node kind
 # (axis: release 1.0 nodes mapped as wa = 1, wb = 0; oblique: two-feature
@@ -84,6 +99,17 @@ RECIPES = {
                         corner_share=0.1),
     "hybrid_pair": dict(depths=(1, 6), classes="skewed", leaf_sigma=400, base_sigma=20000, nodes="hybrid",
                         pair_share=0.5),
+    "trk_uniform": dict(depths=(1, 6), classes="uniform", leaf_sigma=400, base_sigma=20000, track_share=0.5),
+    "trk_class0": dict(depths=(1, 6), classes="class0", leaf_sigma=400, base_sigma=20000, track_share=0.5),
+    "trk_shallow": dict(depths=(1, 3), classes="skewed", leaf_sigma=2000, base_sigma=100000, track_share=0.6),
+    "trk_oblique": dict(depths=(1, 6), classes="uniform", leaf_sigma=400, base_sigma=20000, nodes="oblique",
+                        track_share=0.5),
+    "trk_hybrid": dict(depths=(1, 6), classes="skewed", leaf_sigma=400, base_sigma=20000, nodes="hybrid",
+                       track_share=0.5),
+    "trk_deep": dict(depths=(6, 6), classes="uniform", leaf_sigma=800, base_sigma=20000, nodes="hybrid",
+                     track_share=0.45, corner_share=0.1),
+    "trk_pair": dict(depths=(1, 6), classes="uniform", leaf_sigma=400, base_sigma=20000, nodes="hybrid",
+                     pair_share=0.4, track_share=0.4),
 }
 
 CLASS_SPLITS = {
@@ -113,8 +139,36 @@ def sample_pt(rng, rank=0):
     return int(max(draws))
 
 
+def sample_track_key(rng, feature):
+    """A key drawn near the values that a track entry takes in the
+    testbench's events: a vertex of a few hard tracks among pileup."""
+    entry = feature - TRACK0
+    if entry == track_eval.ZPV:
+        if rng.random() < 0.1:
+            return int(rng.choice([32, 96, 4000, 4064]))
+        return int(rng.integers(248, 3849))
+    if entry == track_eval.PEAK:
+        return min(28644, int(rng.exponential(250.0)))
+    if entry in (track_eval.ASSOC_COUNT, track_eval.USABLE_COUNT):
+        return int(rng.integers(0, 15 if entry == track_eval.ASSOC_COUNT else 26))
+    if entry in (track_eval.ASSOC_PT, track_eval.USABLE_PT):
+        return min(65535, int(rng.exponential(400.0 if entry == track_eval.ASSOC_PT else 700.0)))
+    if entry >= 14:
+        return int(rng.integers(0, 65536))
+    field = (entry - track_eval.LEAD0) % 4
+    if field == track_eval.LEAD_PT:
+        return int(rng.integers(900, 1200)) if rng.random() < 0.1 else min(65535, int(rng.exponential(120.0)))
+    if field == track_eval.LEAD_ETA:
+        return int(rng.integers(-640, 641)) + 2048
+    if field == track_eval.LEAD_PHI:
+        return int(rng.integers(0, 4096))
+    return int(rng.integers(0, 40)) if rng.random() < 0.5 else int(rng.integers(0, 4065))
+
+
 def sample_key(rng, feature):
     """A key drawn near the values that the feature takes."""
+    if feature >= TRACK0:
+        return sample_track_key(rng, feature) if feature < FEATURES else int(rng.integers(0, 65536))
     if feature < 40:
         obj, field = divmod(feature, 4)
         rank = obj if obj < 4 else (obj - 4) % 2
@@ -154,24 +208,39 @@ def sample_threshold(rng, feature, pair_keys=False):
         return 0
     if pick < 0.05:
         return 0xFFFF
-    if pair_keys and feature >= RAW_FEATURES:
+    if pair_keys and RAW_FEATURES <= feature < PAIR_END:
         return sample_pair_key(rng, feature)
     return sample_key(rng, feature) & 0xFFFF
 
 
-def sample_feature(rng, pair_share=None):
-    """A feature index, pairwise with the given share (15% by default)."""
+def sample_feature(rng, pair_share=None, track_share=None):
+    """A feature index, pairwise with the given share (15% by default). With a
+    track share, that share are track entries, one in twenty of them an
+    index of a never-valid entry."""
+    if track_share is not None and rng.random() < track_share:
+        if rng.random() < 0.05:
+            return int(rng.integers(FEATURES - 2, INDICES))
+        return int(rng.integers(TRACK0, FEATURES - 2))
     if pair_share is None:
         raw = rng.random() < 0.85
     else:
         raw = rng.random() >= pair_share
     if raw:
         return int(rng.integers(0, RAW_FEATURES))
-    return int(rng.integers(RAW_FEATURES, FEATURES))
+    return int(rng.integers(RAW_FEATURES, PAIR_END))
+
+
+def recipe_feature(rng, recipe):
+    return sample_feature(rng, recipe.get("pair_share"), recipe.get("track_share"))
+
+
+def index_range(recipe):
+    """Indices of the padding nodes: the track recipes reach every index."""
+    return INDICES if "track_share" in recipe else PAIR_END
 
 
 def sample_any_key(rng, feature, pair_keys):
-    if pair_keys and feature >= RAW_FEATURES:
+    if pair_keys and RAW_FEATURES <= feature < PAIR_END:
         return sample_pair_key(rng, feature)
     return sample_key(rng, feature) & 0xFFFF
 
@@ -203,20 +272,19 @@ def junk(rng, mask, rate=0.1):
 
 def axis_node(rng, recipe):
     """A release 1.0 node on one feature, as wa = 1, wb = 0, fb = 0."""
-    feature = sample_feature(rng, recipe.get("pair_share"))
+    feature = recipe_feature(rng, recipe)
     dflt = int(rng.integers(0, 2))
     return Node(feature, 0, 1, 0, sample_threshold(rng, feature, "pair_share" in recipe), dflt)
 
 
 def oblique_node(rng, recipe):
     """A split on two features, its threshold a sum that the events take."""
-    share = recipe.get("pair_share")
     pair_keys = "pair_share" in recipe
-    fa, fb = sample_feature(rng, share), sample_feature(rng, share)
+    fa, fb = recipe_feature(rng, recipe), recipe_feature(rng, recipe)
     wa, wb = sample_weight(rng), sample_weight(rng)
     form = rng.random()
     if form < 0.12:
-        wb, fb = 0, int(rng.choice(OFTEN_INVALID))
+        wb, fb = 0, int(rng.choice(often_invalid(recipe)))
     elif form < 0.17:
         wa = 0
     dflt = int(rng.integers(0, 2))
@@ -237,8 +305,8 @@ def oblique_node(rng, recipe):
 def corner_node(rng, recipe):
     """A node from the corners of section 8.1: weight and sum limits, the
     always-left and always-right thresholds, used and unused invalid entries."""
-    fa, fb = sample_feature(rng, recipe.get("pair_share")), sample_feature(rng, recipe.get("pair_share"))
-    rare = int(rng.choice(OFTEN_INVALID))
+    fa, fb = recipe_feature(rng, recipe), recipe_feature(rng, recipe)
+    rare = int(rng.choice(often_invalid(recipe)))
     dflt = int(rng.integers(0, 2))
     limit = [WEIGHT_MIN, WEIGHT_MAX]
     pick = int(rng.integers(0, 9))
@@ -269,12 +337,18 @@ def corner_node(rng, recipe):
     return Node(fa, fb, 0, int(rng.choice(limit)), int(rng.choice(limit)) * sample_any_key(rng, fb, True), dflt)
 
 
+def often_invalid(recipe):
+    return OFTEN_INVALID_TRACK if "track_share" in recipe else OFTEN_INVALID
+
+
 def pad_node(rng, recipe):
-    """A node that always goes right, below the depth of a shallow tree."""
+    """A node that always goes right, below the depth of a shallow tree. An
+    axis node on an entry that can be invalid takes its right default."""
+    count = index_range(recipe)
     if recipe.get("nodes", "axis") == "axis":
-        return Node(int(rng.integers(0, FEATURES)), 0, 1, 0, 0, 1)
+        return Node(int(rng.integers(0, count)), 0, 1, 0, 0, 1)
     threshold = ALWAYS_RIGHT if rng.random() < 0.5 else int(rng.integers(ALWAYS_RIGHT, 1))
-    return Node(int(rng.integers(0, FEATURES)), int(rng.integers(0, FEATURES)), 0, 0, threshold,
+    return Node(int(rng.integers(0, count)), int(rng.integers(0, count)), 0, 0, threshold,
                 int(rng.integers(0, 2)))
 
 
@@ -291,8 +365,28 @@ def make_node(rng, recipe):
 
 def node_words(node):
     """Split word and threshold word of a node."""
-    split = (node.fa & 0x7F) | ((node.fb & 0x7F) << 8) | ((node.wa & 0xFF) << 16) | ((node.wb & 0xFF) << 24)
+    split = (node.fa & 0xFF) | ((node.fb & 0xFF) << 8) | ((node.wa & 0xFF) << 16) | ((node.wb & 0xFF) << 24)
     return split, (node.threshold & 0x1FFFFFF) | (node.dflt << 31)
+
+
+def cut_word(index, source, op):
+    """Cut word: 7:0 index, 8 src (1 feature), 9 op (1 less than)."""
+    return (index & 0xFF) | ((source & 1) << 8) | ((op & 1) << 9)
+
+
+def track_params(rng):
+    """Track selection and association near the generator's tracks: hard
+    tracks have 4 to 7 stubs and chi2 class 0 to 3, pileup 2 to 7 and 0 to 7."""
+    clip = int(rng.choice([1023, int(rng.integers(20, 60)), int(rng.integers(100, 600))], p=[0.15, 0.15, 0.7]))
+    bound = int(rng.integers(150, 350))
+    bounds = []
+    for _ in range(3):
+        bounds.append(bound)
+        bound += int(rng.integers(100, 300))
+    if rng.random() < 0.15:
+        bounds.reverse()
+    windows = [int(rng.integers(8, 60)) for _ in range(4)]
+    return track_eval.TrackParams(int(rng.integers(2, 6)), int(rng.integers(3, 8)), clip, bounds, windows)
 
 
 def split_word(lane, tree, heap):
@@ -394,12 +488,12 @@ def generate(recipe_name, seed):
             index = cls | (int(rng.integers(0, 32)) << 2)
             source = 0
         else:
-            index = sample_feature(rng, recipe.get("pair_share"))
+            index = recipe_feature(rng, recipe)
             threshold = sample_threshold(rng, index, "pair_share" in recipe)
             source = 1
         op = int(rng.integers(0, 2))
         words.append((CUT0 + 2 * j, (threshold & 0xFFFFFF) | junk(rng, 0xFFFFFF)))
-        words.append((CUT0 + 2 * j + 1, (op << 8 | source << 7 | index) | junk(rng, 0x1FF)))
+        words.append((CUT0 + 2 * j + 1, cut_word(index, source, op) | junk(rng, CUT_MASK)))
 
     # Trigger masks and modes, some never firing. The two veto bits take three
     # cuts in AND mode so that they stay rare.
@@ -431,6 +525,12 @@ def generate(recipe_name, seed):
         else:
             prescale = 65535
         words.append((PRESCALE0 + i, prescale | junk(rng, 0xFFFF)))
+
+    # Track parameters, last so that the other recipes draw as before
+    if "track_share" in recipe:
+        params = track_params(rng)
+        for i, value in enumerate(params.words()):
+            words.append((TRACK_PARAM0 + i, value | junk(rng, 0x03FF0077 if i == 0 else 0xFFF)))
 
     veto = 0
     for i in vetoes:

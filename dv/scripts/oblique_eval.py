@@ -8,7 +8,8 @@ A node goes right when wa * xa + wb * xb >= threshold - 1/2, with xa and xb in
 key units before any rounding (features.unit_features). A feature of weight 0
 is not used, and a used NaN takes the default direction. For integer keys this
 is exactly the block's compare, so the float walk departs from the fixed-point
-one only through the mass code.
+one only through the mass code. Indices 144 to 255 select an entry that is
+never valid, so the feature arrays are widened to 256 columns of NaN.
 
 With --check, axis-only ensembles (every node wa = 1, wb = 0) are also written
 as an ONNX TreeEnsemble on the physical features of features.float_features,
@@ -22,6 +23,7 @@ import numpy as np
 
 import features
 import gen_ensemble
+import track_eval
 
 LANES = 32
 TREES = 8
@@ -29,6 +31,15 @@ NODES = 63
 LEAVES = 64
 CLASSES = 4
 CHUNK = 4096
+
+
+def widen(x):
+    """Features (events, 144) as (events, 256), NaN above entry 143."""
+    if x.shape[1] >= features.INDICES:
+        return x
+    out = np.full((x.shape[0], features.INDICES), np.nan)
+    out[:, :x.shape[1]] = x
+    return out
 
 
 def signed(value, bits):
@@ -82,8 +93,8 @@ class Tables:
                 for h in range(NODES):
                     split = word(gen_ensemble.split_word(lane, t, h))
                     limit = word(gen_ensemble.split_word(lane, t, h) + 1)
-                    self.fa[g, h] = split & 0x7F
-                    self.fb[g, h] = (split >> 8) & 0x7F
+                    self.fa[g, h] = split & 0xFF
+                    self.fb[g, h] = (split >> 8) & 0xFF
                     self.wa[g, h] = signed((split >> 16) & 0xFF, 8)
                     self.wb[g, h] = signed((split >> 24) & 0xFF, 8)
                     self.threshold[g, h] = signed(limit & 0x1FFFFFF, 25)
@@ -102,7 +113,7 @@ class Tables:
         for j in range(gen_ensemble.CUTS):
             threshold = word(gen_ensemble.CUT0 + 2 * j) & 0xFFFFFF
             config = word(gen_ensemble.CUT0 + 2 * j + 1)
-            index, source, op_less = config & 0x7F, (config >> 7) & 1, (config >> 8) & 1
+            index, source, op_less = config & 0xFF, (config >> 8) & 1, (config >> 9) & 1
             if source:
                 limit = float(features.dequantize(index, threshold & 0xFFFF))
             else:
@@ -114,6 +125,7 @@ class Tables:
             base = gen_ensemble.TRIG0 + 4 * i
             self.masks.append((word(base) | (word(base + 1) << 32), word(base + 2) & 1))
         self.prescale = [word(gen_ensemble.PRESCALE0 + i) & 0xFFFF for i in range(gen_ensemble.TRIGGERS)]
+        self.track_params = track_eval.TrackParams.from_words(words)
 
     @classmethod
     def load(cls, path, tree_lanes=LANES, multiclass=True):
@@ -126,6 +138,13 @@ class Tables:
 
     def axis_only(self):
         return bool(np.all(self.wa == 1) and np.all(self.wb == 0))
+
+    def uses_tracks(self):
+        """True when a used node input or a feature cut reads entries 128 to 143."""
+        track = lambda f: (f >= features.TRACK0) & (f < features.FEATURES)  # noqa: E731
+        nodes = np.any((track(self.fa) & (self.wa != 0)) | (track(self.fb) & (self.wb != 0)))
+        cuts = any(source and features.TRACK0 <= index < features.FEATURES for source, index, _, _ in self.cuts)
+        return bool(nodes or cuts)
 
     def node_kinds(self):
         """Counts of nodes with two used entries, with one used entry other
@@ -142,7 +161,8 @@ class Tables:
 def walk(tables, x):
     """Leaf of every tree for every event, and per level the heap index, the
     margin wa * xa + wb * xb - threshold (NaN where a used entry is invalid)
-    and the direction. x is (events, 128), NaN where invalid."""
+    and the direction. x is (events, 144), NaN where invalid."""
+    x = widen(x)
     events = x.shape[0]
     trees = tables.trees
     rows = np.arange(events)[:, None]
@@ -202,7 +222,7 @@ def axis_splits(tables):
         raise SystemExit("oblique_eval: the ONNX graph needs an axis-only ensemble")
     split = np.zeros(tables.fa.shape)
     key = np.clip(tables.threshold, 0, 65535)
-    for f in range(features.FEATURES):
+    for f in range(features.INDICES):
         where = tables.fa == f
         split[where] = features.dequantize(f, key[where])
     return np.where(tables.threshold > 65535, np.inf, split)
@@ -244,7 +264,7 @@ def onnx_model(feature, split, dflt, leaf, cls, base):
     add = helper.make_node("Add", ["sums", "base"], ["scores"])
     graph = helper.make_graph(
         [node, add], "gravina_ensemble",
-        [helper.make_tensor_value_info("features", TensorProto.DOUBLE, [None, features.FEATURES])],
+        [helper.make_tensor_value_info("features", TensorProto.DOUBLE, [None, features.INDICES])],
         [helper.make_tensor_value_info("scores", TensorProto.DOUBLE, [None, CLASSES])],
         initializer=[base_tensor])
     model = helper.make_model(graph, opset_imports=[helper.make_opsetid("", 21),
@@ -275,7 +295,7 @@ def check_float64():
     leaf[0, 0] = 2.0 ** -40
     run = session(onnx_model(feature, split, np.zeros((1, NODES), dtype=np.int64), leaf,
                              np.zeros(1, dtype=np.int64), [1.0, 0.0, 0.0, 0.0]))
-    inputs = np.zeros((3, features.FEATURES))
+    inputs = np.zeros((3, features.INDICES))
     inputs[:, 0] = [1.0 + 2.0 ** -41, 1.0 + 2.0 ** -40, np.nan]
     out = run.run(None, {"features": inputs})[0]
     if out.dtype != np.float64:
@@ -286,15 +306,16 @@ def check_float64():
     print("float64 check: TreeEnsemble opset 5 keeps a 2^-40 split and leaf, output float64")
 
 
-def compare_onnx(tables, words, lane_good, pairwise=True):
+def compare_onnx(tables, words, lane_good, pairwise=True, tracks=None):
     """onnxruntime on the physical features against the NumPy walk on the unit
     features of the same events. Returns the number of events whose scores
     differ."""
-    x = features.float_features(words, lane_good, pairwise)
+    params = tables.track_params
+    x = widen(features.float_features(words, lane_good, pairwise, tracks, params))
     expected = session(tables_model(tables)).run(None, {"features": x})[0]
     if expected.dtype != np.float64:
         raise SystemExit(f"oblique_eval: onnxruntime returned {expected.dtype}")
-    seen = scores(tables, features.unit_features(words, lane_good, pairwise))
+    seen = scores(tables, features.unit_features(words, lane_good, pairwise, tracks, params))
     if not tables.multiclass:
         expected[:, 1:] = 0.0
     return int(np.count_nonzero(np.any(seen != expected, axis=1)))
@@ -345,7 +366,9 @@ def check(recipes, seeds, events):
                 raise SystemExit(f"oblique_eval: recipe {recipe} is not axis-only")
             for pairwise in (True, False):
                 event_words, good = random_events(rng, events)
-                differ = compare_onnx(tables, event_words, good, pairwise)
+                tracks, track_good = track_eval.random_tracks(rng, events)
+                good |= track_good & 0xF00
+                differ = compare_onnx(tables, event_words, good, pairwise, tracks)
                 total += events
                 failed += differ
                 print(f"{recipe} seed {seed} {'pairwise' if pairwise else 'no pairwise'}: "
