@@ -1295,6 +1295,7 @@ int testRunConstants(Bench& bench) {
 #include "tests_readout.h"
 #include "tb_edge.h"
 #include "tb_oblique.h"
+#include "tb_track.h"
 
 // =============================================================================
 // Main
@@ -1387,6 +1388,17 @@ int main(int argc, char** argv) {
     tree_check = std::make_unique<TreeCheck>(bench, o.nodes);
   }
 
+  // Vertices against the generated ones, +vertex=check or +vertex=swap
+  std::unique_ptr<VertexCheck> vertex_check;
+  const std::string vertex_mode = plusarg(argc, argv, "vertex", "");
+  if (!vertex_mode.empty()) {
+    if (vertex_mode != "check" && vertex_mode != "swap") {
+      std::printf("unknown +vertex=%s (check or swap)\nTEST FAILED\n", vertex_mode.c_str());
+      return 1;
+    }
+    vertex_check = std::make_unique<VertexCheck>(bench, vertex_mode);
+  }
+
   if (o.test == "physics" || o.test == "powerup" || o.test == "latency") {
     testTraffic(bench, physicsTraffic(), Content::kPhysics);
   } else if (o.test == "empty") {
@@ -1405,13 +1417,14 @@ int main(int argc, char** argv) {
     gvtb::SwapTest swap(bench);
     gvtb::testGls(swap);
   } else if (gvtb::runSwapTest(bench, argc, argv) || gvtb::runRuleTest(bench, argc, argv) ||
-             gvtb::runEdgeTest(bench) || gvtb::runObliqueTest(bench)) {
+             gvtb::runEdgeTest(bench) || gvtb::runObliqueTest(bench) || gvtb::runTrackTest(bench)) {
   } else {
     std::printf("unknown test \"%s\"\nTEST FAILED\n", o.test.c_str());
     return 1;
   }
 
   if (tree_check) tree_check->finish();
+  if (vertex_check) vertex_check->finish();
   writeCoverage(context.get());
   std::printf("TEST PASSED\n");
   return 0;
