@@ -119,6 +119,53 @@ module gv_cover_align
   c_lane7_skew :
   cover property (i_valid && i_flags[7].skew);
 
+  c_lane8_absent :
+  cover property (i_valid && i_flags[8].absent);
+
+  c_lane8_crc :
+  cover property (i_valid && i_flags[8].crc);
+
+  c_lane8_tag :
+  cover property (i_valid && i_flags[8].tag);
+
+  c_lane8_skew :
+  cover property (i_valid && i_flags[8].skew);
+
+  c_lane9_absent :
+  cover property (i_valid && i_flags[9].absent);
+
+  c_lane9_crc :
+  cover property (i_valid && i_flags[9].crc);
+
+  c_lane9_tag :
+  cover property (i_valid && i_flags[9].tag);
+
+  c_lane9_skew :
+  cover property (i_valid && i_flags[9].skew);
+
+  c_lane10_absent :
+  cover property (i_valid && i_flags[10].absent);
+
+  c_lane10_crc :
+  cover property (i_valid && i_flags[10].crc);
+
+  c_lane10_tag :
+  cover property (i_valid && i_flags[10].tag);
+
+  c_lane10_skew :
+  cover property (i_valid && i_flags[10].skew);
+
+  c_lane11_absent :
+  cover property (i_valid && i_flags[11].absent);
+
+  c_lane11_crc :
+  cover property (i_valid && i_flags[11].crc);
+
+  c_lane11_tag :
+  cover property (i_valid && i_flags[11].tag);
+
+  c_lane11_skew :
+  cover property (i_valid && i_flags[11].skew);
 endmodule
 
 bind gv_link_align gv_cover_align u_cover (

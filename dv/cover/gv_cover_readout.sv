@@ -68,6 +68,9 @@ module gv_cover_readout
   c_stall_beat2 :
   cover property (i_tvalid && !i_tready && (beat_r == BEAT_W'(2)));
 
+  c_stall_beat3 :
+  cover property (i_tvalid && !i_tready && (beat_r == BEAT_W'(3)));
+
 endmodule
 
 bind gv_readout gv_cover_readout u_cover (

@@ -192,6 +192,56 @@ module gv_cover_tree
   c_level5_oblique_right :
   cover property (oblique[5] && right[5]);
 
+  // ===========================================================================
+  // Track entries decided by the compare at every level
+  // ===========================================================================
+
+  logic [LEVELS-1:0] track_used;
+
+  always_comb begin
+    for (int k = 0; k < LEVELS; k++) begin
+      track_used[k] = compared[k] &&
+        ((used_a[k] && (i_node[k].fidx_a >= FEAT_IDX_W'(F_TRACK0)) && (i_node[k].fidx_a < FEAT_IDX_W'(N_FEAT))) ||
+         (used_b[k] && (i_node[k].fidx_b >= FEAT_IDX_W'(F_TRACK0)) && (i_node[k].fidx_b < FEAT_IDX_W'(N_FEAT))));
+    end
+  end
+
+  c_level0_track_left :
+  cover property (track_used[0] && !right[0]);
+
+  c_level0_track_right :
+  cover property (track_used[0] && right[0]);
+
+  c_level1_track_left :
+  cover property (track_used[1] && !right[1]);
+
+  c_level1_track_right :
+  cover property (track_used[1] && right[1]);
+
+  c_level2_track_left :
+  cover property (track_used[2] && !right[2]);
+
+  c_level2_track_right :
+  cover property (track_used[2] && right[2]);
+
+  c_level3_track_left :
+  cover property (track_used[3] && !right[3]);
+
+  c_level3_track_right :
+  cover property (track_used[3] && right[3]);
+
+  c_level4_track_left :
+  cover property (track_used[4] && !right[4]);
+
+  c_level4_track_right :
+  cover property (track_used[4] && right[4]);
+
+  c_level5_track_left :
+  cover property (track_used[5] && !right[5]);
+
+  c_level5_track_right :
+  cover property (track_used[5] && right[5]);
+
 endmodule
 
 bind gv_tree_lane gv_cover_tree u_cover (
