@@ -1,5 +1,6 @@
 rtl/gv_pkg.sv
 rtl/gv_mass_pkg.sv
+rtl/gv_vertex_pkg.sv
 rtl/common/gv_delay.sv
 rtl/common/gv_ram_1r1w.sv
 rtl/common/gv_ram_1rw.sv
@@ -8,6 +9,12 @@ rtl/gv_link_events.sv
 rtl/gv_link_align.sv
 rtl/gv_unpack.sv
 rtl/gv_sort.sv
+rtl/gv_vertex_csa.sv
+rtl/gv_vertex_select.sv
+rtl/gv_vertex_hist.sv
+rtl/gv_vertex_peak.sv
+rtl/gv_vertex_assoc.sv
+rtl/gv_vertex.sv
 rtl/gv_mass_term.sv
 rtl/gv_pair_mass.sv
 rtl/gv_pair_entry.sv
