@@ -57,6 +57,7 @@ TRACK_PARAMS = track_eval.TrackParams(4, 4, 256, [256, 435, 614], [15, 20, 30, 4
 PILEUP = 10.0          # mean number of pileup tracks
 Z_SPREAD = 400.0       # sigma of the vertex position, in z0 codes
 TRACK_SPREAD = 5.0     # sigma of hard-scatter tracks about the vertex
+NO_TRACKS = 0.03       # share of events without tracks
 
 # A node that every event passes to the right
 PASS_THROUGH = gen_ensemble.Node(0, 0, 0, 0, gen_ensemble.ALWAYS_RIGHT, 1)
@@ -113,7 +114,10 @@ def decay(rng, mass):
 
 def make_tracks(rng, signal, daughters, leptons):
     """The 28 track words: hard-scatter tracks about the vertex, with a track
-    for each charged lepton daughter, and pileup tracks anywhere in z0."""
+    for each charged lepton daughter, and pileup tracks anywhere in z0. A few
+    events have no track at all, as when the track lanes are lost."""
+    if rng.random() < NO_TRACKS:
+        return [0] * track_eval.TRACKS
     vertex = float(np.clip(rng.normal(0.0, Z_SPREAD), -1900.0, 1900.0))
     hard = []
     if leptons:

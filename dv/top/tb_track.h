@@ -744,14 +744,23 @@ int testSpyTrack(Bench& bench) {
 
   std::map<uint64_t, GeneratedTracks> generated;
   std::map<uint32_t, gv::EventResult> results;
+  bool keep = true;
   bench.traffic().setTrackHook([&](const GeneratedTracks& g) { generated[g.marker_edge] = g; });
   bench.setResultHook([&](const gv::EventResult& x) {
     gv::EventResult kept = x;
     const auto found = generated.find(x.marker_edge);
     if (found == generated.end()) bench.fail("stimulus error: no generated tracks for an event");
-    for (int t = 0; t < gv::kTracks; ++t)
+    for (int t = 0; t < gv::kTracks; ++t) {
       kept.tracks[t] = x.lane_good[gv::kTrackLane0 + t / gv::kObjWords] ? found->second.words[t] : 0;
+      if (x.tracks[t] != kept.tracks[t]) {
+        char text[200];
+        std::snprintf(text, sizeof text, "event %u (tag 0x%04x) track %d read as 0x%016" PRIx64 ", sent 0x%016" PRIx64,
+                      x.number, x.tag, t, x.tracks[t], kept.tracks[t]);
+        bench.fail(text);
+      }
+    }
     generated.erase(generated.begin(), std::next(found));
+    if (!keep) return;
     results[x.number] = kept;
     if (results.size() > size_t(2 * gv::kSpyEntries)) results.erase(results.begin());
   });
@@ -761,6 +770,7 @@ int testSpyTrack(Bench& bench) {
   while (bench.stats().events < uint64_t(gv::kSpyEntries + 100)) bench.tick();
   writeAtEdge(bench, gv::kRegSpyCtrl, 1, bench.edge() + 3);
   waitFrozen(bench);
+  keep = false;
 
   const gv::Readout& readout = bench.model().readout();
   const uint32_t captured = readout.spyCaptured();
@@ -773,6 +783,7 @@ int testSpyTrack(Bench& bench) {
     if (found == results.end()) bench.fail("stimulus error: no result kept for a spy entry");
     const gv::EventResult& x = found->second;
     const uint32_t at = gv::kSpyBase + gv::kSpyStride * (n % uint32_t(gv::kSpyEntries));
+    if (x.number != n) bench.fail("stimulus error: a spy entry's event was not kept");
 
     log.clear();
     bench.logApb(&log);
