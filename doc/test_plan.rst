@@ -18,8 +18,8 @@ clock it is due and every decision record, and stops at the first mismatch. All
 tests start from random initial state (``+verilator+rand+reset+2``), run on fixed
 seeds with assertions on, and end with a cycle watchdog.
 
-``make test`` runs every unit test, every top-level test except the
-200,000-event run, and the agreement test. ``make test T=<name>`` runs one.
+``make test`` runs every unit test, every top-level test except the two
+200,000-event runs, and the agreement test. ``make test T=<name>`` runs one.
 
 2. Unit tests
 =============
@@ -149,7 +149,7 @@ window       gv_model_bank's table window and lane tables against a model of
 ==================
 
 The top-level tests are listed in ``dv/top/tests.txt``. ``make test-full`` runs
-the tests of ``dv/top/tests_full.txt``: the 200,000-event run and the long forms
+the tests of ``dv/top/tests_full.txt``: the two 200,000-event runs and the long forms
 of eleven traffic tests, under the same names. In ``make test`` these eleven
 run with fewer events, enough to reach the same cases, edges and cover points,
 so that CI stays within its time. The table gives both counts. The tests whose
@@ -316,17 +316,27 @@ units, so the t - 1/2 LSB rule applies to it as well. Because the model and
 this implementation follow the same rule, the tests of section 3.3 and the
 vertex unit test also check the vertex bin against the generated vertex.
 
-The ensembles are five random recipes across depths 1 to 6 and the three class
-splits, two recipes that use the pairwise entries, random recipes whose nodes
-and feature cuts use the track entries, and one ensemble fitted by a NumPy
-gradient-boosting script (64 trees of depth 5, logistic loss) on synthetic
-events with a heavy resonance decaying to two jets or two leptons over QCD-like
-jets. The fitted ensemble is run on events that the fit did not use, passed to
-the testbench with ``+objects=FILE``. The events of the track recipes carry a
-hard-scatter vertex among pileup tracks spread uniformly in z0. ``make agreement`` runs at least
-100,000 events, most of them on the track recipes, and ``make test`` runs a
-shorter set (test ``agreement``). Both fail below 99.8% or on any missing
-input.
+The ensembles are nine random recipes that do not read the track entries
+(axis, oblique and mixed nodes across depths 1 to 6 and the three class
+splits, two of them on the pairwise entries), six recipes whose nodes and
+feature cuts read the track entries, each with its own track parameters, and
+one ensemble fitted by a NumPy gradient-boosting script (64 trees of depth 5,
+logistic loss) on synthetic events with a heavy resonance decaying to two jets
+or two leptons over QCD-like jets. Every synthetic event has a hard-scatter
+vertex among pileup tracks spread uniformly in z0, except 3% with no track,
+and the resonance gives the vertex more and harder tracks, so the fit uses
+the track entries. The fitted ensemble is run on events that the fit did not
+use, passed to the testbench with ``+objects=FILE`` as object and track
+words. The events of the track recipes come from the testbench's generator,
+also a hard-scatter vertex among pileup tracks. ``make agreement`` runs
+117,500 events, 75,000 of them on the ensembles that read the track entries,
+and ``make test`` runs 6,462 of the same kind (test ``agreement``). Both fail
+below 99.8% or on any missing input.
+
+``dv/scripts/track_eval.py --check`` compares the NumPy vertex and track
+entries with the model's through its DPI-C entry on 20,000 random events
+with random track parameters, and the worked examples of the interface
+specification. No make target runs it.
 
 Every top-level test runs a trigger rule checker on the decision port. It follows
 the rule registers, LATENCY and RUN_EN through the host writes that completed
@@ -564,50 +574,85 @@ edge_node_words         Three sibling pairs per level (the root alone at level 0
 
 The tests below drive the track lanes and the vertex on purpose. Their
 ensembles use the track entries 128 to 143 in about half of their nodes and
-feature cuts, with thresholds drawn near the values of the generated events.
-Besides the model comparison of every decision, record and read, the vertex
-tests check the vertex bin of each event against the vertex that the generator
-placed, because the model and the NumPy evaluation share the rule of the
-interface specification. All of them run in the default build, except
+feature cuts, with thresholds drawn near the values of the generated events,
+and a few use the never-valid indices 142 to 255. Each of these ensembles
+carries its own track parameters, which the testbench writes into the bank
+with the rest of the tables. All of them run in the default build, except
 ``physics_notrack``, which runs in the no-track build.
 
-=================  ==============================================================
-Test               Content
-=================  ==============================================================
-physics_track      Full occupancy on a track ensemble, every record's beat 3 and
-                   every decision against the model
-degraded_track     Degraded traffic with faults on the track lanes as on the
-                   object lanes: CRC errors, wrong tags, late, early, missing and
-                   truncated frames, frames whose lane field names another lane
-                   on object and track lanes, and trailers laid out as in
-                   release 1.1 (lane field 2n). The flags of lanes 8 to 11 in
-                   beat 3 and their counters are checked.
-swap_track         Swaps under full occupancy between banks whose track
-                   parameters differ (stubs, chi2 class, weight clip, eta bounds
-                   and association windows), so every event's vertex must use its
-                   own bank's parameters
-reset_track        Reset in mid-traffic with the track lanes running, an APB
-                   access and a track lane start word at the first edge after
-                   reset, and a new run on the surviving track parameters
-latency_58_track   A track ensemble at LATENCY 58, every decision at exactly 58
-latency_255_track  A track ensemble at LATENCY 255
-spy_track          The spy buffer frozen full and read whole: track words, the
-                   flags of lanes 8 to 11 and record beat 3 of every entry, track
-                   words of a lane that is not good read as zero, and words 131
-                   and 188 to 255 refused
-track_vertex_bins  Scripted events checked against the generated vertex: a
-                   single usable track, every track in bin 0, 1, 32, 62 and 63,
-                   ten tracks of weight 100 in one bin and one of weight 5 two
-                   bins below, two windows with equal peaks, the winning bin at
-                   either end of the z0 range, weights at the clip, a track at
-                   exactly the association window and one code outside it, no
-                   usable track, each selection rule failing alone, and every
-                   eta region
-physics_notrack    A short run in the no-track build with track frames on lanes 8
-                   to 11. Every track entry is invalid, the counters and flags of
-                   lanes 8 to 11, record beat 3, the track words of the spy and
-                   the track parameter words read zero, and BUILD.TRACK is 0.
-=================  ==============================================================
+Besides the model comparison of every decision, record and read, the tests
+run with ``+vertex=`` (and ``degraded_track``) check each event's vertex
+against the vertex that the generator placed. The usable tracks within 31 z0
+codes of the generated vertex form its cluster, which lies in one bin or two
+neighbouring bins. When the cluster weighs more than twice all other usable
+tracks, every window away from the cluster sums less than a window over it,
+so the vertex must exist, lie in a cluster bin within one bin of the generated
+vertex, and have a peak of at least the cluster's weight. The same check
+recounts the usable tracks and the leading pT from the selection rules, and
+compares the track words of the aligned read with the words sent. With
+``+vertex=swap`` it also requires that the other bank's track parameters give
+another vertex in at least a quarter of the events with a vertex.
+
+==================  ==============================================================
+Test                Content
+==================  ==============================================================
+physics_track       2,000 events at full occupancy on a mixed track ensemble,
+                    with the node-by-node score check of ``+nodes=check``
+degraded_track      2,000 events at full occupancy with faults on one or two
+                    track lanes in half of the events while the object lanes
+                    are clean: CRC errors, lane fields of another lane (object
+                    lanes, lane numbers up to 15 and the release 1.1 field 2n),
+                    tags of no open event, frames late beyond the window (their
+                    start at T+17 to T+23), and missing and truncated frames. A
+                    late frame takes the place of the frames of its lane that it
+                    overlaps. Every object lane must be good, a faulted lane not
+                    good, a CRC error must set the crc flag and a wrong lane or
+                    tag the tag flag, and a lane with no fault within two events
+                    either side must be good. Each fault kind and each of the
+                    four flags on each track lane must occur.
+swap_track          Four swaps under full occupancy between two track ensembles
+                    whose track parameters differ, checked as ``swap_58``, with
+                    ``+vertex=swap``
+reset_track         Reset in mid-traffic with object lane 0 and track lane 8 at
+                    skew 0, so both start words meet the marker at the first
+                    edge after reset, where a read of the track selection word
+                    is set up. The eight track parameter words read back as
+                    loaded, and a new run finds vertices again.
+latency_58_track    500 events of a track ensemble at LATENCY 58, every decision
+                    at exactly 58
+latency_255_track   500 events of an oblique track ensemble at LATENCY 255
+spy_track           The spy buffer frozen full at full occupancy, with a fault on
+                    one lane in a fifth of the events (CRC error, wrong lane
+                    field, missing or duplicate frame). Words 112 to 189 and 255
+                    of every entry are read. The track words must be the words
+                    sent on a good lane and zero on a lane that is not good,
+                    word 130 and record beat 3 must hold the flags of lanes 8 to
+                    11, z_PV, the peak and the associated count at the bits of
+                    the interface specification, and words 131, 188, 189 and
+                    255 are refused.
+track_vertex_bins   48 scripted events in three banks of track parameters, each
+                    checked against z_PV, peak, associated and usable counts
+                    and entry keys worked out by hand: a single usable track,
+                    every track in bin 0, 1, 32, 62 and 63, ten tracks of weight
+                    100 in one bin and one of weight 5 two bins below, two
+                    windows with equal peaks, the middle bin winning a window's
+                    tie and the lower outer bin winning an outer tie, weights
+                    at a clip of 200 and of 1023, saturated pT sums, tracks at
+                    exactly each eta region's association window and one code
+                    outside it, tracks on the first eta bound, eta bounds out of
+                    order, association windows of 0 and 4095, no usable track
+                    among 28 words and with no track word, a heavy track failing
+                    each selection rule alone (a CRC error on its lane for the
+                    lane rule) and one at the stub and chi2 limits, leading
+                    tracks of equal pT, and a clip of 0, which leaves usable
+                    tracks but no vertex
+physics_notrack     A short run in the no-track build with track frames on lanes 8
+                    to 11. Every track entry is invalid, the counters and flags of
+                    lanes 8 to 11, record beat 3, the track words of the spy and
+                    the track parameter words read zero, and BUILD.TRACK is 0.
+physics_track_full  200,000 events at full occupancy on an oblique track
+                    ensemble, none dropped (``make test-full``)
+==================  ==============================================================
 
 4. Formal proofs
 ================
@@ -1388,7 +1433,13 @@ per lane, rule, beat, class or level are written out one by one. Every point in
 so must every point that the data holds. In the runs of 6.2 every one of the 117 points
 is hit. Those runs came before the track lanes, so the points of
 ``gv_cover_vertex``, the track points of ``gv_cover_tree``, lanes 8 to 11 of
-``gv_cover_align`` and beat 3 of ``gv_cover_readout`` were not among them.
+``gv_cover_align`` and beat 3 of ``gv_cover_readout`` were not among them. The
+list now holds 181 points.
+
+``gv_cover_vertex`` is bound to the ports of ``gv_vertex`` only. It works the
+selection, bins, windows and arg-max out again from the unit's inputs at the
+aligned read and counts a point only where the unit's z_PV, peak and entry 128
+valid bit agree eight clocks later.
 
 The cover points are listed below.
 
@@ -1456,12 +1507,16 @@ gv_cover_vertex                   ``c_offset_minus``, ``c_offset_zero``, ``c_off
 gv_cover_vertex                   ``c_window_tie``: two windows with the largest sum, the lower
                                   taken. ``c_no_usable``: track frames present and no usable
                                   track
-gv_cover_vertex                   ``c_reject_present``, ``_type``, ``_lane``, ``_stubs``,
-                                  ``_chi2``: a track that fails only that selection rule
+gv_cover_vertex                   ``c_reject_present``, ``_type``, ``_stubs``, ``_chi2``: a
+                                  track of a good lane that fails only that selection rule.
+                                  ``c_reject_lane``: a track frame refused (crc, tag or skew)
+                                  in an event with usable tracks on other lanes, because the
+                                  tracks of a lane that is not good read as zero
 gv_cover_vertex                   ``c_regionR_window``: a usable track whose association is
                                   decided by the window of eta region R (0 to 3)
-gv_cover_tree                     ``c_levelK_track_left``, ``_right``: a node with a used track
-                                  entry (128 to 143) going each way at level K (0 to 5)
+gv_cover_tree                     ``c_levelK_track_left``, ``_right``: a node with a used and
+                                  valid track entry (128 to 143) going each way by its
+                                  compare at level K (0 to 5)
 ================================  ============================================================
 
 7. Not covered
