@@ -18,13 +18,13 @@ module gv_sort
   // ===========================================================================
 
   localparam int unsigned GROUPS = 4;
-  localparam int unsigned SORT_OBJS = N_JETS + N_EGAM + N_MUON + N_TAU;
+  localparam int unsigned SORT_OBJECTS = N_JETS + N_EGAM + N_MUON + N_TAU;
   localparam int unsigned GROUP_MAX = 16;
   localparam int unsigned COUNT_W = $clog2(GROUP_MAX + 1);
   localparam int unsigned STAGES = 3;
   localparam int unsigned SMALL_COUNT_W = $clog2(N_MUON + 1);
 
-  // Group g: jets, e/gamma, muons, taus
+  // Jets, e/gamma, muons and taus
   function automatic int unsigned group_size(input int unsigned g);
     case (g)
       0:       return N_JETS;
@@ -59,7 +59,7 @@ module gv_sort
     endcase
   endfunction
 
-  // Balanced adder tree, so the depth stays at four small adds
+  // Balanced four-level adder tree
   function automatic logic [COUNT_W-1:0] count_ones(input logic [GROUP_MAX-1:0] bits);
     logic [7:0][1:0] count2;
     logic [3:0][2:0] count4;
@@ -70,30 +70,30 @@ module gv_sort
     return {1'b0, count8[0]} + {1'b0, count8[1]};
   endfunction
 
-  // Pair (i, j) with i < j of n objects, row-major over the upper triangle
+  // Upper-triangle pair index
   function automatic int unsigned pair_index(input int unsigned n, input int unsigned i,
                                              input int unsigned j);
     return i * n - i * (i + 1) / 2 + (j - i - 1);
   endfunction
 
-  obj_t [SORT_OBJS-1:0] in_obj;
+  obj_t [SORT_OBJECTS-1:0] objects;
 
-  assign in_obj = {i_obj.tau, i_obj.muon, i_obj.egam, i_obj.jet};
+  assign objects = {i_obj.tau, i_obj.muon, i_obj.egam, i_obj.jet};
 
   // ===========================================================================
   // Payload and control pipeline
   // ===========================================================================
 
-  logic      [STAGES-1:0]                             valid_r;
-  logic      [STAGES-1:0]                             bank_r;
-  logic      [STAGES-1:0]                             run_first_r;
-  evt_info_t [STAGES-1:0]                             info_r;
-  obj_t      [       1:0][   N_SUMS-1:0]              sums_r;
-  obj_t      [       1:0][SORT_OBJS-1:0]              obj_r;
-  logic      [       1:0][   GROUPS-1:0][COUNT_W-1:0] count_r;
-  logic      [GROUPS-1:0][  COUNT_W-1:0]              count_nxt;
+  logic      [STAGES-1:0]                                valid_r;
+  logic      [STAGES-1:0]                                bank_r;
+  logic      [STAGES-1:0]                                run_first_r;
+  evt_info_t [STAGES-1:0]                                info_r;
+  obj_t      [       1:0][      N_SUMS-1:0]              sums_r;
+  obj_t      [       1:0][SORT_OBJECTS-1:0]              objects_r;
+  logic      [       1:0][      GROUPS-1:0][COUNT_W-1:0] count_r;
+  logic      [GROUPS-1:0][     COUNT_W-1:0]              count_nxt;
 
-  // Valid, bank and run start select state further down, so they are reset
+  // Reset control bits
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r     <= '0;
@@ -107,9 +107,9 @@ module gv_sort
   end
 
   always_ff @(posedge i_clk) begin
-    info_r  <= {info_r[STAGES-2:0], i_info};
-    sums_r  <= {sums_r[0], i_obj.sums};
-    obj_r   <= {obj_r[0], in_obj};
+    info_r <= {info_r[STAGES-2:0], i_info};
+    sums_r <= {sums_r[0], i_obj.sums};
+    objects_r <= {objects_r[0], objects};
     count_r <= {count_r[0], count_nxt};
   end
 
@@ -124,12 +124,12 @@ module gv_sort
     localparam int unsigned BASE = group_base(g);
     localparam int unsigned LEAD = group_lead(g);
     localparam int unsigned LEAD0 = group_lead0(g);
-    localparam int unsigned PAIRS_N = N * (N - 1) / 2;
+    localparam int unsigned PAIR_COUNT = N * (N - 1) / 2;
 
     logic [N-1:0] valid_in;
 
     for (genvar i = 0; i < N; i++) begin : g_valid
-      assign valid_in[i] = in_obj[BASE+i].valid;
+      assign valid_in[i] = objects[BASE+i].valid;
     end
 
     always_comb begin
@@ -139,10 +139,9 @@ module gv_sort
       count_nxt[g] = count_ones(bits);
     end
 
-    // Stage 1: i beats j. Only the upper triangle is kept, because j beats i
-    // exactly when i does not beat j.
-    logic [PAIRS_N-1:0] beat_nxt;
-    logic [PAIRS_N-1:0] beat_r;
+    // Stage 1: upper-triangle compares
+    logic [PAIR_COUNT-1:0] beat_nxt;
+    logic [PAIR_COUNT-1:0] beat_r;
 
     for (genvar i = 0; i < N; i++) begin : g_row
       for (genvar j = i + 1; j < N; j++) begin : g_col
@@ -153,12 +152,12 @@ module gv_sort
         logic [15:0] pt_i;
         logic [15:0] pt_j;
 
-        assign valid_i = in_obj[BASE+i].valid;
-        assign valid_j = in_obj[BASE+j].valid;
-        assign pt_i = in_obj[BASE+i].pt;
-        assign pt_j = in_obj[BASE+j].pt;
+        assign valid_i = objects[BASE+i].valid;
+        assign valid_j = objects[BASE+j].valid;
+        assign pt_i = objects[BASE+i].pt;
+        assign pt_j = objects[BASE+j].pt;
 
-        // Equal valid and pT: the lower slot i wins
+        // Ties go to the lower slot
         assign beat_nxt[PAIR] = (valid_i && !valid_j) || ((valid_i == valid_j) && (pt_i >= pt_j));
       end
     end
@@ -167,9 +166,9 @@ module gv_sort
       beat_r <= beat_nxt;
     end
 
-    // Stage 2: rank of j is the number of objects that beat it
-    logic [LEAD-1:0][N-1:0] sel_nxt;
-    logic [LEAD-1:0][N-1:0] sel_r;
+    // Stage 2: rank by beat count
+    logic [LEAD-1:0][N-1:0] select_nxt;
+    logic [LEAD-1:0][N-1:0] select_r;
 
     for (genvar j = 0; j < N; j++) begin : g_rank
       logic [GROUP_MAX-1:0] beaten_by;
@@ -188,21 +187,21 @@ module gv_sort
 
       assign rank = count_ones(beaten_by);
 
-      for (genvar r = 0; r < LEAD; r++) begin : g_sel
-        assign sel_nxt[r][j] = (rank == COUNT_W'(r));
+      for (genvar r = 0; r < LEAD; r++) begin : g_select
+        assign select_nxt[r][j] = (rank == COUNT_W'(r));
       end
     end
 
     always_ff @(posedge i_clk) begin
-      sel_r <= sel_nxt;
+      select_r <= select_nxt;
     end
 
-    // Stage 3: AND-OR select of the leading objects
+    // Stage 3: AND-OR select
     for (genvar r = 0; r < LEAD; r++) begin : g_lead
       always_comb begin
         lead_nxt[LEAD0+r] = '0;
         for (int j = 0; j < N; j++) begin
-          lead_nxt[LEAD0+r] |= obj_r[1][BASE+j] & {$bits(obj_t) {sel_r[r][j]}};
+          lead_nxt[LEAD0+r] |= objects_r[1][BASE+j] & {$bits(obj_t) {select_r[r][j]}};
         end
       end
     end
@@ -260,7 +259,7 @@ module gv_sort
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_info.valid |-> (out_count[g] <= COUNT_W'(N)));
 
-    // Leading objects: valid exactly when enough objects are, and in pT order
+    // Leading object validity and order
     for (genvar r = 0; r < LEAD; r++) begin : g_rank
       logic lead_valid;
 
@@ -285,14 +284,14 @@ module gv_sort
       end
     end
 
-    // Exactly one object per leading rank
-    for (genvar r = 0; r < LEAD; r++) begin : g_sel_check
-      logic [N-1:0] sel;
+    // One object per rank
+    for (genvar r = 0; r < LEAD; r++) begin : g_select_check
+      logic [N-1:0] select;
 
-      assign sel = g_group[g].sel_r[r];
+      assign select = g_group[g].select_r[r];
 
-      a_sel_onehot :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[1] |-> $onehot(sel));
+      a_select_onehot :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[1] |-> $onehot(select));
     end
   end
 `endif

@@ -38,7 +38,7 @@ export SYNTH_HIERARCHICAL = 1
 # are those that the slang frontend gives each instance's module.
 ifeq ($(GV_UNIT),gv_top)
 GV_TREE_INDEX := $(shell seq 0 $$(($(SYN_LANES) - 1)))
-GV_LANE_INDEX := $(shell seq 0 7)
+GV_LANE_INDEX := $(shell seq 0 11)
 GV_PAIR_INDEX := $(shell seq 0 23)
 GV_PAIR_PATH  := gv_top.u_feat.g_pair.u_pair.g_pair
 export SYNTH_KEEP_MODULES = \
@@ -58,7 +58,7 @@ export SYNTH_KEEP_MODULES = \
 endif
 
 # Macros instantiated by the RAM wrappers, one platform shape per name
-GV_MACROS = fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64
+GV_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64
 
 export ADDITIONAL_LEFS = $(foreach m,$(GV_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(GV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)

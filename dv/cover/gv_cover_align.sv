@@ -166,6 +166,7 @@ module gv_cover_align
 
   c_lane11_skew :
   cover property (i_valid && i_flags[11].skew);
+
 endmodule
 
 bind gv_link_align gv_cover_align u_cover (

@@ -7,7 +7,8 @@ check that the tests catch them. None of them is ever applied to the product.
 `draw.py` draws the lines with `shuf` from a fixed random source and picks each
 fault from its fixed operator list. Rows are only appended. When the logic of a
 row moves to another line or file, the row follows it under its own id with
-the same kind of fault. A row leaves the table only when it does not build.
+the same kind of fault. A row leaves the table only when it does not build
+or its line is gone.
 `waivers.txt` lists the at most two survivors accepted with a reason.
 
 The table has these columns.
@@ -102,13 +103,21 @@ What changed in the table since the rows were drawn, in one place:
   drives the root port twice and a pair port outside its range. M123 inverted
   the divide test of the macro shape pick of `gv_ram_1rw`, which leaves the
   level 3 pairs (32 x 112) in flops, and the macro plan check of the
-  `ram_asap7` test then names a macro block that does not exist.
+  `ram_asap7` test then names a macro block that does not exist. M124 left
+  with its proof file when its line went: the width choice of the shape pick
+  of `gv_ram_1rw` gave way to a column plan of least placed area for the
+  116-bit pair words.
+- Left the table: M102 and M103, because their lines are gone. They turned
+  the open-first and tag-sequence strobes of `gv_link_events` into ORs. No
+  unit of the block read those strobes, and they were removed with the
+  outputs of `gv_link_align` that carried them when the track lanes came in.
 - Came back: M35, whose line the registered arm check removed, on the line
   that now makes the not-ahead refusal; the eleven rows listed above whose
   logic moved into new modules, each under its own id on the line where its
   logic now lives; and M78, whose line went when the macro shapes of
   `gv_ram_1rw` became a table with a shape pick. It now inverts the depth match
-  of the pick (`SHAPE_DEPTH[s] == depth`), and `ram_asap7` still catches it.
+  that admits a shape to the column plan (`SHAPE_DEPTH[s] == depth`), and
+  `ram_asap7` still catches it.
 - Rewritten: M32. Its original fault (the pair valid `&&` made `||`) now
   lives in `gv_pair_entry`, where row M111 carries exactly that fault, so M32
   was given the key fault described above rather than a second copy of M111.
@@ -123,15 +132,33 @@ What changed in the table since the rows were drawn, in one place:
   busy flag of `gv_final`, which lies nearer its table line, so its text now
   starts with the `else if` of the busy end. The text of M71 also matches the
   depth of the new bank and run-start delay line of `gv_top`, so it now runs
-  on to the instance name `u_leaf_info`.
+  on to the instance name `u_leaf_info`. The text of M23, M55 and M107
+  follows the `decode_` names of `gv_model_bank_window`, and that of M125 and
+  M127 the node word functions of `gv_pkg`, which now place the fields at
+  named positions.
+  The rows of `gv_lane_rx` and `gv_link_events` (M01, M02, M04 to M07, M66
+  and M68) name their signals in whole words since the alignment unit took
+  twelve lanes (`verdict_` for `vd_`, `word_count_r` for `word_cnt_r`, and
+  the registered outputs of `gv_link_events` end in `_r`). Their text follows
+  the new names, and every fault is the same.
+- Text only, for whole-word names: the lines of M25, M27, M28, M31, M34,
+  M36, M38, M70, M83, M85, M91, M95 and M105 now spell their signals in
+  whole words (for example `decision_accept_r` for `dec_accept_r` in
+  `gv_final`, `last_position_r` for `last_pos_r` in `gv_swap` and
+  `threshold` for `thr` in `gv_menu_score_cut`). Their old and new text took
+  the new names, and each fault is the same.
 - Survivors among these: M68 was a waived survivor when its line moved. It
   came back with its original fault (the flag's reset value set to one) and is
   now closed by a proof (section 4). M35, M72 and the other moved rows were not
   survivors when they left. Of the rows of the oblique splits, M116, M117,
-  M122, M124 and M126 are equivalent to the RTL and closed by proofs.
+  M122 and M126 are equivalent to the RTL and closed by proofs, as M124 was
+  until its line went.
 - Moved with their logic: M69, M71 and M112, when the three side-band delay
   lines of `gv_top` became the module `gv_side_band`. Each keeps its id, test,
-  text and fault, now in that file.
+  text and fault, now in that file. The first of those lines delayed a
+  constant data bit with its strobe and is now a plain shift register of the
+  strobe, so M69 names the depth of that register (`HOLD_DEPTH`) and still
+  turns its difference of stages into a sum.
 
 ## 2. Running the rows
 
@@ -244,14 +271,14 @@ elaborate (a reversed part-select, or two drivers of the read data), or the
 original stops with its fatal error. Their proofs take the wrapper at every
 shape of the ASAP7 mapping that the block or the RAM unit tests use and at
 which the mutant elaborates, one instance per shape in `eqy/gv_ram_shapes.sv`:
-for M77 the tree's level 5 pairs (128 x 112), the unit test's 192 x 24 and
-512 x 48 and the spy's 2048 x 928 and 512 x 384, and for M79 the
+for M77 the tree's level 5 pairs (128 x 116), the unit test's 192 x 24,
+512 x 48, 256 x 33 and 64 x 300 and the spy's 2048 x 928, and for M79 the
 readout's 96 x 128 and the unit test's 128 x 96 and 64 x 128. The macro
 instances are the same in both and are cut out with `expose -evert`, so the
 proof shows that every macro pin is driven alike and takes their read data as
 free inputs shared by gold and gate. The pairs of levels 3 and 4 (32 and 64
-x 112) and the leaf rows (256 x 32) fill their macro columns exactly, where
-the mutant of M77 does not elaborate. M77 takes about 70 s and M79 about 5 s.
+x 116), the leaf rows (256 x 32) and the spy records (512 x 512) fill their
+macro columns exactly, where the mutant of M77 does not elaborate. M77 takes about 70 s and M79 about 5 s.
 Each proof fails on a copy of its wrapper with a real fault (the single-port
 read row taken from the address instead of its register, or the two-port write
 data without its enable gate), which was run by hand when the proofs were
@@ -260,7 +287,7 @@ bounded at 10 clocks (6 at the two spy shapes) and so did not prove them; the
 miters were replaced by these proofs.
 Row M78 is killed by the macro plan check of the `ram_asap7` test.
 
-Five rows of the oblique splits change nothing that a test can see, and each
+Four rows of the oblique splits change nothing that a test can see, and each
 is closed by a proof of its own module.
 
 | Row | Module | Why gold and gate agree |
@@ -268,12 +295,9 @@ is closed by a proof of its own module.
 | M116 | `gv_tree_node` | The prefix loop of the sign runs at spans 1, 2, 4, 8 and 16 under either bound |
 | M117 | `gv_tree_lane` | The extra loop steps write direction registers 5 and 6, which do not exist |
 | M122 | `gv_model_bank_window` | In the 11 bits of the word offset, adding 1024 equals taking it away |
-| M124 | `gv_ram_1rw` | The shapes of one depth are listed from wide to narrow, so the extra pick condition never holds |
 | M126 | `gv_tree_node` | The extra increment falls at bit -2 of the first Booth row and is dropped |
 
-The proof of M124 takes the wrapper at every single-port shape that the block
-and the RAM unit tests use (`gv_ram_1rw_all_shapes`), because that mutant
-elaborates at all of them. The proofs of M116 and M126 read the node alone,
+The proofs of M116 and M126 read the node alone,
 and that of M117 the whole lane with its six nodes, without the assertions.
 These three prove their partitions by PDR (`abc pdr` through SymbiYosys)
 instead of SAT induction, because SAT ran for over five minutes on the sign
@@ -311,8 +335,9 @@ checked by a test are never cached and run in every `make mutants`.
 
 ## 5. Results
 
-The table holds 124 rows, of which 109 are checked by a test and 15 by a proof.
-The last complete `make mutants` was run on the table of 124 rows, inside
+The table holds 121 rows, of which 107 are checked by a test and 14 by a proof.
+The last complete `make mutants` was run on the table of 124 rows, before
+M102, M103 and M124 left, inside
 `make ci` by `.ci/run` on two cores beside the other checks. All 124 rows
 passed in 44.2 minutes: 109 killed by their tests and the 15 proof rows proved
 (each taken from the proof record, its inputs unchanged). No row survived. The
@@ -363,7 +388,20 @@ row had filled, so they add under six CPU minutes to `make mutants`, the first
 build of the window testbench included. The proof rows add nothing while their
 record is current.
 
+The ten test rows of `link_align` (M01 to M07, M66, M67 and M104) were run by
+id after the alignment unit took twelve lanes, two at a time without a compiler
+cache, and `link_align` killed each on its first seed within 45 to 103 s, build
+included. The proof of M68 was not run again after that change, so its record
+no longer matches its inputs.
+
 The proofs of the proof rows were last run after the oblique splits changed
 the shared package and the RAM wrapper, with every proof file and the proof
 record updated. M68 took 1,312 s on two cores of a loaded machine, M31 785 s,
 M124 106 s, and the others at most 100 s each.
+
+The 8-bit feature index changed the tree lane, the table window, the shared
+package and the RAM wrapper. The proofs of M77, M79, M116, M117, M122 and
+M126 were run again and recorded then, and each passed within 105 s. M78,
+M125 and M127 were run by id and killed by `ram_asap7` and `window` on their
+first seed. The proofs of M12, M14, M15 and M68 also read changed files and
+were not run again, so `make mutants` proves them again.
