@@ -51,10 +51,10 @@ package gv_pkg;
 
   // Object word types
   typedef enum logic [2:0] {
-    OBJ_NONE = 3'd0,
-    OBJ_JET  = 3'd1,
-    OBJ_EGAM = 3'd2,
-    OBJ_MUON = 3'd3,
+    OBJ_NONE  = 3'd0,
+    OBJ_JET   = 3'd1,
+    OBJ_EGAM  = 3'd2,
+    OBJ_MUON  = 3'd3,
     OBJ_TAU   = 3'd4,
     OBJ_SUM   = 3'd5,
     OBJ_TRACK = 3'd6
@@ -82,11 +82,11 @@ package gv_pkg;
   localparam int unsigned CHI2_W = 3;
 
   typedef struct packed {
-    logic                     reserved;
-    logic                     charge_neg;
-    logic [CHI2_W-1:0]        chi2;
-    logic [STUBS_W-1:0]       stubs;
-    logic signed [Z0_W-1:0]   z0;
+    logic                   reserved;
+    logic                   charge_neg;
+    logic [CHI2_W-1:0]      chi2;
+    logic [STUBS_W-1:0]     stubs;
+    logic signed [Z0_W-1:0] z0;
   } track_qual_t;
 
   // Fixed slot map, slot = 7 * lane + word
@@ -128,9 +128,9 @@ package gv_pkg;
   localparam int unsigned TRACK_COUNT_W = 5;
 
   typedef struct packed {
-    logic signed [Z0_W-1:0]    z_pv;
-    logic [WINDOW_SUM_W-1:0]   peak;
-    logic [TRACK_COUNT_W-1:0]  assoc_count;
+    logic signed [Z0_W-1:0]   z_pv;
+    logic [WINDOW_SUM_W-1:0]  peak;
+    logic [TRACK_COUNT_W-1:0] assoc_count;
   } vertex_sum_t;
 
   // Event side band, travels with every event
@@ -256,11 +256,11 @@ package gv_pkg;
   localparam int unsigned ASSOC_WIN_W = 12;
 
   typedef struct packed {
-    logic [STUBS_W-1:0]                            min_stubs;
-    logic [CHI2_W-1:0]                             max_chi2;
-    logic [TRACK_WEIGHT_W-1:0]                     weight_clip;
-    logic [ETA_REGIONS-2:0][ETA_BOUND_W-1:0]       eta_bound;
-    logic [ETA_REGIONS-1:0][ASSOC_WIN_W-1:0]       assoc_window;
+    logic [STUBS_W-1:0]                      min_stubs;
+    logic [CHI2_W-1:0]                       max_chi2;
+    logic [TRACK_WEIGHT_W-1:0]               weight_clip;
+    logic [ETA_REGIONS-2:0][ETA_BOUND_W-1:0] eta_bound;
+    logic [ETA_REGIONS-1:0][ASSOC_WIN_W-1:0] assoc_window;
   } track_params_t;
 
   typedef struct packed {

@@ -60,13 +60,13 @@ module gv_final_rules_formal
 
   // The candidate of each event is cut to a free value in the proof script,
   // so the rules are proved for any run of candidates.
-  logic                     dec_valid;
-  logic                     dec_accept;
-  logic     [    TAG_W-1:0] dec_tag;
-  logic                     rec_valid;
+  logic                          dec_valid;
+  logic                          dec_accept;
+  logic          [    TAG_W-1:0] dec_tag;
+  logic                          rec_valid;
   decision_rec_t                 rec;
-  logic     [EVT_NUM_W-1:0] rec_number;
-  logic                     busy;
+  logic          [EVT_NUM_W-1:0] rec_number;
+  logic                          busy;
 
   gv_final u_dut (
     .i_clk        (i_clk),
