@@ -50,6 +50,33 @@ module tb_vertex;
   );
 
   // ===========================================================================
+  // Transaction-level model
+  // ===========================================================================
+
+  import "DPI-C" function void gv_vertex_eval_dpi(
+    input bit [N_TRACKS*LANE_W-1:0] tracks,
+    input bit [TRACK_LANES-1:0] lane_good,
+    input bit [$bits(track_params_t)-1:0] params,
+    output bit [$bits(track_feat_t)-1:0] feat,
+    output bit [$bits(vertex_sum_t)-1:0] vertex
+  );
+
+  typedef struct packed {
+    track_feat_t feat;
+    vertex_sum_t vertex;
+  } model_out_t;
+
+  function automatic model_out_t model_eval(input aligned_evt_t evt, input track_params_t params);
+    bit         [$bits(track_feat_t)-1:0] feat;
+    bit         [$bits(vertex_sum_t)-1:0] vertex;
+    model_out_t                           out;
+    gv_vertex_eval_dpi(evt.tracks, evt.lane_good[LANES-1:TRACK_LANE0], params, feat, vertex);
+    out.feat   = feat;
+    out.vertex = vertex;
+    return out;
+  endfunction
+
+  // ===========================================================================
   // Track words and parameters
   // ===========================================================================
 
@@ -610,11 +637,13 @@ module tb_vertex;
 
   cycle_t         hist             [      HIST];
   vertex_result_t result_hist      [      HIST];
+  model_out_t     model_hist       [      HIST];
   int             driven;
   int             last_event;
   int             checked;
   int             held_checks;
   int             generated_checks;
+  int             model_checks;
   int             kind_events      [KIND_COUNT];
   int             offset_wins      [         3];
   int             window_ties;
@@ -678,12 +707,24 @@ module tb_vertex;
       $display("  vertex expected %p, seen %p", r.vertex, vertex_out);
       $fatal(1, "cycle %0d: output mismatch for the event of cycle %0d", m, n);
     end
+    if (feat_out !== model_hist[slot_of(
+        n
+      )].feat || vertex_out !== model_hist[slot_of(
+        n
+      )].vertex) begin
+      report_event(n, r);
+      $display("  model   %s", feat_str(model_hist[slot_of(n)].feat));
+      $display("  seen    %s", feat_str(feat_out));
+      $display("  vertex model %p, seen %p", model_hist[slot_of(n)].vertex, vertex_out);
+      $fatal(1, "cycle %0d: output and model differ for the event of cycle %0d", m, n);
+    end
 
     if (m != n + LATENCY) begin
       held_checks++;
       return;
     end
     checked++;
+    model_checks++;
 
     // The generated vertex, independent of the reference
     if (c.expected_bin != NO_BIN) begin
@@ -748,6 +789,7 @@ module tb_vertex;
     hist[slot_of(n)] = c;
     if (c.valid) begin
       result_hist[slot_of(n)] = evaluate(c.evt, c.params[c.evt.info.bank]);
+      model_hist[slot_of(n)]  = model_eval(c.evt, c.params[c.evt.info.bank]);
       if (c.reset_n) begin
         kind_events[c.kind]++;
         bank_events[c.evt.info.bank]++;
@@ -810,13 +852,14 @@ module tb_vertex;
     cycle_t      c;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("tb_vertex: seed %0d, reference from the specification", seed);
+    $display("tb_vertex: seed %0d, reference from the specification and the model", seed);
 
     driven           = 0;
     last_event       = -1;
     checked          = 0;
     held_checks      = 0;
     generated_checks = 0;
+    model_checks     = 0;
     window_ties      = 0;
     lead_ties        = 0;
     no_vertex_usable = 0;
@@ -873,8 +916,10 @@ module tb_vertex;
 
     foreach (plan[i]) step(plan[i]);
 
-    $display("tb_vertex: %0d events checked at their edge, %0d held-output checks, %0d generated",
-             checked, held_checks, generated_checks);
+    $display("tb_vertex: %0d events checked against the reference, %0d against the model", checked,
+             model_checks);
+    $display("tb_vertex: %0d held-output checks, %0d generated vertex checks", held_checks,
+             generated_checks);
     for (int k = 0; k < KIND_COUNT; k++) begin
       kind_e kind;
       kind = kind_e'(k);
