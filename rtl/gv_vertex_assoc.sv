@@ -89,7 +89,7 @@ module gv_vertex_assoc
   end
 
   // ===========================================================================
-  // Stage 1: association limits, usable count and pT, leading pairs
+  // Present at 27: association limits, usable count and pT, leading pairs
   // ===========================================================================
 
   // The track data is held until the next event, so every register below
@@ -165,7 +165,7 @@ module gv_vertex_assoc
   end
 
   // ===========================================================================
-  // Stage 2: leading tracks and the usable pT sum
+  // Present at 28: leading tracks and the usable pT sum
   // ===========================================================================
 
   // Empty slots rank below every track, so they never win a merge
@@ -203,34 +203,24 @@ module gv_vertex_assoc
   end
 
   // ===========================================================================
-  // Stage 3: association and distances of the leading tracks
+  // Present at 32: association and distances of the leading tracks
   // ===========================================================================
 
-  logic        [ N_TRACKS-1:0]               assoc;
-  logic        [ N_TRACKS-1:0][PT_SUM_W-1:0] assoc_pt;
-  logic        [ PT_SUM_W-1:0]               assoc_save_sum;
-  logic        [ PT_SUM_W-1:0]               assoc_save_carry;
-  logic signed [Z_LIMIT_W-1:0]               z_pv_wide;
+  // The association bits and the masked pT are registered before the sum,
+  // because z_PV and the pT arrive from other units late in the clock
+  logic signed [Z_LIMIT_W-1:0] z_pv_wide;
+  logic        [ N_TRACKS-1:0] assoc;
 
   assign z_pv_wide = Z_LIMIT_W'(i_z_pv);
 
   for (genvar t = 0; t < N_TRACKS; t++) begin : g_assoc
-    assign assoc[t] = i_exists && usable[t] && ($signed(
-      low_r[t]
-    ) <= z_pv_wide) && (z_pv_wide <= $signed(
-      high_r[t]
-    ));
-    assign assoc_pt[t] = assoc[t] ? PT_SUM_W'(i_track[t].pt) : '0;
-  end
+    logic signed [Z_LIMIT_W-1:0] low;
+    logic signed [Z_LIMIT_W-1:0] high;
 
-  gv_vertex_csa #(
-    .OPERANDS(N_TRACKS),
-    .WIDTH   (PT_SUM_W)
-  ) u_assoc_csa (
-    .i_operand(assoc_pt),
-    .o_sum    (assoc_save_sum),
-    .o_carry  (assoc_save_carry)
-  );
+    assign low = low_r[t];
+    assign high = high_r[t];
+    assign assoc[t] = i_exists && usable[t] && (low <= z_pv_wide) && (z_pv_wide <= high);
+  end
 
   // |z0 - z_PV| is at most 4064, so it fits Z0_W bits unsigned
   logic [1:0][Z0_W-1:0] lead_dz;
@@ -242,20 +232,44 @@ module gv_vertex_assoc
     assign lead_dz[k] = diff[DZ_W-1] ? Z0_W'(-diff) : Z0_W'(diff);
   end
 
-  logic [TRACK_COUNT_W-1:0]           assoc_count_r;
-  logic [     PT_SUM_W-1:0]           assoc_sum_r;
-  logic [     PT_SUM_W-1:0]           assoc_carry_r;
-  logic [              1:0][Z0_W-1:0] lead_dz_r;
+  logic [N_TRACKS-1:0]                 assoc_r;
+  logic [N_TRACKS-1:0][TRACK_PT_W-1:0] assoc_pt_r;
+  logic [         1:0][      Z0_W-1:0] lead_dz_r;
 
   always_ff @(posedge i_clk) begin
-    assoc_count_r <= count_ones(assoc);
-    assoc_sum_r   <= assoc_save_sum;
-    assoc_carry_r <= assoc_save_carry;
-    lead_dz_r     <= lead_dz;
+    assoc_r   <= assoc;
+    lead_dz_r <= lead_dz;
+    for (int t = 0; t < N_TRACKS; t++) assoc_pt_r[t] <= assoc[t] ? i_track[t].pt : '0;
   end
 
   // ===========================================================================
-  // Stage 4: feature keys and vertex summary
+  // Present at 33: associated count and pT sum
+  // ===========================================================================
+
+  logic [     N_TRACKS-1:0][PT_SUM_W-1:0] assoc_pt;
+  logic [     PT_SUM_W-1:0]               assoc_save_sum;
+  logic [     PT_SUM_W-1:0]               assoc_save_carry;
+  logic [TRACK_COUNT_W-1:0]               assoc_count;
+  logic [        KEY_W-1:0]               assoc_pt_key;
+
+  for (genvar t = 0; t < N_TRACKS; t++) begin : g_assoc_pt
+    assign assoc_pt[t] = PT_SUM_W'(assoc_pt_r[t]);
+  end
+
+  gv_vertex_csa #(
+    .OPERANDS(N_TRACKS),
+    .WIDTH   (PT_SUM_W)
+  ) u_assoc_csa (
+    .i_operand(assoc_pt),
+    .o_sum    (assoc_save_sum),
+    .o_carry  (assoc_save_carry)
+  );
+
+  assign assoc_count  = count_ones(assoc_r);
+  assign assoc_pt_key = saturate(assoc_save_sum + assoc_save_carry);
+
+  // ===========================================================================
+  // Feature keys and vertex summary
   // ===========================================================================
 
   track_feat_t feat_nxt;
@@ -272,8 +286,8 @@ module gv_vertex_assoc
     feat_nxt = '0;
     feat_nxt[TF_ZPV] = make_feat(i_exists, z0_key(i_z_pv));
     feat_nxt[TF_PEAK] = make_feat(i_exists, peak_key);
-    feat_nxt[TF_ASSOC_N] = make_feat(i_exists, KEY_W'(assoc_count_r));
-    feat_nxt[TF_ASSOC_PT] = make_feat(i_exists, saturate(assoc_sum_r + assoc_carry_r));
+    feat_nxt[TF_ASSOC_N] = make_feat(i_exists, KEY_W'(assoc_count));
+    feat_nxt[TF_ASSOC_PT] = make_feat(i_exists, assoc_pt_key);
     feat_nxt[TF_USABLE_N] = make_feat(any_usable, KEY_W'(usable_count_r));
     feat_nxt[TF_USABLE_PT] = make_feat(any_usable, usable_pt_r);
     for (int k = 0; k < 2; k++) begin
@@ -285,7 +299,7 @@ module gv_vertex_assoc
 
     vertex_nxt.z_pv        = i_z_pv;
     vertex_nxt.peak        = i_peak;
-    vertex_nxt.assoc_count = assoc_count_r;
+    vertex_nxt.assoc_count = assoc_count;
   end
 
   // Held until the next event's features. An event in flight at a reset

@@ -17,7 +17,7 @@ module gv_vertex_hist
 );
 
   // ===========================================================================
-  // Stage 1: masked weights and carry-save reduction
+  // Present at 27: masked weights and carry-save reduction
   // ===========================================================================
 
   logic [BINS-1:0][BIN_SUM_W-1:0] save_sum_r;
@@ -51,7 +51,7 @@ module gv_vertex_hist
   end
 
   // ===========================================================================
-  // Stage 2: carry-propagate add
+  // Present at 28: carry-propagate add
   // ===========================================================================
 
   logic [BINS-1:0][BIN_SUM_W-1:0] bin_sum_r;

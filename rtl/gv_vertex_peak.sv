@@ -42,7 +42,7 @@ module gv_vertex_peak
   endfunction
 
   // ===========================================================================
-  // Stage 1: window sums and offsets
+  // Present at 29: window sums and offsets
   // ===========================================================================
 
   // Neighbour compares, shared by the two windows that hold each bin pair
@@ -107,7 +107,7 @@ module gv_vertex_peak
   end
 
   // ===========================================================================
-  // Stage 2: arg-max over groups of four, twice
+  // Present at 30: arg-max over groups of four, twice
   // ===========================================================================
 
   window_t [ FIRST_GROUPS-1:0] first_best;
@@ -122,7 +122,7 @@ module gv_vertex_peak
   end
 
   // ===========================================================================
-  // Stage 3: last arg-max, vertex position and peak
+  // Present at 31: last arg-max, vertex position and peak
   // ===========================================================================
 
   window_t                        best;
