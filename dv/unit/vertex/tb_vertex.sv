@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_vertex.sv : vertex unit testbench against the specification reference
+// tb_vertex.sv : vertex unit testbench against reference and model
 // =============================================================================
 
 module tb_vertex;
