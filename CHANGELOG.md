@@ -1,5 +1,18 @@
 # Change log
 
+## Since 1.1
+
+No change at the ports or registers. BUILD still reads 1.1.
+
+- The assertions that restated their assignment (`gv_model_bank_tables`,
+  `gv_swap`, `gv_final`, `gv_menu_trig`) check behaviour across clocks
+  instead. The hold strobe of `gv_side_band` is a plain shift register, and
+  the pair, sort, score, menu, rate, swap and final units name their signals
+  in whole words with label comments.
+- The README is short, and the synthesis, layout and netlist figures are in
+  the sign-off section of the design notes.
+- `gv_final` of release 1.1 has a routed figure (`make pnr UNIT=gv_final`).
+
 ## 1.1
 
 BUILD reads major version 1, minor version 1 and natural latency 58.
