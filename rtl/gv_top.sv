@@ -543,6 +543,12 @@ module gv_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     open_hist_r[MENU_AT-1] |-> (menu_info.bank == bank_hist_r[MENU_AT-1]));
 
+  if (TRACK_EN) begin : g_vertex_bank
+    a_vertex_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) open_hist_r[TRACK_USE_AT-1] |->
+      g_vertex.u_vertex.track_valid && (g_vertex.u_vertex.track_bank == bank_hist_r[TRACK_USE_AT-1]));
+  end
+
   a_lanes_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (&lane_valid) || !(|lane_valid));
 

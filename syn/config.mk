@@ -54,7 +54,10 @@ export SYNTH_KEEP_MODULES = \
   gv_model_bank_tables$$gv_top.u_model_bank.g_bank[0].u_tables \
   gv_model_bank_tables$$gv_top.u_model_bank.g_bank[1].u_tables \
   gv_model_bank_window$$gv_top.u_model_bank.u_window gv_swap$$gv_top.u_model_bank.u_swap \
-  gv_side_band$$gv_top.u_side_band
+  gv_side_band$$gv_top.u_side_band \
+  gv_vertex_select$$gv_top.g_vertex.u_vertex.u_select \
+  $(foreach p,0 1 2 3,gv_vertex_hist$$gv_top.g_vertex.u_vertex.g_hist[$(p)].u_hist) \
+  gv_vertex_peak$$gv_top.g_vertex.u_vertex.u_peak gv_vertex_assoc$$gv_top.g_vertex.u_vertex.u_assoc
 endif
 
 # Macros instantiated by the RAM wrappers, one platform shape per name

@@ -167,6 +167,10 @@ set unit_members {
   gv_model_bank_window {{^u_model_bank\.u_window$}}
   gv_swap              {{^u_model_bank\.u_swap$}}
   gv_side_band         {{^u_side_band$}}
+  gv_vertex_select     {{^g_vertex\.u_vertex\.u_select$}}
+  gv_vertex_hist       {{^g_vertex\.u_vertex\.g_hist\[(\d+)\]\.u_hist$}}
+  gv_vertex_peak       {{^g_vertex\.u_vertex\.u_peak$}}
+  gv_vertex_assoc      {{^g_vertex\.u_vertex\.u_assoc$}}
 }
 
 # Kept instances that hold units but are no unit themselves. The wrappers
