@@ -1,9 +1,42 @@
 # Change log
 
-## Since 1.1
+## 1.2
 
-No change at the ports or registers. BUILD still reads 1.1.
+BUILD reads major version 1, minor version 2, natural latency 58 and the new
+TRACK bit (bit 11).
 
+- Track lanes and vertex association. Lanes 8 to 11 carry 28 tracks (type 6,
+  12-bit signed z0, stub count, chi2 class, charge) in the same frame as the
+  object lanes, with the same marker rules, skew window, CRC, tag and lane
+  checks and flags. The trailer's lane field is bits 47:44 on every lane, so an
+  object lane n of release 1.1 sends 2n and fails the lane check.
+- The new unit `gv_vertex` selects usable tracks with the bank's parameters,
+  fills a 64-bin z0 histogram with clipped weights, takes the three-bin window
+  of the largest sum and its heaviest bin as the vertex, and associates tracks
+  within a window per eta region. It is laid out as select, four histogram
+  parts, peak and association, and adds no clock to the natural latency.
+- The feature vector has 144 entries. Entries 128 to 141 are the track group
+  (vertex position, peak, associated and usable counts and pT sums, the two
+  leading tracks), and 142 and 143 are never valid. Nodes and cuts take an
+  8-bit feature index, and indices 144 to 255 select a never-valid entry.
+  Node words are 58 bits and sibling pairs 116 bits, in 26 macros per tree
+  lane (12 `fakeram7_64x21`, 4 `fakeram7_64x25`, 4 `fakeram7_64x28`, 4
+  `fakeram7_128x64` and 2 `fakeram7_256x32`). Node words of a release 1.1
+  model load unchanged. A cut word of release 1.1 is rewritten as the
+  interface specification (section 14.5) gives.
+- Each tree lane takes the tree start from its own register, loaded a clock
+  early by `gv_feat`.
+- The track selection and association parameters are model-wide table words
+  0xC300 to 0xC307 of each bank and swap with the rest of the bank.
+- The decision record has four 128-bit beats with the vertex summary, and the
+  lane flags and counters cover 12 lanes. A spy entry holds the 28 track words
+  at the new stride of 0x400 bytes.
+- The build option TRACK_EN (default 1) leaves out the track lanes and the
+  vertex.
+- `gv_link_align` takes its types from a link package and no longer has the
+  outputs `o_open_first` and `o_open_seq_ok`, which reached nothing (mutant
+  rows M102 and M103 left the table with them). The node word fields of
+  `gv_pkg` are placed by named positions.
 - The assertions that restated their assignment (`gv_model_bank_tables`,
   `gv_swap`, `gv_final`, `gv_menu_trig`) check behaviour across clocks
   instead. The hold strobe of `gv_side_band` is a plain shift register, and
