@@ -2,9 +2,11 @@
 
 Gravina-BDT is a fixed-latency boosted-decision-tree trigger processor for a
 collider experiment's level-1 trigger. It takes an event every 8 clocks from
-eight skewed input lanes, checks and aligns them against the start-of-event
-marker, sorts the objects, builds a 128-entry feature vector, evaluates 256 trees
-of depth six in 32 tree lanes, forms up to four class scores and 64 trigger bits,
+twelve skewed input lanes, eight of objects and four of tracks, checks and
+aligns them against the start-of-event marker, sorts the objects, finds the
+primary vertex from a z0 histogram of the tracks and associates tracks with it,
+builds a 144-entry feature vector, evaluates 256 trees of depth six in 32 tree
+lanes, forms up to four class scores and 64 trigger bits,
 applies prescales, vetoes and the accept mask, and places every decision exactly
 LATENCY clocks after its marker. The block is written in SystemVerilog for one
 533 MHz clock on ASAP7.
@@ -13,50 +15,60 @@ The ports, registers and behaviour are specified in the interface
 specification. The unit partition and cycle plan are in the design notes, the
 review findings in the design review record and the tests in the test plan. The
 four documents are in `doc/`. Software sees the block through the C register
-header `sw/include/gv_regs.h`. This is release 1.1, which adds oblique splits
-to release 1.0: the BUILD register reads major version 1, minor version 1 and
-natural latency 58, and `CHANGELOG.md` lists what each release holds. The known
-issues below are open in this release.
+header `sw/include/gv_regs.h`. This is release 1.2, which adds track lanes and
+vertex association to the oblique splits of release 1.1: the BUILD register
+reads major version 1, minor version 2, natural latency 58 and the TRACK bit,
+and `CHANGELOG.md` lists what each release holds. The known issues below are
+open in this release.
 
 ## Block diagram
 
 ```
- marker, tag                                                    APB4
-     |                                                            |
-     v                                                            v
- 8 lanes --> gv_link_align --> gv_unpack --> gv_sort --> gv_feat         gv_csr ---- gv_rate
- 64-bit      frames, CRC,      typed         leading     128 keys,         |    \    (64 counters)
-             tags, flags,      slots         objects     gv_pair,          |     \
-             read at T+25         |                      level copies      |      gv_spy
-                                  |                         |              |      (512 events)
-                                  |                         v              v
-                                  |         32 x gv_tree_lane <--> gv_model_bank, gv_swap
-                                  |                         |      (two banks, table window,
-                                  |                         v       swap on a tag)
-                                  |                     gv_score --> gv_menu --> gv_final --> decision
-                                  |                                              rules,       at T+LATENCY
-                                  |                                              latency line
-                                  |                                                 |
-                                  +----------------> spy inputs          gv_readout --> DAQ stream,
-                                                                         32 records     busy
+ marker, tag                                                     APB4
+     |                                                             |
+     v                                                             v
+ 8 object  --> gv_link_align --> gv_unpack --> gv_sort --> gv_feat          gv_csr ---- gv_rate
+ lanes         frames, CRC,      typed         leading     144 keys,          |    \    (64 counters)
+               tags, flags,      slots         objects     gv_pair,           |     \
+ 4 track   -->  read at T+25                             level copies       |      gv_spy
+ lanes                |                                      ^    |           |      (512 events)
+                      +--> gv_vertex: z0 histogram,          |    |           |
+                      |    vertex, association --------------+    v           v
+                      |                          32 x gv_tree_lane <--> gv_model_bank, gv_swap
+                      |                                       |      (two banks, table window,
+                      |                                       v       swap on a tag)
+                      |                                   gv_score --> gv_menu --> gv_final --> decision
+                      |                                                            rules,       at T+LATENCY
+                      |                                                            latency line
+                      |                                                               |
+                      +------------------> spy inputs                      gv_readout --> DAQ stream,
+                                                                           32 records     busy
 ```
 
 ## Features
 
 Built and tested:
 
-- Alignment of eight lanes with four frame stores each, CRC-16, attribution by
-  tag, the skew window, the four lane flags, truncated, stray and duplicate
-  frames, the marker rules and the aligned read at marker + 25.
+- Alignment of twelve lanes (eight object lanes and four track lanes) with
+  four frame stores each, CRC-16, attribution by tag, the skew window, the four
+  lane flags, truncated, stray and duplicate frames, the marker rules and the
+  aligned read at marker + 25.
 - Typed objects, the leading 4 jets, 2 e/gamma, 2 muons and 2 taus, and feature
   entries 0 to 55 (raw, counts, sums and derived) with six per-level copies.
 - The pairwise entries 56 to 127: delta-eta, wrapped delta-phi and the 16-bit
   mass-squared code of the 24 pairs, from constant segment tables and 16x16
   multiplies in five stages.
-- Two banks of every model table. Per lane and bank the roots and the sibling
-  pairs of levels 1 and 2 are in flops, and the pair tables of levels 3 to 5
-  and the leaf rows are in 22 ASAP7 macros per lane behind the RAM wrapper
-  (16 `fakeram7_64x28`, 4 `fakeram7_128x64` and 2 `fakeram7_256x32`). The
+- The vertex of every event from its 28 tracks: the usable tracks by the bank's
+  stub and chi2 cuts, a 64-bin z0 histogram of clipped pT weights, the
+  three-bin window of the largest sum with its heaviest bin, and the tracks
+  associated within a window per eta region. Its 14 track entries (128 to 141)
+  join the feature vector at marker + 34 without a clock of latency.
+- Two banks of every model table, the track selection and association
+  parameters among them. Per lane and bank the roots and the sibling pairs of
+  levels 1 and 2 are in flops, and the 116-bit pair tables of levels 3 to 5
+  and the leaf rows are in 26 ASAP7 macros per lane behind the RAM wrapper
+  (12 `fakeram7_64x21`, 4 `fakeram7_64x25`, 4 `fakeram7_64x28`, 4
+  `fakeram7_128x64` and 2 `fakeram7_256x32`). The
   table window on the inactive bank writes single node words into a stored
   pair by read, merge and write. RAM read data is random in simulation after
   any clock without a read, and every test passes with it.
@@ -66,8 +78,9 @@ Built and tested:
   state (a SWAP_CTRL write takes one wait state), so no event or lane input
   reaches an output port through logic.
 - 32 tree lanes of 8 trees with oblique splits: every node goes right when
-  wa * ka + wb * kb >= threshold, on two features with signed 8-bit weights and
-  a signed 25-bit threshold, and takes its default direction when a used
+  wa * ka + wb * kb >= threshold, on two features chosen by 8-bit indices with
+  signed 8-bit weights and a signed 25-bit threshold, and takes its default
+  direction when a used
   feature is invalid. An axis split of release 1.0 is wa = 1, wb = 0. Each
   level reads its sibling pair one level ahead, selects the node and both
   feature entries in one clock and compares in the next (radix-4 Booth rows, a
@@ -77,12 +90,16 @@ Built and tested:
 - Integer prescales, veto and accept masks, four trigger rules (at most N
   accepts in any W consecutive events, W from 1 to 256) with the rule flags in
   the record, and the latency line with LATENCY from 58 to 255.
-- The readout FIFO of 32 decision records, the DAQ AXI4-Stream port with busy
-  hysteresis, DAQ_STATUS and the drop count.
+- The readout FIFO of 32 decision records of four beats with the vertex
+  summary, the DAQ AXI4-Stream port with busy hysteresis, DAQ_STATUS and the
+  drop count.
 - 64 rate counters with boundary snapshots and SNAP_SEQ, and the 512-event spy
-  buffer of inputs and decisions with freeze and release.
-- The APB4 register block with run constants, error counters and the table
-  window, and the C register header.
+  buffer of object and track words and decisions with freeze and release.
+- The APB4 register block with run constants, error counters of all twelve
+  lanes and the table window, and the C register header.
+- Four builds: the default block, the 8-lane build, the minimum build without
+  the pairwise unit, the spy buffer and multi-class scoring (with track
+  lanes), and the no-track build (TRACK_EN = 0).
 
 ## Build and test
 
@@ -97,10 +114,10 @@ CI.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | The Verible format check, Verilator `-Wall` and slang on the default, minimum and 8-lane builds, each also with the ASAP7 macros, and the generated mass-squared table against its generator |
-| `make test` | Unit testbenches and top-level harness tests on fixed seeds, from random initial state, with assertions on, in the default, minimum and 8-lane builds (`T=<name>` runs one test) |
+| `make lint` | The Verible format check, Verilator `-Wall` and slang on the default, minimum, 8-lane and no-track builds, each also with the ASAP7 macros, and the generated mass-squared table against its generator |
+| `make test` | Unit testbenches and top-level harness tests on fixed seeds, from random initial state, with assertions on, in the default, minimum and 8-lane builds, and a short test of the no-track build (`T=<name>` runs one test) |
 | `make coverage` | The tests of `make test` with coverage, failing on a cover point with no hit or a file under 90% whose unreached lines have no reason in `dv/coverage/exclusions.txt` |
-| `make elab` | Yosys `read_slang` of the three builds, failing on a latch, a combinational loop, an undriven or multiply driven net, or a path through logic from an event or lane input to an output port |
+| `make elab` | Yosys `read_slang` of the four builds, failing on a latch, a combinational loop, an undriven or multiply driven net, or a path through logic from an event or lane input to an output port |
 | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv` for the units of `dv/mutants/ci_units.txt`, each applied to a copy |
 | `make formal` | The SymbiYosys proofs of `dv/formal` and the weight sweep of the node compare |
 | `make lint-units` | Verilator lint of each module alone |
