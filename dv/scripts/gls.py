@@ -438,6 +438,82 @@ def reset_test(variant, checks, timeout):
 
 
 # =============================================================================
+# Macro models against the platform
+# =============================================================================
+
+PLATFORM = FLOW_HOME / "platforms" / "asap7"
+LIB_TYPE = re.compile(r"\btype\s*\(\s*(\w+)\s*\)\s*\{[^}]*?\bbit_width\s*:\s*(\d+)", re.S)
+LIB_PIN = re.compile(r"^\s*(pin|bus)\s*\(\s*(\w+)\s*\)\s*\{", re.M)
+MODEL_PORT = re.compile(r"^\s*(input|output)\s+logic\s*(?:\[\s*(\d+)\s*:\s*(\d+)\s*\])?\s*(\w+)", re.M)
+LEF_SIZE = re.compile(r"^\s*SIZE\s+([\d.]+)\s+BY\s+([\d.]+)\s*;", re.M)
+MACRO_NAME = re.compile(r"^fake(?:ram7|regfile)_(\d+)x(\d+)$")
+
+
+def config_macros():
+    """Macros that syn/config.mk hands to the flow."""
+    found = re.search(r"^GV_MACROS\s*=\s*(.+)$", CONFIG.read_text(), re.M)
+    if not found:
+        raise RuntimeError(f"{CONFIG.relative_to(ROOT)}: no GV_MACROS")
+    return found.group(1).split()
+
+
+def library_pins(path):
+    """Pins of the one cell of a macro Liberty file: name to (direction, width)."""
+    text = path.read_text()
+    widths = {name: int(bits) for name, bits in LIB_TYPE.findall(text)}
+    heads = list(LIB_PIN.finditer(text))
+    pins = {}
+    for index, head in enumerate(heads):
+        end = heads[index + 1].start() if index + 1 < len(heads) else len(text)
+        body = text[head.end():end]
+        direction = re.search(r"\bdirection\s*:\s*(\w+)", body).group(1)
+        width = 1
+        if head.group(1) == "bus":
+            width = widths[re.search(r"\bbus_type\s*:\s*(\w+)", body).group(1)]
+        pins[head.group(2)] = (direction, width)
+    return pins
+
+
+def model_ports(path):
+    """Ports of a macro model: name to (direction, width)."""
+    return {name: (direction, abs(int(msb) - int(lsb)) + 1 if msb else 1)
+            for direction, msb, lsb, name in MODEL_PORT.findall(path.read_text())}
+
+
+def check_macros(step):
+    """Models of the config's macros against the platform's Liberty pins, and
+    the wrapper's outlines against its LEF."""
+    models = {path.stem: path for path in file_list(ASAP7_F)}
+    outlines = {f"fakeram7_{depth}x{width}": (x, y) for depth, width, x, y in wrapper_shapes()}
+    problems, lines = [], []
+    for name in config_macros():
+        lib = PLATFORM / "lib" / "NLDM" / f"{name}.lib"
+        lef = PLATFORM / "lef" / f"{name}.lef"
+        shape = MACRO_NAME.match(name)
+        if name not in models or not lib.exists() or not lef.exists() or not shape:
+            problems.append(f"{name}: model {name in models}, Liberty {lib.exists()}, LEF {lef.exists()}")
+            continue
+        ports, pins = model_ports(models[name]), library_pins(lib)
+        if ports != pins:
+            problems.append(f"{name}: model ports {sorted(ports.items())}, Liberty pins {sorted(pins.items())}")
+        depth, width = int(shape.group(1)), int(shape.group(2))
+        address = (depth - 1).bit_length()
+        buses = sorted({bits for _, bits in pins.values() if bits > 1})
+        if buses != sorted({address, width}):
+            problems.append(f"{name}: bus widths {buses}, expected {address} and {width}")
+        size = LEF_SIZE.search(lef.read_text())
+        outline = (round(float(size.group(1)) * 1000), round(float(size.group(2)) * 1000)) if size else None
+        if name in outlines and outline != outlines[name]:
+            problems.append(f"{name}: LEF outline {outline} nm, wrapper {outlines[name]} nm")
+        lines.append(f"{name:22} {len(pins)} pins, buses {buses}, outline {outline} nm")
+    step.log.parent.mkdir(parents=True, exist_ok=True)
+    step.log.write_text("\n".join(lines + problems) + "\n")
+    step.ok = not problems
+    step.detail = problems[0] if problems else f"{len(lines)} macros"
+    return step.ok
+
+
+# =============================================================================
 # Top-level test on the 8-lane netlist
 # =============================================================================
 
@@ -457,14 +533,14 @@ TOP_MACRO = re.compile(r"u_model_bank\.g_lane\[(\d+)\]\.u_tables\."
                        r"u_ram\.g_macro\.g_row\[(\d+)\]\.g_column\[(\d+)\]\.g_(\d+)x(\d+)\.u_macro$")
 
 # RAM arrays of gv_lane_tables in the order of the testbench image: the
-# sibling-pair tables of levels 3 to 5 (112-bit pairs) and the leaf rows
-TOP_TABLES = [("g_ram_level[3]", 32, 112), ("g_ram_level[4]", 64, 112), ("g_ram_level[5]", 128, 112),
+# sibling-pair tables of levels 3 to 5 (116-bit pairs) and the leaf rows
+TOP_TABLES = [("g_ram_level[3]", 32, 116), ("g_ram_level[4]", 64, 116), ("g_ram_level[5]", 128, 116),
               ("g_leaf_bank", 256, 32)]
 TOP_IMAGE_WORDS = 256
 TOP_IMAGE_BITS = 128
 
-# Macro shapes of the ASAP7 RAM wrapper (gv_ram_1rw), depth and width
-RAM_SHAPES = [(2048, 39), (256, 256), (256, 32), (128, 64), (64, 28), (64, 25)]
+# The ASAP7 RAM wrapper, whose shape table the macro plan is read from
+RAM_WRAPPER = ROOT / "rtl" / "common" / "gv_ram_1rw.sv"
 INSTANCE_LINE = re.compile(r"^\s+(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
 
 
@@ -475,15 +551,57 @@ def top_arguments():
     return rows[0][2:]
 
 
-def ram_shape(depth, width):
-    """Macro shape that gv_ram_1rw picks for an array, by the wrapper's own rule."""
-    divide = max((d for d, _ in RAM_SHAPES if depth % d == 0), default=0)
-    hold = min((d for d, _ in RAM_SHAPES if d >= depth), default=0)
-    pick_depth = divide or hold
-    fitting = [w for d, w in RAM_SHAPES if d == pick_depth and w <= width]
-    if fitting:
-        return pick_depth, max(fitting)
-    return pick_depth, min(w for d, w in RAM_SHAPES if d == pick_depth)
+def wrapper_value(name):
+    """A localparam of the RAM wrapper: a number, or the list of a shape table."""
+    text = RAM_WRAPPER.read_text()
+    found = re.search(rf"localparam int unsigned {name}(?:\[SHAPES\])? = (?:'\{{(.*?)\}}|(\d+));", text, re.S)
+    if not found:
+        raise RuntimeError(f"{RAM_WRAPPER.relative_to(ROOT)}: no localparam {name}")
+    if found.group(1) is not None:
+        return [int(value) for value in re.findall(r"\d+", found.group(1))]
+    return int(found.group(2))
+
+
+def wrapper_shapes():
+    """Shapes of the RAM wrapper in its own order: depth, width and outline in nm."""
+    return list(zip(wrapper_value("SHAPE_DEPTH"), wrapper_value("SHAPE_WIDTH"),
+                    wrapper_value("SHAPE_X"), wrapper_value("SHAPE_Y")))
+
+
+def ram_columns(depth, width):
+    """Macro depth and column widths that gv_ram_1rw picks for an array, by the wrapper's own rule.
+
+    The depth is the largest shape depth that divides the array, or else the
+    smallest that holds it. The columns cover the word with the least area of
+    outline and halo, then with the fewest macros, and run in the order of the
+    wrapper's shape table.
+    """
+    shapes = wrapper_shapes()
+    halo = wrapper_value("HALO")
+    divide = max((d for d, _, _, _ in shapes if depth % d == 0), default=0)
+    hold = min((d for d, _, _, _ in shapes if d >= depth), default=0)
+    pick = divide or hold
+    if not pick:
+        return 0, []
+    area, count, choice = [0], [0], [None]
+    for bits in range(1, width + 1):
+        area.append(None)
+        count.append(0)
+        choice.append(None)
+        for index, (shape_depth, shape_width, x, y) in enumerate(shapes):
+            if shape_depth != pick:
+                continue
+            rest = max(bits - shape_width, 0)
+            total = area[rest] + (x + 2 * halo) * (y + 2 * halo)
+            if area[bits] is None or total < area[bits] or \
+                    (total == area[bits] and count[rest] + 1 < count[bits]):
+                area[bits], count[bits], choice[bits] = total, count[rest] + 1, index
+    used = [0] * len(shapes)
+    bits = width
+    while bits > 0:
+        used[choice[bits]] += 1
+        bits = max(bits - shapes[choice[bits]][1], 0)
+    return pick, [shapes[index][1] for index in range(len(shapes)) for _ in range(used[index])]
 
 
 def preload_include(macros, path):
@@ -493,8 +611,8 @@ def preload_include(macros, path):
     table of every lane and bank must be tiled by its macros, or the preload
     would leave part of a table to x.
     """
-    lines = []
     seen = {}
+    references = {}
     for names, kind in macros:
         joined = ".".join(name.lstrip("\\") for name in names)
         found = TOP_MACRO.search(joined)
@@ -510,30 +628,44 @@ def preload_include(macros, path):
         if key in seen or lane >= TOP_LANES or not 0 <= table < len(TOP_TABLES):
             raise RuntimeError(f"unexpected macro {joined}")
         seen[key] = (depth, width)
-        low = column * width
-        if row * depth + depth > TOP_IMAGE_WORDS or low + width > TOP_IMAGE_BITS:
-            raise RuntimeError(f"macro {joined} lies outside the table image")
-        base = ((lane * 2 + bank) * len(TOP_TABLES) + table) * TOP_IMAGE_WORDS + row * depth
-        reference = ".".join(name + " " if name.startswith("\\") else name for name in names)
-        lines.append(f"for (index = 0; index < {depth}; index = index + 1) "
-                     f"u_dut.{reference}.u_model.mem_r[index] = "
-                     f"ram_image[{base} + index][{low + width - 1}:{low}];")
-        lines.append("preloaded = preloaded + 1;")
+        references[key] = ".".join(name + " " if name.startswith("\\") else name for name in names)
 
-    # Every word and bit of every table is held by exactly one macro
+    # Every word and bit of every table is held by exactly one macro. Columns
+    # may differ in width, so a column's lowest bit is the sum of the widths
+    # of the columns before it in its row.
+    lows = {}
     for lane in range(TOP_LANES):
         for bank in range(2):
             for table, (name, words, bits) in enumerate(TOP_TABLES):
-                shapes = {seen[key] for key in seen if key[:3] == (lane, bank, table)}
-                if len(shapes) != 1:
-                    raise RuntimeError(f"lane {lane} bank {bank} {name}: macros of {len(shapes)} shapes")
-                depth, width = shapes.pop()
-                tiles = {(row, column) for row in range(-(-words // depth))
-                         for column in range(-(-bits // width))}
-                found = {key[3:] for key in seen if key[:3] == (lane, bank, table)}
-                if found != tiles:
-                    raise RuntimeError(f"lane {lane} bank {bank} {name}: macros {sorted(found)}, "
-                                       f"expected {sorted(tiles)}")
+                where = f"lane {lane} bank {bank} {name}"
+                found = {key[3:]: seen[key] for key in seen if key[:3] == (lane, bank, table)}
+                depths = {depth for depth, _ in found.values()}
+                if len(depths) != 1:
+                    raise RuntimeError(f"{where}: macros of {len(depths)} depths")
+                depth = depths.pop()
+                rows = -(-words // depth)
+                columns = 1 + max(column for _, column in found)
+                widths = [found.get((0, column), (0, 0))[1] for column in range(columns)]
+                tiles = {(row, column): (depth, widths[column]) for row in range(rows)
+                         for column in range(columns)}
+                if found != tiles or not sum(widths[:-1]) < bits <= sum(widths):
+                    raise RuntimeError(f"{where}: macros {sorted(found.items())} do not tile "
+                                       f"{words} words of {bits} bits")
+                for column in range(columns):
+                    lows[(lane, bank, table, column)] = sum(widths[:column])
+
+    lines = []
+    for key in sorted(seen):
+        lane, bank, table, row, column = key
+        depth, width = seen[key]
+        low = lows[(lane, bank, table, column)]
+        if row * depth + depth > TOP_IMAGE_WORDS or low + width > TOP_IMAGE_BITS:
+            raise RuntimeError(f"macro {references[key]} lies outside the table image")
+        base = ((lane * 2 + bank) * len(TOP_TABLES) + table) * TOP_IMAGE_WORDS + row * depth
+        lines.append(f"for (index = 0; index < {depth}; index = index + 1) "
+                     f"u_dut.{references[key]}.u_model.mem_r[index] = "
+                     f"ram_image[{base} + index][{low + width - 1}:{low}];")
+        lines.append("preloaded = preloaded + 1;")
     lines.append(f"preload_macros = {len(seen)};")
     path.write_text("\n".join(lines) + "\n")
     return len(seen)
@@ -545,11 +677,13 @@ def rtl_macros():
     for lane in range(TOP_LANES):
         prefix = ["u_model_bank", f"g_lane[{lane}]", "u_tables"]
         for name, words, bits in TOP_TABLES:
-            depth, width = ram_shape(words, bits)
+            depth, widths = ram_columns(words, bits)
+            if not depth:
+                raise RuntimeError(f"{name}: no macro shape holds {words} words")
             for bank in range(2):
                 scope = [name, f"g_bank[{bank}]"] if name != "g_leaf_bank" else [f"{name}[{bank}]"]
                 for row in range(-(-words // depth)):
-                    for column in range(-(-bits // width)):
+                    for column, width in enumerate(widths):
                         names = ["u_ram", "g_macro", f"g_row[{row}]", f"g_column[{column}]",
                                  f"g_{depth}x{width}", "u_macro"]
                         macros.append((prefix + scope + names, f"fakeram7_{depth}x{width}"))
@@ -576,7 +710,7 @@ def netlist_macros(netlist, top):
         for kind, instance in children.get(name, []):
             if kind in children:
                 walk(kind, path + [instance])
-            elif kind.startswith("fakeram7_"):
+            elif kind.startswith(("fakeram7_", "fakeregfile_")):
                 macros.append((path + [instance], kind))
 
     if top not in children:
@@ -755,7 +889,13 @@ def top_netlist_steps(netlist, timeout, mutant, clean_log):
         return steps
     if mutant:
         netlist = apply_mutant(netlist, gate / "gv_top_mutant.v", MUTANTS[mutant])
-    count = preload_include(netlist_macros(netlist, "gv_top"), gate / "preload.svh")
+    macros = netlist_macros(netlist, "gv_top")
+    missing = sorted({kind for _, kind in macros} - set(config_macros()))
+    if missing:
+        step.detail = f"macros not in GV_MACROS: {' '.join(missing)}"
+        done(step)
+        return steps
+    count = preload_include(macros, gate / "preload.svh")
     cells = count_cells(netlist)
     step.name = f"top netlist ({cells} cells, {count} macros)"
     run = Step("run", f"top netlist {mutant}" if mutant else "top netlist", gate / "run.log")
@@ -923,8 +1063,9 @@ def main():
         resets.append((variants[key], checks))
 
     # The top-level test runs by default, the check of its mutant on request.
-    # T=top_rtl stops after the trace and the testbench on the RTL.
-    top_names = {"top", "top_rtl"} | set(MUTANTS)
+    # T=top_rtl stops after the trace and the testbench on the RTL, and
+    # T=macros checks the macro models alone.
+    top_names = {"top", "top_rtl", "macros"} | set(MUTANTS)
     run_top = not opts.test or "top" in opts.test
     run_mutants = [name for name in MUTANTS if opts.test and name in opts.test]
     run_rtl = bool(opts.test) and "top_rtl" in opts.test
@@ -939,15 +1080,23 @@ def main():
     needed = {id(v): v for group in tests.values() for v in group}
     needed.update({id(v): v for v, _ in resets})
 
+    run_macros = bool(needed or run_top or run_mutants) or (bool(opts.test) and "macros" in opts.test)
     flow_found = bool(os.environ.get("FLOW_HOME")) and (FLOW_HOME / "Makefile").exists()
-    if (needed or run_top or run_mutants) and not flow_found:
+    if run_macros and not flow_found:
         print("error: FLOW_HOME does not point to the flow")
         return 1
+
+    # Every netlist that is simulated instantiates the macros of the config
+    steps = []
+    if run_macros:
+        step = Step("macros", "models against the platform", BUILD / "macros.log")
+        check_macros(step)
+        report(step)
+        steps.append(step)
 
     # Synthesis runs are small and many, simulation builds are large, so each
     # has its own pool and a test starts as soon as its netlists are written.
     synth_jobs = int(os.environ.get("JOBS", "2"))
-    steps = []
     synth_pool = ThreadPoolExecutor(max_workers=synth_jobs)
     sim_pool = ThreadPoolExecutor(max_workers=int(os.environ.get("SIM_JOBS", "1")))
 
