@@ -15,11 +15,30 @@ module tb_gls_top;
   localparam integer MAX_DECISIONS = 2048;
   localparam integer MAX_RECORDS = 2048;
 
+  // Tree lanes, input lanes and record beats of the 8-lane build
+  localparam integer TREE_LANES = 8;
+  localparam integer LANES = 12;
+  localparam integer REC_BEATS = 4;
+
   // Every clock, transfer, decision and record is one packed hex word a line
-  localparam integer CLOCK_W = 580;
+  localparam integer CLOCK_W = 52 + 66 * LANES;
   localparam integer TRANSFER_W = 168;
   localparam integer DECISION_W = 52;
-  localparam integer RECORD_W = 448;
+  localparam integer RECORD_W = 64 + 128 * REC_BEATS;
+
+  // Clock line fields: edge, flags {rst_n, marker, tready, busy}, tag, lane
+  // valid and start bits, then the lane words with lane 0 lowest
+  localparam integer CLOCK_DATA = 0;
+  localparam integer CLOCK_START = 64 * LANES;
+  localparam integer CLOCK_VALID = CLOCK_START + LANES;
+  localparam integer CLOCK_TAG = CLOCK_VALID + LANES;
+  localparam integer CLOCK_FLAGS = CLOCK_TAG + 16;
+  localparam integer CLOCK_EDGE = CLOCK_FLAGS + 4;
+
+  // Record line fields: event number, presentation bound, then the beats
+  // with beat 0 lowest
+  localparam integer RECORD_BOUND = 128 * REC_BEATS;
+  localparam integer RECORD_NUMBER = RECORD_BOUND + 32;
 
   // Edges past the last traced edge before the watchdog stops the test
   localparam integer WATCHDOG_SLACK = 64;
@@ -45,9 +64,9 @@ module tb_gls_top;
   reg                      i_rst_n;
   reg                      i_evt_marker;
   reg     [          15:0] i_evt_tag;
-  reg     [         511:0] i_lane_data;
-  reg     [           7:0] i_lane_valid;
-  reg     [           7:0] i_lane_start;
+  reg     [  64*LANES-1:0] i_lane_data;
+  reg     [     LANES-1:0] i_lane_valid;
+  reg     [     LANES-1:0] i_lane_start;
   wire                     o_dec_valid;
   wire                     o_dec_accept;
   wire    [          15:0] o_dec_tag;
@@ -97,7 +116,7 @@ module tb_gls_top;
 
   // The netlist is the 8-lane build, the RTL takes it here
 `ifdef GV_RTL
-  defparam u_dut.TREE_LANES = 8;
+  defparam u_dut.TREE_LANES = TREE_LANES;
 `endif
 
   // Falling edges drive, rising edges are the design's edges
@@ -191,33 +210,35 @@ module tb_gls_top;
   integer               clock_index;
   reg                   busy_expected;
   reg     [CLOCK_W-1:0] clock_line;
+  reg     [       31:0] clock_edge;
 
   // Edges that no clock line lists are idle, with the reset released. Lines
   // of the traffic part wait until the configuration is done.
   task automatic drive_inputs;
     begin
       clock_line = '0;
-      if (clock_index < clock_count && (traffic_on || clocks[clock_index][579:548] < traffic_start)) begin
-        if (clocks[clock_index][579:548] < trace_edge) begin
-          fail($sformatf("the edge %0d of the trace has passed", clocks[clock_index][579:548]));
+      clock_edge = (clock_index < clock_count) ? clocks[clock_index][CLOCK_EDGE+:32] : 32'd0;
+      if (clock_index < clock_count && (traffic_on || clock_edge < traffic_start)) begin
+        if (clock_edge < trace_edge) begin
+          fail($sformatf("the edge %0d of the trace has passed", clock_edge));
         end
-        if (clocks[clock_index][579:548] == trace_edge) begin
+        if (clock_edge == trace_edge) begin
           clock_line  = clocks[clock_index];
           clock_index = clock_index + 1;
         end else begin
-          clock_line[547:544] = 4'b1010;
+          clock_line[CLOCK_FLAGS+:4] = 4'b1010;
         end
       end else begin
-        clock_line[547:544] = 4'b1010;
+        clock_line[CLOCK_FLAGS+:4] = 4'b1010;
       end
-      i_rst_n       = clock_line[547];
-      i_evt_marker  = clock_line[546];
-      i_daq_tready  = clock_line[545];
-      busy_expected = clock_line[544];
-      i_evt_tag     = clock_line[543:528];
-      i_lane_valid  = clock_line[527:520];
-      i_lane_start  = clock_line[519:512];
-      i_lane_data   = clock_line[511:0];
+      i_rst_n       = clock_line[CLOCK_FLAGS+3];
+      i_evt_marker  = clock_line[CLOCK_FLAGS+2];
+      i_daq_tready  = clock_line[CLOCK_FLAGS+1];
+      busy_expected = clock_line[CLOCK_FLAGS];
+      i_evt_tag     = clock_line[CLOCK_TAG+:16];
+      i_lane_valid  = clock_line[CLOCK_VALID+:LANES];
+      i_lane_start  = clock_line[CLOCK_START+:LANES];
+      i_lane_data   = clock_line[CLOCK_DATA+:64*LANES];
     end
   endtask
 
@@ -419,30 +440,35 @@ module tb_gls_top;
         front   = (record_index < record_count) ? records[record_index] : '0;
         if (o_daq_tvalid && record_index >= record_count)
           fail("o_daq_tvalid with no record expected");
-        if (traffic_on && record_index < record_count && beat == 0 && front[415:384] != 0 &&
-            trace_edge >= front[415:384] && !o_daq_tvalid) begin
+        if (traffic_on && record_index < record_count && beat == 0 && front[RECORD_BOUND+:32] != 0 &&
+            trace_edge >= front[RECORD_BOUND+:32] && !o_daq_tvalid) begin
           fail($sformatf(
-               "record of event %0d not presented by edge %0d", front[447:416], front[415:384]));
+               "record of event %0d not presented by edge %0d",
+               front[RECORD_NUMBER+:32],
+               front[RECORD_BOUND+:32]
+               ));
         end
 
         // Handshake
         if (o_daq_tvalid && i_daq_tready) begin
           expected = front[128*beat+:128];
-          if (o_daq_tlast !== (beat == 2)) begin
-            fail($sformatf(
-                 "o_daq_tlast %b on beat %0d of event %0d", o_daq_tlast, beat, front[447:416]));
+          if (o_daq_tlast !== (beat == REC_BEATS - 1)) begin
+            fail(
+              $sformatf(
+              "o_daq_tlast %b on beat %0d of event %0d", o_daq_tlast, beat, front[RECORD_NUMBER+:32]
+              ));
           end
           if (o_daq_tdata !== expected) begin
             fail($sformatf(
                  "event %0d beat %0d: 0x%032x, expected 0x%032x",
-                 front[447:416],
+                 front[RECORD_NUMBER+:32],
                  beat,
                  o_daq_tdata,
                  expected
                  ));
           end
           beat = beat + 1;
-          if (beat == 3) begin
+          if (beat == REC_BEATS) begin
             beat         = 0;
             record_index = record_index + 1;
           end
@@ -461,7 +487,7 @@ module tb_gls_top;
   // design's hierarchy, that copies its rows and columns of an image.
   localparam integer IMAGE_TABLES = 4;
   localparam integer IMAGE_WORDS = 256;
-  localparam integer RAM_IMAGE_WORDS = 8 * 2 * IMAGE_TABLES * IMAGE_WORDS;
+  localparam integer RAM_IMAGE_WORDS = TREE_LANES * 2 * IMAGE_TABLES * IMAGE_WORDS;
 
   // Table window of section 14.5
   localparam integer LANE_BASE = 'h40000;
@@ -471,8 +497,9 @@ module tb_gls_top;
   localparam integer REG_BANK_SEL = 'h14;
   localparam integer REG_SWAP_CTRL = 'h18;
 
-  // Image word: sibling pair {right, left} of 56-bit nodes {dflt, fa, fb, wa,
+  // Image word: sibling pair {right, left} of 58-bit nodes {dflt, fa, fb, wa,
   // wb, threshold}, as gv_lane_tables stores it, or a leaf row in bits 31:0
+  localparam integer NODE_W = 58;
   reg     [127:0] ram_image         [0:RAM_IMAGE_WORDS-1];
   reg             transfer_preloaded[  0:MAX_TRANSFERS-1];
   reg             preload;
@@ -495,7 +522,7 @@ module tb_gls_top;
       heap        = (offset % 128) / 2;
       level       = (heap >= 31) ? 5 : (heap >= 15) ? 4 : (heap >= 7) ? 3 : 0;
       node        = heap + 1 - (1 << level);
-      if (addr >= LANE_BASE && addr < LANE_BASE + 8 * LANE_STRIDE && addr[1:0] == 2'b00) begin
+      if (addr >= LANE_BASE && addr < LANE_BASE + TREE_LANES * LANE_STRIDE && addr[1:0] == 2'b00) begin
         if (offset < LEAF_OFFSET && level >= 3 && heap < 63) begin
           image_index = ((lane * 2 + bank) * IMAGE_TABLES + level - 3) * IMAGE_WORDS +
                         (offset / 128) * (1 << (level - 1)) + node / 2;
@@ -509,30 +536,30 @@ module tb_gls_top;
   // Node word merged into its side of the pair, as the host write does
   function automatic logic [127:0] merge_word(input reg [127:0] image, input reg [19:0] addr,
                                               input reg [31:0] data);
-    reg     [55:0] node;
-    reg            right;
-    integer        offset;
-    integer        heap;
+    reg     [NODE_W-1:0] node;
+    reg                  right;
+    integer              offset;
+    integer              heap;
     begin
       offset = ((addr - LANE_BASE) / 4) % 2048;
       heap   = (offset % 128) / 2;
       right  = ((heap + 1) % 2) == 1;
-      node   = right ? image[111:56] : image[55:0];
+      node   = right ? image[NODE_W+:NODE_W] : image[0+:NODE_W];
       if (offset >= LEAF_OFFSET) begin
         merge_word = {96'd0, data};
       end else begin
         if (offset % 2 == 1) begin
-          node[55]   = data[31];
+          node[57]   = data[31];
           node[24:0] = data[24:0];
         end else begin
-          node[54:48] = data[6:0];
-          node[47:41] = data[14:8];
+          node[56:49] = data[7:0];
+          node[48:41] = data[15:8];
           node[40:33] = data[23:16];
           node[32:25] = data[31:24];
         end
         merge_word = image;
-        if (right) merge_word[111:56] = node;
-        else merge_word[55:0] = node;
+        if (right) merge_word[NODE_W+:NODE_W] = node;
+        else merge_word[0+:NODE_W] = node;
       end
     end
   endfunction
@@ -616,7 +643,7 @@ module tb_gls_top;
   function automatic logic configured();
     begin
       configured = i_rst_n === 1'b1 && apb_phase == APB_IDLE &&
-                   (clock_index == clock_count || clocks[clock_index][579:548] >= traffic_start) &&
+                   (clock_index == clock_count || clocks[clock_index][CLOCK_EDGE+:32] >= traffic_start) &&
                    (transfer_index == transfer_count || transfers[transfer_index][135]);
     end
   endfunction
