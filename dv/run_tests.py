@@ -242,15 +242,17 @@ def set_coverage_dir(run, directory):
     run.env = dict(os.environ, GV_COVERAGE_DIR=str(directory))
 
 
-def agreement_test(builds, runs, scale, coverage):
+def agreement_test(builds, runs, scale, coverage, jobs):
     """Float64 agreement of the accept bits, on the default build's harness."""
     build = next((b for b in builds if b.name == "top_default"), None)
     if build is None:
         raise SystemExit("error: the agreement test needs the default top-level build")
     out = BUILD_ROOT / ("coverage" if coverage else "agreement") / scale
+
+    # The script runs up to two testbenches at once, never more than JOBS
     run = Run("agreement", "agreement",
               [sys.executable, "dv/scripts/agreement.py", "--harness", str(build.dir / "Vgv_top"),
-               "--scale", scale, "--out", str(out)], build)
+               "--scale", scale, "--out", str(out), "--jobs", str(max(1, min(2, jobs)))], build)
     if coverage:
         set_coverage_dir(run, COVER_BUILD / "data" / "agreement")
     runs.append(run)
@@ -297,7 +299,7 @@ def main():
     listing = "tests_full.txt" if opts.full else "tests.txt"
     top_tests(builds, runs, ROOT / "dv" / "top" / listing, opts.coverage, opts.cxx_opt)
     if not opts.full:
-        agreement_test(builds, runs, opts.agreement, opts.coverage)
+        agreement_test(builds, runs, opts.agreement, opts.coverage, jobs)
     print(f"{unit_count} unit runs, {len(runs) - unit_count} top runs")
     unit_names = {run.test for run in runs[:unit_count]}
     top_names = [run.test for run in runs[unit_count:]]

@@ -66,6 +66,11 @@ RUNS = [
 
 SCALES = {"quick": 550, "full": 10000}
 
+# The full run must reach this many events, and at every scale more than this
+# share of the events must fall on ensembles that read the track entries
+FULL_EVENTS = 100000
+TRACK_SHARE = 0.5
+
 
 # =============================================================================
 # Menu and final decision in float
@@ -224,6 +229,15 @@ def nearest_margin(tables, x, xu, keys_u, scores, event):
     return f"{node}; nearest {cut[1] if cut is not None else 'cut: none with a valid value'}"
 
 
+def track_nodes(tables):
+    """Counts of axis nodes and of other nodes with a used input on entries
+    128 to 143."""
+    track = lambda f: (f >= features.TRACK0) & (f < features.FEATURES)  # noqa: E731
+    reads = (track(tables.fa) & (tables.wa != 0)) | (track(tables.fb) & (tables.wb != 0))
+    axis = (tables.wa == 1) & (tables.wb == 0)
+    return int(np.sum(reads & axis)), int(np.sum(reads & ~axis))
+
+
 def compare(name, ensemble, dump_path, out):
     dump = read_dump(dump_path)
     count = len(dump["port"])
@@ -265,12 +279,14 @@ def compare(name, ensemble, dump_path, out):
               f"{int(accept[event])}; nearest {nearest_margin(tables, x, xu, keys_u, scores, event)}")
     agree = count - len(differ)
     tracks = ""
+    axis_track, other_track = track_nodes(tables)
     if tables.uses_tracks():
         vertices = int(np.count_nonzero(~np.isnan(x[:, features.TRACK0])))
-        tracks = f", track entries read, a vertex in {vertices} events"
+        tracks = (f", track entries read by {axis_track} axis and {other_track} other nodes, "
+                  f"a vertex in {vertices} events")
     print(f"{name}: {agree} of {count} events agree ({100.0 * agree / count:.3f}%), "
           f"port accepts {int(dump['port'].sum())}, float accepts {int(accept.sum())} ({evaluator}{tracks})")
-    return agree, count
+    return agree, count, tables.uses_tracks(), axis_track, other_track
 
 
 def main(argv):
@@ -308,19 +324,35 @@ def main(argv):
                               plan))
     print(f"top-level runs: {len(plan)} in {time.monotonic() - start:.0f} s")
 
-    total_agree = total = 0
+    total_agree = total = track_events = axis_events = other_events = 0
     for (name, ensemble, _, events, _), dump in zip(plan, dumps):
-        agree, count = compare(name, ensemble, dump, args.out)
+        agree, count, reads_tracks, axis_track, other_track = compare(name, ensemble, dump, args.out)
         if count != events:
             print(f"agreement: {name}: {count} events dumped, {events} run")
             print("TEST FAILED")
             return 1
         total_agree += agree
         total += count
+        if reads_tracks:
+            track_events += count
+            axis_events += count if axis_track else 0
+            other_events += count if other_track else 0
     figure = total_agree / total
     print(f"agreement: {total_agree} of {total} events ({100.0 * figure:.3f}%), "
           f"target {100.0 * TARGET:.1f}%")
-    if figure < TARGET:
+    print(f"agreement: {track_events} events on ensembles that read the track entries "
+          f"({100.0 * track_events / total:.1f}%), {axis_events} with axis nodes and "
+          f"{other_events} with two-entry or weighted nodes on them")
+
+    # Shape of the run
+    failed = figure < TARGET
+    if args.scale == "full" and total < FULL_EVENTS:
+        print(f"agreement: {total} events, fewer than the {FULL_EVENTS} of the full run")
+        failed = True
+    if track_events <= TRACK_SHARE * total or not axis_events or not other_events:
+        print("agreement: too few events on ensembles whose axis and other nodes read the track entries")
+        failed = True
+    if failed:
         print("TEST FAILED")
         return 1
     print("TEST PASSED")
