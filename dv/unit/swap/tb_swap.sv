@@ -18,6 +18,8 @@ module tb_swap;
   localparam bit [19:0] A_SWAP_CTRL = 20'h018;
   localparam bit [19:0] A_SWAP_STATUS = 20'h01C;
   localparam bit [19:0] A_PRESCALE0 = 20'(4 * 'hC200);
+  localparam bit [19:0] A_TRACK0 = 20'(4 * 'hC300);
+  localparam int unsigned TRACK_WORDS = 8;
 
   localparam bit [31:0] ARM = 32'h0001_0000;
   localparam bit [31:0] CANCEL = 32'h0002_0000;
@@ -34,51 +36,50 @@ module tb_swap;
   // Clock and units
   // ===========================================================================
 
-  logic                                                                            clk;
-  logic                                                                            rst_n;
-  logic                                                                            run_en;
-  logic         [ LATENCY_W-1:0]                                                   latency;
-  logic                                                                            bank_sel;
-  tbl_req_t                                                                        tbl_req;
-  tbl_rsp_t                                                                        tbl_rsp;
-  logic                                                                            busy;
-  logic                                                                            dec_valid;
-  logic                                                                            evt_marker;
-  logic         [     TAG_W-1:0]                                                   evt_tag;
-  logic                                                                            evt_bank;
-  logic                                                                            open_ready;
-  logic         [     TAG_W-1:0]                                                   tag_next;
-  logic                                                                            run_first;
-  logic                                                                            open;
-  logic         [     TAG_W-1:0]                                                   open_tag;
-  logic                                                                            open_seq_ok;
-  logic                                                                            open_first;
-  aligned_evt_t                                                                    aligned;
-  logic                                                                            marker_drop;
-  logic                                                                            marker_idle;
-  logic                                                                            tag_seq;
-  logic         [     LANES-1:0][     N_LCNT-1:0]                                  lane_inc;
-  logic                                                                            run_stop;
-  swap_cmd_t                                                                       swap_cmd;
-  logic                                                                            swap_refuse;
-  logic                                                                            swap_commit;
-  swap_state_t                                                                     swap_state;
-  logic         [TREE_LANES-1:0][     LEVELS-1:0]                                  rd_en;
-  logic         [TREE_LANES-1:0][     LEVELS-1:0]                                  rd_bank;
-  logic         [TREE_LANES-1:0][     LEVELS-1:0][   NODE_ADDR_W-1:0]              rd_addr;
-  logic         [TREE_LANES-1:0]                                                   leaf_rd_en;
-  logic         [TREE_LANES-1:0]                                                   leaf_rd_bank;
-  node_t        [TREE_LANES-1:0]                                                   rd_root;
-  node_pair_t   [TREE_LANES-1:0][     LEVELS-1:1]                                  rd_pair;
-  leaf_row_t    [TREE_LANES-1:0]                                                   rd_leaf;
-  logic         [TREE_LANES-1:0][            1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] class_out;
-  logic         [           1:0][    N_CLASS-1:0][       SCORE_W-1:0]              base_out;
-  cut_t         [           1:0][     N_CUTS-1:0]                                  cut_out;
-  trig_t        [           1:0][     N_TRIG-1:0]                                  trig_out;
-  logic         [           1:0][     N_TRIG-1:0][    PRESCALE_W-1:0]              prescale_out;
+  logic                                                                             clk;
+  logic                                                                             rst_n;
+  logic                                                                             run_en;
+  logic          [ LATENCY_W-1:0]                                                   latency;
+  logic                                                                             bank_sel;
+  tbl_req_t                                                                         tbl_req;
+  tbl_rsp_t                                                                         tbl_rsp;
+  logic                                                                             busy;
+  logic                                                                             dec_valid;
+  logic                                                                             evt_marker;
+  logic          [     TAG_W-1:0]                                                   evt_tag;
+  logic                                                                             evt_bank;
+  logic                                                                             open_ready;
+  logic          [     TAG_W-1:0]                                                   tag_next;
+  logic                                                                             run_first;
+  logic                                                                             open;
+  logic          [     TAG_W-1:0]                                                   open_tag;
+  aligned_evt_t                                                                     aligned;
+  logic                                                                             marker_drop;
+  logic                                                                             marker_idle;
+  logic                                                                             tag_seq;
+  logic          [     LANES-1:0][     N_LCNT-1:0]                                  lane_inc;
+  logic                                                                             run_stop;
+  swap_cmd_t                                                                        swap_cmd;
+  logic                                                                             swap_refuse;
+  logic                                                                             swap_commit;
+  swap_state_t                                                                      swap_state;
+  logic          [TREE_LANES-1:0][     LEVELS-1:0]                                  rd_en;
+  logic          [TREE_LANES-1:0][     LEVELS-1:0]                                  rd_bank;
+  logic          [TREE_LANES-1:0][     LEVELS-1:0][   NODE_ADDR_W-1:0]              rd_addr;
+  logic          [TREE_LANES-1:0]                                                   leaf_rd_en;
+  logic          [TREE_LANES-1:0]                                                   leaf_rd_bank;
+  node_t         [TREE_LANES-1:0]                                                   rd_root;
+  node_pair_t    [TREE_LANES-1:0][     LEVELS-1:1]                                  rd_pair;
+  leaf_row_t     [TREE_LANES-1:0]                                                   rd_leaf;
+  logic          [TREE_LANES-1:0][            1:0][TREES_PER_LANE-1:0][CLASS_W-1:0] class_out;
+  logic          [           1:0][    N_CLASS-1:0][       SCORE_W-1:0]              base_out;
+  cut_t          [           1:0][     N_CUTS-1:0]                                  cut_out;
+  trig_t         [           1:0][     N_TRIG-1:0]                                  trig_out;
+  logic          [           1:0][     N_TRIG-1:0][    PRESCALE_W-1:0]              prescale_out;
+  track_params_t [           1:0]                                                   track_out;
 
   // Leaf row reads, never driven here
-  logic         [TREE_LANES-1:0][NODE_ADDR_W-1:0]                                  leaf_rd_addr;
+  logic          [TREE_LANES-1:0][NODE_ADDR_W-1:0]                                  leaf_rd_addr;
 
   assign leaf_rd_en   = '0;
   assign leaf_rd_bank = '0;
@@ -129,8 +130,6 @@ module tb_swap;
     .o_run_first  (run_first),
     .o_open       (open),
     .o_open_tag   (open_tag),
-    .o_open_seq_ok(open_seq_ok),
-    .o_open_first (open_first),
     .o_evt        (aligned),
     .o_marker_drop(marker_drop),
     .o_marker_idle(marker_idle),
@@ -174,7 +173,8 @@ module tb_swap;
     .o_base        (base_out),
     .o_cut         (cut_out),
     .o_trig        (trig_out),
-    .o_prescale    (prescale_out)
+    .o_prescale    (prescale_out),
+    .o_track_params(track_out)
   );
 
   // ===========================================================================
@@ -216,8 +216,7 @@ module tb_swap;
   event_t             m_flight            [$];
   event_t             m_reads             [$];
   event_t             m_starts            [$];
-  bit          [15:0] m_table             [2] [64];
-  bit                 m_table_known       [2] [64];
+  bit          [31:0] m_table             [2] [int];
   bit                 model_valid;
 
   // Statistics for the end report
@@ -226,11 +225,27 @@ module tb_swap;
   int unsigned        n_codes             [8];
   int unsigned        n_cancels;
   int unsigned        n_table_refused;
+  int unsigned        n_track_served;
+  int unsigned        n_track_refused;
+  int unsigned        n_track_checks;
   int unsigned        n_new_before_commit;
 
   function automatic bit at_or_after(input bit [15:0] tag, input bit [15:0] base);
     bit [15:0] d = tag - base;
     return d < 16'h8000;
+  endfunction
+
+  // Bits a window word keeps, the others read as zero
+  function automatic bit [31:0] table_bits(input int word);
+    int first;
+    first = int'(A_TRACK0 >> 2);
+    if (word == first) return 32'h03FF_0077;
+    if (word > first && word < first + int'(TRACK_WORDS)) return 32'h0000_0FFF;
+    return 32'h0000_FFFF;
+  endfunction
+
+  function automatic bit is_track_word(input bit [19:0] addr);
+    return addr >= A_TRACK0 && addr < A_TRACK0 + 20'(4 * TRACK_WORDS);
   endfunction
 
   function automatic void model_reset();
@@ -284,6 +299,9 @@ module tb_swap;
   // Window state at the setup edge of the transfer on the bus
   bit                 req_lock;
   bit                 req_window_bank;
+
+  // Edges since the bus last carried a transfer
+  int unsigned        bus_quiet;
 
   // Bank the design gave each opened event, by marker edge
   bit                 dut_bank           [longint];
@@ -386,6 +404,8 @@ module tb_swap;
            "%b %b", bank_sel, run_en));
     end
 
+    if (bus_quiet >= 2) check_track_params();
+
     // Aligned read at marker + 25 with the event's bank
     if (m_reads.size() != 0 && m_reads[0].marker + READ_AT == cycle) begin
       if (aligned.info.valid !== 1'b1 || aligned.info.bank !== m_reads[0].bank ||
@@ -398,6 +418,44 @@ module tb_swap;
       void'(m_reads.pop_front());
     end else if (aligned.info.valid !== 1'b0) begin
       fail("aligned read", "none", $sformatf("tag 0x%04h", aligned.info.tag));
+    end
+  endfunction
+
+  // Every track parameter of both banks whose word the bench has written
+  function automatic void check_track_params();
+    int                   first;
+    track_params_t        seen;
+    bit            [31:0] value;
+    first = int'(A_TRACK0 >> 2);
+    for (int b = 0; b < 2; b++) begin
+      seen = track_out[b];
+      if (m_table[b].exists(first)) begin
+        value = m_table[b][first];
+        if (seen.min_stubs !== value[2:0] || seen.max_chi2 !== value[6:4] ||
+            seen.weight_clip !== value[25:16]) begin
+          fail($sformatf("bank %0d track selection", b), $sformatf(
+               "stubs %0d chi2 %0d clip %0d", value[2:0], value[6:4], value[25:16]), $sformatf(
+               "stubs %0d chi2 %0d clip %0d", seen.min_stubs, seen.max_chi2, seen.weight_clip));
+        end
+        n_track_checks++;
+      end
+      for (int r = 0; r < int'(ETA_REGIONS) - 1; r++) begin
+        if (m_table[b].exists(
+            first + 1 + r
+          ) && seen.eta_bound[r] !== m_table[b][first+1+r][ETA_BOUND_W-1:0]) begin
+          fail($sformatf("bank %0d eta bound %0d", b, r), $sformatf(
+               "%0d", m_table[b][first+1+r][ETA_BOUND_W-1:0]), $sformatf("%0d", seen.eta_bound[r]));
+        end
+      end
+      for (int r = 0; r < int'(ETA_REGIONS); r++) begin
+        if (m_table[b].exists(
+            first + 4 + r
+          ) && seen.assoc_window[r] !== m_table[b][first+4+r][ASSOC_WIN_W-1:0]) begin
+          fail($sformatf("bank %0d association window %0d", b, r), $sformatf(
+               "%0d", m_table[b][first+4+r][ASSOC_WIN_W-1:0]), $sformatf("%0d", seen.assoc_window[r]
+               ));
+        end
+      end
     end
   endfunction
 
@@ -419,6 +477,7 @@ module tb_swap;
     event_t        evt;
 
     check_state();
+    bus_quiet = bus.psel ? 0 : bus_quiet + 1;
     bus.sample(cycle, rst_n);
 
     if (!rst_n) begin
@@ -461,17 +520,16 @@ module tb_swap;
     if (complete) begin
       if (bus.addr >= 20'h10000) begin
         ok   = !req_lock;
-        word = int'((bus.addr - A_PRESCALE0) >> 2);
-        if (ok && !bus.write && m_table_known[req_window_bank][word]) begin
-          data = 32'(m_table[req_window_bank][word]);
+        word = int'(bus.addr >> 2);
+        if (ok && !bus.write && m_table[req_window_bank].exists(word)) begin
+          data = m_table[req_window_bank][word];
         end else if (ok && !bus.write) begin
           data = bus.prdata;
         end
-        if (ok && bus.write) begin
-          m_table[req_window_bank][word] = bus.wdata[15:0];
-          m_table_known[req_window_bank][word] = 1'b1;
-        end
+        if (ok && bus.write) m_table[req_window_bank][word] = bus.wdata & table_bits(word);
         if (!ok) n_table_refused++;
+        if (is_track_word(bus.addr) && ok) n_track_served++;
+        if (is_track_word(bus.addr) && !ok) n_track_refused++;
       end else if (bus.write) begin
         case (bus.addr)
           A_CTRL: begin
@@ -909,14 +967,17 @@ module tb_swap;
     rd_expect(A_BANK_SEL, 32'h1);
     rd_expect(A_SWAP_STATUS, {16'h1000, 9'd0, C_NONE, 4'b0011});
 
-    // Table access refused while armed
+    // Table access refused while armed, track parameters included
     wr(A_PRESCALE0, 32'h1, 1'b1);
     rd_expect(A_PRESCALE0, 32'h0, 1'b1);
+    wr(A_TRACK0, 32'h0064_0025, 1'b1);
+    rd_expect(A_TRACK0 + 4, 32'h0, 1'b1);
 
     // Cancel during traffic, the new-bank events hold DRAIN to their decisions
     wr(A_SWAP_CTRL, CANCEL);
     rd_expect(A_SWAP_STATUS, {16'h1000, 9'd0, C_NONE, 4'b1010});
     wr(A_PRESCALE0, 32'h2, 1'b1);
+    wr(A_TRACK0 + 20, 32'h0000_0030, 1'b1);
     idle(120);
     rd_expect(A_SWAP_STATUS, {16'h1000, 9'd0, C_NONE, 4'b1000});
     wr(A_PRESCALE0 + 4, 32'h0000_0033);
@@ -930,6 +991,11 @@ module tb_swap;
     step_name = $sformatf("commit and drain, LATENCY %0d", latency_value);
     new_run(1'b0, 16'h3000, 8, latency_value);
     wr(A_PRESCALE0 + 8, 32'h0000_0011);
+
+    // Track parameters of the shadow bank, which the commit makes active
+    wr(A_TRACK0, 32'hFFFF_FFFF);
+    wr(A_TRACK0 + 16, 32'h0000_0123);
+    rd_expect(A_TRACK0, 32'h03FF_0077);
     idle(4);
     wr(A_SWAP_CTRL, ARM | 32'h3008);
     wait_edge(marker_edge(16'h3009));
@@ -939,6 +1005,8 @@ module tb_swap;
     // Nothing armed, but draining
     wr(A_SWAP_CTRL, ARM | 32'h3100, 1'b1);
     rd_expect(A_SWAP_STATUS, {16'h3008, 9'd0, C_BUSY, 4'b0110});
+    wr(A_TRACK0 + 16, 32'h0000_0456, 1'b1);
+    rd_expect(A_TRACK0 + 16, 32'h0, 1'b1);
 
     // Last old-bank event is 0x3007, decided at its marker + LATENCY
     last_old = marker_edge(16'h3009) - 16;
@@ -952,6 +1020,15 @@ module tb_swap;
 
     // The window now addresses bank 0, so bank 1's word is out of view
     rd(A_PRESCALE0 + 8);
+
+    // A track word written now goes to bank 0 and leaves the active bank's
+    wr(A_TRACK0 + 16, 32'h0000_0456);
+    rd_expect(A_TRACK0 + 16, 32'h0000_0456);
+    idle(2);
+    if (track_out[1].assoc_window[0] !== 12'h123 || track_out[0].assoc_window[0] !== 12'h456) begin
+      fail("association window 0 of banks 1 and 0", "0x123 0x456", $sformatf(
+           "0x%03h 0x%03h", track_out[1].assoc_window[0], track_out[0].assoc_window[0]));
+    end
   endtask
 
   // Table access set up exactly at the edge after DRAIN clears
@@ -1059,8 +1136,10 @@ module tb_swap;
         rd(A_SWAP_STATUS);
       end else if (kind < 44) begin
         bus_any(1'b1, A_SWAP_CTRL, (chance(20) ? ARM : 32'h0) | CANCEL | 32'(rnd() % 16));
-      end else if (kind < 60) begin
+      end else if (kind < 52) begin
         bus_any(chance(50), A_PRESCALE0 + 20'(4 * (rnd() % 8)), 32'(rnd()));
+      end else if (kind < 60) begin
+        bus_any(chance(50), A_TRACK0 + 20'(4 * (rnd() % TRACK_WORDS)), 32'(rnd()));
       end else if (kind < 68) begin
         rd(A_STATUS);
       end else if (kind < 71) begin
@@ -1116,7 +1195,7 @@ module tb_swap;
     mk_random_gap = 1'b0;
     mk_corrupt_percent = 0;
     m_last_open = -100;
-    foreach (m_table_known[b, w]) m_table_known[b][w] = 1'b0;
+    bus_quiet = 0;
     model_reset();
 
     test_refusals();
@@ -1140,6 +1219,11 @@ module tb_swap;
     $display("refusal codes: NOT_AHEAD %0d NO_MARKER %0d BUSY %0d NOT_ARMED %0d BAD_CMD %0d",
              n_codes[1], n_codes[2], n_codes[3], n_codes[4], n_codes[5]);
     $display("%0d window accesses refused", n_table_refused);
+    $display("track parameter words: %0d accesses served, %0d refused, %0d bank checks",
+             n_track_served, n_track_refused, n_track_checks);
+    if (n_track_served == 0 || n_track_refused == 0 || n_track_checks == 0) begin
+      fail("track parameter coverage", "served, refused and checked", "one of them never");
+    end
     bus.pass(cycle);
   end
 
