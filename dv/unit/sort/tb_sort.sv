@@ -246,6 +246,7 @@ module tb_sort;
     MODE_TYPE_EMPTY,
     MODE_TIES,
     MODE_BAD_LANES,
+    MODE_TRACK_WORDS,
     MODE_COUNT
   } mode_e;
 
@@ -288,6 +289,10 @@ module tb_sort;
         otype   = 3'(slot_type(s));
         pt      = tie_pt;
       end
+      MODE_TRACK_WORDS: begin
+        present = 1'b1;
+        if ($urandom_range(1) == 0) otype = OBJ_TRACK;
+      end
       default:     ;
     endcase
     word[63]    = present;
@@ -296,24 +301,34 @@ module tb_sort;
     return word;
   endfunction
 
+  // Track words that would be valid objects of any type, which no slot may take
+  function automatic logic [63:0] random_track_word();
+    logic [63:0] word;
+    word        = {$urandom, $urandom};
+    word[63]    = ($urandom_range(3) != 0);
+    word[62:60] = ($urandom_range(1) == 0) ? OBJ_TRACK : 3'($urandom_range(5, 1));
+    return word;
+  endfunction
+
   function automatic aligned_evt_t random_evt(input mode_e mode, input logic valid);
     /* verilator no_inline_task */
     aligned_evt_t evt;
-    logic [63:0] bits;
+    logic [127:0] bits;
     int unsigned empty_type;
     logic [15:0] tie_pt;
     empty_type     = $urandom_range(4, 1);
     tie_pt         = random_pt(2);
-    bits           = {$urandom, $urandom};
+    bits           = {$urandom, $urandom, $urandom, $urandom};
     evt.info       = bits[$bits(evt_info_t)-1:0];
     evt.info.valid = valid;
     for (int l = 0; l < LANES; l++) evt.lane_good[l] = ($urandom_range(7) != 0);
     case (mode)
-      MODE_ALL_VALID, MODE_TIES: evt.lane_good = '1;
-      MODE_BAD_LANES: evt.lane_good = 8'($urandom);
+      MODE_ALL_VALID, MODE_TIES, MODE_TRACK_WORDS: evt.lane_good = '1;
+      MODE_BAD_LANES: evt.lane_good = LANES'($urandom);
       default: ;
     endcase
     for (int s = 0; s < SLOTS; s++) evt.words[s] = random_word(s, mode, empty_type, tie_pt);
+    for (int t = 0; t < N_TRACKS; t++) evt.tracks[t] = random_track_word();
     return evt;
   endfunction
 
@@ -443,18 +458,18 @@ module tb_sort;
 
   // One clock: check what the last edge produced, then drive the next inputs
   task automatic step(input mode_e mode, input logic valid, input logic reset_n);
-    int                   n;
-    aligned_evt_t         evt;
-    unpacked_evt_t        direct;
-    evt_info_t            info;
-    logic          [63:0] bits;
+    int                    n;
+    aligned_evt_t          evt;
+    unpacked_evt_t         direct;
+    evt_info_t             info;
+    logic          [127:0] bits;
     @(negedge clk);
     n = driven;
     check_outputs(n);
 
     evt        = random_evt(mode, valid);
     direct     = random_unpacked();
-    bits       = {$urandom, $urandom};
+    bits       = {$urandom, $urandom, $urandom, $urandom};
     info       = bits[$bits(evt_info_t)-1:0];
     info.valid = valid;
     if (mode == MODE_TIES) begin
@@ -483,7 +498,8 @@ module tb_sort;
     if (roll < 76) return MODE_ALL_VALID;
     if (roll < 84) return MODE_TYPE_EMPTY;
     if (roll < 92) return MODE_TIES;
-    return MODE_BAD_LANES;
+    if (roll < 96) return MODE_BAD_LANES;
+    return MODE_TRACK_WORDS;
   endfunction
 
   typedef struct {
