@@ -6,7 +6,7 @@ module tb_pair;
   import gv_pkg::*;
 
   localparam int STAGES = START_AT - SORT_AT;
-  localparam int PAIR_ENTRIES = N_FEAT - F_PAIR0;
+  localparam int PAIR_ENTRIES = F_TRACK0 - F_PAIR0;
   localparam string DIR = "build/test/pair";
 
   // ===========================================================================
