@@ -14,6 +14,7 @@ module tb_feat;
   localparam bit [BUILDS-1:0] TRACKS = 3'b011;
 
   // Clock edges from the event at the input (present at T+29)
+  localparam int START_EARLY_OFS = 3;
   localparam int START_OFS = 4;
   localparam int HOLD_FIRST = 5;
   localparam int HOLD_LAST = 12;
@@ -51,6 +52,7 @@ module tb_feat;
   sorted_evt_t                          sorted_in;
   track_feat_t                          track_in;
   vertex_sum_t                          vertex_in;
+  logic        [BUILDS-1:0]             start_early;
   logic        [BUILDS-1:0]             start;
   logic        [BUILDS-1:0]             start_bank;
   evt_info_t   [BUILDS-1:0]             info_out;
@@ -61,16 +63,17 @@ module tb_feat;
       .PAIRWISE_EN(PAIRWISE[b]),
       .TRACK_EN   (TRACKS[b])
     ) u_feat (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_info      (info_in),
-      .i_sorted    (sorted_in),
-      .i_track_feat(track_in),
-      .i_vertex    (vertex_in),
-      .o_start     (start[b]),
-      .o_start_bank(start_bank[b]),
-      .o_info      (info_out[b]),
-      .o_feat      (feat_out[b])
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_info       (info_in),
+      .i_sorted     (sorted_in),
+      .i_track_feat (track_in),
+      .i_vertex     (vertex_in),
+      .o_start_early(start_early[b]),
+      .o_start      (start[b]),
+      .o_start_bank (start_bank[b]),
+      .o_info       (info_out[b]),
+      .o_feat       (feat_out[b])
     );
   end
 
@@ -320,6 +323,7 @@ module tb_feat;
   int     lepton_exact_max;
   int     track_valid_checked[LEVELS];
   int     vertex_checked;
+  int     early_checked;
 
   function automatic int event_at(input int first, input int last);
     foreach (events[i]) begin
@@ -339,6 +343,20 @@ module tb_feat;
     logic      exp_valid;
     evt_info_t exp_info;
     for (int b = 0; b < BUILDS; b++) begin
+      // Early start, present at T+32, where the tree lanes take the bank
+      idx       = event_at(m - START_EARLY_OFS, m - START_EARLY_OFS);
+      exp_start = (idx >= 0);
+      if (start_early[b] !== exp_start) begin
+        $fatal(1, "step %0d build %0d o_start_early: expected %0d, seen %0d", m, b, exp_start,
+               start_early[b]);
+      end
+      if (exp_start && start_bank[b] !== events[idx].info.bank) begin
+        $display("  stimulus tag %04h", events[idx].info.tag);
+        $display("  expected %0d, seen %0d", events[idx].info.bank, start_bank[b]);
+        $fatal(1, "step %0d build %0d o_start_bank mismatch with the early start", m, b);
+      end
+      if (exp_start && b == 0) early_checked++;
+
       // Start pulse, present at T+33
       idx       = event_at(m - START_OFS, m - START_OFS);
       exp_start = (idx >= 0);
@@ -582,6 +600,7 @@ module tb_feat;
     track_in         = '0;
     vertex_in        = '0;
     vertex_checked   = 0;
+    early_checked    = 0;
     for (int k = 0; k < LEVELS; k++) track_valid_checked[k] = 0;
 
     for (int c = 0; c < 4; c++) plan_cycle(1'b0, PT_RANDOM, 1'b0);
@@ -617,7 +636,9 @@ module tb_feat;
           1, "too few valid track entries checked in copy %0d: %0d", k, track_valid_checked[k]
         );
     end
+    $display("tb_feat: %0d early starts checked", early_checked);
     if (vertex_checked < 1000) $fatal(1, "too few vertex summaries checked: %0d", vertex_checked);
+    if (early_checked < 3000) $fatal(1, "too few early starts checked: %0d", early_checked);
     if (events_checked < 3000) $fatal(1, "too few events checked: %0d", events_checked);
     if (masses_checked < 10_000) $fatal(1, "too few mass codes checked: %0d", masses_checked);
     if (ht_saturated == 0 || ht_exact_max == 0 || lepton_saturated == 0 || lepton_exact_max == 0)
