@@ -244,7 +244,8 @@ module tb_score;
     info.bank       = 1'($urandom);
     info.seq_err    = 1'($urandom);
     info.run_first  = 1'($urandom);
-    info.lane_flags = 32'($urandom);
+    info.lane_flags = $bits(info.lane_flags)'({$urandom, $urandom});
+    info.vertex     = $bits(info.vertex)'({$urandom, $urandom});
     case (kind)
       K_TREES: begin
         make_trees($urandom_range(0, 4), $urandom_range(0, 3), $urandom_range(0, N_CLASS - 1));
