@@ -270,6 +270,7 @@ Invalid objects leave gv_unpack with every field zero.
      input  sorted_evt_t            i_sorted,
      input  track_feat_t            i_track_feat,  // present at 33, held to the next event's
      input  vertex_sum_t            i_vertex,      // present at 33
+     output logic                   o_start_early, // present at 32, one clock
      output logic                   o_start,       // present at 33, one clock
      output logic                   o_start_bank,
      output evt_info_t              o_info,        // present at 34, held to 41
@@ -554,7 +555,7 @@ delay. This path has not been synthesized.
    module gv_tree_lane (
      input  logic                                            i_clk,
      input  logic                                            i_rst_n,
-     input  logic                                            i_start,        // present at 33
+     input  logic                                            i_start_early,  // present at 32
      input  logic                                            i_start_bank,
      input  feat_vec_t [LEVELS-1:0]                          i_feat,
      output logic [LEVELS-1:0]                               o_rd_en,
@@ -571,7 +572,10 @@ delay. This path has not been synthesized.
      output lane_sum_t                                       o_sum
    );
 
-The lane starts one tree per clock from ``i_start`` and walks each tree through
+The lane loads its own root counter and start bank from ``i_start_early``, a
+clock before the first root read, so that no single start flop of ``gv_feat``
+drives the read outputs of every lane. It starts one tree per clock and walks
+each tree through
 six levels of two stages, select and combine, so tree t's leaf is registered at
 46+t. Each level has one ``gv_tree_node``, which holds the node's stage
 register and its compare. A node read cannot be followed by a two-feature
