@@ -141,6 +141,9 @@ What changed in the table since the rows were drawn, in one place:
   twelve lanes (`verdict_` for `vd_`, `word_count_r` for `word_cnt_r`, and
   the registered outputs of `gv_link_events` end in `_r`). Their text follows
   the new names, and every fault is the same.
+  The text of M47 (`running_r <= 1'b1;`) also matches the reset line of the
+  spy's run flag, which lies nearer its table line since the spy took the
+  1.2 entry, so its text now starts with the `else if` of the release.
 - Text only, for whole-word names: the lines of M25, M27, M28, M31, M34,
   M36, M38, M70, M83, M85, M91, M95 and M105 now spell their signals in
   whole words (for example `decision_accept_r` for `dec_accept_r` in
