@@ -96,6 +96,35 @@ tree reads, and the others run `tree` or `ram_asap7`. The two node word
 functions of `gv_pkg` test the word half with the same line, so the text of
 M125 and M127 runs on to the next line.
 
+Rows M128 to M148 cover release 1.2, the track lanes and the vertex unit.
+They were drawn with seed 11 and `draw.py --since`, against the main line as
+it stood before the track lanes were merged, one draw per file. Twelve files
+whose logic changed in the release have a changed line that takes an operator
+of the list, and each got one row (M128 to M139): `gv_ram_1rw`,
+`gv_csr_counters`, `gv_csr_decode`, `gv_lane_rx`, `gv_link_align`,
+`gv_link_events`, `gv_menu_feat_cut`, `gv_model_bank_tables`,
+`gv_model_bank_window`, `gv_pkg`, `gv_spy` and `gv_tree_lane`. These files
+already hold rows, so one row each keeps the cost of `make mutants` low. The
+other changed files (`gv_csr`, `gv_csr_pkg`, `gv_feat`, `gv_final`,
+`gv_link_pkg`, `gv_model_bank`, `gv_pair`, `gv_readout`, `gv_top`,
+`gv_unpack` and the two new macro models) changed only in lines that no
+operator applies to, or in reset branches and assertions.
+
+The vertex unit is new, so it has a share of its own, unit `vertex`: two rows
+each in `gv_vertex_select`, `gv_vertex_hist`, `gv_vertex_peak` and
+`gv_vertex_assoc`, and one in `gv_vertex_csa`, whose only such line is the
+carry of its compressor (M140 to M148). `gv_vertex` and `gv_vertex_pkg` hold
+only instances, wiring and constants. The vertex rows run the `vertex` unit
+testbench, which compares `gv_vertex` with a reference written from the
+specification and with the C++ model.
+
+Every other new row runs the unit testbench of its file: `ram_asap7` for the
+RAM wrapper, `csr`, `link_align`, `menu`, `window`, `spy` and `tree`. The
+changed lines of `gv_model_bank_tables` write and read the track table, and
+the row drawn in `gv_pkg` (M137) lies in the track decode of the model-wide
+table, so both run `track_params`, which loads and reads back the track table
+of both banks with and without the track lanes.
+
 What changed in the table since the rows were drawn, in one place:
 
 - Left the table: M72, M119 and M123, because they do not build. M119
