@@ -71,7 +71,17 @@ module tb_ram_asap7;
     .STANDALONE     (1'b0)
   ) u_leaf ();
 
-  // Spy buffer input and record arrays
+  // Spy buffer input arrays with and without the track lanes, and the record
+  // array. The readout FIFO rides on the two-port side of the first.
+  tb_ram #(
+    .SP_DEPTH       (2048),
+    .SP_WIDTH       (1376),
+    .TP_DEPTH       (128),
+    .TP_WIDTH       (128),
+    .SP_MACRO_ADDR_W(11),
+    .STANDALONE     (1'b0)
+  ) u_spy_in ();
+
   tb_ram #(
     .SP_DEPTH       (2048),
     .SP_WIDTH       (928),
@@ -79,7 +89,7 @@ module tb_ram_asap7;
     .TP_WIDTH       (32),
     .SP_MACRO_ADDR_W(11),
     .STANDALONE     (1'b0)
-  ) u_spy_in ();
+  ) u_spy_in_notrack ();
 
   tb_ram #(
     .SP_DEPTH       (512),
@@ -170,13 +180,15 @@ module tb_ram_asap7;
     check_plan("level 4", `GV_PLAN(u_level4), 64, 1, 5, "28 25 21 21 21");
     check_plan("level 5", `GV_PLAN(u_level5), 128, 1, 2, "64 64");
     check_plan("leaf rows", `GV_PLAN(u_leaf), 256, 1, 1, "32");
-    check_plan("spy input", `GV_PLAN(u_spy_in), 2048, 1, 24, repeated(39, 24));
+    check_plan("spy input", `GV_PLAN(u_spy_in), 2048, 1, 36, repeated(39, 36));
+    check_plan("spy input, no tracks", `GV_PLAN(u_spy_in_notrack), 2048, 1, 24, repeated(39, 24));
     check_plan("spy record", `GV_PLAN(u_spy_rec), 256, 2, 2, "256 256");
     check_plan("256x33", `GV_PLAN(u_odd), 256, 1, 1, "34");
     check_plan("64x300", `GV_PLAN(u_wide), 64, 1, 11, {repeated(28, 10), " 21"});
 
     wait (u_check.done && u_columns.done && u_level3.done && u_level4.done && u_level5.done &&
-          u_leaf.done && u_spy_in.done && u_spy_rec.done && u_odd.done && u_wide.done);
+          u_leaf.done && u_spy_in.done && u_spy_in_notrack.done && u_spy_rec.done && u_odd.done &&
+          u_wide.done);
     if (errors != 0) begin
       $fatal(1, "TEST FAILED: %0d macro plan errors", errors);
     end
