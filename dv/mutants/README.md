@@ -96,8 +96,8 @@ tree reads, and the others run `tree` or `ram_asap7`. The two node word
 functions of `gv_pkg` test the word half with the same line, so the text of
 M125 and M127 runs on to the next line.
 
-Rows M128 to M148 cover release 1.2, the track lanes and the vertex unit.
-They were drawn with seed 11 and `draw.py --since`, against the main line as
+Rows M128 to M152 cover release 1.2, the track lanes and the vertex unit.
+Rows M128 to M148 were drawn with seed 11 and `draw.py --since`, against the main line as
 it stood before the track lanes were merged, one draw per file. Twelve files
 whose logic changed in the release have a changed line that takes an operator
 of the list, and each got one row (M128 to M139): `gv_ram_1rw`,
@@ -108,7 +108,12 @@ already hold rows, so one row each keeps the cost of `make mutants` low. The
 other changed files (`gv_csr`, `gv_csr_pkg`, `gv_feat`, `gv_final`,
 `gv_link_pkg`, `gv_model_bank`, `gv_pair`, `gv_readout`, `gv_top`,
 `gv_unpack` and the two new macro models) changed only in lines that no
-operator applies to, or in reset branches and assertions.
+operator applies to, or in reset branches and assertions. Four of the twelve
+rows did not build (M128, M130, M138 and M139, listed below), so seed 12 drew
+one more row in each of their files (M149 to M152), with the rows that did not
+build still in the table so that their lines were not drawn again. M149 did
+not build either. `gv_ram_1rw` keeps M77 and M78, and M78 lies on the depth
+match of the column plan that came with the release.
 
 The vertex unit is new, so it has a share of its own, unit `vertex`: two rows
 each in `gv_vertex_select`, `gv_vertex_hist`, `gv_vertex_peak` and
@@ -119,7 +124,11 @@ testbench, which compares `gv_vertex` with a reference written from the
 specification and with the C++ model.
 
 Every other new row runs the unit testbench of its file: `ram_asap7` for the
-RAM wrapper, `csr`, `link_align`, `menu`, `window`, `spy` and `tree`. The
+RAM wrapper, `csr`, `link_align`, `menu`, `window`, `spy` and `tree`. M150
+turns the refusal of spy word 131 in `gv_csr_decode` into a refusal of every
+other word. The `csr` testbench holds no spy entry, so every spy read is
+refused there whatever the word, and the row runs `spy`, which reads held
+entries through the same decode and expects the refusal of word 131. The
 changed lines of `gv_model_bank_tables` write and read the track table, and
 the row drawn in `gv_pkg` (M137) lies in the track decode of the model-wide
 table, so both run `track_params`, which loads and reads back the track table
@@ -136,6 +145,14 @@ What changed in the table since the rows were drawn, in one place:
   with its proof file when its line went: the width choice of the shape pick
   of `gv_ram_1rw` gave way to a column plan of least placed area for the
   116-bit pair words.
+- Left the table: M128, M130, M138, M139 and M149, because they do not
+  build. M130, M138 and M139 inverted elaboration checks (the end of the spy
+  window in `gv_csr_decode`, the record layout of `gv_spy` and the feature
+  select of `gv_tree_lane`), so every build stops with the check's fatal
+  error. M128 inverted the macro condition of `gv_ram_1rw`, which removes the
+  macro block that the plan check of the `ram_asap7` test names, as M123 did.
+  M149 counted the columns of the plan down, so the count wraps and Verilator
+  refuses the replication of the read data over that many columns.
 - Left the table: M102 and M103, because their lines are gone. They turned
   the open-first and tag-sequence strobes of `gv_link_events` into ORs. No
   unit of the block read those strobes, and they were removed with the
@@ -286,12 +303,15 @@ low. The unpacker and the sort register it in every clock, but `gv_feat` and
 the spy input stage take it only with the valid, so the block outputs cannot
 differ, and the proof is run on `gv_top`. The units that never see the flag
 (the alignment lanes, tree lanes, model bank, pair unit, delay lines, score,
-menu, final stage, readout, and the rate, counter and decode parts of
-`gv_csr`) are moved by `submod` into one cell, which is cut out with the two
+menu, final stage, readout, the rate, counter and decode parts of `gv_csr`,
+and the histogram, peak and association parts of the vertex unit) are moved
+by `submod` into one cell, which is cut out with the two
 spy RAMs. The cut leaves no memory, and each net that crosses it is compared
 once. The registers that carry the flag next to its valid are not matched,
 and the sort valid, which also drives the cut, is added to every partition
-that reads it (`amend`), so the proof sees the valid with the flag. The row's
+that reads it (`amend`), so the proof sees the valid with the flag. The track
+selection of the vertex unit takes the whole aligned event, flag included, so
+it stays outside the cut, where its registers are matched. The row's
 file lies outside the cut, and the proof reads every RTL file, so any change
 to the RTL runs it again. It takes about 7 min and 1.7 GB. The same proof
 fails on a copy with the sequence check of M66 inverted, which the block
@@ -304,8 +324,9 @@ original stops with its fatal error. Their proofs take the wrapper at every
 shape of the ASAP7 mapping that the block or the RAM unit tests use and at
 which the mutant elaborates, one instance per shape in `eqy/gv_ram_shapes.sv`:
 for M77 the tree's level 5 pairs (128 x 116), the unit test's 192 x 24,
-512 x 48, 256 x 33 and 64 x 300 and the spy's 2048 x 928, and for M79 the
-readout's 96 x 128 and the unit test's 128 x 96 and 64 x 128. The macro
+512 x 48, 256 x 33 and 64 x 300 and the spy input arrays (2048 x 1376, and
+2048 x 928 in the build without track lanes), and for M79 the readout's
+128 x 128 and the unit test's 128 x 96 and 64 x 128. The macro
 instances are the same in both and are cut out with `expose -evert`, so the
 proof shows that every macro pin is driven alike and takes their read data as
 free inputs shared by gold and gate. The pairs of levels 3 and 4 (32 and 64
@@ -328,6 +349,19 @@ is closed by a proof of its own module.
 | M117 | `gv_tree_lane` | The extra loop steps write direction registers 5 and 6, which do not exist |
 | M122 | `gv_model_bank_window` | In the 11 bits of the word offset, adding 1024 equals taking it away |
 | M126 | `gv_tree_node` | The extra increment falls at bit -2 of the first Booth row and is dropped |
+
+Two rows of release 1.2 change nothing that a test can see either, and each
+is closed by a proof of its own module.
+
+| Row | Module | Why gold and gate agree |
+|---|---|---|
+| M134 | `gv_menu_feat_cut` | The extra zero entries of the padded feature vector are cut off at the top when it is assigned to the span |
+| M142 | `gv_vertex_select` | A track whose pT equals the clip value gets that value as its weight either way |
+
+Both read the module alone and prove their partitions by PDR, because SAT had
+not finished after ten minutes on the 256-way feature select of the cut unit
+or on the held track registers of the selection, although gold and gate are
+the same logic there.
 
 The proofs of M116 and M126 read the node alone,
 and that of M117 the whole lane with its six nodes, without the assertions.
@@ -367,7 +401,7 @@ checked by a test are never cached and run in every `make mutants`.
 
 ## 5. Results
 
-The table holds 121 rows, of which 107 are checked by a test and 14 by a proof.
+The table holds 141 rows, of which 125 are checked by a test and 16 by a proof.
 The last complete `make mutants` was run on the table of 124 rows, before
 M102, M103 and M124 left, inside
 `make ci` by `.ci/run` on two cores beside the other checks. All 124 rows
@@ -437,3 +471,28 @@ M126 were run again and recorded then, and each passed within 105 s. M78,
 M125 and M127 were run by id and killed by `ram_asap7` and `window` on their
 first seed. The proofs of M12, M14, M15 and M68 also read changed files and
 were not run again, so `make mutants` proves them again.
+
+Rows M128 to M152 and the moved row M47 were run by id, one row at a time, on
+a machine that other builds kept at a load of 14 to 22 on eight cores. Every
+new test row that builds was killed on the first seed of its test, by a
+mismatch or an assertion, within 2 s of simulation except M131 (10 s), M136
+(14 s) and M152 (116 s): M129 by `csr`, M131, M132 and M133 by `link_align`, M135
+and M137 by `track_params`, M136 by `window`, M150 and M151 by `spy`, M152 by
+`tree`, and M140, M141 and M143 to M148 by `vertex`. M47 was killed by `spy`
+on its new line. M134 and M142 survived every seed of `menu` and `vertex` and
+were then proved (section 4). No row of the release needs a waiver, and the
+vertex share joined `ci_units.txt` once each of its rows was killed or proved.
+
+The first batch of 22 rows (M47 and M128 to M148) took 2,031 s of CPU time in
+47 minutes of wall time, and the second batch (M149 to M152) 584 s in 12
+minutes, compiler cache shared. The rows of the release that run in `make
+mutants` took about 2,080 s of wall time between them, one at a time, of which
+the eight killed vertex rows took 1,069 s (60 to 254 s each, build included).
+At the CPU share of the first batch that is about 25 CPU minutes, more than
+the few minutes that earlier additions cost. Most of it is the build: the
+vertex testbench reads the whole design, which Verilator takes about 40 s to
+convert for every row, and a row whose fault changes much of the generated
+C++ compiles for about three minutes at `-O0`. The two proof rows add nothing
+while their record is current. A complete `make mutants` was not run after
+these rows were added, so the 44.2 minutes above remain the last measured
+figure for the whole share.
