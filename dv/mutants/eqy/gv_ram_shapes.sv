@@ -9,21 +9,22 @@
 // their proof does not elaborate.
 
 module gv_ram_1rw_shapes #(
-  localparam int SN = 6
+  localparam int SN = 7
 ) (
-  input  logic                 i_clk,
-  input  logic [SN-1:0]        i_en,
-  input  logic [SN-1:0]        i_we,
-  input  logic [  10:0]        i_addr,
-  input  logic [ 927:0]        i_wdata,
-  output logic [SN-1:0][927:0] o_rdata
+  input  logic                  i_clk,
+  input  logic [SN-1:0]         i_en,
+  input  logic [SN-1:0]         i_we,
+  input  logic [  10:0]         i_addr,
+  input  logic [1375:0]         i_wdata,
+  output logic [SN-1:0][1375:0] o_rdata
 );
 
   // Tree level 5 pairs, the RAM unit test's row, column, odd-width and mixed
-  // column arrays, and the spy input array. The pairs of levels 3 and 4, the
-  // 256 x 32 leaf rows and the spy records fill their macro columns exactly.
-  localparam int unsigned DEPTHS[SN] = '{128, 192, 512, 2048, 256, 64};
-  localparam int unsigned WIDTHS[SN] = '{116, 24, 48, 928, 33, 300};
+  // column arrays, and the spy input arrays with and without the track lanes.
+  // The pairs of levels 3 and 4, the 256 x 32 leaf rows and the spy records
+  // fill their macro columns exactly.
+  localparam int unsigned DEPTHS[SN] = '{128, 192, 512, 2048, 2048, 256, 64};
+  localparam int unsigned WIDTHS[SN] = '{116, 24, 48, 1376, 928, 33, 300};
 
   for (genvar s = 0; s < SN; s++) begin : g_shape
     localparam int unsigned ADDR_W = $clog2(DEPTHS[s]);
@@ -41,7 +42,7 @@ module gv_ram_1rw_shapes #(
       .o_rdata(rdata)
     );
 
-    assign o_rdata[s] = 928'(rdata);
+    assign o_rdata[s] = 1376'(rdata);
   end
 
 endmodule
@@ -59,7 +60,7 @@ module gv_ram_1r1w_shapes #(
 );
 
   // The readout FIFO and the RAM unit test's deep and shallow arrays
-  localparam int unsigned DEPTHS[SN] = '{96, 128, 64};
+  localparam int unsigned DEPTHS[SN] = '{128, 128, 64};
   localparam int unsigned WIDTHS[SN] = '{128, 96, 128};
 
   for (genvar s = 0; s < SN; s++) begin : g_shape
