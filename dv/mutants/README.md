@@ -96,24 +96,24 @@ tree reads, and the others run `tree` or `ram_asap7`. The two node word
 functions of `gv_pkg` test the word half with the same line, so the text of
 M125 and M127 runs on to the next line.
 
-Rows M128 to M152 cover release 1.2, the track lanes and the vertex unit.
-Rows M128 to M148 were drawn with seed 11 and `draw.py --since`, against the main line as
-it stood before the track lanes were merged, one draw per file. Twelve files
-whose logic changed in the release have a changed line that takes an operator
-of the list, and each got one row (M128 to M139): `gv_ram_1rw`,
+Rows M128 to M152 cover release 1.2, the track lanes and the vertex unit. Rows
+M128 to M148 were drawn with seed 11 and `draw.py --since`, against the main
+line as it stood before the track lanes were merged, one draw per file. Twelve
+files whose logic changed in the release have a changed line that takes an
+operator of the list, and each got one row (M128 to M139): `gv_ram_1rw`,
 `gv_csr_counters`, `gv_csr_decode`, `gv_lane_rx`, `gv_link_align`,
 `gv_link_events`, `gv_menu_feat_cut`, `gv_model_bank_tables`,
 `gv_model_bank_window`, `gv_pkg`, `gv_spy` and `gv_tree_lane`. These files
 already hold rows, so one row each keeps the cost of `make mutants` low. The
 other changed files (`gv_csr`, `gv_csr_pkg`, `gv_feat`, `gv_final`,
-`gv_link_pkg`, `gv_model_bank`, `gv_pair`, `gv_readout`, `gv_top`,
-`gv_unpack` and the two new macro models) changed only in lines that no
-operator applies to, or in reset branches and assertions. Four of the twelve
-rows did not build (M128, M130, M138 and M139, listed below), so seed 12 drew
-one more row in each of their files (M149 to M152), with the rows that did not
-build still in the table so that their lines were not drawn again. M149 did
-not build either. `gv_ram_1rw` keeps M77 and M78, and M78 lies on the depth
-match of the column plan that came with the release.
+`gv_link_pkg`, `gv_model_bank`, `gv_pair`, `gv_readout`, `gv_top`, `gv_unpack`
+and the two new macro models) changed only in lines that no operator applies
+to, or in reset branches and assertions. Four of the twelve rows did not build
+(M128, M130, M138 and M139, listed below), so seed 12 drew one more row in
+each of their files (M149 to M152), with the rows that did not build still in
+the table so that their lines were not drawn again. M149 did not build either.
+`gv_ram_1rw` keeps M77 and M78, and M78 lies on the depth match of the column
+plan that came with the release.
 
 The vertex unit is new, so it has a share of its own, unit `vertex`: two rows
 each in `gv_vertex_select`, `gv_vertex_hist`, `gv_vertex_peak` and
@@ -311,9 +311,15 @@ once. The registers that carry the flag next to its valid are not matched,
 and the sort valid, which also drives the cut, is added to every partition
 that reads it (`amend`), so the proof sees the valid with the flag. The track
 selection of the vertex unit takes the whole aligned event, flag included, so
-it stays outside the cut, where its registers are matched. The row's
+it stays outside the cut, where its registers are matched. SAT took nine
+minutes on its held bins and had not finished after fourteen on its held
+tracks, so those two partitions are proved by PDR, which took 42 s and 161 s.
+The flag register itself is named with `_r` since the alignment unit took
+twelve lanes, so the proof leaves it out of the match by name, as it does the
+registers that carry the flag without its valid. The row's
 file lies outside the cut, and the proof reads every RTL file, so any change
-to the RTL runs it again. It takes about 7 min and 1.7 GB. The same proof
+to the RTL runs it again. It took about 7 min and 1.7 GB before release 1.2.
+The same proof
 fails on a copy with the sequence check of M66 inverted, which the block
 outputs show.
 
@@ -331,7 +337,8 @@ instances are the same in both and are cut out with `expose -evert`, so the
 proof shows that every macro pin is driven alike and takes their read data as
 free inputs shared by gold and gate. The pairs of levels 3 and 4 (32 and 64
 x 116), the leaf rows (256 x 32) and the spy records (512 x 512) fill their
-macro columns exactly, where the mutant of M77 does not elaborate. M77 takes about 70 s and M79 about 5 s.
+macro columns exactly, where the mutant of M77 does not elaborate. M77 took
+383 s and M79 15 s on a loaded machine.
 Each proof fails on a copy of its wrapper with a real fault (the single-port
 read row taken from the address instead of its register, or the two-port write
 data without its enable gate), which was run by hand when the proofs were
@@ -361,7 +368,9 @@ is closed by a proof of its own module.
 Both read the module alone and prove their partitions by PDR, because SAT had
 not finished after ten minutes on the 256-way feature select of the cut unit
 or on the held track registers of the selection, although gold and gate are
-the same logic there.
+the same logic there. Each was run by hand on a copy with a real fault (the
+feature vector shifted up by one entry, the clip taken only above the clip
+value plus one), and each failed.
 
 The proofs of M116 and M126 read the node alone,
 and that of M117 the whole lane with its six nodes, without the assertions.
@@ -496,3 +505,22 @@ C++ compiles for about three minutes at `-O0`. The two proof rows add nothing
 while their record is current. A complete `make mutants` was not run after
 these rows were added, so the 44.2 minutes above remain the last measured
 figure for the whole share.
+
+Release 1.2 changed inputs of every proof except M77 and M79, whose shapes
+were then brought to the 1.2 arrays. Fifteen of the sixteen proof rows were
+proved again and recorded, with `eqy` on two cores of a machine that other
+builds kept busy. M31 took 1,612 s, M14 857 s, M77 383 s, M15 239 s, M50
+230 s, M142 162 s, M12 148 s, M117 147 s, M24 100 s and the others at most
+67 s each.
+
+The proof of M68 is not recorded and does not pass at present, so `make
+mutants` fails on it until it is finished. With the flag register matched,
+which its `_r` name caused, 212 of its 213 partitions were proved in 17
+minutes and the flag register itself failed, as it must, because it is the
+mutated register. With the flag left out of the match, the partition of the
+registered event fields of `gv_feat` (`u_feat.info_r`) was not proved by SAT
+induction at depth 10, and the run was stopped after the partition of the spy
+input stage (`stage_r`) had run for 20 minutes. The next step is to add the
+read valid of `gv_link_events` to the partitions that read the flag
+(`amend`), as is done for the sort valid, so that induction sees the flag
+with its valid.
