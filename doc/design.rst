@@ -435,65 +435,57 @@ Each ``gv_lane_tables`` serves one lane, with the ports below.
 
 Each lane keeps the tables listed below in each bank. A node is 58 bits (two
 8-bit feature indices, two 8-bit weights, a 25-bit threshold and the default
-direction) and a sibling pair 116. Macro counts marked "to confirm" are those of
-the wrapper rule below as it stands and are fixed when the pair tables' shapes
-are chosen again.
+direction) and a sibling pair 116.
 
-=============  ==========  ==========================================  ===============
+=============  ==========  ==========================================  ==========
 Table          Per bank    Storage                                     Macros
                                                                        per lane
-=============  ==========  ==========================================  ===============
+=============  ==========  ==========================================  ==========
 Level 0 roots  8 x 58      flops                                       0
 Level 1 pairs  8 x 116     flops                                       0
 Level 2 pairs  16 x 116    flops                                       0
-Level 3 pairs  32 x 116    64-word macros, top address bit tied low,   10 (to confirm)
-                           five ``fakeram7_64x28`` columns by the
-                           present rule
-Level 4 pairs  64 x 116    64-word macros, five ``fakeram7_64x28``     10 (to confirm)
-                           columns by the present rule
+Level 3 pairs  32 x 116    64-word macros, top address bit tied low,   10
+                           three ``fakeram7_64x21``, one ``64x25``
+                           and one ``64x28`` columns
+Level 4 pairs  64 x 116    the same five columns                       10
 Level 5 pairs  128 x 116   two ``fakeram7_128x64``                     4
 Leaf rows      256 x 32    one ``fakeram7_256x32``                     2
 Classes        8 x 2       flops                                       0
-=============  ==========  ==========================================  ===============
+=============  ==========  ==========================================  ==========
 
 The flop levels hold 3,248 bits per bank, so a lane keeps 6,496 node bits and
 32 class bits in flops, with tree read registers of 290 bits for levels 0 to 2.
-With 56-bit nodes one ``gv_lane_tables`` elaborated to 6,669 flops in Yosys
-before synthesis, and that count has not been taken again for 58-bit nodes.
 Level 3 uses half of each 64-word macro rather than 3,712 flops per lane and
 bank.
 
 The RAM wrapper takes its macro from a table of the platform shapes that it
-can instantiate: ``fakeram7_2048x39``, ``256x256``, ``256x32``, ``128x64``,
-``64x28`` and ``64x25``. Each is a one-port macro without a write mask. The
-macro depth is the largest shape depth that divides the array's depth, or else
-the smallest one that holds it, with the address bits above the array tied
-low. Of the shapes of that depth, the widest one that is no wider than the
-array's word is taken, or else the narrowest. The word is split across columns
-of macros and the depth across rows. No array of the block takes
-``fakeram7_64x25`` under this rule.
+can instantiate: ``fakeram7_2048x39``, ``256x256``, ``256x34``, ``256x32``,
+``128x64``, ``64x28``, ``64x25`` and ``64x21``. Each is a one-port macro
+without a write mask. The macro depth is the largest shape depth that divides
+the array's depth, or else the smallest one that holds it, with the address
+bits above the array tied low. Of the shapes of that depth, the columns are
+chosen to hold the word in the least macro area, and the depth is split across
+rows. A 116-bit pair at depth 64 so takes three 21-bit, one 25-bit and one
+28-bit column (116 bits exactly). ``fakeram7_64x256`` is left out, because its
+columns would hold far more bits than a pair.
 
-Four 28-bit columns held a 112-bit pair, but they do not hold a 116-bit one, so
-the shapes of levels 3 and 4 are chosen again from the platform's list
-(``fakeram7_64x21``, ``64x25``, ``64x28``, ``64x256``, ``128x64``, ``256x32``,
-``256x34``, ``256x256`` and ``2048x39``). Level 5 still fits two
-``fakeram7_128x64``.
+The macros of both builds are counted below from the wrapper rule, and the
+ASAP7 RAM unit test checks the plan of every array shape. The spy buffer and
+the readout FIFO are the same in both builds.
 
-The macros of both builds are counted below. The spy buffer and the readout
-FIFO are the same in both. The counts of levels 3 and 4 and of the spy inputs
-(section 3.9), and so the totals, are those of the present wrapper rule.
-
-======================  ==================  ================  ================
-Macro                   Use                 32 lanes          8 lanes
-======================  ==================  ================  ================
-``fakeram7_64x28``      Levels 3 and 4      640 (to confirm)  160 (to confirm)
-``fakeram7_128x64``     Level 5             128               32
-``fakeram7_256x32``     Leaf rows           64                16
-``fakeram7_2048x39``    Spy inputs          36 (to confirm)   36 (to confirm)
-``fakeram7_256x256``    Spy records         4                 4
-``fakeregfile_128x64``  Readout FIFO        2                 2
-Total                                       874 (to confirm)  250 (to confirm)
-======================  ==================  ================  ================
+======================  ==================  ========  =======
+Macro                   Use                 32 lanes  8 lanes
+======================  ==================  ========  =======
+``fakeram7_64x21``      Levels 3 and 4      384       96
+``fakeram7_64x25``      Levels 3 and 4      128       32
+``fakeram7_64x28``      Levels 3 and 4      128       32
+``fakeram7_128x64``     Level 5             128       32
+``fakeram7_256x32``     Leaf rows           64        16
+``fakeram7_2048x39``    Spy inputs          36        36
+``fakeram7_256x256``    Spy records         4         4
+``fakeregfile_128x64``  Readout FIFO        2         2
+Total                                       874       250
+======================  ==================  ========  =======
 
 The node flops of the lane tables are 207,872 bits in the 32-lane build and
 51,968 bits in the 8-lane build. These counts follow from the node format and
@@ -929,13 +921,13 @@ nothing captured is in flight.
 The two halves of an entry are written at different edges and sit in separate
 RAMs, listed below for the ASAP7 mapping of the RAM wrapper. The input half
 holds 171 spy words per entry (words 0 to 113, 130 and 132 to 187), padded to
-172, and its shape and macro count are figures to confirm.
+172, and is kept in 36 columns of ``fakeram7_2048x39``.
 
 ==============  =============  ================  ==============================
 RAM             Shape          Macros            Write
 ==============  =============  ================  ==============================
 Input half      2048 x 1376    36 x 2048x39      Four rows per entry at T+26 to
-                               (to confirm)      T+29 from a 5,504-bit stage
+                                                 T+29 from a 5,504-bit stage
 Decision half   512 x 512      4 x 256x256       One row at T+57, straight from
                                                  the record
 ==============  =============  ================  ==============================
