@@ -331,7 +331,10 @@ words. The events of the track recipes come from the testbench's generator,
 also a hard-scatter vertex among pileup tracks. ``make agreement`` runs
 117,500 events, 75,000 of them on the ensembles that read the track entries,
 and ``make test`` runs 6,462 of the same kind (test ``agreement``). Both fail
-below 99.8% or on any missing input.
+below 99.8% or on any missing input. ``make agreement`` also fails below
+100,000 events, when half or fewer of them are on ensembles whose nodes read
+the track entries, or when no ensemble has axis nodes, or none has two-feature
+nodes, on the track entries.
 
 ``dv/scripts/track_eval.py --check`` compares the NumPy vertex and track
 entries with the model's through its DPI-C entry on 20,000 random events
@@ -1060,10 +1063,10 @@ the first edge of reset on. It stops at the first mismatch, and its cycle
 watchdog fails the test. The same testbench runs on the RTL in Verilator first,
 so a fault of the trace or the testbench shows before the netlist is built.
 
-Loading both banks over APB takes about 126,000 clocks in the harness, and 18,432 of
-its 21,016 table writes go to the SRAM macros (tree levels 3 to 5 and the leaf
+Loading both banks over APB takes about 126,300 clocks in the harness, and 18,432 of
+its 21,173 table transfers go to the SRAM macros (tree levels 3 to 5 and the leaf
 rows). At the speed of Icarus on this netlist (section 5.3) that alone would
-take many hours, so the testbench preloads the 176 tree-level and leaf macro
+take many hours, so the testbench preloads the 208 tree-level and leaf macro
 models of both banks and writes only the flop tables over APB (2,584 words:
 levels 0 to 2, the class numbers and the model-wide tables of both banks). It
 collects the images itself from the configuration writes of the trace, each
@@ -1075,19 +1078,20 @@ A configuration that reads a preloaded table or writes SWAP_CTRL fails the
 test, because the preload cannot follow it. The macros of one lane and bank are
 listed below.
 
-=============  =========  ======  ======
-Table          Array      Macro   Macros
-=============  =========  ======  ======
-Level 3 pairs  32 x 112   64x28   4
-Level 4 pairs  64 x 112   64x28   4
-Level 5 pairs  128 x 112  128x64  2
-Leaf rows      256 x 32   256x32  1
-=============  =========  ======  ======
+=============  =========  ====================  ======
+Table          Array      Macro                 Macros
+=============  =========  ====================  ======
+Level 3 pairs  32 x 116   3 64x21, 64x25, 64x28  5
+Level 4 pairs  64 x 116   3 64x21, 64x25, 64x28  5
+Level 5 pairs  128 x 116  128x64                2
+Leaf rows      256 x 32   256x32                1
+=============  =========  ====================  ======
 
 ``dv/scripts/gls.py`` finds the macros by their instance names, in the netlist
 as in the RTL, and fails when they do not tile every table of every lane and
-bank. The configuration then takes 15,544 clocks on the RTL bench and the
-whole test 17,477. The test of release 1.0 (LATENCY 57, axis ensembles, one
+bank. The configuration then takes 15,736 clocks on the RTL bench and the
+whole test 17,735 (release 1.2, twelve lanes and the four-beat record, replayed
+on the 8-lane RTL only). Release 1.1 took 15,544 and 17,477, and the test of release 1.0 (LATENCY 57, axis ensembles, one
 word per node and 80 macros) took 10,168 and 12,100. Edges of the traffic part
 count from its first edge, so a shorter configuration moves no expected edge.
 Nothing that the test observes depends on absolute time, because BOUNDARY stays
