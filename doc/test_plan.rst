@@ -1078,14 +1078,14 @@ A configuration that reads a preloaded table or writes SWAP_CTRL fails the
 test, because the preload cannot follow it. The macros of one lane and bank are
 listed below.
 
-=============  =========  ====================  ======
-Table          Array      Macro                 Macros
-=============  =========  ====================  ======
-Level 3 pairs  32 x 116   3 64x21, 64x25, 64x28  5
-Level 4 pairs  64 x 116   3 64x21, 64x25, 64x28  5
-Level 5 pairs  128 x 116  128x64                2
-Leaf rows      256 x 32   256x32                1
-=============  =========  ====================  ======
+=============  =========  ======================  ======
+Table          Array      Macro                   Macros
+=============  =========  ======================  ======
+Level 3 pairs  32 x 116   3 64x21, 64x25, 64x28    5
+Level 4 pairs  64 x 116   3 64x21, 64x25, 64x28    5
+Level 5 pairs  128 x 116  128x64                  2
+Leaf rows      256 x 32   256x32                  1
+=============  =========  ======================  ======
 
 ``dv/scripts/gls.py`` finds the macros by their instance names, in the netlist
 as in the RTL, and fails when they do not tile every table of every lane and
