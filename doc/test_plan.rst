@@ -1081,8 +1081,8 @@ listed below.
 =============  =========  ======================  ======
 Table          Array      Macro                   Macros
 =============  =========  ======================  ======
-Level 3 pairs  32 x 116   3 64x21, 64x25, 64x28    5
-Level 4 pairs  64 x 116   3 64x21, 64x25, 64x28    5
+Level 3 pairs  32 x 116   3 64x21, 64x25, 64x28   5
+Level 4 pairs  64 x 116   3 64x21, 64x25, 64x28   5
 Level 5 pairs  128 x 116  128x64                  2
 Leaf rows      256 x 32   256x32                  1
 =============  =========  ======================  ======
