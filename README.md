@@ -137,10 +137,10 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 
 | Target | Requirement | Latest measured | Make target |
 |---|---|---|---|
-| Natural latency, marker to accept | at most 60 clocks (112.6 ns), zero variation | 58 clocks (108.8 ns), variation 0, on axis-only and mixed ensembles | `make test` (`latency_58`, `latency_58_mixed`) |
-| LATENCY at 255 | exact | 255 clocks, variation 0, on axis-only and mixed ensembles | `make test` (`latency_255`, `latency_255_mixed`) |
-| Sustained rate | one event every 8 clocks for 200,000 events, none dropped | 200,000 events of `hybrid_uniform_s20` (72,049,908 oblique node evaluations), none dropped, every decision and record matched, 731 s. Nine of the eleven long forms passed and two did not run (known issues) | `make test-full` |
-| Accept bits against float64 | at least 99.8% of generated events | 105,000 of 105,000 events (100.000%) on ten ensembles, 85,000 of them with oblique nodes (oblique-only, mixed, corner values, boosted with 126 two-feature nodes), 1,031 s | `make agreement` |
+| Natural latency, marker to accept | at most 60 clocks (112.6 ns), zero variation | 58 clocks (108.8 ns), variation 0, on axis-only, mixed and track ensembles | `make test` (`latency_58`, `latency_58_mixed`, `latency_58_track`) |
+| LATENCY at 255 | exact | 255 clocks, variation 0, on axis-only, mixed and track ensembles | `make test` (`latency_255`, `latency_255_mixed`, `latency_255_track`) |
+| Sustained rate | one event every 8 clocks for 200,000 events, none dropped | 200,000 events of the oblique track ensemble `trk_oblique_s120` with tracks in every event, none dropped, every decision and record matched, the vertex in 191,145 events, 736 s (`physics_track_full`). The other long forms have not been run on release 1.2 (known issues) | `make test-full` |
+| Accept bits against float64 | at least 99.8% of generated events | 117,500 of 117,500 events (100.000%) on sixteen ensembles, 75,000 of them on ensembles whose nodes read the track entries (axis and oblique), with the vertex and track entries from a NumPy float64 implementation of the specification, 47 min 28 s | `make agreement` |
 | Mass-squared relative error, both pT above 8 LSB | at most 2^-7 | 2^-9.68 (1.22e-3) worst over 1,039,050 pairs, every code bit-exact to the specification | `make mass` |
 | Line and branch coverage | at least 90%, every exclusion with a reason | 1,000 of 1,043 points (95.9%), every RTL file at 100% of its reachable points, 43 excluded (constant functions, and a mass segment guard that the index cannot reach). Toggle 171,175 of 174,720 bits (98.0%), without the top-level runs and the tree unit test | `make coverage` |
 | Cover points | every point of the test plan hit | 136 of 136 | `make coverage` |
@@ -150,24 +150,38 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 | Timing at 533 MHz before placement, 8-lane build | no negative setup or hold slack at WC and BC | setup +408.1 ps at WC, hold +1.8 ps at BC | `make synth-lanes-8` |
 | Unit outputs into other units | not later than the 562.8 ps input delay, or listed with a reason | 496.1 ps in the 8-lane build. Not met in the 32-lane build, 611.7 ps (known issues) | `make synth-lanes-8`, `make synth-lanes-32` |
 | Layout of the 8-lane build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with separate minimum and maximum port delays | Met by 10 of the 18 units, worst setup +19.5 ps and hold +20.4 ps; `gv_final` of release 1.1 with +52.5 ps and +31.6 ps in 1 h 17 min at 10.84 GB. The other 8 have no routed figure (known issues) | `make pnr` |
-| Netlist simulation | one top-level test passes on the netlist, every control output known from x through reset | Passed on the 8-lane netlist with 210 events, and both fault copies caught | `make gls T="top top_mutant top_mutant_raw"` |
+| Netlist simulation | one top-level test passes on the netlist, every control output known from x through reset | Release 1.1: passed on the 8-lane netlist with 210 events, and both fault copies caught. Release 1.2 has not been run on a netlist (known issues) | `make gls T="top top_mutant top_mutant_raw"` |
 | CI run time | aims at half an hour for the six checks | 32 min 26 s on eight cores beside a 32-lane synthesis. Held to two cores, 1 h 30 min 25 s, before the design review's assertions | `make ci` (`.ci/run`) |
 
 ## Known issues
 
-- Eight of the 18 layout units (`gv_tree_lane`, `gv_lane_tables`,
-  `gv_feat`, `gv_sort`, `gv_menu_feat_cut`, `gv_menu_score_trig`, `gv_csr`,
-  `gv_model_bank_tables`) have no routed figure (`make pnr`), because no
-  attempt reached the end of detailed route, most being stopped for memory on a
-  shared machine (design notes, section 7.5).
-- The routed figures of `make pnr` other than that of `gv_final` are of the RTL
-  before oblique splits and the reset gate mapping, because those units have
-  not been laid out since.
-- The level-0 read outputs of every `gv_tree_lane` reach its lane tables at up
-  to 611.7 ps in the 32-lane build (`make synth-lanes-32`), later than the
-  562.8 ps input delay, most likely because one tree start flop of `gv_feat`
-  drives all 32 lanes (read from the RTL, not traced in the netlist). A start
-  flop in each lane, loaded a clock earlier, is the planned fix.
+- Eight of the 18 layout units of release 1.1 (`gv_tree_lane`,
+  `gv_lane_tables`, `gv_feat`, `gv_sort`, `gv_menu_feat_cut`,
+  `gv_menu_score_trig`, `gv_csr`, `gv_model_bank_tables`) and the four vertex
+  units of release 1.2 have no routed figure (`make pnr`), because no attempt
+  reached the end of detailed route, most being stopped for memory on a shared
+  machine (design notes, section 7.5).
+- The routed figures of `make pnr` are of release 1.1 or earlier RTL, because
+  no unit has been laid out since the track lanes changed the alignment, the
+  lane tables, the feature hold, the menu cuts and the register block.
+- The level-0 read outputs of every `gv_tree_lane` reached its lane tables at
+  up to 611.7 ps in the 32-lane build of release 1.1 (`make synth-lanes-32`),
+  later than the 562.8 ps input delay. Release 1.2 gives every lane its own
+  start register, loaded a clock early, but `make synth-lanes-32` has not been
+  run on it.
+- The netlist test has not been run on release 1.2 (`make gls`), because an
+  8-lane netlist build takes about 15 GB. Its 12-lane trace replay passed on
+  the 8-lane RTL with the steps of `make gls T=top_rtl` run by hand at -O0.
+- Of the long forms of `make test-full`, only `physics_track_full` has been
+  run on release 1.2. `physics_min` and `physics_min_daq_block` also did not
+  run in the last complete run (release 1.1), because their harness build, at
+  low priority on a loaded machine, passed the 900 s build limit.
+- The ensemble `trk_hybrid` of `make agreement` accepts every one of its
+  10,000 events, so those events cannot show a disagreement in the accept bit.
+  The other 65,000 track events (55.3% of the run) can.
+- Mutant row M68 (reset value of the read sequence flag) is waived, because
+  its equivalence proof, which passed on release 1.1, does not close on the
+  twelve-lane alignment (`make mutants`).
 - The whole block meets 533 MHz before placement only, with +1.8 ps of hold at
   BC against an ideal clock (`make synth`), because it is not laid out whole.
 - Paths between laid-out units are budgeted and not timed, because the port
@@ -181,9 +195,6 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 - CI took 32 min 26 s on eight cores beside a 32-lane synthesis (`make ci`),
   over the half hour aimed at, and has not been timed on an idle machine. The
   two-core figure predates the design review's assertions.
-- `physics_min` and `physics_min_daq_block` did not run in the last
-  `make test-full`, because their harness build, at low priority on a loaded
-  machine, passed the 900 s build limit.
 - Toggle coverage is collected by the unit testbenches only, without the tree
   testbench, because with toggle points each top-level run of the minimum
   build took 740 to 900 s (`make coverage`).
@@ -207,13 +218,14 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 - The counters are not tested at their wrap or saturation at the top level,
   because 2^32 increments do not fit in a run. The register unit test forces
   them near their limits.
-- The RTL design review read every module except the two-port RAM wrapper and
-  the macro models and found no fault against the interface specification.
+- The RTL design review of release 1.1 read every module except the two-port
+  RAM wrapper and the macro models and found no fault against the interface
+  specification. The vertex units of release 1.2 have not had that review.
   The points below, none of them a fault at the ports, are still open.
-  - Fanout that only the 32-lane build or a whole layout would show. The tree
-    start flop and the six feature copies of `gv_feat` reach every lane, host
-    read data passes logic into the window's OR of all lanes (496.1 ps of
-    562.8 ps in the 8-lane build), `gv_score` adds 65 operands per class in the
+  - Fanout that only the 32-lane build or a whole layout would show. The six
+    feature copies of `gv_feat` reach every lane, host read data passes logic
+    into the window's OR of all lanes (496.1 ps of 562.8 ps in the 8-lane
+    build of release 1.1), `gv_score` adds 65 operands per class in the
     32-lane build, the event bank bit selects about 6,300 menu bits and 1,024
     prescale bits, and the pT of each leading jet reaches 8 pair multipliers
     straight from the sort register (the worst path before placement).
@@ -223,16 +235,9 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
   - The check that a captured open reaches the spy's input write is made in
     `gv_top` only, because the register block testbench sends opens with no
     aligned read.
-  - `o_open_first` and `o_open_seq_ok` of `gv_link_align` reach nothing in
-    `gv_top` and are kept for the unit testbench and mutant rows M102 and
-    M103.
-  - House style in the alignment units and the package. `gv_lane_rx` and
-    `gv_link_events` declare types of their own instead of taking them from a
-    package, registered outputs of `gv_link_events` have no `_r`, `vd_` stands
-    for verdict, and `node_word` and `node_merge` of `gv_pkg` place the
-    split-word fields at bare bit positions. Comments outside the units of the
-    clean-up (sort, pair, score, menu, rate, swap, final, side band) still
-    explain more than they label.
+  - Comments outside the units of the clean-up (alignment, sort, pair,
+    score, menu, rate, swap, final, side band) still explain more than they
+    label.
 - A misreading of the interface specification shared by the reference model
   and the RTL would not be found, because both are written from it. The
   pairwise unit test's Python reference (`dv/scripts/mass_ref.py`) was written
