@@ -254,8 +254,11 @@ module gv_top
       .o_vertex      (vertex)
     );
   end else begin : g_no_vertex
-    assign track_feat = '0;
-    assign vertex     = '0;
+    track_params_t [1:0] unused_track_params;
+
+    assign track_feat          = '0;
+    assign vertex              = '0;
+    assign unused_track_params = track_params;
   end
 
   gv_feat #(
