@@ -76,6 +76,7 @@ class Run:
         self.log = build.dir / f"run_{label.replace(' ', '_')}.log"
         self.env = None
         self.coverage = None
+        self.limit_scale = 1
 
 
 class Build:
@@ -249,13 +250,18 @@ def agreement_test(builds, runs, scale, coverage, jobs):
         raise SystemExit("error: the agreement test needs the default top-level build")
     out = BUILD_ROOT / ("coverage" if coverage else "agreement") / scale
 
-    # The script runs up to two testbenches at once, never more than JOBS
+    # The script runs up to two testbenches at once, never more than JOBS. It
+    # is the longest run of its build, so it is queued ahead of the build's
+    # other runs. With coverage its testbench runs several times slower, and
+    # it gets twice the limit, as the coverage builds do.
     run = Run("agreement", "agreement",
               [sys.executable, "dv/scripts/agreement.py", "--harness", str(build.dir / "Vgv_top"),
                "--scale", scale, "--out", str(out), "--jobs", str(max(1, min(2, jobs)))], build)
     if coverage:
         set_coverage_dir(run, COVER_BUILD / "data" / "agreement")
-    runs.append(run)
+        run.limit_scale = 2
+    first = next((i for i, r in enumerate(runs) if r.build is build), len(runs))
+    runs.insert(first, run)
 
 
 # =============================================================================
@@ -382,12 +388,13 @@ def main():
         slot = slots.acquire()
         try:
             start = time.monotonic()
-            code, timed_out = run_command(run.cmd, run.log, timeout, run.env)
+            limit = timeout * run.limit_scale
+            code, timed_out = run_command(run.cmd, run.log, limit, run.env)
         finally:
             slots.release(slot)
         elapsed = time.monotonic() - start
         if timed_out:
-            return False, f"timed out after {timeout:.0f} s", elapsed
+            return False, f"timed out after {limit:.0f} s", elapsed
         if code != 0:
             return False, f"exit status {code}", elapsed
         if "TEST PASSED" not in last_line(run.log):

@@ -176,11 +176,6 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
   run on release 1.2. `physics_min` and `physics_min_daq_block` also did not
   run in the last complete run (release 1.1), because their harness build, at
   low priority on a loaded machine, passed the 900 s build limit.
-- The agreement run of `make coverage` (6,462 events on the default build
-  with coverage) passed its 900 s limit on release 1.2 on an otherwise idle
-  eight-core machine, so `make coverage` fails there. The other 139 runs
-  passed, and the report of their data met the line target of every file and
-  hit all 187 cover points.
 - The ensemble `trk_hybrid` of `make agreement` accepts every one of its
   10,000 events, so those events cannot show a disagreement in the accept bit.
   The other 65,000 track events (55.3% of the run) can.
