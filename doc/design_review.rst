@@ -533,3 +533,138 @@ and the covering tests are those of the test plan (sections 2, 3 and 6.5).
      - ``make lint``, ``make elab`` and ``make test`` on the four builds
        (default, 8-lane, minimum and no-track). The no-track build runs the
        top-level test ``physics_notrack``.
+
+7. Review of the vertex units
+=============================
+
+The RTL of the vertex units was reviewed before layout against the interface
+specification (sections 4, 7.8, 7.9, 12.1, 14, 15.2 and 17) and the cycle plan
+of gv_vertex in the design notes (section 3.12). Every line of gv_vertex,
+gv_vertex_select, gv_vertex_hist, gv_vertex_csa, gv_vertex_peak,
+gv_vertex_assoc and gv_vertex_pkg was read, with the track types and the z0
+bin, bin centre, key and carry-save depth functions of gv_pkg. The release 1.2
+changes around the unit were read in gv_link_align and gv_lane_rx (lanes 8 to
+11) and gv_feat (the track group into copy 0 at 34), whole, and in
+gv_model_bank_tables (the track parameters of each bank). Of gv_model_bank only
+the instances of the bank tables and the assertions were read, and of gv_top
+only the vertex instance and its bank assertion. gv_link_events,
+gv_model_bank_window, gv_swap and the other units were not read.
+
+Each case below was worked by hand from the specification and then run on
+gv_vertex alone with a short testbench written for the review, which is not
+kept in the repository. Its 19 cases passed. The unit test ``vertex`` passed
+on seeds 1, 2 and 3, with 7,220 events each checked against its reference and
+the model. Verilator -Wall and slang lint of gv_vertex and the Verible format
+check of every file named above passed. No vertex proof exists, so none was
+run. No fault was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 24 6 36 30
+
+   * - No.
+     - Finding
+     - Severity
+     - Case worked
+     - Outcome and test
+   * - V1
+     - Tie rules of the windows and of the offset hold.
+     - none
+     - The four examples of section 7.8. Bins 9 and 10 at 100 each tie
+       windows 9 and 10 at 200, and window 9 wins with offset 0 (z_PV -1440).
+       Bins 9, 10 and 11 at 100, 50 and 100 give window 10 at 250 with
+       offset -1 (z_PV -1440).
+     - As specified. Unit test ``vertex`` (tie, offset-tie and equal-peak
+       events).
+   * - V2
+     - Vertex in the end bins.
+     - none
+     - One track of pT 10 at z0 -2048, -1984, 1983 and 2047 gives z_PV
+       -2016, -1952, 1952 and 2016, each with \|z0 - z_PV\| of 32 or 31.
+       Window 0 never takes offset -1 and window 63 never +1.
+     - As specified. Unit test ``vertex`` (bins 0, 1, 32, 62 and 63) and
+       the offset assertions of gv_vertex_peak.
+   * - V3
+     - Weights at the clip, sum widths and saturation.
+     - none
+     - 28 tracks of pT 65535 with WEIGHT_CLIP 1023 give a peak of 28,644 in
+       the 15-bit bin sum, and both pT sums saturate at 65535 from 21 bits.
+       pT 199, 200 and 201 at WEIGHT_CLIP 200 weigh 199, 200 and 200. A
+       carry-save row can drop a carry only when its total does not fit, so
+       every sum is exact.
+     - As specified. Unit test ``vertex`` (clip events).
+   * - V4
+     - Association limits and eta regions, with signed z0 and z_PV.
+     - none
+     - With z_PV 32 and a window of 40, z0 72 is associated and -9 is not.
+       With bounds 500, 1000 and 1600 and windows 40, 60, 90 and 150, tracks
+       at \|eta\| 499, 500, 999, 1000, 1599, 1600 and 2048 at their window
+       and one code outside give 15 of 19 associated. The limits z0 minus
+       and plus the window (-6143 to 6142) are sign-extended to 14 bits and
+       compared signed.
+     - As specified. Unit test ``vertex`` (association-edge and region
+       events).
+   * - V5
+     - Selection rules, and defaults when no track is usable.
+     - none
+     - With MIN_STUBS 3 and MAX_CHI2 4, one track each is not present, of
+       type 5, of 2 stubs and of chi2 class 5, and one sits on track lane 9,
+       which is not good. Every entry of the group is invalid with key 0 and
+       the summary is zero. A track of 3 stubs and chi2 class 4 is usable.
+     - As specified. Unit test ``vertex`` (rejected and no-usable events).
+   * - V6
+     - The event's bank selects the parameters at 26, and later changes do
+       not reach the event.
+     - none
+     - Bank 1 with WEIGHT_CLIP 10 and window 0 gives peak 20 and one
+       associated track, where bank 0 would give 300 and two. Parameters
+       changed after the sampling edge leave the event unchanged. Host
+       writes never reach the bank of an event in flight (section 13.2).
+     - As specified. Unit test ``vertex`` (alternating banks, parameters
+       changing every clock), assertion of the bank in gv_top.
+   * - V7
+     - Reset in mid-traffic.
+     - none
+     - An event 4 clocks past the aligned read is cut by a 2-clock reset,
+       and an event is offered at the first edge with reset high. The cut
+       event never reaches the outputs, and the new one comes out with its
+       own values.
+     - As specified. Unit test ``vertex`` (reset at every depth).
+   * - V8
+     - Registered outputs and the hold into gv_feat.
+     - none
+     - Every output of the parts and of gv_vertex, and ``o_track_params``,
+       is a flop. The aligned track words are a one-hot select of frame
+       store flops under a registered select, as the design notes state.
+       gv_feat samples the group and summary at 34, and the next vertex
+       load is at 41 at the earliest.
+     - As planned. Assertions of the hold in gv_vertex_assoc and gv_feat.
+   * - V9
+     - The design notes place steps in other parts than the RTL does.
+     - low
+     - The notes give gv_vertex_hist the usable bits, bins and weights at 26
+       and the window sums and offsets at 29, and the eta region at 32, and
+       name three parts. The RTL does 26 and the eta region in
+       gv_vertex_select, 29 in gv_vertex_peak, and lays out four parts.
+       gv_vertex_select and gv_vertex_csa are not listed.
+     - Open. The design notes are to follow the RTL.
+   * - V10
+     - The leading-track stage at 28 has not been timed.
+     - low
+     - gv_vertex_assoc chains three merges, each a 17-bit compare and a
+       select, then a 28-way select of eta, phi and z0, in one clock. No
+       timing figure of the vertex parts is recorded.
+     - Open, for ``make synth``.
+
+The style points below are not faults and remain open.
+
+* The widths of eta and phi in ``gv_vertex_pkg``, of the eta magnitude in
+  gv_vertex_select and of the valid pipelines of the assertions in
+  gv_vertex_peak and gv_vertex_hist are numbers, not named widths.
+* The peak key saturation in gv_vertex_assoc can never act, because the peak
+  is at most 28,644, and the window sums carry two bits that are always zero.
+* gv_vertex_select sinks all of ``i_evt.info`` as unused, although its valid
+  and bank bits are read.
+* ``cand`` and ``lead_cand_t`` abbreviate a name, and ``usable_pt`` and
+  ``usable_pt_r`` look like one register's input and output but are not.
+* ``make_feat`` is written out in both gv_feat and gv_vertex_assoc.
