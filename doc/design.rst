@@ -29,11 +29,15 @@ gv_unpack               Slot map decode into typed objects with valid bits
 gv_sort                 Leading 4 jets, 2 e/gamma, 2 muons, 2 taus, all-pairs
                         compare then rank select, three stages
 gv_vertex               Vertex of the 28 tracks and the 16 track entries, eight
-                        stages from the aligned read, wiring of its three parts
-gv_vertex_hist          Usable tracks, z0 bins and weights, bin sums, window
-                        sums and offsets (under gv_vertex)
-gv_vertex_peak          Arg-max over the 64 windows, z_PV and peak (under
-                        gv_vertex)
+                        stages from the aligned read, wiring of its parts
+gv_vertex_select        Usable tracks with the event's bank parameters, z0
+                        bins, weights and eta regions (under gv_vertex)
+gv_vertex_hist          Bin sums of one quarter of the z0 range, four under
+                        gv_vertex
+gv_vertex_csa           Carry-save reduction of many operands to two (under
+                        gv_vertex_hist)
+gv_vertex_peak          Window sums and offsets, arg-max over the 64 windows,
+                        z_PV and peak (under gv_vertex)
 gv_vertex_assoc         Usable count and pT sum, leading tracks, association,
                         track entry keys and vertex summary (under gv_vertex)
 gv_feat                 Feature vector with the track entries, held copy per
@@ -1052,27 +1056,30 @@ RAM.
 ======  ================  ========================================================
 Edge    Part              Step
 ======  ================  ========================================================
-26      gv_vertex_hist    Usable bits with the event's bank parameters, z0 bins,
-                          weights min(pT, WEIGHT_CLIP), and the track fields
-                          registered for the association part
+26      gv_vertex_select  Usable bits with the event's bank parameters, z0 bins,
+                          weights min(pT, WEIGHT_CLIP), eta regions and the
+                          association window of each region, and the track
+                          fields registered for the association part
 27, 28  gv_vertex_hist    Bin sums, 64 sums of 28 masked weights, carry-save at
-                          27 and carry-propagate at 28 (15 bits)
+                          27 and carry-propagate at 28 (15 bits), in four parts
+                          of 16 bins
 27, 28  gv_vertex_assoc   Usable count, usable pT sum and the two leading usable
                           tracks by pT, the lower track number winning a tie
-29      gv_vertex_hist    Window sums (17 bits) and the offset of each window
+29      gv_vertex_peak    Window sums (17 bits) and the offset of each window
 30, 31  gv_vertex_peak    Arg-max over the 64 window sums, the lower window kept
                           on equal sums and the offset carried, then z_PV and
                           peak
-32      gv_vertex_assoc   Eta region and association of every usable track,
-                          \|z0 - z_PV\| of the two leading tracks
+32      gv_vertex_assoc   Association of every usable track in its region's
+                          window, \|z0 - z_PV\| of the two leading tracks
 33      gv_vertex_assoc   Associated count and pT sum (saturating), the 16 keys
                           and valid bits, and the vertex summary
 ======  ================  ========================================================
 
-The three parts are laid out as units of their own, and every output of one
-part into another, or of gv_vertex into gv_feat, is a register. A part that
-grows past about 60,000 cells is split again, for example the bin sums by
-halves of the z0 range. The cell counts of the parts have not been measured.
+The selection part, each histogram part, the peak part and the association
+part are laid out as units of their own, and every output of one part into
+another, or of gv_vertex into gv_feat, is a register. A part that grows past
+about 60,000 cells is split again. The cell counts of the parts have not been
+measured.
 Only the valid bit of each stage is reset. The sums, the arg-max and the keys
 are data registers behind it.
 

@@ -122,9 +122,9 @@ CI.
 | `make formal` | The SymbiYosys proofs of `dv/formal` and the weight sweep of the node compare |
 | `make lint-units` | Verilator lint of each module alone |
 | `make format` | Verible formatting of the SystemVerilog sources in place |
-| `make test-full` | The 200,000-event physics run and the long forms of eleven traffic tests (`dv/top/tests_full.txt`) |
+| `make test-full` | The two 200,000-event physics runs, one of them on a track ensemble, and the long forms of eleven traffic tests (`dv/top/tests_full.txt`) |
 | `make mass` | The mass-squared codes against NumPy float64 over more than a million pairs |
-| `make agreement` | Accept bits against a float64 evaluation over ten ensembles, by onnxruntime's tree ensemble on the axis-only ones and by a NumPy evaluation of the unrounded features in key units (`dv/scripts/oblique_eval.py`) on all, checked equal to onnxruntime where both run, since the onnxruntime operator splits on one feature per node (`make test` runs 6,300 of the events) |
+| `make agreement` | Accept bits against a float64 evaluation over sixteen ensembles, at least 100,000 events and most of them on ensembles whose nodes read the track entries. The reference is onnxruntime's tree ensemble on the axis-only ensembles and a NumPy evaluation of the unrounded features in key units (`dv/scripts/oblique_eval.py`) on all, checked equal to onnxruntime where both run, since the onnxruntime operator splits on one feature per node. The vertex and track entries of the reference come from a NumPy float64 implementation of the specification (`dv/scripts/track_eval.py`, `make test` runs 6,462 of the events) |
 | `make synth` | Synthesis and timing of the 32-lane and 8-lane builds (`make synth-lanes-32`, `make synth-lanes-8`) |
 | `make pnr` | Layout of the 8-lane build unit by unit to detailed route, from the one config and SDC of `make synth`, with routed timing at both corners (`UNIT=<module>` lays out one unit) |
 | `make gls` | The top-level test on the 8-lane netlist in Icarus and unit netlists under their own testbenches (`T=top`, `T=top_mutant`, `T=top_mutant_raw`) |
@@ -220,7 +220,9 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
   them near their limits.
 - The RTL design review of release 1.1 read every module except the two-port
   RAM wrapper and the macro models and found no fault against the interface
-  specification. The vertex units of release 1.2 have not had that review.
+  specification. The review of the vertex units of release 1.2 found no fault
+  against it either and left the timing of the leading-track stage and some
+  style points open (design review record, section 7).
   The points below, none of them a fault at the ports, are still open.
   - Fanout that only the 32-lane build or a whole layout would show. The six
     feature copies of `gv_feat` reach every lane, host read data passes logic
