@@ -252,14 +252,15 @@ def agreement_test(builds, runs, scale, coverage, jobs):
 
     # The script runs up to two testbenches at once, never more than JOBS. It
     # is the longest run of its build, so it is queued ahead of the build's
-    # other runs. With coverage its testbench runs several times slower, and
-    # it gets twice the limit, as the coverage builds do.
+    # other runs. With coverage it gets three times the limit, because each of
+    # its sixteen table loads through the window takes about 250,000 clocks in
+    # the instrumented 32-lane harness.
     run = Run("agreement", "agreement",
               [sys.executable, "dv/scripts/agreement.py", "--harness", str(build.dir / "Vgv_top"),
                "--scale", scale, "--out", str(out), "--jobs", str(max(1, min(2, jobs)))], build)
     if coverage:
         set_coverage_dir(run, COVER_BUILD / "data" / "agreement")
-        run.limit_scale = 2
+        run.limit_scale = 3
     first = next((i for i, r in enumerate(runs) if r.build is build), len(runs))
     runs.insert(first, run)
 

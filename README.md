@@ -142,16 +142,16 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 | Sustained rate | one event every 8 clocks for 200,000 events, none dropped | 200,000 events of the oblique track ensemble `trk_oblique_s120` with tracks in every event, none dropped, every decision and record matched, the vertex in 191,145 events, 736 s (`physics_track_full`). The other long forms have not been run on release 1.2 (known issues) | `make test-full` |
 | Accept bits against float64 | at least 99.8% of generated events | 117,500 of 117,500 events (100.000%) on sixteen ensembles, 75,000 of them on ensembles whose nodes read the track entries (axis and oblique), with the vertex and track entries from a NumPy float64 implementation of the specification, 47 min 28 s | `make agreement` |
 | Mass-squared relative error, both pT above 8 LSB | at most 2^-7 | 2^-9.68 (1.22e-3) worst over 1,039,050 pairs, every code bit-exact to the specification | `make mass` |
-| Line and branch coverage | at least 90%, every exclusion with a reason | 1,000 of 1,043 points (95.9%), every RTL file at 100% of its reachable points, 43 excluded (constant functions, and a mass segment guard that the index cannot reach). Toggle 171,175 of 174,720 bits (98.0%), without the top-level runs and the tree unit test | `make coverage` |
-| Cover points | every point of the test plan hit | 136 of 136 | `make coverage` |
+| Line and branch coverage | at least 90%, every exclusion with a reason | 1,161 of 1,219 points (95.2%), every RTL file at 100% of its reachable points, 58 excluded (constant functions, and a mass segment guard that the index cannot reach). Toggle 198,061 of 202,684 bits (97.7%), without the top-level runs and the tree unit test | `make coverage` |
+| Cover points | every point of the test plan hit | 187 of 187 | `make coverage` |
 | Formal proofs | unbounded where possible, a bounded proof states its depth | The 11 tasks pass, the seven proofs among them unbounded (test plan, section 4.1). The 12 lemma tasks of the node compare pass in 106 s, and the node sweep of 65,536 weight pairs with 134 cases each in 42 s | `make formal` |
-| Mutants | 30 one-line faults, at most two waived | 124 rows, 109 killed and 15 proved equivalent, none survived or waived, 44.2 min in the held two-core CI run | `make mutants` |
-| Timing at 533 MHz before placement, 32-lane build | no negative setup or hold slack at WC and BC | setup +397.3 ps at WC, hold +1.8 ps at BC | `make synth-lanes-32` |
-| Timing at 533 MHz before placement, 8-lane build | no negative setup or hold slack at WC and BC | setup +408.1 ps at WC, hold +1.8 ps at BC | `make synth-lanes-8` |
-| Unit outputs into other units | not later than the 562.8 ps input delay, or listed with a reason | 496.1 ps in the 8-lane build. Not met in the 32-lane build, 611.7 ps (known issues) | `make synth-lanes-8`, `make synth-lanes-32` |
+| Mutants | 30 one-line faults, at most two waived | 141 rows, 125 killed and 15 proved equivalent, M68 waived (known issues), none survived, 47.7 min with six rows at a time in the eight-core CI run | `make mutants` |
+| Timing at 533 MHz before placement, 32-lane build | no negative setup or hold slack at WC and BC | Release 1.1: setup +397.3 ps at WC, hold +1.8 ps at BC. Not run on release 1.2 | `make synth-lanes-32` |
+| Timing at 533 MHz before placement, 8-lane build | no negative setup or hold slack at WC and BC | Release 1.1: setup +408.1 ps at WC, hold +1.8 ps at BC. Not run on release 1.2 | `make synth-lanes-8` |
+| Unit outputs into other units | not later than the 562.8 ps input delay, or listed with a reason | Release 1.1: 496.1 ps in the 8-lane build, and not met in the 32-lane build, 611.7 ps (known issues) | `make synth-lanes-8`, `make synth-lanes-32` |
 | Layout of the 8-lane build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with separate minimum and maximum port delays | Met by 10 of the 18 units, worst setup +19.5 ps and hold +20.4 ps; `gv_final` of release 1.1 with +52.5 ps and +31.6 ps in 1 h 17 min at 10.84 GB. The other 8 have no routed figure (known issues) | `make pnr` |
 | Netlist simulation | one top-level test passes on the netlist, every control output known from x through reset | Release 1.1: passed on the 8-lane netlist with 210 events, and both fault copies caught. Release 1.2 has not been run on a netlist (known issues) | `make gls T="top top_mutant top_mutant_raw"` |
-| CI run time | aims at half an hour for the six checks | 32 min 26 s on eight cores beside a 32-lane synthesis. Held to two cores, 1 h 30 min 25 s, before the design review's assertions | `make ci` (`.ci/run`) |
+| CI run time | aims at half an hour for the six checks, and within 120 minutes on two cores | 1 h 11 min 25 s on eight cores alone on the machine, 8.3 hours of processor time. Not run on two cores (known issues) | `make ci` (`.ci/run`) |
 
 ## Known issues
 
@@ -192,9 +192,13 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
   before placement only, because the interface specification (section 16)
   makes them low while reset is low. The reset buffer tree will take part of
   their slack.
-- CI took 32 min 26 s on eight cores beside a 32-lane synthesis (`make ci`),
-  over the half hour aimed at, and has not been timed on an idle machine. The
-  two-core figure predates the design review's assertions.
+- CI takes 1 h 11 min 25 s on eight cores and 8.3 hours of processor time
+  (`make ci`), so it misses the half hour and cannot finish within 120
+  minutes on two cores. The coverage runs of the top-level tests take about
+  4 hours of it, the coverage builds 1.8 hours and the mutants most of the
+  rest. The agreement run under coverage took 1,725 s of its 2,700 s limit,
+  because its sixteen table loads through the window are slow in the
+  instrumented harness.
 - Toggle coverage is collected by the unit testbenches only, without the tree
   testbench, because with toggle points each top-level run of the minimum
   build took 740 to 900 s (`make coverage`).
