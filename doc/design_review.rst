@@ -647,7 +647,8 @@ run. No fault was found.
        name three parts. The RTL does 26 and the eta region in
        gv_vertex_select, 29 in gv_vertex_peak, and lays out four parts.
        gv_vertex_select and gv_vertex_csa are not listed.
-     - Open. The design notes are to follow the RTL.
+     - Closed. The design notes now list the parts and their edges as the
+       RTL has them.
    * - V10
      - The leading-track stage at 28 has not been timed.
      - low
