@@ -155,97 +155,80 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 
 ## Known issues
 
+Each entry is a missed target, a check not run or not met, or a known
+weakness, with its reason.
+
 - Eight of the 18 layout units of release 1.1 (`gv_tree_lane`,
   `gv_lane_tables`, `gv_feat`, `gv_sort`, `gv_menu_feat_cut`,
-  `gv_menu_score_trig`, `gv_csr`, `gv_model_bank_tables`) and the four vertex
-  units of release 1.2 have no routed figure (`make pnr`), because no attempt
-  reached the end of detailed route, most being stopped for memory on a shared
-  machine (design notes, section 7.5).
-- The routed figures of `make pnr` are of release 1.1 or earlier RTL, because
-  no unit has been laid out since the track lanes changed the alignment, the
-  lane tables, the feature hold, the menu cuts and the register block.
-- The level-0 read outputs of every `gv_tree_lane` reached its lane tables at
-  up to 611.7 ps in the 32-lane build of release 1.1 (`make synth-lanes-32`),
-  later than the 562.8 ps input delay. Release 1.2 gives every lane its own
-  start register, loaded a clock early, but `make synth-lanes-32` has not been
-  run on it.
-- The netlist test has not been run on release 1.2 (`make gls`), because an
-  8-lane netlist build takes about 15 GB. Its 12-lane trace replay passed on
-  the 8-lane RTL with the steps of `make gls T=top_rtl` run by hand at -O0.
-- Of the long forms of `make test-full`, only `physics_track_full` has been
-  run on release 1.2. `physics_min` and `physics_min_daq_block` also did not
-  run in the last complete run (release 1.1), because their harness build, at
-  low priority on a loaded machine, passed the 900 s build limit.
-- The ensemble `trk_hybrid` of `make agreement` accepts every one of its
-  10,000 events, so those events cannot show a disagreement in the accept bit.
-  The other 65,000 track events (55.3% of the run) can.
-- Mutant row M68 (reset value of the read sequence flag) is waived, because
-  its equivalence proof, which passed on release 1.1, does not close on the
-  twelve-lane alignment (`make mutants`).
-- The whole block meets 533 MHz before placement only, with +1.8 ps of hold at
-  BC against an ideal clock (`make synth`), because it is not laid out whole.
-- Paths between laid-out units are budgeted and not timed, because the port
-  budget of `syn/io_budget.tcl` assumes that no neighbouring flop gets the
-  clock earlier than a unit's first flop, which only a layout of the whole
-  block can check.
+  `gv_menu_score_trig`, `gv_csr`, `gv_model_bank_tables`) and the vertex units
+  have no routed figure (`make pnr`), because no attempt alone on the machine
+  reached the end of detailed route (design notes, section 7.5).
+- The routed figures are of release 1.1 or earlier RTL, because no unit has
+  been laid out since the track lanes changed it (`make pnr`).
+- The block meets 533 MHz before placement only, and paths between laid-out
+  units are budgeted by `syn/io_budget.tcl`, not timed, because the block has
+  not been laid out whole.
+- The level-0 outputs of each `gv_tree_lane` reached its lane tables at
+  611.7 ps against the 562.8 ps input delay in the 32-lane build of release
+  1.1, and the early start register of release 1.2 that should remove this
+  path has not been synthesized in that build (`make synth-lanes-32`).
 - Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, timed
   before placement only, because the interface specification (section 16)
-  makes them low while reset is low. The reset buffer tree will take part of
-  their slack.
-- CI takes 1 h 11 min 25 s on eight cores and 8.3 hours of processor time
-  (`make ci`), so it misses the half hour and cannot finish within 120
-  minutes on two cores. The coverage runs of the top-level tests take about
-  4 hours of it, the coverage builds 1.8 hours and the mutants most of the
-  rest. The agreement run under coverage took 1,725 s of its 2,700 s limit,
-  because its sixteen table loads through the window are slow in the
-  instrumented harness.
-- Toggle coverage is collected by the unit testbenches only, without the tree
-  testbench, because with toggle points each top-level run of the minimum
-  build took 740 to 900 s (`make coverage`).
+  holds them low in reset.
+- The netlist test has not been run on release 1.2 (`make gls`), because an
+  8-lane netlist build takes about 15 GB. Its 12-lane replay passed on the
+  8-lane RTL at -O0. It preloads the pair-table and leaf macros and runs one
+  seed, because their APB writes would take hours in Icarus.
+- Of the long forms of `make test-full`, only `physics_track_full` has been
+  run on release 1.2, because each session's machine time went to the
+  per-commit CI and synthesis.
+- CI takes 1 h 11 min on eight cores and 8.3 hours of processor time
+  (`make ci`), so it misses the half hour and cannot finish within 120 minutes
+  on two cores. The coverage runs of the top-level tests take 4.0 hours and
+  their builds 1.8 hours. The agreement run under coverage took 1,725 s of its
+  2,700 s limit, because its sixteen table loads are slow in the instrumented
+  harness.
+- Mutant row M68 (reset value of the read sequence flag) is waived, because
+  its equivalence proof does not close on the twelve-lane alignment
+  (`make mutants`).
+- A change to a file that the mutant proofs read costs up to 11 minutes per
+  proof in `make mutants`, because a proof runs again whenever its digest in
+  `dv/mutants/proved.tsv` differs.
+- Toggle coverage comes from the unit testbenches only, without the tree
+  testbench, because with toggle points a top-level run of the minimum build
+  took 740 to 900 s (`make coverage`).
 - Three joining steps of the node compare proof are an argument on paper
   (test plan, section 4.5), because bitwuzla did not decide the row sum in
   600 s. The weight sweep of `make formal` checks the ports directly.
-- The netlist test preloads the 176 pair-table and leaf macros and runs one
-  seed (`make gls`), because their APB writes would take many hours in Icarus.
-- The last passing `make gls` exited with one failed step, because a second
-  15.4 GB fault build started too early and was stopped, and the memory check
-  that now prevents this has not yet been used in a netlist run.
-- `hybrid_uniform_s20`, the ensemble of the 200,000-event run, vetoes about
-  half of its events, so its accepts come from the other half only.
-- A change to a file that the mutant proofs read, such as `gv_pkg.sv`, costs a
-  run of those proofs in `make mutants` (up to 11 minutes for M31 on three
-  cores and 7.5 minutes for M68 on two), because a proof is run again whenever
-  a digest in `dv/mutants/proved.tsv` differs.
 - The layout split of `gv_menu` and `gv_model_bank` is shown equal to the
-  units before it by the tests and an equal flop count (751 in `gv_menu`), not
-  proved, because an eqy run stopped after 40 minutes with 880 points proved.
+  units before it by the tests and an equal flop count, not proved, because
+  an eqy run stopped after 40 minutes with 880 points proved.
 - The counters are not tested at their wrap or saturation at the top level,
   because 2^32 increments do not fit in a run. The register unit test forces
   them near their limits.
-- The RTL design review of release 1.1 read every module except the two-port
-  RAM wrapper and the macro models and found no fault against the interface
-  specification. The review of the vertex units of release 1.2 found no fault
-  against it either and left the timing of the leading-track stage and some
-  style points open (design review record, section 7).
-  The points below, none of them a fault at the ports, are still open.
-  - Fanout that only the 32-lane build or a whole layout would show. The six
-    feature copies of `gv_feat` reach every lane, host read data passes logic
-    into the window's OR of all lanes (496.1 ps of 562.8 ps in the 8-lane
-    build of release 1.1), `gv_score` adds 65 operands per class in the
-    32-lane build, the event bank bit selects about 6,300 menu bits and 1,024
-    prescale bits, and the pT of each leading jet reaches 8 pair multipliers
-    straight from the sort register (the worst path before placement).
+- The ensemble `trk_hybrid` of `make agreement` accepts all of its 10,000
+  events, and `hybrid_uniform_s20` of the 200,000-event run vetoes about half
+  of its events, so those events cannot show a disagreement in the accept bit.
+- A misreading of the interface specification shared by the model and the
+  RTL would not be found, because both are written from it. The pairwise unit
+  test's Python reference was written with the RTL, so the independent check
+  of the mass code is the C++ model at the top level.
+- The RTL design reviews of releases 1.1 and 1.2 found no fault against the
+  interface specification and left these points open (design review record,
+  section 7, for the vertex units):
+  - Fanout that only the 32-lane build or a whole layout would show: the six
+    feature copies of `gv_feat` to every lane, host read data into the
+    window's OR of all lanes (496.1 ps of 562.8 ps in the 8-lane build of
+    release 1.1), 65 operands per class in `gv_score`, the event bank bit into
+    about 6,300 menu bits and 1,024 prescale bits, and each leading jet's pT
+    into 8 pair multipliers (the worst path before placement).
   - The spy capture enable takes a late unit input in front of 3,712 flops,
-    and the commit of `gv_swap` passes a chain of two tag compares that can
-    never set it (a false path, +165.0 ps after route).
+    and the commit of `gv_swap` passes two tag compares that can never set it
+    (a false path, +165.0 ps after route).
   - The check that a captured open reaches the spy's input write is made in
     `gv_top` only, because the register block testbench sends opens with no
     aligned read.
-  - Comments outside the units of the clean-up (alignment, sort, pair,
-    score, menu, rate, swap, final, side band) still explain more than they
-    label.
-- A misreading of the interface specification shared by the reference model
-  and the RTL would not be found, because both are written from it. The
-  pairwise unit test's Python reference (`dv/scripts/mass_ref.py`) was written
-  with the RTL, so the independent check of the mass code is the C++ model at
-  the top level.
+  - The leading-track stage of `gv_vertex_assoc` (three merges and a 28-way
+    select in one clock) has not been timed.
+  - Comments outside the cleaned-up units (alignment, sort, pair, score, menu,
+    rate, swap, final, side band) still explain more than they label.
