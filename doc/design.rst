@@ -1078,8 +1078,8 @@ Edge    Part              Step
 The selection part, each histogram part, the peak part and the association
 part are laid out as units of their own, and every output of one part into
 another, or of gv_vertex into gv_feat, is a register. A part that grows past
-about 60,000 cells is split again. The cell counts of the parts have not been
-measured.
+about 60,000 cells is split again. The largest part, gv_vertex_peak, has
+25,577 cells in the 8-lane build (section 7.1).
 Only the valid bit of each stage is reset. The sums, the arg-max and the keys
 are data registers behind it.
 
@@ -1319,15 +1319,13 @@ other runs, so its run time is longer than on an idle machine.
 7.1 Synthesis and timing
 ------------------------
 
-Both builds were synthesized from the RTL of release 1.1, with oblique splits,
-the event fields reset and every active-low synchronous reset mapped as a
-library gate behind its own kept buffer (``syn/cells_dff.v``). Neither build
-has been synthesized since the side band became the RTL module
-``gv_side_band`` (the same three lines), since the marker qualifier of the
-event bank in ``gv_swap`` (one gate), or since the assertion and comment
-changes that followed the design review. Every unit instance stays a module of
-its own (``SYNTH_KEEP_MODULES`` in ``syn/config.mk``), so that ``syn/sta.tcl``
-can time each unit output that enters another unit (section 5).
+The 8-lane build was synthesized from the RTL of release 1.2, with track lanes
+and the vertex units. The 32-lane build was last synthesized from the RTL of
+release 1.1, before the track lanes. Every active-low synchronous reset is
+mapped as a library gate behind its own kept buffer (``syn/cells_dff.v``).
+Every unit instance stays a module of its own (``SYNTH_KEEP_MODULES`` in
+``syn/config.mk``), so that ``syn/sta.tcl`` can time each unit output that
+enters another unit (section 5).
 
 ``make synth`` fails on negative slack, on a port to port path that starts at
 ``i_evt_marker``, ``i_evt_tag`` or a lane input or has no stated reason, and on
@@ -1335,38 +1333,47 @@ a unit output of the 8-lane build that arrives later than the input delay with
 no stated reason. ``syn/report.py`` lists one such output, the SWAP_CTRL
 refusal of ``gv_swap``, which the interface specification makes combinational
 on the APB path. The timing of both builds before placement is given below,
-from ``make synth-lanes-8`` and ``make synth-lanes-32``. TNS is 0 at both
-corners in both builds, and no path runs from an event or lane input to an
-output port.
+from ``make synth-lanes-8`` and ``make synth-lanes-32``. No path runs from an
+event or lane input to an output port in either build.
 
 ======================  ==============================  ==============================
-Figure                  8-lane build                    32-lane build
+Figure                  8-lane build, release 1.2       32-lane build, release 1.1
 ======================  ==============================  ==============================
-Setup slack at WC       +408.1 ps, none below +400 ps   +397.3 ps, one endpoint below
-                                                        +400 ps
-Worst setup path        ``gv_sort`` into the pT         The same
-                        product of ``gv_pair_mass``
-Hold slack at BC        +1.8 ps                         +1.8 ps
+Setup slack at WC       -1.0 ps on 72 address pins of   +397.3 ps, one endpoint below
+                        the spy input macros, TNS       +400 ps
+                        -73.3 ps
+Worst setup path        The spy's capture flag through  ``gv_sort`` into the pT
+                        the address select into 36      product of ``gv_pair_mass``
+                        ``fakeram7_2048x39`` macros
+Hold slack at BC        +1.6 ps                         +1.8 ps
 Hold slack at WC        +2.6 ps                         +2.6 ps
 Worst hold path         A read address flop of          The same
                         ``gv_readout`` into its RAM
                         macro
-Reset to output ports   +462.9 ps or more               +405.0 ps or more
-Node combine stage      +694.8 ps at WC, level-5 node   +669.0 ps at WC, level-5 node
-                        of lane 1, 1,162.2 ps of        of lane 30
+Reset to output ports   +406.3 ps or more               +405.0 ps or more
+Node combine stage      +697.1 ps at WC, level-5 node   +669.0 ps at WC, level-5 node
+                        of lane 0, 1,168.8 ps of        of lane 30
                         arrival
-Tree lane outputs       440.6 ps into the lane tables   572.1 to 611.7 ps into the
+Leading-track stage     +268.7 ps at WC into
+                        ``lead_r`` of
+                        ``gv_vertex_assoc``
+Tree lane outputs       143.6 ps into the lane tables   572.1 to 611.7 ps into the
                                                         lane tables on 159 pins,
                                                         whole-path slack +881.7 ps or
                                                         more
-Other unit outputs      Latest 496.1 ps,                Latest 488.6 ps,
+Other unit outputs      Latest 498.1 ps,                Latest 488.6 ps,
                         ``gv_lane_tables`` into         ``gv_lane_tables`` into
                         ``gv_model_bank_window``        ``gv_model_bank_window``
-SWAP_CTRL refusal       724.5 ps, whole-path slack      655.5 ps, whole-path slack
-                        +484.0 ps                       +530.1 ps
-Tied pins left out      2,157                           2,637
+SWAP_CTRL refusal       639.6 ps, whole-path slack      655.5 ps, whole-path slack
+                        +557.6 ps                       +530.1 ps
+Tied pins left out      2,450                           2,637
 ======================  ==============================  ==============================
 
+The spy input RAM of release 1.2 has 36 macro columns, and one select gate
+drives each address bit of all of them. Synthesis does not buffer that net, so
+the 8-lane build misses setup by 1.0 ps before placement (README, known
+issues). The fix is an address register in the spy, copied per group of
+columns.
 The reset paths to the output ports are those that the interface specification
 (section 16) requires. The node combine stage path runs from a weight register
 through the Booth rows, the carry-save tree and the sign into the leaf address
@@ -1382,13 +1389,17 @@ logic.
 ================  ======================  ==========================
 Figure            8-lane build            32-lane build
 ================  ======================  ==========================
-Cells             1,555,947               4,336,236
-Area (um2)        301,818.4               680,685.2
-Flops             136,275                 312,731
-Macros            206                     734
-Flow              49 min 50 s, 4.36 GB    2 h 01 min 50 s, 11.54 GB
-Flow and timing   54 min 37 s, 6.65 GB    2 h 21 min 08 s, 17.65 GB
+Cells             1,828,760               4,336,236
+Area (um2)        377,666.2               680,685.2
+Flops             159,600                 312,731
+Macros            250                     734
+Flow              1 h 23 min 21 s,        2 h 01 min 50 s, 11.54 GB
+                  5.07 GB
+Flow and timing   1 h 31 min 24 s         2 h 21 min 08 s, 17.65 GB
 ================  ======================  ==========================
+
+The 8-lane run of release 1.2 ran alone on the machine except for small
+checks, and the peak memory of its timing step was not recorded.
 
 Each unit of the 8-lane build is given below per instance, from ``make
 synth-lanes-8`` and ``syn/report.py``. Where the instances of a unit differ
@@ -1397,32 +1408,35 @@ after synthesis, the largest is given.
 ==========================================  =========  ==========  ===========  =========  ======
 Unit                                        Instances  Cells       Area (um2)   Flops      Macros
 ==========================================  =========  ==========  ===========  =========  ======
-``gv_tree_lane``                            8          64,053      6,088.6      639        0
-``gv_lane_tables``                          8          51,230      9,622.7      6,669      22
-``gv_pair_slice``                           24         10,510      1,280.5      575        0
-``gv_csr`` with ``gv_rate`` and ``gv_spy``  1          60,251      99,727.2     10,055     28
-``gv_model_bank_tables``                    2          41,447      5,614.4      7,472      0
-``gv_menu_feat_cut``                        1          39,466      3,846.5      539        0
-``gv_menu_score_trig``                      1          37,456      3,953.0      212        0
-``gv_final``                                1          29,225      3,372.6      2,520      0
-``gv_sort``                                 1          27,123      5,206.0      8,564      0
-``gv_feat`` own logic                       1          19,651      3,268.3      5,645      0
-``gv_unpack``                               1          11,844      2,044.0      3,468      0
-``gv_lane_rx``                              8          8,446       1,351.8      1,953      0
-``gv_score``                                1          6,140       873.4        392        0
-``gv_readout``                              1          2,108       834.6        327        2
-``gv_model_bank_window``                    1          1,577       252.3        399        0
-``gv_side_band``                            1          1,282       408.6        1,066      0
-``gv_link_events``                          1          1,027       146.9        195        0
-``gv_swap``                                 1          858         102.2        61         0
-Block (``gv_top``)                          1          1,555,947   301,818.4    136,275    206
+``gv_tree_lane``                            8          70,958      6,733.2      639        0
+``gv_lane_tables``                          8          52,015      9,774.7      6,903      26
+``gv_pair_slice``                           24         10,741      1,300.1      575        0
+``gv_csr`` with ``gv_rate`` and ``gv_spy``  1          71,883      141,788.3    12,633     40
+``gv_model_bank_tables``                    2          41,840      5,703.7      7,637      0
+``gv_menu_feat_cut``                        1          42,500      4,184.1      539        0
+``gv_menu_score_trig``                      1          37,592      3,973.2      262        0
+``gv_final``                                1          29,711      3,438.0      2,570      0
+``gv_sort``                                 1          27,323      5,264.3      8,714      0
+``gv_vertex_peak``                          1          25,577      3,228.7      1,445      0
+``gv_feat`` own logic                       1          24,660      3,382.8      7,139      0
+``gv_vertex_assoc``                         1          24,437      3,090.9      1,936      0
+``gv_vertex_hist``                          4          22,954      3,019.4      672        0
+``gv_unpack``                               1          11,875      2,059.4      3,518      0
+``gv_vertex_select``                        1          11,723      1,660.2      1,898      0
+``gv_lane_rx``                              12         8,477       1,355.4      1,953      0
+``gv_score``                                1          6,346       919.3        492        0
+``gv_side_band``                            1          2,163       724.6        1,939      0
+``gv_readout``                              1          2,150       843.4        328        2
+``gv_model_bank_window``                    1          1,586       251.8        399        0
+``gv_link_events``                          1          1,018       144.7        193        0
+``gv_swap``                                 1          826         97.4         61         0
+Block (``gv_top``)                          1          1,828,760   377,666.2    159,600    250
 ==========================================  =========  ==========  ===========  =========  ======
 
-The 32-lane build is given below in the same way, from ``make synth-lanes-32``.
-The units whose size does not depend on the number of lanes are within 1 % of
-their 8-lane figures and are left out. The 32 tree lanes and their lane tables
-take 85 % of the cells, and ``gv_score`` and the table window grow with the
-number of lanes.
+The 32-lane build of release 1.1 is given below in the same way, from ``make
+synth-lanes-32``, with the units whose size does not depend on the number of
+lanes left out. The 32 tree lanes and their lane tables take 85 % of the
+cells, and ``gv_score`` and the table window grow with the number of lanes.
 
 ==========================================  =========  ==========  ===========  =========  ======
 Unit                                        Instances  Cells       Area (um2)   Flops      Macros

@@ -46,6 +46,14 @@ TRACK bit (bit 11).
   the sign-off section of the design notes.
 - `gv_final` of release 1.1 has a routed figure (`make pnr UNIT=gv_final`).
 
+Runs of this release, in more detail than the README gives them:
+
+- `.ci/run` of a clean clone with an empty home directory, alone on an
+  eight-core machine, passed in 1 h 11 min 25 s (30,028 s user). The agreement
+  run under coverage, then at twice the 900 s limit, passed in 1,724.9 s.
+- `make synth-lanes-8` ran alone with small checks beside it and missed setup
+  at WC by 1.0 ps on the spy input RAM address (README, known issues).
+
 ## 1.1
 
 BUILD reads major version 1, minor version 1 and natural latency 58.
@@ -115,6 +123,10 @@ Runs of this release, in more detail than the README gives them:
   passed all 124 rows in 44.2 minutes.
 - The last `.ci/run`, on eight cores beside the 32-lane synthesis, took
   32 min 26 s (`make ci` 1,935 s of wall time and 9,760 s user, 2.87 GB peak).
+- `make synth-lanes-8` of this release met timing before placement with
+  setup +408.1 ps at WC and hold +1.8 ps at BC, in 1,555,947 cells,
+  301,818.4 um2, 136,275 flops and 206 macros, the latest unit output into
+  another unit at 496.1 ps, in 54 min 37 s at 6.65 GB.
 - The `make synth-lanes-8` run before the last, from the same RTL, took
   39 min 55 s at 4.36 GB beside one CI run and gave the same timing.
 - Before each reset gate took its reset through its own kept buffer, the
