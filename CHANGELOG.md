@@ -53,6 +53,10 @@ Runs of this release, in more detail than the README gives them:
   run under coverage, then at twice the 900 s limit, passed in 1,724.9 s.
 - `make synth-lanes-8` ran alone with small checks beside it and missed setup
   at WC by 1.0 ps on the spy input RAM address (README, known issues).
+- `make test-full` passed all 13 runs, the two 200,000-event runs and the 11
+  long forms with the two of the minimum build, in 11 min 22 s alone on the
+  machine, with the harness builds taken from the compiler cache of the CI
+  run before it.
 
 ## 1.1
 

@@ -139,7 +139,7 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 |---|---|---|---|
 | Natural latency, marker to accept | at most 60 clocks (112.6 ns), zero variation | 58 clocks (108.8 ns), variation 0, on axis-only, mixed and track ensembles | `make test` (`latency_58`, `latency_58_mixed`, `latency_58_track`) |
 | LATENCY at 255 | exact | 255 clocks, variation 0, on axis-only, mixed and track ensembles | `make test` (`latency_255`, `latency_255_mixed`, `latency_255_track`) |
-| Sustained rate | one event every 8 clocks for 200,000 events, none dropped | 200,000 events of the oblique track ensemble `trk_oblique_s120` with tracks in every event, none dropped, every decision and record matched, the vertex in 191,145 events, 736 s (`physics_track_full`). The other long forms have not been run on release 1.2 (known issues) | `make test-full` |
+| Sustained rate | one event every 8 clocks for 200,000 events, none dropped | 200,000 events of the oblique track ensemble `trk_oblique_s120` (vertex in 191,145 events) and 200,000 of the mixed ensemble `hybrid_uniform_s20`, one every 8 clocks, none dropped, every decision and record matched. All 13 runs of `make test-full` passed in 11 min 22 s at 2.66 GB, alone on the machine | `make test-full` |
 | Accept bits against float64 | at least 99.8% of generated events | 117,500 of 117,500 events (100.000%) on sixteen ensembles, 75,000 of them on ensembles whose nodes read the track entries (axis and oblique), with the vertex and track entries from a NumPy float64 implementation of the specification, 47 min 28 s | `make agreement` |
 | Mass-squared relative error, both pT above 8 LSB | at most 2^-7 | 2^-9.68 (1.22e-3) worst over 1,039,050 pairs, every code bit-exact to the specification | `make mass` |
 | Line and branch coverage | at least 90%, every exclusion with a reason | 1,161 of 1,219 points (95.2%), every RTL file at 100% of its reachable points, 58 excluded (constant functions, and a mass segment guard that the index cannot reach). Toggle 198,061 of 202,684 bits (97.7%), without the top-level runs and the tree unit test | `make coverage` |
@@ -184,9 +184,6 @@ weakness, with its reason.
   8-lane netlist build takes about 15 GB. Its 12-lane replay passed on the
   8-lane RTL at -O0. It preloads the pair-table and leaf macros and runs one
   seed, because their APB writes would take hours in Icarus.
-- Of the long forms of `make test-full`, only `physics_track_full` has been
-  run on release 1.2, because each session's machine time went to the
-  per-commit CI and synthesis.
 - CI takes 1 h 11 min on eight cores and 8.3 hours of processor time
   (`make ci`), so it misses the half hour and cannot finish within 120 minutes
   on two cores. The coverage runs of the top-level tests take 4.0 hours and
