@@ -1372,8 +1372,9 @@ Tied pins left out      2,450                           2,637
 The spy input RAM of release 1.2 has 36 macro columns, and one select gate
 drives each address bit of all of them. Synthesis does not buffer that net, so
 the 8-lane build misses setup by 1.0 ps before placement (README, known
-issues). The fix is an address register in the spy, copied per group of
-columns.
+issues). The planned fix gives each group of about nine columns its own copy
+of the select and of the flag that drives it.
+
 The reset paths to the output ports are those that the interface specification
 (section 16) requires. The node combine stage path runs from a weight register
 through the Booth rows, the carry-save tree and the sign into the leaf address

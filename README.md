@@ -168,8 +168,8 @@ weakness, with its reason.
 - The 8-lane build misses setup at WC before placement by 1.0 ps on 72
   address pins of the spy input RAM (`make synth-lanes-8`), because one select
   gate drives each address bit of its 36 macros and synthesis does not buffer
-  the net. An address register in the spy, copied per group of columns, is
-  the planned fix.
+  the net. The planned fix gives each group of about nine columns its own
+  copy of the select.
 - The block is timed before placement only, and paths between laid-out
   units are budgeted by `syn/io_budget.tcl`, not timed, because the block has
   not been laid out whole.
@@ -184,10 +184,14 @@ weakness, with its reason.
   8-lane netlist build takes about 15 GB. Its 12-lane replay passed on the
   8-lane RTL at -O0. It preloads the pair-table and leaf macros and runs one
   seed, because their APB writes would take hours in Icarus.
+- The memory check that holds a netlist fault build until its memory is free
+  has not been used in a netlist run (`make gls`), because no netlist run has
+  been made since it was added. The last passing run exited with one failed
+  step when a second 15.4 GB fault build started too early.
 - CI takes 1 h 11 min on eight cores and 8.3 hours of processor time
   (`make ci`), so it misses the half hour and cannot finish within 120 minutes
-  on two cores. The coverage runs of the top-level tests take 4.0 hours and
-  their builds 1.8 hours. The agreement run under coverage took 1,725 s of its
+  on two cores. The coverage runs, nearly all of them top-level, take 4.0
+  hours and the coverage builds 1.8 hours. The agreement run under coverage took 1,725 s of its
   2,700 s limit, because its sixteen table loads are slow in the instrumented
   harness.
 - Mutant row M68 (reset value of the read sequence flag) is waived, because
