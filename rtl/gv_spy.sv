@@ -57,6 +57,7 @@ module gv_spy
   localparam int unsigned SLOTS_PER_PHASE = (IN_WORDS + PHASES - 1) / PHASES;
   localparam int unsigned IN_ROW_W = SLOTS_PER_PHASE * WORD_W;
   localparam int unsigned IN_DEPTH = SPY_ENTRIES * PHASES;
+  localparam int unsigned IN_COPIES = 4;
   localparam int unsigned SLOT_W = SPY_WORD_W - PHASE_W;
 
   if (REC_END != SPY_WORD_TRACK_FLAGS || REC_WORDS % PHASES != 0) begin : g_bad_layout
@@ -245,22 +246,42 @@ module gv_spy
   // Storage
   // ===========================================================================
 
-  logic                        rd_in;
-  logic                        rd_rec;
-  logic [$clog2(IN_DEPTH)-1:0] in_addr;
-  logic [        IN_ROW_W-1:0] in_rdata;
-  logic [       REC_ROW_W-1:0] rec_wdata;
-  logic [       REC_ROW_W-1:0] rec_rdata;
+  logic                                       rd_in;
+  logic                                       rd_rec;
+  logic [IN_COPIES-1:0][$clog2(IN_DEPTH)-1:0] in_addr;
+  logic [ IN_ROW_W-1:0]                       in_rdata;
+  logic [REC_ROW_W-1:0]                       rec_wdata;
+  logic [REC_ROW_W-1:0]                       rec_rdata;
 
   // Reads come only while frozen, when no captured event is being written
   assign rd_in   = i_rd_valid &&
       ((i_rd_word < SPY_WORD_W'(SPY_WORD_REC0)) || (i_rd_word >= SPY_WORD_W'(REC_END)));
   assign rd_rec = i_rd_valid && !rd_in;
-  assign in_addr = stage_busy_r ? {stage_entry_r, phase_r} : {i_rd_entry, i_rd_word[PHASE_W-1:0]};
+
+  // Each group of input RAM columns takes its address from its own copy of the
+  // busy flag. A single flag selecting the address of every macro misses setup
+  // at the macro pins, and the keep stops synthesis from merging the copies.
+  for (genvar g = 0; g < IN_COPIES; g++) begin : g_in_addr
+    logic busy_r;
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        busy_r <= 1'b0;
+      end else if (in_write) begin
+        busy_r <= 1'b1;
+      end else if (stage_busy_r && phase_r == PHASE_W'(PHASES - 1)) begin
+        busy_r <= 1'b0;
+      end
+    end
+
+    assign in_addr[g] = busy_r ? {stage_entry_r, phase_r} : {i_rd_entry, i_rd_word[PHASE_W-1:0]};
+  end
 
   gv_ram_1rw #(
-    .DEPTH(IN_DEPTH),
-    .WIDTH(IN_ROW_W)
+    .DEPTH      (IN_DEPTH),
+    .WIDTH      (IN_ROW_W),
+    .ADDR_COPIES(IN_COPIES)
   ) u_in_ram (
     .i_clk  (i_clk),
     .i_en   (stage_busy_r || rd_in),
@@ -379,6 +400,14 @@ module gv_spy
 
   a_stage_free_at_read :
   assert property (in_write |-> !stage_busy_r);
+
+  for (genvar g = 0; g < IN_COPIES; g++) begin : g_busy_check
+    a_busy_copy :
+    assert property (g_in_addr[g].busy_r == stage_busy_r);
+
+    a_addr_copy :
+    assert property (in_addr[g] == in_addr[0]);
+  end
 
   a_read_latency :
   assert property (i_rd_valid |-> ##2 o_rd_valid);

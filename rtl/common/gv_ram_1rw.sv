@@ -3,16 +3,17 @@
 // =============================================================================
 
 module gv_ram_1rw #(
-  parameter  int unsigned DEPTH  = 256,
-  parameter  int unsigned WIDTH  = 32,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+  parameter  int unsigned DEPTH       = 256,
+  parameter  int unsigned WIDTH       = 32,
+  parameter  int unsigned ADDR_COPIES = 1,
+  localparam int unsigned ADDR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              i_clk,
-  input  logic              i_en,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_addr,
-  input  logic [ WIDTH-1:0] i_wdata,
-  output logic [ WIDTH-1:0] o_rdata
+  input  logic                               i_clk,
+  input  logic                               i_en,
+  input  logic                               i_we,
+  input  logic [ADDR_COPIES-1:0][ADDR_W-1:0] i_addr,
+  input  logic [      WIDTH-1:0]             i_wdata,
+  output logic [      WIDTH-1:0]             o_rdata
 );
 
   // ===========================================================================
@@ -127,9 +128,12 @@ module gv_ram_1rw #(
   localparam int unsigned MACRO_DEPTH = 0;
 `endif
 
-  if (WIDTH == 0 || DEPTH == 0) begin : g_bad_shape
-    $fatal(1, "gv_ram_1rw: empty shape %0dx%0d", DEPTH, WIDTH);
+  if (WIDTH == 0 || DEPTH == 0 || ADDR_COPIES == 0) begin : g_bad_shape
+    $fatal(1, "gv_ram_1rw: empty shape %0dx%0d or no address", DEPTH, WIDTH);
   end
+
+  // Every copy carries the same address. The flop array and the row select use
+  // the first, and the macro columns are shared out evenly among them.
 
   // ===========================================================================
   // Flop array
@@ -144,13 +148,13 @@ module gv_ram_1rw #(
 
     always_ff @(posedge i_clk) begin
       if (i_en && i_we) begin
-        mem_r[i_addr] <= i_wdata;
+        mem_r[i_addr[0]] <= i_wdata;
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (i_en && !i_we) begin
-        rdata_r <= mem_r[i_addr];
+        rdata_r <= mem_r[i_addr[0]];
       end
 `ifndef SYNTHESIS
       if (!i_en || i_we) begin
@@ -162,6 +166,11 @@ module gv_ram_1rw #(
     end
 
     assign o_rdata = rdata_r;
+
+    if (ADDR_COPIES > 1) begin : g_unused_copies
+      logic unused_addr;
+      assign unused_addr = ^i_addr[ADDR_COPIES-1:1];
+    end
   end
 
   // ===========================================================================
@@ -210,12 +219,16 @@ module gv_ram_1rw #(
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
     // Spare bits of the last column are written as zero and never read
-    logic [       PAD_W-1:0]            wdata_pad;
-    logic [        ROWS-1:0][PAD_W-1:0] rdata_row;
-    logic [MACRO_ADDR_W-1:0]            macro_addr;
-    logic [       ROW_W-1:0]            row;
-    logic [       ROW_W-1:0]            row_r;
-    logic                               write_en;
+    logic [      PAD_W-1:0]                   wdata_pad;
+    logic [       ROWS-1:0][       PAD_W-1:0] rdata_row;
+    logic [ADDR_COPIES-1:0][MACRO_ADDR_W-1:0] macro_addr;
+    logic [      ROW_W-1:0]                   row;
+    logic [      ROW_W-1:0]                   row_r;
+    logic                                     write_en;
+
+    if (ADDR_COPIES > COLUMNS) begin : g_bad_copies
+      $fatal(1, "gv_ram_1rw: %0d address copies for %0d columns", ADDR_COPIES, COLUMNS);
+    end
 
     // Write data passes a gate on the write enable. A flop's clock-to-Q alone
     // is shorter than the macro's data hold at the fast corner, and the gate
@@ -228,10 +241,12 @@ module gv_ram_1rw #(
     end
 
     // Address bits above a shallow array are tied low
-    assign macro_addr = MACRO_ADDR_W'(i_addr[LOW_W-1:0]);
+    for (genvar a = 0; a < ADDR_COPIES; a++) begin : g_addr
+      assign macro_addr[a] = MACRO_ADDR_W'(i_addr[a][LOW_W-1:0]);
+    end
 
     if (ROWS > 1) begin : g_rows
-      assign row = i_addr[ADDR_W-1:MACRO_ADDR_W];
+      assign row = i_addr[0][ADDR_W-1:MACRO_ADDR_W];
     end else begin : g_one_row
       assign row = '0;
     end
@@ -245,6 +260,7 @@ module gv_ram_1rw #(
         localparam int unsigned SHAPE = column_shape(c);
         localparam int unsigned MACRO_WIDTH = SHAPE_WIDTH[SHAPE];
         localparam int unsigned LOW = column_low(c);
+        localparam int unsigned COPY = c * ADDR_COPIES / COLUMNS;
 
         logic [MACRO_WIDTH-1:0] wdata;
         logic [MACRO_WIDTH-1:0] rdata;
@@ -258,7 +274,7 @@ module gv_ram_1rw #(
               .clk    (i_clk),
               .ce_in  (row_en),
               .we_in  (i_we),
-              .addr_in(macro_addr),
+              .addr_in(macro_addr[COPY]),
               .wd_in  (wdata),
               .rd_out (rdata)
             );
@@ -268,7 +284,7 @@ module gv_ram_1rw #(
               .clk    (i_clk),
               .ce_in  (row_en),
               .we_in  (i_we),
-              .addr_in(macro_addr),
+              .addr_in(macro_addr[COPY]),
               .wd_in  (wdata),
               .rd_out (rdata)
             );
@@ -278,7 +294,7 @@ module gv_ram_1rw #(
               .clk    (i_clk),
               .ce_in  (row_en),
               .we_in  (i_we),
-              .addr_in(macro_addr),
+              .addr_in(macro_addr[COPY]),
               .wd_in  (wdata),
               .rd_out (rdata)
             );
@@ -288,7 +304,7 @@ module gv_ram_1rw #(
               .clk    (i_clk),
               .ce_in  (row_en),
               .we_in  (i_we),
-              .addr_in(macro_addr),
+              .addr_in(macro_addr[COPY]),
               .wd_in  (wdata),
               .rd_out (rdata)
             );
@@ -298,7 +314,7 @@ module gv_ram_1rw #(
               .clk    (i_clk),
               .ce_in  (row_en),
               .we_in  (i_we),
-              .addr_in(macro_addr),
+              .addr_in(macro_addr[COPY]),
               .wd_in  (wdata),
               .rd_out (rdata)
             );
@@ -308,7 +324,7 @@ module gv_ram_1rw #(
               .clk    (i_clk),
               .ce_in  (row_en),
               .we_in  (i_we),
-              .addr_in(macro_addr),
+              .addr_in(macro_addr[COPY]),
               .wd_in  (wdata),
               .rd_out (rdata)
             );
@@ -318,7 +334,7 @@ module gv_ram_1rw #(
               .clk    (i_clk),
               .ce_in  (row_en),
               .we_in  (i_we),
-              .addr_in(macro_addr),
+              .addr_in(macro_addr[COPY]),
               .wd_in  (wdata),
               .rd_out (rdata)
             );
@@ -328,7 +344,7 @@ module gv_ram_1rw #(
               .clk    (i_clk),
               .ce_in  (row_en),
               .we_in  (i_we),
-              .addr_in(macro_addr),
+              .addr_in(macro_addr[COPY]),
               .wd_in  (wdata),
               .rd_out (rdata)
             );
@@ -363,7 +379,7 @@ module gv_ram_1rw #(
 
   if (DEPTH < (1 << ADDR_W)) begin : g_addr_check
     a_addr_range :
-    assert property (@(posedge i_clk) i_en |-> i_addr <= ADDR_W'(DEPTH - 1));
+    assert property (@(posedge i_clk) i_en |-> i_addr[0] <= ADDR_W'(DEPTH - 1));
   end
 `endif
 

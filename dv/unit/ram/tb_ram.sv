@@ -8,6 +8,7 @@ module tb_ram #(
   parameter int unsigned TP_DEPTH        = 64,
   parameter int unsigned TP_WIDTH        = 128,
   parameter int unsigned SP_MACRO_ADDR_W = $clog2(SP_DEPTH),
+  parameter int unsigned SP_ADDR_COPIES  = 1,
   parameter bit          STANDALONE      = 1'b1
 );
 
@@ -47,13 +48,14 @@ module tb_ram #(
   end
 
   gv_ram_1rw #(
-    .DEPTH(SP_DEPTH),
-    .WIDTH(SP_WIDTH)
+    .DEPTH      (SP_DEPTH),
+    .WIDTH      (SP_WIDTH),
+    .ADDR_COPIES(SP_ADDR_COPIES)
   ) u_single (
     .i_clk  (clk),
     .i_en   (sp_en),
     .i_we   (sp_we),
-    .i_addr (sp_addr),
+    .i_addr ({SP_ADDR_COPIES{sp_addr}}),
     .i_wdata(sp_wdata),
     .o_rdata(sp_rdata)
   );

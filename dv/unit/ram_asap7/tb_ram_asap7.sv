@@ -71,14 +71,16 @@ module tb_ram_asap7;
     .STANDALONE     (1'b0)
   ) u_leaf ();
 
-  // Spy buffer input arrays with and without the track lanes, and the record
-  // array. The readout FIFO rides on the two-port side of the first.
+  // Spy buffer input arrays with and without the track lanes, on four address
+  // copies as the spy drives them, and the record array. The readout FIFO rides
+  // on the two-port side of the first.
   tb_ram #(
     .SP_DEPTH       (2048),
     .SP_WIDTH       (1376),
     .TP_DEPTH       (128),
     .TP_WIDTH       (128),
     .SP_MACRO_ADDR_W(11),
+    .SP_ADDR_COPIES (4),
     .STANDALONE     (1'b0)
   ) u_spy_in ();
 
@@ -88,6 +90,7 @@ module tb_ram_asap7;
     .TP_DEPTH       (16),
     .TP_WIDTH       (32),
     .SP_MACRO_ADDR_W(11),
+    .SP_ADDR_COPIES (4),
     .STANDALONE     (1'b0)
   ) u_spy_in_notrack ();
 
@@ -144,6 +147,30 @@ module tb_ram_asap7;
     end
   endtask
 
+  // Columns on each address copy of the spy input arrays, as the wrapper
+  // connects them
+  int unsigned spy_load[4];
+  int unsigned notrack_load[4];
+
+  for (genvar c = 0; c < 36; c++) begin : g_spy_load
+    initial spy_load[u_spy_in.u_single.g_macro.g_row[0].g_column[c].COPY]++;
+  end
+
+  for (genvar c = 0; c < 24; c++) begin : g_notrack_load
+    initial notrack_load[u_spy_in_notrack.u_single.g_macro.g_row[0].g_column[c].COPY]++;
+  end
+
+  task automatic check_copies(input string name, input int unsigned load[4],
+                              input int unsigned planned);
+    foreach (load[a]) begin
+      if (load[a] != planned) begin
+        errors++;
+        $display("ERROR %s: address copy %0d drives %0d columns, planned %0d", name, a, load[a],
+                 planned);
+      end
+    end
+  endtask
+
   // Column widths of a plan in column order, the shapes of the wrapper's table
   // taken in turn
   localparam int unsigned SHAPES = 8;
@@ -189,6 +216,8 @@ module tb_ram_asap7;
     wait (u_check.done && u_columns.done && u_level3.done && u_level4.done && u_level5.done &&
           u_leaf.done && u_spy_in.done && u_spy_in_notrack.done && u_spy_rec.done && u_odd.done &&
           u_wide.done);
+    check_copies("spy input", spy_load, 9);
+    check_copies("spy input, no tracks", notrack_load, 6);
     if (errors != 0) begin
       $fatal(1, "TEST FAILED: %0d macro plan errors", errors);
     end
