@@ -473,6 +473,11 @@ rows. A 116-bit pair at depth 64 so takes three 21-bit, one 25-bit and one
 28-bit column (116 bits exactly). ``fakeram7_64x256`` is left out, because its
 columns would hold far more bits than a pair.
 
+A wide array can take its address as several equal copies (parameter
+``ADDR_COPIES``), which the wrapper shares out over its columns in order. The
+spy input RAM takes four, so each copy drives nine of its 36 columns, because
+one address net on all 36 macros misses setup before placement.
+
 The macros of both builds are counted below from the wrapper rule, and the
 ASAP7 RAM unit test checks the plan of every array shape. The spy buffer and
 the readout FIFO are the same in both builds.
@@ -940,8 +945,9 @@ Row q of an input entry holds every fourth input word from q on, so every spy
 word is read from one row. A spy read is registered in ``gv_csr`` (present at
 setup + 1), reads the RAM at that edge, is selected into the ``gv_spy`` output
 register and is registered again in ``gv_csr``, so it completes with three wait
-states. Writes
-and reads never meet on a port, because reads are served only while frozen.
+states. Writes and reads never meet on a port, because reads are served only
+while frozen. The input RAM address is selected four times over, from four
+copies of the stage busy flag, and each copy addresses nine of the 36 columns.
 
 3.10 Trigger rules
 ------------------
@@ -1369,11 +1375,10 @@ SWAP_CTRL refusal       639.6 ps, whole-path slack      655.5 ps, whole-path sla
 Tied pins left out      2,450                           2,637
 ======================  ==============================  ==============================
 
-The spy input RAM of release 1.2 has 36 macro columns, and one select gate
-drives each address bit of all of them. Synthesis does not buffer that net, so
-the 8-lane build misses setup by 1.0 ps before placement (README, known
-issues). The planned fix gives each group of about nine columns its own copy
-of the select and of the flag that drives it.
+The spy input RAM has 36 macro columns. With one select gate on each address
+bit of all of them, release 1.2 missed setup by 1.0 ps before placement,
+because synthesis does not buffer that net. Its address now comes from four
+copies of the stage busy flag and of the select, each on nine columns.
 
 The reset paths to the output ports are those that the interface specification
 (section 16) requires. The node combine stage path runs from a weight register

@@ -33,11 +33,11 @@ random source, ``tb_rng_pkg.sv``. Each bench keeps its own model and checks.
 Test         Content
 ===========  ===================================================================
 ram          RAM wrappers against an array model: latency, hold, collisions
-ram_asap7    The same check on the ASAP7 mapping, twice: two rows of
-             ``fakeram7_64x25`` (128 x 24) and two rows of two
-             ``fakeram7_256x32`` columns (512 x 48) behind the single-port
-             wrapper, two columns of ``fakeregfile_128x64`` (128 x 96) and of
-             ``fakeregfile_64x64`` (64 x 128) behind the two-port wrapper
+ram_asap7    The same check on the ASAP7 mapping, on the array shapes of the
+             design (tree levels 3 to 5, leaf rows, both spy input arrays on
+             four address copies, spy records, readout FIFO) and four other
+             shapes, and the macro plan of each and the columns on each
+             address copy of the spy input arrays
 delay        Delay line at depths 0, 1 and 5
 link_align   Marker rules, frame assembly, CRC, attribution rules 1 to 3c,
              read at T+25, lane flags and counter pulses on all twelve lanes.

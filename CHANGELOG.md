@@ -1,5 +1,13 @@
 # Change log
 
+## Unreleased
+
+- The single-port RAM wrapper takes its address as one or more equal copies
+  (parameter `ADDR_COPIES`, default 1) and shares them out over its macro
+  columns. The spy input RAM takes four copies from four copies of the stage
+  busy flag, so each address net loads nine macros instead of 36. Cycles at the
+  ports do not change.
+
 ## 1.2
 
 BUILD reads major version 1, minor version 2, natural latency 58 and the new
