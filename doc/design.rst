@@ -1325,9 +1325,10 @@ other runs, so its run time is longer than on an idle machine.
 7.1 Synthesis and timing
 ------------------------
 
-The 8-lane build was synthesized from the RTL of release 1.2, with track lanes
-and the vertex units. The 32-lane build was last synthesized from the RTL of
-release 1.1, before the track lanes. Every active-low synchronous reset is
+The 8-lane build was synthesized from the RTL of release 1.2, with track lanes,
+the vertex units and the four address copies of the spy input RAM. The 32-lane
+build was last synthesized from the RTL of release 1.1, before the track lanes.
+Every active-low synchronous reset is
 mapped as a library gate behind its own kept buffer (``syn/cells_dff.v``).
 Every unit instance stays a module of its own (``SYNTH_KEEP_MODULES`` in
 ``syn/config.mk``), so that ``syn/sta.tcl`` can time each unit output that
@@ -1345,40 +1346,40 @@ event or lane input to an output port in either build.
 ======================  ==============================  ==============================
 Figure                  8-lane build, release 1.2       32-lane build, release 1.1
 ======================  ==============================  ==============================
-Setup slack at WC       -1.0 ps on 72 address pins of   +397.3 ps, one endpoint below
-                        the spy input macros, TNS       +400 ps
-                        -73.3 ps
-Worst setup path        The spy's capture flag through  ``gv_sort`` into the pT
-                        the address select into 36      product of ``gv_pair_mass``
-                        ``fakeram7_2048x39`` macros
+Setup slack at WC       +268.7 ps, 88 endpoints below   +397.3 ps, one endpoint below
+                        +400 ps                         +400 ps
+Worst setup path        The leading-track stage of      ``gv_sort`` into the pT
+                        ``gv_vertex_assoc``, from       product of ``gv_pair_mass``
+                        ``group_r`` into ``lead_r``
 Hold slack at BC        +1.6 ps                         +1.8 ps
 Hold slack at WC        +2.6 ps                         +2.6 ps
 Worst hold path         A read address flop of          The same
                         ``gv_readout`` into its RAM
                         macro
-Reset to output ports   +406.3 ps or more               +405.0 ps or more
+Reset to output ports   +505.2 ps or more               +405.0 ps or more
 Node combine stage      +697.1 ps at WC, level-5 node   +669.0 ps at WC, level-5 node
                         of lane 0, 1,168.8 ps of        of lane 30
                         arrival
 Leading-track stage     +268.7 ps at WC into
                         ``lead_r`` of
                         ``gv_vertex_assoc``
-Tree lane outputs       143.6 ps into the lane tables   572.1 to 611.7 ps into the
+Tree lane outputs       147.2 ps into the lane tables   572.1 to 611.7 ps into the
                                                         lane tables on 159 pins,
                                                         whole-path slack +881.7 ps or
                                                         more
-Other unit outputs      Latest 498.1 ps,                Latest 488.6 ps,
+Other unit outputs      Latest 501.3 ps,                Latest 488.6 ps,
                         ``gv_lane_tables`` into         ``gv_lane_tables`` into
                         ``gv_model_bank_window``        ``gv_model_bank_window``
-SWAP_CTRL refusal       639.6 ps, whole-path slack      655.5 ps, whole-path slack
-                        +557.6 ps                       +530.1 ps
+SWAP_CTRL refusal       640.2 ps, whole-path slack      655.5 ps, whole-path slack
+                        +598.8 ps                       +530.1 ps
 Tied pins left out      2,450                           2,637
 ======================  ==============================  ==============================
 
 The spy input RAM has 36 macro columns. With one select gate on each address
-bit of all of them, release 1.2 missed setup by 1.0 ps before placement,
-because synthesis does not buffer that net. Its address now comes from four
-copies of the stage busy flag and of the select, each on nine columns.
+bit of all of them, release 1.2 missed setup by 1.0 ps before placement on 72
+address pins, because synthesis does not buffer that net. With four copies of
+the stage busy flag and of the select, each on nine columns, those pins are no
+longer among the endpoints below +400 ps.
 
 The reset paths to the output ports are those that the interface specification
 (section 16) requires. The node combine stage path runs from a weight register
@@ -1395,17 +1396,18 @@ logic.
 ================  ======================  ==========================
 Figure            8-lane build            32-lane build
 ================  ======================  ==========================
-Cells             1,828,760               4,336,236
-Area (um2)        377,666.2               680,685.2
-Flops             159,600                 312,731
+Cells             1,829,318               4,336,236
+Area (um2)        378,128.5               680,685.2
+Flops             159,604                 312,731
 Macros            250                     734
-Flow              1 h 23 min 21 s,        2 h 01 min 50 s, 11.54 GB
+Flow              1 h 00 min 04 s,        2 h 01 min 50 s, 11.54 GB
                   5.07 GB
-Flow and timing   1 h 31 min 24 s         2 h 21 min 08 s, 17.65 GB
+Flow and timing   1 h 04 min 36 s,        2 h 21 min 08 s, 17.65 GB
+                  7.81 GB
 ================  ======================  ==========================
 
-The 8-lane run of release 1.2 ran alone on the machine except for small
-checks, and the peak memory of its timing step was not recorded.
+The 8-lane run shared the machine with unit builds and top-level tests only.
+The peak memory of 7.81 GB is that of the timing step.
 
 Each unit of the 8-lane build is given below per instance, from ``make
 synth-lanes-8`` and ``syn/report.py``. Where the instances of a unit differ
@@ -1415,9 +1417,9 @@ after synthesis, the largest is given.
 Unit                                        Instances  Cells       Area (um2)   Flops      Macros
 ==========================================  =========  ==========  ===========  =========  ======
 ``gv_tree_lane``                            8          70,958      6,733.2      639        0
-``gv_lane_tables``                          8          52,015      9,774.7      6,903      26
+``gv_lane_tables``                          8          51,993      9,828.6      6,903      26
 ``gv_pair_slice``                           24         10,741      1,300.1      575        0
-``gv_csr`` with ``gv_rate`` and ``gv_spy``  1          71,883      141,788.3    12,633     40
+``gv_csr`` with ``gv_rate`` and ``gv_spy``  1          72,092      141,795.2    12,637     40
 ``gv_model_bank_tables``                    2          41,840      5,703.7      7,637      0
 ``gv_menu_feat_cut``                        1          42,500      4,184.1      539        0
 ``gv_menu_score_trig``                      1          37,592      3,973.2      262        0
@@ -1436,7 +1438,7 @@ Unit                                        Instances  Cells       Area (um2)   
 ``gv_model_bank_window``                    1          1,586       251.8        399        0
 ``gv_link_events``                          1          1,018       144.7        193        0
 ``gv_swap``                                 1          826         97.4         61         0
-Block (``gv_top``)                          1          1,828,760   377,666.2    159,600    250
+Block (``gv_top``)                          1          1,829,318   378,128.5    159,604    250
 ==========================================  =========  ==========  ===========  =========  ======
 
 The 32-lane build of release 1.1 is given below in the same way, from ``make

@@ -147,8 +147,8 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 | Formal proofs | unbounded where possible, a bounded proof states its depth | The 11 tasks pass, the seven proofs among them unbounded (test plan, section 4.1). The 12 lemma tasks of the node compare pass in 106 s, and the node sweep of 65,536 weight pairs with 134 cases each in 42 s | `make formal` |
 | Mutants | 30 one-line faults, at most two waived | 141 rows, 125 killed and 15 proved equivalent, M68 waived (known issues), none survived, 47.7 min with six rows at a time in the eight-core CI run | `make mutants` |
 | Timing at 533 MHz before placement, 32-lane build | no negative setup or hold slack at WC and BC | Release 1.1: setup +397.3 ps at WC, hold +1.8 ps at BC. Not run on release 1.2 | `make synth-lanes-32` |
-| Timing at 533 MHz before placement, 8-lane build | no negative setup or hold slack at WC and BC | Not met: setup -1.0 ps at WC on 72 address pins of the spy input macros (known issues), hold +1.6 ps at BC, 1 h 31 min 24 s, 5.07 GB | `make synth-lanes-8` |
-| Unit outputs into other units | not later than the 562.8 ps input delay, or listed with a reason | 498.1 ps in the 8-lane build. Release 1.1: not met in the 32-lane build, 611.7 ps (known issues) | `make synth-lanes-8`, `make synth-lanes-32` |
+| Timing at 533 MHz before placement, 8-lane build | no negative setup or hold slack at WC and BC | Met: setup +268.7 ps at WC, hold +1.6 ps at BC, flow 1 h 00 min 04 s at 5.07 GB, 1 h 04 min 36 s and 7.81 GB with timing | `make synth-lanes-8` |
+| Unit outputs into other units | not later than the 562.8 ps input delay, or listed with a reason | 501.3 ps in the 8-lane build, with the listed SWAP_CTRL refusal at 640.2 ps. Release 1.1: not met in the 32-lane build, 611.7 ps (known issues) | `make synth-lanes-8`, `make synth-lanes-32` |
 | Layout of the 8-lane build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with separate minimum and maximum port delays | Met by 10 of the 18 units, worst setup +19.5 ps and hold +20.4 ps; `gv_final` of release 1.1 with +52.5 ps and +31.6 ps in 1 h 17 min at 10.84 GB. The other 8 have no routed figure (known issues) | `make pnr` |
 | Netlist simulation | one top-level test passes on the netlist, every control output known from x through reset | Release 1.1: passed on the 8-lane netlist with 210 events, and both fault copies caught. Release 1.2 has not been run on a netlist (known issues) | `make gls T="top top_mutant top_mutant_raw"` |
 | CI run time | aims at half an hour for the six checks, and within 120 minutes on two cores | 1 h 11 min 25 s on eight cores alone on the machine, 8.3 hours of processor time. Not run on two cores (known issues) | `make ci` (`.ci/run`) |
@@ -165,11 +165,6 @@ weakness, with its reason.
   reached the end of detailed route (design notes, section 7.5).
 - The routed figures are of release 1.1 or earlier RTL, because no unit has
   been laid out since the track lanes changed it (`make pnr`).
-- The 8-lane build misses setup at WC before placement by 1.0 ps on 72
-  address pins of the spy input RAM (`make synth-lanes-8`), because one select
-  gate drives each address bit of its 36 macros and synthesis does not buffer
-  the net. The planned fix gives each group of about nine columns its own
-  copy of the select.
 - The block is timed before placement only, and paths between laid-out
   units are budgeted by `syn/io_budget.tcl`, not timed, because the block has
   not been laid out whole.
@@ -224,7 +219,7 @@ weakness, with its reason.
   section 7, for the vertex units):
   - Fanout that only the 32-lane build or a whole layout would show: the six
     feature copies of `gv_feat` to every lane, host read data into the
-    window's OR of all lanes (498.1 ps of 562.8 ps in the 8-lane build), 65
+    window's OR of all lanes (501.3 ps of 562.8 ps in the 8-lane build), 65
     operands per class in `gv_score`, the event bank bit into about 6,300
     menu bits and 1,024 prescale bits, and each leading jet's pT into 8 pair
     multipliers.
