@@ -119,23 +119,27 @@ lint-units: check-files
 # Test
 # =============================================================================
 
+# WRITE_TIMES=1 records the times of the builds and runs that pass in
+# dv/times.json, which sets the start order of later runs
+RUN_FLAGS := $(if $(WRITE_TIMES),--write-times)
+
 test:
-	$(PYTHON) dv/run_tests.py $(if $(T),--test $(T))
+	$(PYTHON) dv/run_tests.py $(RUN_FLAGS) $(if $(T),--test $(T))
 
 # The tests of make test with line, toggle and user coverage, merged and
 # checked against the line target, the exclusions and the cover point list.
 # A run of one test (T=name) is reported but fails the cover point check.
 coverage:
-	$(PYTHON) dv/run_tests.py --coverage $(if $(T),--test $(T))
+	$(PYTHON) dv/run_tests.py --coverage $(RUN_FLAGS) $(if $(T),--test $(T))
 	$(PYTHON) dv/scripts/coverage_report.py $(BUILD_DIR)/coverage/coverage.dat | tee $(BUILD_DIR)/coverage/report.txt
 
 # The 200,000-event physics run and the long traffic runs, outside the per-commit CI
 test-full:
-	$(PYTHON) dv/run_tests.py --full
+	$(PYTHON) dv/run_tests.py --full $(RUN_FLAGS)
 
 # Float64 agreement of the accept bits over at least 100,000 events
 agreement:
-	TEST_TIMEOUT=5400 $(PYTHON) dv/run_tests.py --test agreement --agreement full
+	TEST_TIMEOUT=5400 $(PYTHON) dv/run_tests.py --test agreement --agreement full $(RUN_FLAGS)
 
 # Mass-squared accuracy over at least a million pairs with both pT above 8 LSB,
 # on the pairwise unit testbench that the test target builds

@@ -21,6 +21,17 @@ seeds with assertions on, and end with a cycle watchdog.
 ``make test`` runs every unit test, every top-level test except the two
 200,000-event runs, and the agreement test. ``make test T=<name>`` runs one.
 
+The runner (``dv/run_tests.py``) builds each testbench once and makes its runs
+ready when the build is done. Every build and run takes job slots from the make
+jobserver, one for a run and one for each compile job of a build (two for a
+unit testbench and four for the top-level harness, at most ``JOBS``), so the
+jobs of ``make -jN`` never exceed N. Of the ready builds and runs, the one
+whose expected time, added to that of the longest chain of runs waiting for it,
+is largest starts first. The expected times are read from ``dv/times.json``,
+which ``--write-times`` rewrites from the measured times of a run. Coverage
+runs use the plain figures until the table holds coverage figures, and a build
+or run that is not in the table starts ahead of the others.
+
 2. Unit tests
 =============
 
@@ -334,7 +345,10 @@ and ``make test`` runs 6,462 of the same kind (test ``agreement``). Both fail
 below 99.8% or on any missing input. ``make agreement`` also fails below
 100,000 events, when half or fewer of them are on ensembles whose nodes read
 the track entries, or when no ensemble has axis nodes, or none has two-feature
-nodes, on the track entries.
+nodes, on the track entries. Each ensemble runs as a part of its own, which
+writes its event counts to a result file. A check that starts after the last
+part applies these criteria to the sum of all parts, and fails when a part has
+failed or left a result that is missing or cannot be read.
 
 ``dv/scripts/track_eval.py --check`` compares the NumPy vertex and track
 entries with the model's through its DPI-C entry on 20,000 random events

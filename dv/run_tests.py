@@ -4,7 +4,11 @@
 # =============================================================================
 
 import argparse
+import heapq
+import json
+import math
 import os
+import queue
 import re
 import shutil
 import signal
@@ -12,7 +16,6 @@ import subprocess
 import sys
 import threading
 import time
-from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
 from jobslots import JobSlots, usable_cores
@@ -24,6 +27,11 @@ COVER_BUILD = BUILD_ROOT / "coverage"
 RTL_F = "rtl/gv.f"
 ASAP7_F = "rtl/gv_asap7.f"
 WAIVERS = "rtl/lint/verilator.vlt"
+TIMES = ROOT / "dv" / "times.json"
+
+# Compile jobs of one build: a unit testbench and a top-level harness
+UNIT_BUILD_JOBS = 2
+TOP_BUILD_JOBS = 4
 
 BUILD_PARAMS = {
     "default": {"PAIRWISE_EN": 1, "SPY_EN": 1, "MULTICLASS_EN": 1, "TRACK_EN": 1},
@@ -71,21 +79,30 @@ class Run:
     def __init__(self, test, label, cmd, build):
         self.test = test
         self.label = label
+        self.key = label
         self.cmd = cmd
         self.build = build
         self.log = build.dir / f"run_{label.replace(' ', '_')}.log"
         self.env = None
         self.coverage = None
         self.limit_scale = 1
+        self.after = []
+        self.slots = 1
+        self.state = None
+        self.elapsed = 0.0
 
 
 class Build:
-    def __init__(self, name, directory, cmd):
+    def __init__(self, name, directory, cmd, slots):
         self.name = name
+        self.label = name
+        self.key = f"build {name}"
         self.dir = directory
         self.cmd = cmd
+        self.slots = slots
         self.ok = False
         self.message = ""
+        self.elapsed = 0.0
 
 
 def shown(path):
@@ -160,7 +177,7 @@ def opt_flags(level):
     return ["-MAKEFLAGS", f"OPT_FAST={level}", "-MAKEFLAGS", f"OPT_SLOW={level}"]
 
 
-def unit_tests(builds, runs, coverage, cxx_opt=None):
+def unit_tests(builds, runs, coverage, jobs, cxx_opt=None):
     build_root = COVER_BUILD if coverage else BUILD
     for tb_dir in sorted((ROOT / "dv" / "unit").glob("*/")):
         name = tb_dir.name
@@ -168,8 +185,9 @@ def unit_tests(builds, runs, coverage, cxx_opt=None):
         if not tb.exists():
             continue
         out = build_root / name
+        build_jobs = min(jobs, UNIT_BUILD_JOBS)
         cmd = VERILATOR_COMMON + [
-            "--binary", "--timing", "--timescale", "1ns/1ps", "-j", "2",
+            "--binary", "--timing", "--timescale", "1ns/1ps", "-j", str(build_jobs),
             "-f", RTL_F, WAIVERS,
         ]
         cmd += extra_args(tb_dir / "extra.f")
@@ -178,7 +196,7 @@ def unit_tests(builds, runs, coverage, cxx_opt=None):
         cmd += opt_flags(cxx_opt)
         cmd += [str(tb.relative_to(ROOT)), "--top-module", f"tb_{name}",
                 "-Mdir", str(out), "-o", f"tb_{name}"]
-        build = Build(name, out, cmd)
+        build = Build(name, out, cmd, build_jobs)
         builds.append(build)
         seeds = read_list(tb_dir / "seeds.txt") or ["1"]
         for seed in seeds:
@@ -194,7 +212,7 @@ def unit_tests(builds, runs, coverage, cxx_opt=None):
             runs.append(run)
 
 
-def top_tests(builds, runs, listing, coverage, cxx_opt=None):
+def top_tests(builds, runs, listing, coverage, jobs, cxx_opt=None):
     if not listing.exists():
         return
     build_root = COVER_BUILD if coverage else BUILD
@@ -211,8 +229,9 @@ def top_tests(builds, runs, listing, coverage, cxx_opt=None):
             params = BUILD_PARAMS[build_name]
             # The harness runs the RAM wrappers on the ASAP7 macro models
             harness_opt = "" if coverage else f"{cxx_opt or '-O2'} "
+            build_jobs = min(jobs, TOP_BUILD_JOBS)
             cmd = VERILATOR_COMMON + [
-                "--cc", "--exe", "--build", "-j", "4",
+                "--cc", "--exe", "--build", "-j", str(build_jobs),
                 "-CFLAGS", f"{harness_opt}-std=c++17",
                 "-CFLAGS", f"-I{ROOT / 'dv' / 'top'} -I{ROOT / 'dv' / 'top' / 'model'}",
                 "-DGV_ASAP7", "-f", ASAP7_F,
@@ -227,7 +246,7 @@ def top_tests(builds, runs, listing, coverage, cxx_opt=None):
                 cmd += TOP_COVERAGE_FLAGS[build_name] + COVER_SOURCES + COVER_MAKEFLAGS
             else:
                 cmd += opt_flags(cxx_opt)
-            harness[build_name] = Build(f"top_{build_name}", out, cmd)
+            harness[build_name] = Build(f"top_{build_name}", out, cmd, build_jobs)
             builds.append(harness[build_name])
         build = harness[build_name]
         run = Run(name, name, [str(build.dir / "Vgv_top")] + args +
@@ -243,26 +262,37 @@ def set_coverage_dir(run, directory):
     run.env = dict(os.environ, GV_COVERAGE_DIR=str(directory))
 
 
-def agreement_test(builds, runs, scale, coverage, jobs):
-    """Float64 agreement of the accept bits, on the default build's harness."""
+def agreement_test(builds, runs, scale, coverage):
+    """Float64 agreement of the accept bits, on the default build's harness.
+    Each ensemble is a part of its own, and the check that applies the pass
+    criteria to every part's result runs after the last part."""
     build = next((b for b in builds if b.name == "top_default"), None)
     if build is None:
         raise SystemExit("error: the agreement test needs the default top-level build")
     out = BUILD_ROOT / ("coverage" if coverage else "agreement") / scale
+    script = [sys.executable, "dv/scripts/agreement.py", "--scale", scale, "--out", str(out)]
+    listing = subprocess.run(script + ["--list"], cwd=ROOT, capture_output=True, text=True)
+    if listing.returncode != 0 or not listing.stdout.split():
+        print(listing.stdout + listing.stderr)
+        raise SystemExit("error: dv/scripts/agreement.py --list failed")
 
-    # The script runs up to two testbenches at once, never more than JOBS. It
-    # is the longest run of its build, so it is queued ahead of the build's
-    # other runs. With coverage it gets three times the limit, because each of
-    # its sixteen table loads through the window takes about 250,000 clocks in
-    # the instrumented 32-lane harness.
-    run = Run("agreement", "agreement",
-              [sys.executable, "dv/scripts/agreement.py", "--harness", str(build.dir / "Vgv_top"),
-               "--scale", scale, "--out", str(out), "--jobs", str(max(1, min(2, jobs)))], build)
-    if coverage:
-        set_coverage_dir(run, COVER_BUILD / "data" / "agreement")
-        run.limit_scale = 3
-    first = next((i for i, r in enumerate(runs) if r.build is build), len(runs))
-    runs.insert(first, run)
+    # With coverage a part gets three times the limit, because its table load
+    # through the window takes about 250,000 clocks in the instrumented
+    # 32-lane harness
+    parts = []
+    for name in listing.stdout.split():
+        run = Run("agreement", f"agreement {name}",
+                  script + ["--harness", str(build.dir / "Vgv_top"), "--run", name], build)
+        if coverage:
+            set_coverage_dir(run, COVER_BUILD / "data" / f"agreement_{name}")
+            run.limit_scale = 3
+        parts.append(run)
+    check = Run("agreement", "agreement check", script + ["--check"], build)
+    check.after = parts
+    for run in parts + [check]:
+        if scale != "quick":
+            run.key = f"{run.label} {scale}"
+        runs.append(run)
 
 
 # =============================================================================
@@ -271,7 +301,8 @@ def agreement_test(builds, runs, scale, coverage, jobs):
 
 def main():
     parser = argparse.ArgumentParser(description="Build and run the unit and top-level tests.")
-    parser.add_argument("--test", help="run only the test of this name")
+    parser.add_argument("--test", action="append",
+                        help="run only the test of this name (may be given more than once)")
     parser.add_argument("--full", action="store_true",
                         help="run the long top-level tests of dv/top/tests_full.txt only")
     parser.add_argument("--agreement", choices=["quick", "full"], default="quick",
@@ -288,6 +319,10 @@ def main():
     parser.add_argument("--cxx-opt", metavar="LEVEL",
                         help="compile the generated C++ and the harness at this level (such as -O0) "
                              "instead of the default")
+    parser.add_argument("--write-times", action="store_true",
+                        help="record the times of the builds and runs that passed in dv/times.json, "
+                             "from which later runs take their start order (in an empty build "
+                             "folder, since a build that is up to date records a short time)")
     opts = parser.parse_args()
     if opts.coverage and opts.full:
         parser.error("--coverage runs the tests of make test, not --full")
@@ -295,30 +330,33 @@ def main():
         parser.error("--coverage sets its own optimization levels")
     started = time.monotonic()
 
-    jobs = int(os.environ.get("JOBS", str(usable_cores())))
+    slots = JobSlots(int(os.environ.get("JOBS", "0")) or usable_cores())
+    jobs = slots.limit
     timeout = float(os.environ.get("TEST_TIMEOUT", "900"))
     known = set(read_list(ROOT / "dv" / "known_failures.txt"))
 
     builds, runs = [], []
     if not opts.full:
-        unit_tests(builds, runs, opts.coverage, opts.cxx_opt)
+        unit_tests(builds, runs, opts.coverage, jobs, opts.cxx_opt)
     unit_count = len(runs)
     listing = "tests_full.txt" if opts.full else "tests.txt"
-    top_tests(builds, runs, ROOT / "dv" / "top" / listing, opts.coverage, opts.cxx_opt)
-    if not opts.full:
-        agreement_test(builds, runs, opts.agreement, opts.coverage, jobs)
-    print(f"{unit_count} unit runs, {len(runs) - unit_count} top runs")
+    top_tests(builds, runs, ROOT / "dv" / "top" / listing, opts.coverage, jobs, opts.cxx_opt)
     unit_names = {run.test for run in runs[:unit_count]}
     top_names = [run.test for run in runs[unit_count:]]
     clashes = unit_names.intersection(top_names) | {n for n in top_names if top_names.count(n) > 1}
+    if not opts.full:
+        clashes |= unit_names.union(top_names).intersection(["agreement"])
+        agreement_test(builds, runs, opts.agreement, opts.coverage)
+    print(f"{unit_count} unit runs, {len(runs) - unit_count} top runs")
     if clashes:
         print(f"error: test names used twice: {' '.join(sorted(clashes))}")
         return 1
 
     if opts.test:
-        runs = [run for run in runs if run.test == opts.test]
-        if not runs:
-            print(f"error: no test named '{opts.test}'")
+        runs = [run for run in runs if run.test in opts.test]
+        missing = set(opts.test).difference(run.test for run in runs)
+        if missing:
+            print(f"error: no test named {' or '.join(repr(name) for name in sorted(missing))}")
             return 1
         needed = {id(run.build) for run in runs}
         builds = [build for build in builds if id(build) in needed]
@@ -348,14 +386,11 @@ def main():
             print("error: dv/top/prepare.py failed")
             return 1
 
-    # Builds and runs share one pool, and each build's runs start as soon as
-    # it is done. The top-level harness builds are the longest, so they start
-    # first.
+    mode = "coverage" if opts.coverage else "plain"
+    expected = expected_times(mode)
+    rank = priorities(builds, runs, expected)
     results = {}
-    slots = JobSlots()
     stopped = threading.Event()
-    top_builds = [build for build in builds if build.name.startswith("top_")]
-    builds = top_builds + [b for b in builds if b not in top_builds]
 
     def make(build):
         build.dir.mkdir(parents=True, exist_ok=True)
@@ -363,36 +398,18 @@ def main():
         if opts.coverage:
             cmd = [TIME, "-v", "-o", str(build.dir / "time.txt")] + cmd
         limit = timeout * 2 if opts.coverage else timeout
-        return slotted(cmd, build.dir / "build.log", limit, build_env())
-
-    def slotted(cmd, log, limit, env):
-        slot = slots.acquire()
-        try:
-            return run_command(cmd, log, limit, env)
-        finally:
-            slots.release(slot)
-
-    def execute(run):
-        if stopped.is_set():
-            return None, "not run, an earlier run failed", 0.0
-        passed, reason, elapsed = check(run)
-        if not passed and opts.stop_on_fail and run.test not in known:
-            stopped.set()
-        return passed, reason, elapsed
+        start = time.monotonic()
+        code, timed_out = run_command(cmd, build.dir / "build.log", limit, build_env())
+        build.elapsed = time.monotonic() - start
+        return code, timed_out
 
     def check(run):
-        if not run.build.ok:
-            return False, run.build.message, 0.0
         if run.coverage is not None:
             shutil.rmtree(run.coverage, ignore_errors=True)
             run.coverage.mkdir(parents=True)
-        slot = slots.acquire()
-        try:
-            start = time.monotonic()
-            limit = timeout * run.limit_scale
-            code, timed_out = run_command(run.cmd, run.log, limit, run.env)
-        finally:
-            slots.release(slot)
+        start = time.monotonic()
+        limit = timeout * run.limit_scale
+        code, timed_out = run_command(run.cmd, run.log, limit, run.env)
         elapsed = time.monotonic() - start
         if timed_out:
             return False, f"timed out after {limit:.0f} s", elapsed
@@ -403,6 +420,21 @@ def main():
         if run.coverage is not None and not list(run.coverage.glob("*.dat")):
             return False, "no coverage data written", elapsed
         return True, "", elapsed
+
+    def outcome(run):
+        """The result of a run that is decided without starting it, or None
+        when it must run."""
+        if stopped.is_set():
+            return None, "not run, an earlier run failed", 0.0
+        if not run.build.ok:
+            return False, run.build.message, 0.0
+        skipped = [before for before in run.after if before.state == "SKIP"]
+        if skipped:
+            return None, f"not run, {len(skipped)} of the runs before it were not run", 0.0
+        failed = [before for before in run.after if before.state not in ("PASS", "XPASS")]
+        if failed:
+            return False, f"{len(failed)} of the runs before it failed", 0.0
+        return None
 
     def report_build(build, code, timed_out):
         build.ok = code == 0 and not timed_out
@@ -424,36 +456,180 @@ def main():
             state = "XPASS" if xfail else "PASS"
         else:
             state = "XFAIL" if xfail else "FAIL"
-        results[run.label] = state
+        run.state = results[run.label] = state
+        run.elapsed = elapsed
+        if state == "FAIL" and opts.stop_on_fail:
+            stopped.set()
         detail = f"  {reason}" if reason else ""
         log = run.log if run.log.exists() else run.build.dir / "build.log"
         print(f"{state:5}  {run.label} ({elapsed:.1f} s){detail}  [{shown(log)}]",
               flush=True)
 
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        pending = {pool.submit(make, build): build for build in builds}
-        while pending:
-            done, _ = wait(pending, return_when=FIRST_COMPLETED)
-            for future in done:
-                item = pending.pop(future)
-                if isinstance(item, Build):
-                    report_build(item, *future.result())
-                    for run in runs:
-                        if run.build is item:
-                            pending[pool.submit(execute, run)] = run
-                else:
-                    report_run(item, *future.result())
+    # Builds and runs share one pool of job slots. A build is ready at once,
+    # and a run once its build and the runs that it follows are done. Of the
+    # ready items the one with the longest expected path to the end of the
+    # run starts first.
+    waiting = {id(run): 1 + len(run.after) for run in runs}
+    followers = followers_of(runs)
+    # Equal ranks keep the top-level harness builds, the longest, ahead
+    top_builds = [build for build in builds if build.name.startswith("top_")]
+    order = {id(item): index for index, item in
+             enumerate(top_builds + [b for b in builds if b not in top_builds] + runs)}
+    ready = []
+    done = queue.Queue()
+    held = []
+    running = 0
+
+    def queue_item(item):
+        heapq.heappush(ready, (-rank[id(item)], order[id(item)], id(item), item))
+
+    def work(item, taken):
+        try:
+            result = make(item) if isinstance(item, Build) else check(item)
+        except Exception as error:  # noqa: BLE001
+            reason = f"runner error: {error}"
+            result = (-1, False) if isinstance(item, Build) else (False, reason, 0.0)
+        finally:
+            slots.release(taken)
+        done.put((item, result))
+
+    def finish(item, result):
+        if isinstance(item, Build):
+            report_build(item, *result)
+        else:
+            report_run(item, *result)
+        for follower in followers.get(id(item), []):
+            waiting[id(follower)] -= 1
+            if waiting[id(follower)] == 0:
+                queue_item(follower)
+
+    for build in builds:
+        queue_item(build)
+    while ready or running:
+        while running:
+            try:
+                item, result = done.get_nowait()
+            except queue.Empty:
+                break
+            running -= 1
+            finish(item, result)
+        if not ready:
+            slots.release(held)
+            held = []
+            if running:
+                item, result = done.get()
+                running -= 1
+                finish(item, result)
+            continue
+
+        item = ready[0][-1]
+        decided = outcome(item) if isinstance(item, Run) else None
+        if decided is not None:
+            heapq.heappop(ready)
+            finish(item, decided)
+            continue
+        if len(held) < item.slots:
+            slot = slots.take(JobSlots.POLL)
+            if slot is not None:
+                held.append(slot)
+            continue
+
+        heapq.heappop(ready)
+        taken, held = held[:item.slots], held[item.slots:]
+        print(f"START  {item.label} ({start_note(item, expected, rank)})", flush=True)
+        threading.Thread(target=work, args=(item, taken), daemon=True).start()
+        running += 1
+    slots.release(held)
 
     counts = {state: list(results.values()).count(state)
               for state in ("PASS", "FAIL", "XFAIL", "XPASS", "SKIP")}
     print(f"{counts['XFAIL']} xfail, {counts['XPASS']} xpass")
     skipped = f", {counts['SKIP']} skipped" if counts["SKIP"] else ""
     print(f"{counts['PASS'] + counts['XPASS']} passed, {counts['FAIL']} failed{skipped}")
+    if opts.write_times:
+        write_times(mode, builds, runs)
     if opts.coverage and not merge_coverage(runs):
         return 1
     if opts.coverage:
         print(f"coverage run took {time.monotonic() - started:.0f} s")
     return 1 if counts["FAIL"] else 0
+
+
+# =============================================================================
+# Start order
+# =============================================================================
+
+def expected_times(mode):
+    """Seconds of each build and run in dv/times.json. A coverage run takes the
+    plain figures until the table holds coverage figures, since only their
+    order matters."""
+    if not TIMES.exists():
+        return {}
+    try:
+        table = json.loads(TIMES.read_text())
+        figures = table.get(mode) or table.get("plain", {})
+        return {str(key): float(value) for key, value in figures.items()}
+    except (ValueError, AttributeError, TypeError) as error:
+        print(f"warning: {shown(TIMES)} not read ({error}), every run counts as long")
+        return {}
+
+
+def followers_of(runs):
+    """The runs that wait for each build and run, by id."""
+    followers = {}
+    for run in runs:
+        followers.setdefault(id(run.build), []).append(run)
+        for before in run.after:
+            followers.setdefault(id(before), []).append(run)
+    return followers
+
+
+def priorities(builds, runs, expected):
+    """Longest expected path from the start of each build and run to the end
+    of the last run that waits for it. An item missing from the table counts
+    as longer than any other."""
+    rank = {}
+    followers = followers_of(runs)
+
+    def path(item):
+        if id(item) not in rank:
+            after = [path(follower) for follower in followers.get(id(item), [])]
+            rank[id(item)] = expected.get(item.key, math.inf) + max(after, default=0.0)
+        return rank[id(item)]
+
+    for item in builds + runs:
+        path(item)
+    return rank
+
+
+def start_note(item, expected, rank):
+    """Expected time and job slots of a build or run, as printed when it starts."""
+    own = expected.get(item.key)
+    note = f"expected {own:.0f} s" if own is not None else "expected time unknown"
+    if own is not None and rank[id(item)] > own + 0.5:
+        note += f", {rank[id(item)]:.0f} s with the runs that wait for it"
+    return note + f", {item.slots} slot{'s' if item.slots > 1 else ''}"
+
+
+def write_times(mode, builds, runs):
+    """Record the measured times of this mode, keeping the figures of the
+    builds and runs that did not pass or were not selected."""
+    table = {}
+    if TIMES.exists():
+        try:
+            table = json.loads(TIMES.read_text())
+        except ValueError:
+            table = {}
+    figures = table.setdefault(mode, {})
+    for build in builds:
+        if build.ok:
+            figures[build.key] = round(build.elapsed, 1)
+    for run in runs:
+        if run.state in ("PASS", "XPASS"):
+            figures[run.key] = round(run.elapsed, 1)
+    table[mode] = dict(sorted(figures.items()))
+    TIMES.write_text(json.dumps(dict(sorted(table.items())), indent=2) + "\n")
+    print(f"times of {mode} mode written to {shown(TIMES)}")
 
 
 # =============================================================================

@@ -17,9 +17,14 @@ onnxruntime on the physical features, which must give the same scores as the
 walk. Every event whose float accept differs from the port is printed with
 the node nearest its threshold, as its margin wa * xa + wb * xb - threshold,
 and the cut nearest its threshold.
+
+Each ensemble is a part. With --run a part's counts go to a result file, and
+--check applies the pass criteria to the results of every part. With neither,
+every part runs in this process and the check follows.
 """
 
 import argparse
+import json
 import math
 import os
 import subprocess
@@ -289,54 +294,91 @@ def compare(name, ensemble, dump_path, out):
     return agree, count, tables.uses_tracks(), axis_track, other_track
 
 
-def main(argv):
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--harness", required=True, help="top-level testbench executable")
-    parser.add_argument("--scale", choices=sorted(SCALES), default="quick")
-    parser.add_argument("--out", default="build/agreement")
-    parser.add_argument("--jobs", type=int, default=2)
-    args = parser.parse_args(argv)
+# =============================================================================
+# Parts and their results
+# =============================================================================
 
-    if not os.access(args.harness, os.X_OK):
-        print(f"agreement: no testbench executable {args.harness}")
-        print("TEST FAILED")
-        return 1
-    os.makedirs(args.out, exist_ok=True)
-    oblique_eval.check_float64()
+def part_plan(name, scale, out):
+    """Ensemble file, seed, event count and object file of one part."""
+    _, recipe, seed, share = next(run for run in RUNS if run[0] == name)
+    events = int(SCALES[scale] * share)
+    objects = os.path.join(out, name + "_events.txt") if recipe is None else None
+    return os.path.join(out, name + ".txt"), seed, events, objects
 
+
+def write_ensemble(name, scale, out):
     import boost
-    base_events = SCALES[args.scale]
-    plan = []
-    for name, recipe, seed, share in RUNS:
-        events = int(base_events * share)
-        objects = None
-        ensemble = os.path.join(args.out, name + ".txt")
-        if recipe is None:
-            objects = os.path.join(args.out, name + "_events.txt")
-            boost.build(ensemble, objects, seed, events)
-        else:
-            gen_ensemble.write(ensemble, recipe, seed)
-        plan.append((name, ensemble, seed, events, objects))
+    _, recipe, _, _ = next(run for run in RUNS if run[0] == name)
+    ensemble, seed, events, objects = part_plan(name, scale, out)
+    if recipe is None:
+        boost.build(ensemble, objects, seed, events)
+    else:
+        gen_ensemble.write(ensemble, recipe, seed)
 
-    start = time.monotonic()
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        dumps = list(pool.map(lambda p: run_harness(args.harness, args.out, p[0], p[1], p[2], p[3], p[4]),
-                              plan))
-    print(f"top-level runs: {len(plan)} in {time.monotonic() - start:.0f} s")
+
+def result_path(out, name):
+    return os.path.join(out, name + ".result")
+
+
+def finish_part(name, scale, out, dump):
+    """Compare one part's dump and write its result file. False when the dump
+    does not hold the events that the part ran."""
+    ensemble, _, events, _ = part_plan(name, scale, out)
+    agree, count, reads_tracks, axis_track, other_track = compare(name, ensemble, dump, out)
+    if count != events:
+        print(f"agreement: {name}: {count} events dumped, {events} run")
+        return False
+    result = dict(part=name, scale=scale, events=events, agree=agree, count=count,
+                  reads_tracks=reads_tracks, axis_track=axis_track, other_track=other_track)
+    with open(result_path(out, name), "w", encoding="ascii") as stream:
+        json.dump(result, stream)
+        stream.write("\n")
+    return True
+
+
+def read_result(name, scale, out):
+    """One part's result, or None with the reason printed."""
+    path = result_path(out, name)
+    try:
+        with open(path, encoding="ascii") as stream:
+            result = json.load(stream)
+    except FileNotFoundError:
+        print(f"agreement: {name}: no result file {path}")
+        return None
+    except (OSError, ValueError) as error:
+        print(f"agreement: {name}: cannot read {path}: {error}")
+        return None
+    _, _, events, _ = part_plan(name, scale, out)
+    fields = ("agree", "count", "axis_track", "other_track")
+    if not isinstance(result, dict) or any(not isinstance(result.get(f), int) for f in fields) \
+            or not isinstance(result.get("reads_tracks"), bool):
+        print(f"agreement: {name}: cannot parse {path}")
+        return None
+    if result.get("part") != name or result.get("scale") != scale or result.get("events") != events:
+        print(f"agreement: {name}: {path} is not a result of the {scale} run")
+        return None
+    if result["count"] != events or not 0 <= result["agree"] <= result["count"]:
+        print(f"agreement: {name}: {result['count']} events with {result['agree']} agreeing "
+              f"in {path}, {events} run")
+        return None
+    return result
+
+
+def check(scale, out):
+    """Pass criteria over the results of every part."""
+    results = [read_result(name, scale, out) for name, _, _, _ in RUNS]
+    if any(result is None for result in results):
+        return False
 
     total_agree = total = track_events = axis_events = other_events = 0
-    for (name, ensemble, _, events, _), dump in zip(plan, dumps):
-        agree, count, reads_tracks, axis_track, other_track = compare(name, ensemble, dump, args.out)
-        if count != events:
-            print(f"agreement: {name}: {count} events dumped, {events} run")
-            print("TEST FAILED")
-            return 1
-        total_agree += agree
+    for result in results:
+        count = result["count"]
+        total_agree += result["agree"]
         total += count
-        if reads_tracks:
+        if result["reads_tracks"]:
             track_events += count
-            axis_events += count if axis_track else 0
-            other_events += count if other_track else 0
+            axis_events += count if result["axis_track"] else 0
+            other_events += count if result["other_track"] else 0
     figure = total_agree / total
     print(f"agreement: {total_agree} of {total} events ({100.0 * figure:.3f}%), "
           f"target {100.0 * TARGET:.1f}%")
@@ -345,18 +387,71 @@ def main(argv):
           f"{other_events} with two-entry or weighted nodes on them")
 
     # Shape of the run
-    failed = figure < TARGET
-    if args.scale == "full" and total < FULL_EVENTS:
+    passed = figure >= TARGET
+    if scale == "full" and total < FULL_EVENTS:
         print(f"agreement: {total} events, fewer than the {FULL_EVENTS} of the full run")
-        failed = True
+        passed = False
     if track_events <= TRACK_SHARE * total or not axis_events or not other_events:
         print("agreement: too few events on ensembles whose axis and other nodes read the track entries")
-        failed = True
-    if failed:
-        print("TEST FAILED")
-        return 1
-    print("TEST PASSED")
-    return 0
+        passed = False
+    return passed
+
+
+def verdict(passed):
+    print("TEST PASSED" if passed else "TEST FAILED")
+    return 0 if passed else 1
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def main(argv):
+    parser = argparse.ArgumentParser(description=__doc__)
+    mode = parser.add_mutually_exclusive_group()
+    mode.add_argument("--list", action="store_true", help="print the part names, one per ensemble")
+    mode.add_argument("--run", metavar="PART", choices=[run[0] for run in RUNS],
+                      help="run the events of one part and write its result file")
+    mode.add_argument("--check", action="store_true",
+                      help="apply the pass criteria to the result files of every part")
+    parser.add_argument("--harness", help="top-level testbench executable")
+    parser.add_argument("--scale", choices=sorted(SCALES), default="quick")
+    parser.add_argument("--out", default="build/agreement")
+    parser.add_argument("--jobs", type=int, default=2,
+                        help="testbenches at once when every part runs in this process")
+    args = parser.parse_args(argv)
+
+    if args.list:
+        for name, _, _, _ in RUNS:
+            print(name)
+        return 0
+    if args.check:
+        return verdict(check(args.scale, args.out))
+
+    if not args.harness or not os.access(args.harness, os.X_OK):
+        print(f"agreement: no testbench executable {args.harness}")
+        return verdict(False)
+    os.makedirs(args.out, exist_ok=True)
+    oblique_eval.check_float64()
+    names = [args.run] if args.run else [run[0] for run in RUNS]
+    for name in names:
+        if os.path.exists(result_path(args.out, name)):
+            os.remove(result_path(args.out, name))
+        write_ensemble(name, args.scale, args.out)
+
+    def harness_run(name):
+        ensemble, seed, events, objects = part_plan(name, args.scale, args.out)
+        return run_harness(args.harness, args.out, name, ensemble, seed, events, objects)
+
+    start = time.monotonic()
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        dumps = list(pool.map(harness_run, names))
+    print(f"top-level runs: {len(names)} in {time.monotonic() - start:.0f} s")
+
+    passed = all([finish_part(name, args.scale, args.out, dump) for name, dump in zip(names, dumps)])
+    if passed and not args.run:
+        passed = check(args.scale, args.out)
+    return verdict(passed)
 
 
 if __name__ == "__main__":
