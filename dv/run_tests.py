@@ -606,7 +606,9 @@ def start_note(item, expected, rank):
     """Expected time and job slots of a build or run, as printed when it starts."""
     own = expected.get(item.key)
     note = f"expected {own:.0f} s" if own is not None else "expected time unknown"
-    if own is not None and rank[id(item)] > own + 0.5:
+    if own is not None and math.isinf(rank[id(item)]):
+        note += ", a run that waits for it has no expected time"
+    elif own is not None and rank[id(item)] > own + 0.5:
         note += f", {rank[id(item)]:.0f} s with the runs that wait for it"
     return note + f", {item.slots} slot{'s' if item.slots > 1 else ''}"
 
