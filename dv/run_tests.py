@@ -185,9 +185,10 @@ def unit_tests(builds, runs, coverage, jobs, cxx_opt=None):
         if not tb.exists():
             continue
         out = build_root / name
+        # A runner held to one job (a mutant copy) still compiles in parallel
         build_jobs = min(jobs, UNIT_BUILD_JOBS)
         cmd = VERILATOR_COMMON + [
-            "--binary", "--timing", "--timescale", "1ns/1ps", "-j", str(build_jobs),
+            "--binary", "--timing", "--timescale", "1ns/1ps", "-j", str(UNIT_BUILD_JOBS),
             "-f", RTL_F, WAIVERS,
         ]
         cmd += extra_args(tb_dir / "extra.f")
@@ -231,7 +232,7 @@ def top_tests(builds, runs, listing, coverage, jobs, cxx_opt=None):
             harness_opt = "" if coverage else f"{cxx_opt or '-O2'} "
             build_jobs = min(jobs, TOP_BUILD_JOBS)
             cmd = VERILATOR_COMMON + [
-                "--cc", "--exe", "--build", "-j", str(build_jobs),
+                "--cc", "--exe", "--build", "-j", str(TOP_BUILD_JOBS),
                 "-CFLAGS", f"{harness_opt}-std=c++17",
                 "-CFLAGS", f"-I{ROOT / 'dv' / 'top'} -I{ROOT / 'dv' / 'top' / 'model'}",
                 "-DGV_ASAP7", "-f", ASAP7_F,
