@@ -157,6 +157,22 @@ names end in ``_pair`` use ensembles in which about half of the nodes and featur
 cuts read the pairwise entries 56 to 127, with thresholds drawn near the
 delta-eta, delta-phi and mass codes of the generated pairs.
 
+A test loads its ensemble through the table window after reset unless its row
+carries ``+preload=ram``. The testbench then writes the node words of tree
+levels 3 to 5 and the leaf rows straight into the SRAM macro models of the
+inactive bank, found by their instance names, in the row and column that the
+RAM wrapper gives each word, with every node word merged into its sibling pair
+as a window write does. The other table words and the registers still go
+through the host port. Then 64 of the preloaded words, taken in turn from the
+four RAM tables, are read back through the window and compared. A load while a
+run is enabled, an event is in flight or a swap is pending stays on the window.
+The tests of the window and of table loading (``powerup``, ``physics`` in both
+lists, ``physics_notrack``, ``runconst``, ``swap_table``, ``edge_apb_map``,
+``edge_apb_map_min``, ``edge_last_tree``, ``edge_node_words`` and
+``edge_reset_apb``) keep the whole load on the window. The agreement runs
+preload as well. In the default build the preload shortens ``empty`` from
+248,420 clocks to 27,620.
+
 Every node of the block is an oblique split (interface specification, section
 8.1). The older ensembles hold axis splits only (wa = 1, wb = 0). The tests
 whose names contain ``_oblique`` or ``_mixed`` use ensembles whose nodes are all
@@ -187,11 +203,11 @@ option of the default build and TREE_LANES = 8, runs the tests whose behaviour
 does not depend on the lane count: the trigger rules, the rate counters, the
 spy edges and its reset, DAQ back-pressure, the swap scenarios other than
 ``swap_58``, ``swap_255``, ``swap_table`` and ``swap_min``, and the edge tests
-other than the table and lane block tests. It loads a quarter of the table
-words over the host port, which is most of a short test's clocks, and it is
-the build that ``make pnr`` lays out and that the netlist test runs. Its
-lanes take the trees of the first eight lane blocks of each ensemble. The
-no-track build runs ``physics_notrack`` only. These are the 8-lane tests.
+other than the table and lane block tests. It holds a quarter of the table
+words, and it is the build that ``make pnr`` lays out and that the netlist
+test runs. Its lanes take the trees of the first eight lane blocks of each
+ensemble. The no-track build runs ``physics_notrack`` only. These are the
+8-lane tests.
 
 ``rules_*`` (except ``rules_min``), ``rate_boundary``, ``rate_boundary_random``,
 ``spy_full_255``, ``spy_edges``, ``spy_reset``, ``physics_daq_*``,

@@ -216,7 +216,7 @@ def top_tests(builds, runs, listing, coverage, cxx_opt=None):
                 "-CFLAGS", f"{harness_opt}-std=c++17",
                 "-CFLAGS", f"-I{ROOT / 'dv' / 'top'} -I{ROOT / 'dv' / 'top' / 'model'}",
                 "-DGV_ASAP7", "-f", ASAP7_F,
-                "-f", RTL_F, WAIVERS, "--top-module", "gv_top",
+                "-f", RTL_F, WAIVERS, "dv/top/preload.vlt", "--top-module", "gv_top",
                 "-Mdir", str(out), "-o", "Vgv_top",
             ]
             # The harness sees the build's parameters as macros

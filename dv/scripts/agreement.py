@@ -159,7 +159,7 @@ def run_harness(harness, out, name, ensemble, seed, events, objects):
     dump = os.path.join(out, name + ".dump")
     log = os.path.join(out, name + ".log")
     cmd = [harness, "+test=physics", f"+events={events}", f"+seed={seed}",
-           f"+ensemble={ensemble}", f"+dump={dump}", "+verilator+rand+reset+2"]
+           f"+ensemble={ensemble}", f"+dump={dump}", "+verilator+rand+reset+2", "+preload=ram"]
     if objects:
         cmd.append(f"+objects={objects}")
     if os.path.exists(dump):

@@ -22,6 +22,7 @@
 #include "lanes.h"
 #include "model/gv_model.h"
 #include "model/model_selftest.h"
+#include "preload.h"
 #include "rule_check.h"
 #include "trace.h"
 #include "verilated.h"
@@ -78,6 +79,7 @@ struct Options {
   std::string trace;
   std::string nodes;
   std::string track_params = "mixed";
+  std::string preload;
 };
 
 std::string plusarg(int argc, char** argv, const char* name, const std::string& fallback) {
@@ -238,6 +240,10 @@ class Bench {
     chooseTrackParams(options.track_params, options.seed);
     if (!options.dump.empty()) openDump(config);
     if (!options.trace.empty()) trace_ = std::make_unique<Trace>(options.trace);
+    if (options.preload == "ram") {
+      preload_ = std::make_unique<RamPreload>(context, config.tree_lanes);
+      if (!preload_->error().empty()) fail("preload: " + preload_->error());
+    }
   }
 
   ~Bench() {
@@ -252,6 +258,7 @@ class Bench {
   Stats& stats() { return stats_; }
   const Options& options() const { return options_; }
   Trace* trace() { return trace_.get(); }
+  RamPreload* preload() { return preload_.get(); }
   void setResetLow(bool low) { rst_n_ = !low; }
   void abandonApb() { apb_.abandon(); }
   void setTrafficConfig(const TrafficConfig& config) { traffic_.setConfig(config); }
@@ -744,6 +751,7 @@ class Bench {
   bool                      rst_n_ = false;
   FILE*                     dump_ = nullptr;
   std::unique_ptr<Trace>    trace_;
+  std::unique_ptr<RamPreload> preload_;
   std::map<uint32_t, gv::EventResult> dump_inputs_;
   gv::TrackParams           track_params_[2] = {};
 
@@ -839,17 +847,47 @@ void loadTrackParams(Bench& bench) {
   bench.waitApb();
 }
 
+// Preloaded words read back through the window, so that a wrong macro image
+// fails the run
+void readBackPreload(Bench& bench, RamPreload& preload) {
+  const uint64_t words = preload.wordsWritten();
+  const auto sample = preload.sample(64, bench.options().seed + bench.edge());
+  for (const auto& word : sample) {
+    const ApbOp op = bench.read(ensembleAddr(word.first));
+    if (op.err || op.rdata != word.second) {
+      char what[64];
+      std::snprintf(what, sizeof what, "preloaded word 0x%05x", ensembleAddr(word.first));
+      bench.failField(what, nullptr, "value read back", word.second, op.err ? 0xDEAD0000DEADull : op.rdata);
+    }
+  }
+  std::printf("preload: %" PRIu64 " table words in %d macros, %zu read back\n", words, preload.macros(),
+              sample.size());
+}
+
 // The ensemble's words, then the harness's track selection unless the
-// ensemble sets its own
+// ensemble sets its own. With +preload=ram the words of the RAM tables go
+// straight into the inactive bank's macros while no event runs, and a load
+// during a run stays on the window.
 void loadTables(Bench& bench, const Ensemble& ensemble) {
+  bench.waitApb();
+  gv::Model& model = bench.model();
+  RamPreload* preload = bench.preload();
+  if (model.runEnabled() || model.busy(bench.edge()) || model.swapArmed() || model.swapDrain(bench.edge()))
+    preload = nullptr;
+  const int bank = 1 - model.bankSel();
+
   // Lane blocks past the build's lanes are skipped, as their writes are refused
-  const int lanes = bench.model().config().tree_lanes;
+  const int lanes = model.config().tree_lanes;
   bool track_words = false;
   for (const auto& word : ensemble.words) {
     const uint32_t addr = ensembleAddr(word.first);
     if (addr >= window::kLaneBase && !window::inLaneBlock(addr, lanes)) continue;
     if (word.first >= window::kTrackParams && word.first < window::kTrackParams + gv::kTrackParamWords)
       track_words = true;
+    if (preload != nullptr && preload->write(bank, word.first, word.second)) {
+      model.pokeTable(bank, word.first, word.second);
+      continue;
+    }
     ApbOp op;
     op.write = true;
     op.addr = addr;
@@ -858,6 +896,7 @@ void loadTables(Bench& bench, const Ensemble& ensemble) {
   }
   bench.waitApb();
   if (!track_words) loadTrackParams(bench);
+  if (preload != nullptr) readBackPreload(bench, *preload);
 }
 
 // Table words given by byte address, written back to back
@@ -1335,6 +1374,15 @@ int main(int argc, char** argv) {
   o.trace     = plusarg(argc, argv, "trace", "");
   o.nodes     = plusarg(argc, argv, "nodes", "");
   o.track_params = plusarg(argc, argv, "track_params", o.track_params);
+  o.preload   = plusarg(argc, argv, "preload", "");
+  if (!o.preload.empty() && o.preload != "ram") {
+    std::printf("unknown +preload=%s (ram)\nTEST FAILED\n", o.preload.c_str());
+    return 1;
+  }
+  if (!o.preload.empty() && !o.trace.empty()) {
+    std::printf("+preload=ram leaves table writes out of the +trace stimulus\nTEST FAILED\n");
+    return 1;
+  }
   if (o.track_params != "mixed" && o.track_params != "nominal" && o.track_params != "random") {
     std::printf("unknown +track_params=%s (mixed, nominal or random)\nTEST FAILED\n", o.track_params.c_str());
     return 1;
