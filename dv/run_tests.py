@@ -277,16 +277,12 @@ def agreement_test(builds, runs, scale, coverage):
         print(listing.stdout + listing.stderr)
         raise SystemExit("error: dv/scripts/agreement.py --list failed")
 
-    # With coverage a part gets three times the limit, because its table load
-    # through the window takes about 250,000 clocks in the instrumented
-    # 32-lane harness
     parts = []
     for name in listing.stdout.split():
         run = Run("agreement", f"agreement {name}",
                   script + ["--harness", str(build.dir / "Vgv_top"), "--run", name], build)
         if coverage:
             set_coverage_dir(run, COVER_BUILD / "data" / f"agreement_{name}")
-            run.limit_scale = 3
         parts.append(run)
     check = Run("agreement", "agreement check", script + ["--check"], build)
     check.after = parts
