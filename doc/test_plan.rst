@@ -22,11 +22,11 @@ seeds with assertions on, and end with a cycle watchdog.
 200,000-event runs, and the agreement test. ``make test T=<name>`` runs one.
 
 The runner (``dv/run_tests.py``) builds each testbench once and makes its runs
-ready when the build is done. Every build and run takes job slots from the make
-jobserver, one for a run and one for each compile job of a build (two for a
-unit testbench and four for the top-level harness, at most ``JOBS``), so the
-jobs of ``make -jN`` never exceed N. A runner held to ``JOBS=1``, as in a
-mutant copy, takes one slot and still compiles with two or four jobs. Of the
+ready when the build is done. Every build and run takes one job slot from the
+make jobserver, so at most N builds and runs are active under ``make -jN``. A
+build compiles with two jobs for a unit testbench and four for the
+top-level harness. A build does not wait for several slots, because slots held
+while waiting for more stay idle. Of the
 ready builds and runs, the one
 whose expected time, added to that of the longest chain of runs waiting for it,
 is largest starts first. The expected times are read from ``dv/times.json``,

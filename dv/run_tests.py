@@ -177,7 +177,7 @@ def opt_flags(level):
     return ["-MAKEFLAGS", f"OPT_FAST={level}", "-MAKEFLAGS", f"OPT_SLOW={level}"]
 
 
-def unit_tests(builds, runs, coverage, jobs, cxx_opt=None):
+def unit_tests(builds, runs, coverage, cxx_opt=None):
     build_root = COVER_BUILD if coverage else BUILD
     for tb_dir in sorted((ROOT / "dv" / "unit").glob("*/")):
         name = tb_dir.name
@@ -185,8 +185,6 @@ def unit_tests(builds, runs, coverage, jobs, cxx_opt=None):
         if not tb.exists():
             continue
         out = build_root / name
-        # A runner held to one job (a mutant copy) still compiles in parallel
-        build_jobs = min(jobs, UNIT_BUILD_JOBS)
         cmd = VERILATOR_COMMON + [
             "--binary", "--timing", "--timescale", "1ns/1ps", "-j", str(UNIT_BUILD_JOBS),
             "-f", RTL_F, WAIVERS,
@@ -197,7 +195,7 @@ def unit_tests(builds, runs, coverage, jobs, cxx_opt=None):
         cmd += opt_flags(cxx_opt)
         cmd += [str(tb.relative_to(ROOT)), "--top-module", f"tb_{name}",
                 "-Mdir", str(out), "-o", f"tb_{name}"]
-        build = Build(name, out, cmd, build_jobs)
+        build = Build(name, out, cmd, 1)
         builds.append(build)
         seeds = read_list(tb_dir / "seeds.txt") or ["1"]
         for seed in seeds:
@@ -213,7 +211,7 @@ def unit_tests(builds, runs, coverage, jobs, cxx_opt=None):
             runs.append(run)
 
 
-def top_tests(builds, runs, listing, coverage, jobs, cxx_opt=None):
+def top_tests(builds, runs, listing, coverage, cxx_opt=None):
     if not listing.exists():
         return
     build_root = COVER_BUILD if coverage else BUILD
@@ -230,7 +228,6 @@ def top_tests(builds, runs, listing, coverage, jobs, cxx_opt=None):
             params = BUILD_PARAMS[build_name]
             # The harness runs the RAM wrappers on the ASAP7 macro models
             harness_opt = "" if coverage else f"{cxx_opt or '-O2'} "
-            build_jobs = min(jobs, TOP_BUILD_JOBS)
             cmd = VERILATOR_COMMON + [
                 "--cc", "--exe", "--build", "-j", str(TOP_BUILD_JOBS),
                 "-CFLAGS", f"{harness_opt}-std=c++17",
@@ -247,7 +244,7 @@ def top_tests(builds, runs, listing, coverage, jobs, cxx_opt=None):
                 cmd += TOP_COVERAGE_FLAGS[build_name] + COVER_SOURCES + COVER_MAKEFLAGS
             else:
                 cmd += opt_flags(cxx_opt)
-            harness[build_name] = Build(f"top_{build_name}", out, cmd, build_jobs)
+            harness[build_name] = Build(f"top_{build_name}", out, cmd, 1)
             builds.append(harness[build_name])
         build = harness[build_name]
         run = Run(name, name, [str(build.dir / "Vgv_top")] + args +
@@ -334,10 +331,10 @@ def main():
 
     builds, runs = [], []
     if not opts.full:
-        unit_tests(builds, runs, opts.coverage, jobs, opts.cxx_opt)
+        unit_tests(builds, runs, opts.coverage, opts.cxx_opt)
     unit_count = len(runs)
     listing = "tests_full.txt" if opts.full else "tests.txt"
-    top_tests(builds, runs, ROOT / "dv" / "top" / listing, opts.coverage, jobs, opts.cxx_opt)
+    top_tests(builds, runs, ROOT / "dv" / "top" / listing, opts.coverage, opts.cxx_opt)
     unit_names = {run.test for run in runs[:unit_count]}
     top_names = [run.test for run in runs[unit_count:]]
     clashes = unit_names.intersection(top_names) | {n for n in top_names if top_names.count(n) > 1}
