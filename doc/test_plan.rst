@@ -24,15 +24,14 @@ seeds with assertions on, and end with a cycle watchdog.
 The runner (``dv/run_tests.py``) builds each testbench once and makes its runs
 ready when the build is done. Every build and run takes one job slot from the
 make jobserver, so at most N builds and runs are active under ``make -jN``. A
-build compiles with two jobs for a unit testbench and four for the
-top-level harness. A build does not wait for several slots, because slots held
-while waiting for more stay idle. Of the
-ready builds and runs, the one
-whose expected time, added to that of the longest chain of runs waiting for it,
-is largest starts first. The expected times are read from ``dv/times.json``,
-which ``--write-times`` rewrites from the measured times of a run. Coverage
-runs use the plain figures until the table holds coverage figures, and a build
-or run that is not in the table starts ahead of the others.
+build compiles with two jobs for a unit testbench and four for the top-level
+harness. A build does not wait for several slots, because slots held while
+waiting for more stay idle. Of the ready builds and runs, the one whose expected
+time, added to that of the longest chain of runs waiting for it, is largest
+starts first. The expected times are read from ``dv/times.json``, which
+``--write-times`` rewrites from the measured times of a run. Coverage runs use
+the plain figures until the table holds coverage figures, and a build or run
+that is not in the table starts ahead of the others.
 
 2. Unit tests
 =============

@@ -8,6 +8,14 @@
   busy flag, so each address net loads nine macros instead of 36. Cycles at the
   ports do not change. The 8-lane build now meets setup before placement at
   +268.7 ps (`make synth-lanes-8`), where release 1.2 missed by 1.0 ps.
+- The top-level harness takes `+preload=ram`, which writes the node pairs of
+  levels 3 to 5 and the leaf rows straight into the macro models and reads 64
+  of them back through the window. Most top-level runs and the agreement runs
+  use it, and the tests of the window and of table loading keep the full load.
+- The agreement test runs as one part per ensemble and a check after them. The
+  test runner starts the builds and runs on the longest expected path first
+  from `dv/times.json`, with one job slot for each. `make ci` went from 1 h 11
+  min to 29.5 min on eight cores.
 
 ## 1.2
 

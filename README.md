@@ -115,7 +115,7 @@ CI.
 | Target | What it runs |
 |---|---|
 | `make lint` | The Verible format check, Verilator `-Wall` and slang on the default, minimum, 8-lane and no-track builds, each also with the ASAP7 macros, and the generated mass-squared table against its generator |
-| `make test` | Unit testbenches and top-level harness tests on fixed seeds, from random initial state, with assertions on, in the default, minimum and 8-lane builds, and a short test of the no-track build (`T=<name>` runs one test) |
+| `make test` | Unit testbenches and top-level harness tests on fixed seeds, from random initial state, with assertions on, in the default, minimum and 8-lane builds, and a short test of the no-track build (`T=<name>` runs one test). Most top-level runs preload the RAM tables into the macro models and read 64 words back through the window, and the tests of the window keep the full load |
 | `make coverage` | The tests of `make test` with coverage, failing on a cover point with no hit or a file under 90% whose unreached lines have no reason in `dv/coverage/exclusions.txt` |
 | `make elab` | Yosys `read_slang` of the four builds, failing on a latch, a combinational loop, an undriven or multiply driven net, or a path through logic from an event or lane input to an output port |
 | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv` for the units of `dv/mutants/ci_units.txt`, each applied to a copy |
@@ -140,18 +140,18 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 | Natural latency, marker to accept | at most 60 clocks (112.6 ns), zero variation | 58 clocks (108.8 ns), variation 0, on axis-only, mixed and track ensembles | `make test` (`latency_58`, `latency_58_mixed`, `latency_58_track`) |
 | LATENCY at 255 | exact | 255 clocks, variation 0, on axis-only, mixed and track ensembles | `make test` (`latency_255`, `latency_255_mixed`, `latency_255_track`) |
 | Sustained rate | one event every 8 clocks for 200,000 events, none dropped | 200,000 events of the oblique track ensemble `trk_oblique_s120` (vertex in 191,145 events) and 200,000 of the mixed ensemble `hybrid_uniform_s20`, one every 8 clocks, none dropped, every decision and record matched. All 13 runs of `make test-full` passed in 11 min 22 s at 2.66 GB, alone on the machine | `make test-full` |
-| Accept bits against float64 | at least 99.8% of generated events | 117,500 of 117,500 events (100.000%) on sixteen ensembles, 75,000 of them on ensembles whose nodes read the track entries (axis and oblique), with the vertex and track entries from a NumPy float64 implementation of the specification, 47 min 28 s | `make agreement` |
+| Accept bits against float64 | at least 99.8% of generated events | 117,500 of 117,500 events (100.000%) on sixteen ensembles, 75,000 of them on ensembles whose nodes read the track entries (axis and oblique), with the vertex and track entries from a NumPy float64 implementation of the specification, 1 min 40 s as sixteen parts on six job slots with the harness already built | `make agreement` |
 | Mass-squared relative error, both pT above 8 LSB | at most 2^-7 | 2^-9.68 (1.22e-3) worst over 1,039,050 pairs, every code bit-exact to the specification | `make mass` |
-| Line and branch coverage | at least 90%, every exclusion with a reason | 1,161 of 1,219 points (95.2%), every RTL file at 100% of its reachable points, 58 excluded (constant functions, and a mass segment guard that the index cannot reach). Toggle 198,061 of 202,684 bits (97.7%), without the top-level runs and the tree unit test | `make coverage` |
+| Line and branch coverage | at least 90%, every exclusion with a reason | 1,166 of 1,224 points (95.3%), every RTL file at 100% of its reachable points, 58 excluded (constant functions, and a mass segment guard that the index cannot reach). Toggle 198,269 of 202,892 bits (97.7%), without the top-level runs and the tree unit test | `make coverage` |
 | Cover points | every point of the test plan hit | 187 of 187 | `make coverage` |
 | Formal proofs | unbounded where possible, a bounded proof states its depth | The 11 tasks pass, the seven proofs among them unbounded (test plan, section 4.1). The 12 lemma tasks of the node compare pass in 106 s, and the node sweep of 65,536 weight pairs with 134 cases each in 42 s | `make formal` |
-| Mutants | 30 one-line faults, at most two waived | 141 rows, 125 killed and 15 proved equivalent, M68 waived (known issues), none survived, 47.7 min with six rows at a time in the eight-core CI run | `make mutants` |
+| Mutants | 30 one-line faults, at most two waived | 141 rows, 125 killed and 15 proved equivalent, M68 waived (known issues), none survived, 25.8 min with six rows at a time in the eight-core CI run | `make mutants` |
 | Timing at 533 MHz before placement, 32-lane build | no negative setup or hold slack at WC and BC | Release 1.1: setup +397.3 ps at WC, hold +1.8 ps at BC. Not run on release 1.2 | `make synth-lanes-32` |
 | Timing at 533 MHz before placement, 8-lane build | no negative setup or hold slack at WC and BC | Met: setup +268.7 ps at WC, hold +1.6 ps at BC, flow 1 h 00 min 04 s at 5.07 GB, 1 h 04 min 36 s and 7.81 GB with timing | `make synth-lanes-8` |
 | Unit outputs into other units | not later than the 562.8 ps input delay, or listed with a reason | 501.3 ps in the 8-lane build, with the listed SWAP_CTRL refusal at 640.2 ps. Release 1.1: not met in the 32-lane build, 611.7 ps (known issues) | `make synth-lanes-8`, `make synth-lanes-32` |
 | Layout of the 8-lane build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with separate minimum and maximum port delays | Met by 10 of the 18 units, worst setup +19.5 ps and hold +20.4 ps; `gv_final` of release 1.1 with +52.5 ps and +31.6 ps in 1 h 17 min at 10.84 GB. The other 8 have no routed figure (known issues) | `make pnr` |
 | Netlist simulation | one top-level test passes on the netlist, every control output known from x through reset | Release 1.1: passed on the 8-lane netlist with 210 events, and both fault copies caught. Release 1.2 has not been run on a netlist (known issues) | `make gls T="top top_mutant top_mutant_raw"` |
-| CI run time | aims at half an hour for the six checks, and within 120 minutes on two cores | 1 h 11 min 25 s on eight cores alone on the machine, 8.3 hours of processor time. Not run on two cores (known issues) | `make ci` (`.ci/run`) |
+| CI run time | aims at half an hour for the six checks, and within 120 minutes on two cores | 29 min 32 s on eight cores alone on the machine, 3.8 hours of processor time (12,934 s user and 925 s system in `make ci`), largest process 7.59 GB. Not run on two cores (known issues) | `make ci` (`.ci/run`) |
 
 ## Known issues
 
@@ -183,12 +183,10 @@ weakness, with its reason.
   has not been used in a netlist run (`make gls`), because no netlist run has
   been made since it was added. The last passing run exited with one failed
   step when a second 15.4 GB fault build started too early.
-- CI takes 1 h 11 min on eight cores and 8.3 hours of processor time
-  (`make ci`), so it misses the half hour and cannot finish within 120 minutes
-  on two cores. The coverage runs, nearly all of them top-level, take 4.0
-  hours and the coverage builds 1.8 hours. The agreement run under coverage took 1,725 s of its
-  2,700 s limit, because its sixteen table loads are slow in the instrumented
-  harness.
+- CI has not been run on two cores. Its 3.8 hours of processor time on eight
+  cores (`make ci`) would take at least 115 minutes on two with no idle core,
+  so the 120-minute limit is not shown. The four coverage harness builds take
+  8 to 13 minutes each on the critical path.
 - Mutant row M68 (reset value of the read sequence flag) is waived, because
   its equivalence proof does not close on the twelve-lane alignment
   (`make mutants`).
