@@ -1655,9 +1655,12 @@ Unit                      Cells    Best attempt                          How it 
 ``gv_sort``               27,773   Hold met after the clock tree with    Stopped at 12.5 GB to free
                                    8,135 buffers, 47 min into the first  memory for the netlist test
                                    detailed route pass
-``gv_menu_feat_cut``      39,016   No hold buffers needed after the      Stopped at 8.0 GB to free
-                                   clock tree, 10 % of the first         memory for the netlist test
-                                   detailed route pass
+``gv_menu_feat_cut``      44,057   Release 1.2 alone on the machine: 5   Still in the first
+                                   hold buffers after the clock tree,    optimization iteration of
+                                   first detailed route pass complete    detailed route at about 14
+                                   with 34,061 violations, 28,218 at     GB when these figures were
+                                   half of the first optimization        written, 1 h 07 min after
+                                   iteration                             the start
 ``gv_menu_score_trig``    37,007   Detailed placement, with pins on      Stopped to free memory for
                                    four layers                           other runs
 ``gv_csr``                53,377   Global placement, with 28 macros      Stopped to free memory for
