@@ -8,16 +8,54 @@ package gv_pkg;
   // Input lanes and frames
   // ===========================================================================
 
-  localparam int unsigned OBJ_LANES = 8;
+  // The object lane count is a build parameter of gv_top (OBJ_LANES). The
+  // 12-lane input sends dense frames of eight object words and puts its object
+  // lanes 8 to 11 on lanes 12 to 15, so the track lanes keep numbers 8 to 11.
+  // Types that cross units are sized for the largest build, and the lanes and
+  // slots that a build does not have are tied to zero.
+  localparam int unsigned OBJ_LANES_STD = 8;
+  localparam int unsigned OBJ_LANES_DENSE = 12;
   localparam int unsigned TRACK_LANES = 4;
-  localparam int unsigned LANES = OBJ_LANES + TRACK_LANES;
-  localparam int unsigned TRACK_LANE0 = OBJ_LANES;
+  localparam int unsigned TRACK_LANE0 = 8;
+  localparam int unsigned DENSE_LANE0 = 12;
+  localparam int unsigned LANES_MAX = 16;
   localparam int unsigned LANE_ID_W = 4;
   localparam int unsigned LANE_W = 64;
   localparam int unsigned FRAME_WORDS = 8;
   localparam int unsigned OBJ_WORDS = 7;
-  localparam int unsigned SLOTS = OBJ_LANES * OBJ_WORDS;
+  localparam int unsigned DENSE_WORDS = 8;
+  localparam int unsigned SLOTS_MAX = OBJ_LANES_DENSE * DENSE_WORDS;
   localparam int unsigned N_TRACKS = TRACK_LANES * OBJ_WORDS;
+
+  // Frame format of a lane receiver
+  typedef enum logic {
+    FRAME_STD   = 1'b0,
+    FRAME_DENSE = 1'b1
+  } frame_e;
+
+  // Lane count of a build, object lanes and track lanes
+  function automatic int unsigned lane_count(input int unsigned obj_lanes);
+    return obj_lanes == OBJ_LANES_DENSE ? LANES_MAX : OBJ_LANES_STD + TRACK_LANES;
+  endfunction
+
+  // Object words per object lane and frame
+  function automatic int unsigned lane_words(input int unsigned obj_lanes);
+    return obj_lanes == OBJ_LANES_DENSE ? DENSE_WORDS : OBJ_WORDS;
+  endfunction
+
+  function automatic int unsigned slot_count(input int unsigned obj_lanes);
+    return obj_lanes * lane_words(obj_lanes);
+  endfunction
+
+  // Port lane of object lane k
+  function automatic int unsigned obj_lane_port(input int unsigned k);
+    return k < TRACK_LANE0 ? k : k + TRACK_LANES;
+  endfunction
+
+  function automatic frame_e lane_format(input int unsigned obj_lanes, input int unsigned lane);
+    return (obj_lanes == OBJ_LANES_DENSE && (lane < TRACK_LANE0 || lane >= DENSE_LANE0)) ?
+        FRAME_DENSE : FRAME_STD;
+  endfunction
   localparam int unsigned FRAME_SLOTS = 4;
   localparam int unsigned OPEN_EVENTS = 4;
   localparam int unsigned TAG_W = 16;
@@ -89,17 +127,45 @@ package gv_pkg;
     logic signed [Z0_W-1:0] z0;
   } track_qual_t;
 
-  // Fixed slot map, slot = 7 * lane + word
-  localparam int unsigned N_JETS = 16;
-  localparam int unsigned N_EGAM = 16;
-  localparam int unsigned N_MUON = 8;
-  localparam int unsigned N_TAU = 8;
+  // Fixed slot map, slot = words per lane * object lane + word, with the
+  // types in this order and the eight sums last
   localparam int unsigned N_SUMS = 8;
-  localparam int unsigned SLOT_JET0 = 0;
-  localparam int unsigned SLOT_EGAM0 = 16;
-  localparam int unsigned SLOT_MUON0 = 32;
-  localparam int unsigned SLOT_TAU0 = 40;
-  localparam int unsigned SLOT_SUM0 = 48;
+  localparam int unsigned N_JETS_MAX = 32;
+  localparam int unsigned N_EGAM_MAX = 24;
+  localparam int unsigned N_MUON_MAX = 16;
+  localparam int unsigned N_TAU_MAX = 16;
+
+  function automatic int unsigned jet_count(input int unsigned obj_lanes);
+    return obj_lanes == OBJ_LANES_DENSE ? 32 : 16;
+  endfunction
+
+  function automatic int unsigned egam_count(input int unsigned obj_lanes);
+    return obj_lanes == OBJ_LANES_DENSE ? 24 : 16;
+  endfunction
+
+  function automatic int unsigned muon_count(input int unsigned obj_lanes);
+    return obj_lanes == OBJ_LANES_DENSE ? 16 : 8;
+  endfunction
+
+  function automatic int unsigned tau_count(input int unsigned obj_lanes);
+    return obj_lanes == OBJ_LANES_DENSE ? 16 : 8;
+  endfunction
+
+  function automatic int unsigned slot_egam0(input int unsigned obj_lanes);
+    return jet_count(obj_lanes);
+  endfunction
+
+  function automatic int unsigned slot_muon0(input int unsigned obj_lanes);
+    return slot_egam0(obj_lanes) + egam_count(obj_lanes);
+  endfunction
+
+  function automatic int unsigned slot_tau0(input int unsigned obj_lanes);
+    return slot_muon0(obj_lanes) + muon_count(obj_lanes);
+  endfunction
+
+  function automatic int unsigned slot_sum0(input int unsigned obj_lanes);
+    return slot_tau0(obj_lanes) + tau_count(obj_lanes);
+  endfunction
 
   // Energy sum slots
   localparam int unsigned SUM_ET = 0;
@@ -135,21 +201,21 @@ package gv_pkg;
 
   // Event side band, travels with every event
   typedef struct packed {
-    logic                    valid;
-    logic [TAG_W-1:0]        tag;
-    logic                    bank;
-    logic                    seq_err;
-    logic                    run_first;
-    lane_flags_t [LANES-1:0] lane_flags;
-    vertex_sum_t             vertex;
+    logic                        valid;
+    logic [TAG_W-1:0]            tag;
+    logic                        bank;
+    logic                        seq_err;
+    logic                        run_first;
+    lane_flags_t [LANES_MAX-1:0] lane_flags;
+    vertex_sum_t                 vertex;
   } evt_info_t;
 
   // Aligned read, one clock per event
   typedef struct packed {
-    evt_info_t                       info;
-    logic [LANES-1:0]                lane_good;
-    logic [SLOTS-1:0][LANE_W-1:0]    words;
-    logic [N_TRACKS-1:0][LANE_W-1:0] tracks;
+    evt_info_t                        info;
+    logic [LANES_MAX-1:0]             lane_good;
+    logic [SLOTS_MAX-1:0][LANE_W-1:0] words;
+    logic [N_TRACKS-1:0][LANE_W-1:0]  tracks;
   } aligned_evt_t;
 
   // ===========================================================================
@@ -177,19 +243,19 @@ package gv_pkg;
   localparam int unsigned LEAD_T0 = 8;
 
   typedef struct packed {
-    obj_t [N_JETS-1:0] jet;
-    obj_t [N_EGAM-1:0] egam;
-    obj_t [N_MUON-1:0] muon;
-    obj_t [N_TAU-1:0]  tau;
-    obj_t [N_SUMS-1:0] sums;
+    obj_t [N_JETS_MAX-1:0] jet;
+    obj_t [N_EGAM_MAX-1:0] egam;
+    obj_t [N_MUON_MAX-1:0] muon;
+    obj_t [N_TAU_MAX-1:0]  tau;
+    obj_t [N_SUMS-1:0]     sums;
   } unpacked_evt_t;
 
   typedef struct packed {
     obj_t [LEAD_OBJS-1:0] lead;
-    logic [4:0]           n_jet;
+    logic [5:0]           n_jet;
     logic [4:0]           n_egam;
-    logic [3:0]           n_muon;
-    logic [3:0]           n_tau;
+    logic [4:0]           n_muon;
+    logic [4:0]           n_tau;
     obj_t [N_SUMS-1:0]    sums;
   } sorted_evt_t;
 
@@ -447,17 +513,17 @@ package gv_pkg;
 
   // Decision record, four 128-bit beats
   typedef struct packed {
-    logic [TAG_W-1:0]        tag;
-    lane_flags_t [LANES-1:0] lane_flags;
-    vertex_sum_t             vertex;
-    logic [N_RULES-1:0]      rule_veto;
-    logic                    seq_err;
-    logic                    bank;
-    logic                    vetoed;
-    logic                    accept;
-    logic [N_TRIG-1:0]       raw;
-    logic [N_TRIG-1:0]       prescaled;
-    scores_t                 scores;
+    logic [TAG_W-1:0]            tag;
+    lane_flags_t [LANES_MAX-1:0] lane_flags;
+    vertex_sum_t                 vertex;
+    logic [N_RULES-1:0]          rule_veto;
+    logic                        seq_err;
+    logic                        bank;
+    logic                        vetoed;
+    logic                        accept;
+    logic [N_TRIG-1:0]           raw;
+    logic [N_TRIG-1:0]           prescaled;
+    scores_t                     scores;
   } decision_rec_t;
 
   localparam int unsigned REC_BEATS = 4;
@@ -485,12 +551,12 @@ package gv_pkg;
 
   // Input half of a spy entry, taken from the aligned read
   typedef struct packed {
-    logic                            seq_err;
-    logic                            bank;
-    logic [TAG_W-1:0]                tag;
-    lane_flags_t [LANES-1:0]         lane_flags;
-    logic [SLOTS-1:0][LANE_W-1:0]    words;
-    logic [N_TRACKS-1:0][LANE_W-1:0] tracks;
+    logic                             seq_err;
+    logic                             bank;
+    logic [TAG_W-1:0]                 tag;
+    lane_flags_t [LANES_MAX-1:0]      lane_flags;
+    logic [SLOTS_MAX-1:0][LANE_W-1:0] words;
+    logic [N_TRACKS-1:0][LANE_W-1:0]  tracks;
   } spy_in_t;
 
   // ===========================================================================
@@ -665,7 +731,7 @@ package gv_pkg;
     case (beat)
       0: begin
         data[127:112] = rec.tag;
-        data[111:80]  = rec.lane_flags[OBJ_LANES-1:0];
+        data[111:80]  = rec.lane_flags[TRACK_LANE0-1:0];
         data[79:76]   = rec.rule_veto;
         data[75]      = rec.seq_err;
         data[74]      = rec.bank;
@@ -684,10 +750,11 @@ package gv_pkg;
         data[95:64] = number;
       end
       default: begin
-        data[15:0]  = rec.lane_flags[LANES-1:TRACK_LANE0];
+        data[15:0]  = rec.lane_flags[DENSE_LANE0-1:TRACK_LANE0];
         data[27:16] = rec.vertex.z_pv;
         data[48:32] = rec.vertex.peak;
         data[60:56] = rec.vertex.assoc_count;
+        data[79:64] = rec.lane_flags[LANES_MAX-1:DENSE_LANE0];
       end
     endcase
     return data;
