@@ -16,7 +16,9 @@ on four track lanes, checks and aligns them against the start-of-event marker,
 finds the primary vertex of the tracks, builds a 144-entry feature vector,
 evaluates 256 trees of depth six, forms up to four class scores and 64 trigger
 bits, and places the accept decision exactly LATENCY clocks after the event's
-marker. A new event can start every 8 clocks.
+marker. A new event can start every 8 clocks. The 12-lane input, a build with
+OBJ_LANES = 12, receives the objects on twelve object lanes in a dense frame of
+eight objects each, on sixteen lanes in all.
 
 The block has one clock and one synchronous active-low reset. The main path has
 no backpressure. Only the DAQ stream can stall, and a stall there drops decision
@@ -47,9 +49,9 @@ i_clk              1      in   Core clock, 533 MHz on the reference flow
 i_rst_n            1      in   Synchronous reset, active low
 i_evt_marker       1      in   Start-of-event marker, one-clock pulse
 i_evt_tag          16     in   Event tag, valid with i_evt_marker
-i_lane_data        12x64  in   Lane words, lane l in bits 64l+63:64l
-i_lane_valid       12     in   Word valid, one bit per lane
-i_lane_start       12     in   First word of a frame, qualified by valid
+i_lane_data        Lx64   in   Lane words, lane l in bits 64l+63:64l
+i_lane_valid       L      in   Word valid, one bit per lane
+i_lane_start       L      in   First word of a frame, qualified by valid
 o_dec_valid        1      out  Decision strobe, one per event
 o_dec_accept       1      out  Accept, qualified by o_dec_valid
 o_dec_tag          16     out  Tag of the decided event
@@ -70,6 +72,9 @@ o_apb_pready       1      out  APB4 ready
 o_apb_pslverr      1      out  APB4 error
 =================  =====  ===  =================================================
 
+The number of lanes L is 12, or 16 when OBJ_LANES is 12. OBJ_LANES is the only
+build parameter that changes the port list.
+
 When ``o_dec_valid`` is low, ``o_dec_accept`` and ``o_dec_tag`` are zero. When
 ``o_apb_pready`` is low or the transfer is a write, ``o_apb_prdata`` is zero.
 
@@ -84,20 +89,25 @@ PAIRWISE_EN     1        Pairwise feature entries (section 7.5)
 SPY_EN          1        512-event spy buffer (section 15)
 MULTICLASS_EN   1        Four class scores, otherwise one
 TRACK_EN        1        Track lanes 8 to 11 and the track entries (section 7.8)
+OBJ_LANES       8        Object lanes, 8 or 12. With 12, lanes 12 to 15 are
+                         object lanes and every object lane sends the dense
+                         frame (section 4.1).
 ==============  =======  ======================================================
 
-The default build is the shipped build. The four builds that are verified are
+The default build is the shipped build. The five builds that are verified are
 listed below, and section 17 lists what each option changes at the ports and
-registers.
+registers. The 12-lane input is the default build with OBJ_LANES = 12, and its
+build name in the Makefile is ``input12``.
 
-==========  ==========  ===========  ======  =============  ========
-Build       TREE_LANES  PAIRWISE_EN  SPY_EN  MULTICLASS_EN  TRACK_EN
-==========  ==========  ===========  ======  =============  ========
-default     32          1            1       1              1
-8-lane      8           1            1       1              1
-minimum     32          0            0       0              1
-no-track    32          1            1       1              0
-==========  ==========  ===========  ======  =============  ========
+=============  ==========  ===========  ======  =============  ========  =========
+Build          TREE_LANES  PAIRWISE_EN  SPY_EN  MULTICLASS_EN  TRACK_EN  OBJ_LANES
+=============  ==========  ===========  ======  =============  ========  =========
+default        32          1            1       1              1         8
+8-lane         8           1            1       1              1         8
+minimum        32          0            0       0              1         8
+no-track       32          1            1       1              0         8
+12-lane input  32          1            1       1              1         12
+=============  ==========  ===========  ======  =============  ========  =========
 
 3. Events and markers
 =====================
@@ -154,9 +164,12 @@ The natural latency, the smallest LATENCY, is 58 clocks. LATENCY can be set from
 ----------------
 
 Each lane carries one frame of eight 64-bit words per event. Lanes 0 to 7 are
-object lanes and lanes 8 to 11 are track lanes, and both kinds use the same
-frame. Words 0 to 6 are object words, which carry tracks on a track lane, and
-word 7 is the trailer. The first word has ``i_lane_start`` high. Words of a
+object lanes and lanes 8 to 11 are track lanes. When OBJ_LANES is 12, lanes 12
+to 15 are object lanes too. In the standard frame, words 0 to 6 are object
+words, which carry tracks on a track lane, and word 7 is the trailer. Track
+lanes always send the standard frame, and so do the object lanes of every build
+except the 12-lane input, whose object lanes send the dense frame described at
+the end of this section. The first word has ``i_lane_start`` high. Words of a
 frame must carry ``i_lane_valid`` but need not be on consecutive clocks. An
 object word has the fields below.
 
@@ -207,6 +220,29 @@ and bit 44 was reserved, so an object lane n of release 1.1 sends 2n in the
 field of this release. Its frames then fail rule 2 of section 5.2 (tag flag and
 STRAY) on every lane except lane 0.
 
+A dense frame has eight object words and no trailer. Bits 19:16 of each word
+carry four bits of the event tag or of the CRC, as listed below, and every
+other bit keeps the object word layout.
+
+=====  ===========  ==========
+Word   Bits 19:16   Field bits
+=====  ===========  ==========
+0      tag          15:12
+1      tag          11:8
+2      tag          7:4
+3      tag          3:0
+4      crc          15:12
+5      crc          11:8
+6      crc          7:4
+7      crc          3:0
+=====  ===========  ==========
+
+Bits 19:16 of a dense word are not object data. The aligned read, the spy buffer
+and the feature vector see them as zero. The e/gamma bits 16 and 17, the muon
+bits 16 and 17 and the tau bit 16 therefore do not exist in a dense frame. The
+feature vector uses quality bits 15:0 only (section 7.1), so no feature entry
+depends on the frame format.
+
 4.2 CRC-16
 ----------
 
@@ -229,25 +265,67 @@ Word     Value
 7        0x1234200000007AF2
 =======  ==================
 
+The CRC of a dense frame uses the same polynomial, initial value and bit order.
+It covers 500 bits in this order: the 4-bit lane number (0 to 7 or 12 to 15),
+bit 3 first, then words 0 to 7, each from bit 63 down to bit 0, leaving out bits
+19:16 of words 4 to 7. The tag bits in words 0 to 3 are covered. The CRC
+register after the last bit is the ``crc`` field of words 4 to 7. The sender
+uses its own lane number and the receiver the number of the lane that the frame
+arrives on. Because a dense frame has no lane field, a frame that arrives on
+another lane fails the CRC (rule 1 of section 5.2) instead of the lane check.
+
+The worked example below is a dense frame from lane 12 with tag 0x5A3C. Words 0,
+1, 2 and 5 are muons, with the fields listed below, and the other words are
+empty.
+
+====  ======  ====  =====  =======
+Word  pT      eta   phi    quality
+====  ======  ====  =====  =======
+0     0x0150  -300  0x200  0x0123
+1     0x0042  512   0xFF0  0x0007
+2     0x0009  0     0x800  0xFFFF
+5     0x1234  -1    0x001  0xBEEF
+====  ======  ====  =====  =======
+
+The CRC is 0x6C26. Each word is given below with bits 19:16 zero and as sent.
+
+====  ==================  ==================
+Word  Bits 19:16 zero     Sent
+====  ==================  ==================
+0     0xB0150ED420000123  0xB0150ED420050123
+1     0xB0042200FF000007  0xB0042200FF0A0007
+2     0xB00090008000FFFF  0xB00090008003FFFF
+3     0x0000000000000000  0x00000000000C0000
+4     0x0000000000000000  0x0000000000060000
+5     0xB1234FFF0010BEEF  0xB1234FFF001CBEEF
+6     0x0000000000000000  0x0000000000020000
+7     0x0000000000000000  0x0000000000060000
+====  ==================  ==================
+
 4.3 Slot map
 ------------
 
-The slot of an object word on object lane l (0 to 7) is fixed by its position,
-s = 7 * l + word. Slots are typed as listed below.
+The slot of an object word is fixed by its position. In every build except the
+12-lane input, word w of object lane l (0 to 7) is slot s = 7l + w, which gives
+56 slots. In the 12-lane input the object lanes are numbered k = 0 to 11.
+Object lanes 0 to 7 are lanes 0 to 7, object lanes 8 to 11 are lanes 12 to 15,
+and word w of object lane k is slot s = 8k + w, which gives 96 slots. Slots are
+typed as listed below.
 
-=========  ======  =========================================================
-Slots      Type    Order
-=========  ======  =========================================================
-0 - 15     jet     jet j is slot j
-16 - 31    e/gam   e/gamma j is slot 16 + j
-32 - 39    muon    muon j is slot 32 + j
-40 - 47    tau     tau j is slot 40 + j
-48 - 55    sum     sum k is slot 48 + k
-=========  ======  =========================================================
+=========  ==============  ==============  =========================
+Type       Standard slots  12-lane input   Order
+=========  ==============  ==============  =========================
+jet        0 - 15          0 - 31          jet j is slot j
+e/gamma    16 - 31         32 - 55         e/gamma j is slot f + j
+muon       32 - 39         56 - 71         muon j is slot f + j
+tau        40 - 47         72 - 87         tau j is slot f + j
+sum        48 - 55         88 - 95         sum k is slot f + k
+=========  ==============  ==============  =========================
 
-The energy sums are assigned as follows: sum 0 total ET, 1 total HT, 2 missing
-ET (with direction), 3 missing HT (with direction), 4 electromagnetic ET, 5
-forward HT, 6 and 7 for the user.
+In the table f is the first slot of the type in the map of the build. The
+energy sums are assigned in both maps as follows: sum 0 total ET, 1 total HT, 2
+missing ET (with direction), 3 missing HT (with direction), 4 electromagnetic
+ET, 5 forward HT, 6 and 7 for the user.
 
 An object is valid when its ``present`` bit is set, its ``type`` equals the type
 of its slot, and its lane is good for the event (section 5.3). A track word on an
@@ -266,10 +344,13 @@ spy buffer.
 5.1 Frame assembly
 ------------------
 
-The rules of this section apply to the object lanes and the track lanes alike.
-Each lane is assembled on its own, whether or not the run is enabled. A frame
-starts at the edge s at which its start word is sampled, and is complete at the
-edge t at which its eighth valid word (the trailer) is sampled.
+The rules of this section apply to the object lanes and the track lanes alike,
+and to both frame formats. Each lane is assembled on its own, whether or not the
+run is enabled. A frame starts at the edge s at which its start word is sampled,
+and is complete at the edge t at which its eighth valid word is sampled. That
+word is the trailer of a standard frame and word 7 of a dense frame. Wherever
+this specification names the trailer of a frame, word 7 of a dense frame takes
+its place.
 
 * A valid word with ``i_lane_start`` high starts a new frame. If a frame was in
   progress on the lane, that frame is truncated: it is discarded and TRUNC is
@@ -283,14 +364,16 @@ edge t at which its eighth valid word (the trailer) is sampled.
 
 The open events at edge t are the events with T\ :sub:`E` <= t <= T\ :sub:`E` +
 23. There are at most four. The window of event E is the start edges
-T\ :sub:`E` to T\ :sub:`E` + 16. A complete frame is handled by the first rule
-that applies.
+T\ :sub:`E` to T\ :sub:`E` + 16. The tag of a dense frame is formed from bits
+19:16 of its words 0 to 3 (section 4.1). A complete frame is handled by the
+first rule that applies.
 
 1. CRC wrong. Every open event whose window contains s gets the CRC flag on this
    lane. The frame is discarded.
 2. CRC right, and the lane field differs from the lane number or the tag matches
    no open event. Every open event whose window contains s gets the tag flag on
-   this lane. The frame is discarded and STRAY is incremented.
+   this lane. The frame is discarded and STRAY is incremented. A dense frame has
+   no lane field, so only its tag is compared.
 3. CRC right and the tag matches an open event. If several open events carry the
    tag, the oldest is taken (event E below).
 
@@ -305,14 +388,21 @@ that applies.
 A frame with the right tag that completes after T\ :sub:`E` + 23 finds E closed
 and falls under rule 2 or, for another event with the same tag, rule 3.
 
+A lane of the 12-lane input reads every frame in the format of the lane. A
+standard frame on a dense lane is therefore read as a dense frame, with its
+trailer as object word 7, and takes the tag and CRC found in bits 19:16 of its
+words (both are 0x0000 when those bits are zero). It normally fails rule 1. When
+its dense CRC happens to match, it is handled by rule 2 or rule 3 as any other
+frame.
+
 5.3 Read and lane flags
 -----------------------
 
 Event E is read at edge T\ :sub:`E` + 25, in one clock and whether or not any
 lane has delivered. A lane is good for E when E holds exactly one frame on it
 and E has no tag flag on it. The objects or tracks of a good lane are the words
-of that frame. The words of a lane that is not good are not used, and every
-object or track from it is invalid.
+of that frame, with bits 19:16 of a dense word read as zero. The words of a lane
+that is not good are not used, and every object or track from it is invalid.
 
 The four flags of lane l for event E are reported only when the lane is not good
 (a good lane reports all four as zero). They are formed as follows.
@@ -343,17 +433,19 @@ a lane never stores more than three frames besides the one in progress, whatever
 its traffic, so every start word starts a frame.
 
 Event E's read also presents its tag, its bank (section 13) and the flags of all
-twelve lanes. The flags are carried in the decision record (section 12).
+lanes (12, or 16 when OBJ_LANES is 12). The flags are carried in the decision
+record (section 12).
 
 6. Objects and sorting
 ======================
 
 The typed slots hold 16 jets, 16 e/gamma, 8 muons, 8 taus and 8 sums, each with
-its valid bit. The leading objects are selected per type: 4 jets, 2 e/gamma, 2
-muons and 2 taus. Within a type, objects are ranked by valid first, then by pT
-from high to low, then by lower slot. The leading list is numbered 0 to 9 in the
-order j0, j1, j2, j3, e0, e1, m0, m1, t0, t1. A leading object is invalid when
-its type has fewer valid objects than its rank needs.
+its valid bit. In the 12-lane input they hold 32 jets, 24 e/gamma, 16 muons, 16
+taus and 8 sums. The leading objects are selected per type in every build: 4
+jets, 2 e/gamma, 2 muons and 2 taus. Within a type, objects are ranked by valid
+first, then by pT from high to low, then by lower slot. The leading list is
+numbered 0 to 9 in the order j0, j1, j2, j3, e0, e1, m0, m1, t0, t1. A leading
+object is invalid when its type has fewer valid objects than its rank needs.
 
 7. Feature vector
 =================
@@ -374,7 +466,8 @@ eta        {4'b0, ~eta[11], eta[10:0]} (offset binary)
 z0         {4'b0, ~z0[11], z0[10:0]} (offset binary)
 phi        {4'b0, phi}
 quality    quality[15:0]
-count      the number of valid objects (0 to 16) or of tracks (0 to 28)
+count      the number of valid objects (0 to 16, or 0 to 32 in the 12-lane
+           input) or of tracks (0 to 28)
 deta       \|eta_a - eta_b\| in eta LSB, 0 to 4095
 dz         \|z0 - z_PV\| in z0 LSB, 0 to 4064
 dphi       wrapped \|phi_a - phi_b\| in phi LSB, 0 to 2048
@@ -394,7 +487,7 @@ Entries    Content
 =========  ==============================================================
 0 - 39     leading object o (0 to 9): 4o pT, 4o+1 eta, 4o+2 phi, 4o+3 quality
 40 - 43    counts of valid jets, e/gamma, muons, taus
-44 - 51    sum k (0 to 7): value of sum slot k
+44 - 51    sum k (0 to 7): value of sum k (section 4.3)
 52         HT of the leading jets
 53         pT sum of the leading leptons
 54         missing ET direction (phi of sum 2)
@@ -403,12 +496,17 @@ Entries    Content
 128 - 143  track group (section 7.9)
 =========  ==============================================================
 
+Every entry has the same definition in every build. In the 12-lane input the
+leading objects are taken from the larger sets of section 6, the counts of
+entries 40 to 43 reach 32 jets, 24 e/gamma, 16 muons and 16 taus, and the sum
+entries come from slots 88 to 95.
+
 7.3 Valid rules
 ---------------
 
 * Entries 0 to 39 are valid when their leading object is valid.
 * The counts of entries 40 to 43 are always valid.
-* Entry 44 + k is valid when sum slot k is valid. Entries 54 and 55 are valid
+* Entry 44 + k is valid when sum k is valid. Entries 54 and 55 are valid
   when sum 2 and sum 3 are valid.
 * Entry 52 is the sum of the pT of the valid leading jets j0 to j3, and entry 53
   the sum over e0, e1, m0 and m1. Each saturates at 65535 and is always valid
@@ -814,6 +912,8 @@ Beat   Bits     Field
 3      27:16    z_PV (section 7.8), two's complement
 3      48:32    peak (section 7.8)
 3      60:56    associated count (section 7.8)
+3      79:64    flags of lanes 12 to 15, lane 12+i in 64+4i+3:64+4i as {skew,
+                tag, crc, absent}, zero unless OBJ_LANES is 12
 =====  =======  ==============================================================
 
 12.2 Readout FIFO and busy
@@ -1207,8 +1307,9 @@ and a marker is counted as MARKER_IDLE because RUN_EN is 0.
 17. Build options
 =================
 
-Each option changes the ports and registers as listed below. No option changes
-the port list, the register map or the latency.
+Each option changes the ports and registers as listed below. Only OBJ_LANES
+changes the port list and the register map, and no option changes the latency.
+The effect of each of the other options when it is 0 is listed below.
 
 ===============  ==============================================================
 Option           Effect when 0
@@ -1223,10 +1324,29 @@ TRACK_EN         Lanes 8 to 11 are not received. Their inputs are ignored, they
                  hold no frame, their flags are zero wherever they appear and
                  their counters read zero. Entries 128 to 143 are never valid.
                  The table words 0xC300 to 0xC307 read zero and ignore writes.
-                 Record beat 3 and spy words 130 and 132 to 187 read zero.
-                 BUILD.TRACK is 0.
+                 Record beat 3 bits 60:0, spy word 130 bits 15:0 and spy words
+                 132 to 187 read zero. BUILD.TRACK is 0.
 TREE_LANES       Lane blocks at or above TREE_LANES are refused. Only trees below
                  8 TREE_LANES exist. BUILD.TREE_LANES gives the value.
+===============  ==============================================================
+
+OBJ_LANES = 12 has the effects listed below. The track lanes keep their numbers
+and their frame, and the feature layout, the trees, scores, menu, final decision
+and latency are those of the other builds.
+
+===============  ==============================================================
+Item             Effect when OBJ_LANES is 12
+===============  ==============================================================
+Lane ports       16 lanes (section 2). Lanes 12 to 15 are object lanes 8 to 11.
+Object frames    The dense frame and its CRC on lanes 0 to 7 and 12 to 15
+                 (sections 4.1 and 4.2)
+Slots            96 slots (section 4.3) with 32 jets, 24 e/gamma, 16 muons, 16
+                 taus and 8 sums (section 6)
+Features         Counts up to 32 (section 7.2). Bits 19:16 of a dense word are
+                 not quality bits.
+Record           Flags of lanes 12 to 15 in beat 3 bits 79:64 (section 12.1)
+Registers, spy   The registers of section 14.2 that exist only when OBJ_LANES
+                 is 12, and the spy pages of section 15.2
 ===============  ==============================================================
 
 18. Requests that meet
