@@ -23,9 +23,11 @@ gv_link_align           Marker rules, frame assembly, CRC and tag checks, lane
 gv_link_events          Marker rules, open events, read strobes and read fields
                         (under gv_link_align)
 gv_lane_rx              One lane's frame assembly, four frame stores, CRC and
-                        trailer checks, registered read (twelve under
-                        gv_link_align, eight when TRACK_EN is 0)
-gv_unpack               Slot map decode into typed objects with valid bits
+                        trailer checks, registered read, standard or dense
+                        frame (twelve under gv_link_align, sixteen when
+                        OBJ_LANES is 12, eight when TRACK_EN is 0)
+gv_unpack               Slot map decode into typed objects with valid bits, 56
+                        or 96 slots
 gv_sort                 Leading 4 jets, 2 e/gamma, 2 muons, 2 taus, all-pairs
                         compare then rank select, three stages
 gv_vertex               Vertex of the 28 tracks and the 16 track entries, eight
@@ -86,6 +88,19 @@ gv_delay                Fixed delay line with a reset valid bit (three under
 gv_top                  Wiring only
 ======================  ========================================================
 
+OBJ_LANES is a parameter of ``gv_top`` (8, or 12 for the 12-lane input) and is
+passed to the units whose logic depends on it: ``gv_link_align`` with its lane
+receivers, ``gv_unpack``, ``gv_sort`` and ``gv_csr`` with its counters and
+``gv_spy``. The per-build counts are functions of ``gv_pkg`` (``lane_count``,
+``lane_words``, ``slot_count``, ``obj_lane_port``, ``lane_format`` and the
+per-type counts and first slots). The types that cross units are sized for the
+largest build: ``evt_info_t.lane_flags`` and ``aligned_evt_t.lane_good`` for
+LANES_MAX (16) lanes, ``aligned_evt_t.words`` and ``spy_in_t`` for SLOTS_MAX
+(96) slots, ``unpacked_evt_t`` for 32 jets, 24 e/gamma, 16 muons and 16 taus,
+and the counts of ``sorted_evt_t`` for up to 32 objects. The lanes and slots
+that a build does not have are tied to zero, so synthesis removes them and the
+other builds keep their logic.
+
 2. Cycle plan
 =============
 
@@ -123,6 +138,10 @@ gv_menu output (raw bits)                 56
 gv_final decision and record              57
 o_dec_valid (natural latency)             58
 ========================================  ==========
+
+The 12-lane input has the same edges. Its dense frame is complete at its eighth
+word, as a standard frame is at its trailer, and its larger object sets are
+sorted in the same three stages.
 
 The aligned read is stable at edge T+25 and is registered by gv_unpack and
 gv_vertex at that edge. It is driven through the slot select from registers
@@ -176,7 +195,9 @@ with every event. Widths come from ``gv_pkg``.
 .. code-block:: systemverilog
 
    module gv_link_align #(
-     parameter bit TRACK_EN = 1'b1
+     parameter  bit          TRACK_EN  = 1'b1,
+     parameter  int unsigned OBJ_LANES = OBJ_LANES_STD,
+     localparam int unsigned LANES     = lane_count(OBJ_LANES)
    ) (
      input  logic                              i_clk,
      input  logic                              i_rst_n,
@@ -206,11 +227,25 @@ its unit on a register. ``i_evt_bank`` is the bank that gv_model_bank chose for
 the marker at the edge before, registered there, and is stored with the event
 at T+1. The increment pulses for STRAY and TRUNC are gated by ``i_run_en``.
 
-The lane ports are LANES (12) wide. Lanes 0 to 7 fill ``o_evt.words`` and lanes
-8 to 11 fill ``o_evt.tracks`` (track t = 7 (l - 8) + w), and ``lane_good`` and
-the flags cover all twelve. With TRACK_EN = 0 the receivers of lanes 8 to 11 are
+The lane ports are LANES wide, 12, or 16 when OBJ_LANES is 12. The object lanes
+fill ``o_evt.words``: lane l gives slots 7l to 7l + 6 in the standard build, and
+object lane k (port lane ``obj_lane_port(k)``) gives slots 8k to 8k + 7 in the
+12-lane input. Lanes 8 to 11 fill ``o_evt.tracks`` in every build (track t =
+7 (l - 8) + w), and ``lane_good`` and the flags cover every lane. The slots,
+lanes and increments that the build does not have are tied to zero up to
+SLOTS_MAX and LANES_MAX. With TRACK_EN = 0 the receivers of lanes 8 to 11 are
 not instantiated, and their good bits, flags, words and counter pulses are tied
 to zero.
+
+Each receiver takes its frame format as the parameter FORMAT of ``gv_lane_rx``
+(``frame_e``), set to ``lane_format(OBJ_LANES, l)``. The track lanes and every
+lane of the other builds are FRAME_STD. A dense receiver starts its CRC from
+the initial value advanced by its own 4-bit lane number, which is a constant of
+the instance, and leaves bits 19:16 of words 4 to 7 out of the CRC. It stores
+eight words per frame with bits 19:16 cleared, takes the tag from the nibbles
+of words 0 to 3 and the CRC from those of words 4 to 7, and gives the eighth
+word its verdict in the clock in which a standard receiver checks its trailer,
+so the flags, the read select and the counter pulses keep their edges.
 
 The marker rules and the open events sit in ``gv_link_events``. The spacing
 rule leaves it only as the registered qualifier ``o_open_ready``, and each lane
@@ -222,11 +257,14 @@ at its own edge.
 
 Each lane receiver forms the read of event E one edge ahead, merging the
 verdict of a trailer checked in that clock, and registers the good bit, the
-four flags and a one-hot select of the frame store at T+24. The 56 object words
-reach gv_unpack and the 28 track words reach gv_vertex through that select only,
-and the read stays at T+25.
+four flags and a one-hot select of the frame store at T+24. The object words (56,
+or 96 in the 12-lane input) reach gv_unpack and the 28 track words reach
+gv_vertex through that select only, and the read stays at T+25.
 
-Each lane stores frames in four slots. A start word inside a frame takes the
+Each lane stores frames in four slots of flops. A slot holds the seven object
+words of a standard frame (448 bits) or the eight of a dense frame (512 bits,
+of which the cleared bits 19:16 are constant), so the frame store of a dense
+lane is 2,048 bits instead of 1,792. A start word inside a frame takes the
 slot of the frame that it truncates. Any other start word finds at most three
 slots taken. A slot is taken by an event that holds a frame (at least 10 edges
 after its marker), by a verdict that will hold one (at least 9 edges), or for
@@ -240,7 +278,9 @@ any lane traffic (test plan section 4.3).
 
 .. code-block:: systemverilog
 
-   module gv_unpack (
+   module gv_unpack #(
+     parameter int unsigned OBJ_LANES = OBJ_LANES_STD
+   ) (
      input  logic          i_clk,
      input  logic          i_rst_n,
      input  aligned_evt_t  i_evt,       // present at 25
@@ -248,7 +288,9 @@ any lane traffic (test plan section 4.3).
      output unpacked_evt_t o_obj
    );
 
-   module gv_sort (
+   module gv_sort #(
+     parameter int unsigned OBJ_LANES = OBJ_LANES_STD
+   ) (
      input  logic          i_clk,
      input  logic          i_rst_n,
      input  evt_info_t     i_info,      // present at 26
@@ -257,7 +299,37 @@ any lane traffic (test plan section 4.3).
      output sorted_evt_t   o_sorted
    );
 
-Invalid objects leave gv_unpack with every field zero.
+gv_unpack registers ``slot_count(OBJ_LANES)`` typed slots at 26, 56 or 96, with
+the first slot of each type from ``slot_egam0``, ``slot_muon0``, ``slot_tau0``
+and ``slot_sum0`` of ``gv_pkg``. Invalid objects leave gv_unpack with every
+field zero. The objects that a standard build does not have (jets 16 to 31,
+e/gamma 16 to 23, muons and taus 8 to 15) are tied to zero.
+
+gv_sort takes three stages in every build. The first compares every pair of
+objects of one type in the ranking of the interface specification (section 6)
+and registers the results, and the next two rank each object by the number of
+objects ahead of it, select the leading objects and register them with the
+counts. A compare-exchange network deep enough for the leading four of 16 does
+not fit three stages, and neither does one for 32. A type of n objects takes
+n (n - 1) / 2 compares, as listed below.
+
+=======  ================  ================
+Type     Standard build    12-lane input
+=======  ================  ================
+jet      16 objects, 120   32 objects, 496
+e/gamma  16 objects, 120   24 objects, 276
+muon     8 objects, 28     16 objects, 120
+tau      8 objects, 28     16 objects, 120
+Total    296               1,012
+=======  ================  ================
+
+The 12-lane input makes about 3.4 times the compares of the standard build, and
+its rank select takes 240 inputs instead of 128, so its ``gv_sort`` is larger
+than one run of the flow can lay out (design review record, section 8, finding
+L1). It is laid out as several units cut at its own stage registers, for
+example the jet compare stage, the jet rank and select stages, and the other
+three types, each well under the flow's capacity. The cut adds no stage and
+moves no edge. The split has not been synthesized or laid out yet.
 
 3.3 gv_feat
 -----------
@@ -496,6 +568,10 @@ Macro                   Use                 32 lanes  8 lanes
 Total                                       874       250
 ======================  ==================  ========  =======
 
+In the 12-lane input the spy inputs take 52 ``fakeram7_2048x39`` instead of 36
+(section 3.9), which gives 890 macros at 32 tree lanes and 266 at 8. These
+counts also follow from the wrapper rule.
+
 The node flops of the lane tables are 207,872 bits in the 32-lane build and
 51,968 bits in the 8-lane build. These counts follow from the node format and
 the wrapper rule. Synthesis of the 116-bit pair tables has not been run.
@@ -731,7 +807,10 @@ STATUS.BUSY, so the open strobe does not pass through gv_final on its way.
 The port outputs ``o_dec_*`` carry the reset gate of section 16 of the interface
 specification, and the other units take ``o_done`` and ``o_accepted``, which
 are the same registers without it. The record (``decision_rec_t``) carries the
-flags of all twelve lanes and the vertex summary of its event's information.
+flags of all LANES_MAX lanes and the vertex summary of its event's information.
+The flags of lanes 12 to 15 fill beat 3 bits 79:64 and are tied to zero except
+in the 12-lane input, so the record keeps its four beats and the readout FIFO
+its size in every build.
 
 ``gv_menu`` is built from the three parts below, so that each fits one layout
 run. The split follows the cut results, and every register stays where it was
@@ -841,7 +920,8 @@ NATURAL_LATENCY, and a write below it is refused at the setup phase decode.
 BUILD reads BUILD_VERSION of ``gv_csr_pkg`` (1.2), NATURAL_LATENCY and the
 build options, TRACK_EN in bit 11. The lane error counters cover the twelve
 lanes (0x200 to 0x374), and with TRACK_EN = 0 the counters of lanes 8 to 11 are
-not built and read zero. Byte addresses 0x80000 to 0xFFFFF go to the spy
+not built and read zero. When OBJ_LANES is 12 they cover sixteen lanes (0x200
+to 0x3F4). Byte addresses 0x80000 to 0xFFFFF go to the spy
 buffer, one entry per 0x400 bytes.
 
 3.8 New and extended units
@@ -907,7 +987,8 @@ edges at which its signals are present.
   56), the BOUNDARY value and its write strobe, and returns the RATE word
   selected by the read index and SNAP_SEQ.
 * ``gv_spy`` takes the aligned read as ``spy_in_t`` (present at 25, with the
-  28 track words and the flags of all twelve lanes), the open
+  object words of SLOTS_MAX slots, the 28 track words and the flags of
+  LANES_MAX lanes, those a build does not have tied to zero), the open
   strobe (present at T+1), the record with its number (present at 57), and
   the FREEZE and RELEASE commands from ``gv_csr``. It returns SPY_STATUS and
   serves spy window reads with a fixed latency of at most four clocks.
@@ -930,16 +1011,21 @@ nothing captured is in flight.
 The two halves of an entry are written at different edges and sit in separate
 RAMs, listed below for the ASAP7 mapping of the RAM wrapper. The input half
 holds 171 spy words per entry (words 0 to 113, 130 and 132 to 187), padded to
-172, and is kept in 36 columns of ``fakeram7_2048x39``.
+172, and is kept in 36 columns of ``fakeram7_2048x39``. In the 12-lane input it
+also holds the 80 spy words of page 1 (the object words of slots 56 to 95), so
+an entry holds 251 input words, padded to 252, and the input half takes 52
+columns by the wrapper rule. The decision half is the same in every build.
 
-==============  =============  ================  ==============================
-RAM             Shape          Macros            Write
-==============  =============  ================  ==============================
-Input half      2048 x 1376    36 x 2048x39      Four rows per entry at T+26 to
-                                                 T+29 from a 5,504-bit stage
-Decision half   512 x 512      4 x 256x256       One row at T+57, straight from
-                                                 the record
-==============  =============  ================  ==============================
+==========================  =============  ================  ==============================
+RAM                         Shape          Macros            Write
+==========================  =============  ================  ==============================
+Input half                  2048 x 1376    36 x 2048x39      Four rows per entry at T+26 to
+                                                             T+29 from a 5,504-bit stage
+Input half, 12-lane input   2048 x 2016    52 x 2048x39      Four rows per entry at T+26 to
+                                                             T+29 from an 8,064-bit stage
+Decision half               512 x 512      4 x 256x256       One row at T+57, straight from
+                                                             the record
+==========================  =============  ================  ==============================
 
 Row q of an input entry holds every fourth input word from q on, so every spy
 word is read from one row. A spy read is registered in ``gv_csr`` (present at
@@ -948,6 +1034,8 @@ register and is registered again in ``gv_csr``, so it completes with three wait
 states. Writes and reads never meet on a port, because reads are served only
 while frozen. The input RAM address is selected four times over, from four
 copies of the stage busy flag, and each copy addresses nine of the 36 columns.
+The 12-lane input takes more copies, so that no copy addresses more than about
+nine of its 52 columns.
 
 3.10 Trigger rules
 ------------------
@@ -1322,6 +1410,17 @@ non-clock port of whatever design it is read for, a maximum of 562.8 ps (30 %
 of the period) and a minimum of 20 ps. Every run below shared the machine with
 other runs, so its run time is longer than on an idle machine.
 
+The 12-lane input is closed at 8 tree lanes in the same way. ``make synth``
+times the build whole, and ``make pnr`` lays out every unit whose RTL or
+parameters differ from those of the 8-lane build: the dense ``gv_lane_rx``,
+``gv_unpack``, the units of the split ``gv_sort`` (section 3.2), ``gv_csr`` with
+``gv_rate`` and ``gv_spy`` or the units that it is split into, ``gv_readout``,
+and any other unit that the build changes. OBJ_LANES changes only logic before
+the feature copies, so the parts that grow with the number of tree lanes are
+those of the default build, which ``make synth-lanes-32`` times. None of these
+runs has been made for the 12-lane input, and this section gives no figure of
+it.
+
 7.1 Synthesis and timing
 ------------------------
 
@@ -1575,6 +1674,9 @@ Module                                                  Layout unit
 ``gv_swap``                                             ``gv_swap``
 ``gv_side_band`` with its ``gv_delay``                  ``gv_side_band``
 ======================================================  ======================================
+
+In the 12-lane input ``gv_sort`` is laid out as the units of its split (section
+3.2), and every other module keeps its layout unit.
 
 7.4 Routed units
 ----------------
