@@ -670,3 +670,77 @@ The style points below are not faults and remain open.
 * ``cand`` and ``lead_cand_t`` abbreviate a name, and ``usable_pt`` and
   ``usable_pt_r`` look like one register's input and output but are not.
 * ``make_feat`` is written out in both gv_feat and gv_vertex_assoc.
+
+8. Review of the 12-lane input
+==============================
+
+The plan for the 12-lane input (OBJ_LANES = 12) was reviewed before any design
+work on it, in the same way, by a reviewer who had the requirements, the whole
+plan and the interface specification of release 1.2. The latency edges of a
+dense frame, the frame slots, two lanes' frames exchanged under the CRC, the
+slot, compare, spy and record counts and the counter addresses were worked
+through and found sound. The plan and the interface specification were changed
+as listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - ``make pnr`` of ``gv_sort`` in the 12-lane input. The all-pairs
+       compares grow from 296 to 1,012, the rank select from 128 to 240
+       object inputs of 57 bits, and the flops to about 12,000. At an
+       optimistic 40 cells per compare that is about 66,000 cells in one
+       unit, past the flow's capacity, where the ``gv_sort`` of release 1.2
+       synthesizes to 27,323 cells.
+     - medium
+     - ``gv_sort`` of this build is laid out as several units cut at its own
+       stage registers (the jet compare stage, the jet rank and select, and
+       the other three types), each well under the flow's capacity. No stage
+       is added (design notes, section 3.2).
+     - ``make synth`` of the 12-lane input at 8 tree lanes for the cells of
+       each unit, and ``make pnr`` of each unit of the split ``gv_sort``. Not
+       run yet.
+   * - L2
+     - The closure named only ``gv_lane_rx``, ``gv_unpack``, ``gv_sort`` and
+       ``gv_csr``. The spy input stage grows from 5,504 to 8,064 bits with 52
+       macro columns instead of 36 and a paged read, and the record carries
+       the flags of 16 lanes, yet ``gv_spy`` and ``gv_readout`` would not have
+       been placed and routed. The unit test of ``gv_link_align`` was not
+       planned in the new configuration.
+     - medium
+     - ``make pnr`` of every layout unit whose RTL or parameters differ in
+       this build, ``gv_csr`` with ``gv_spy`` (or its split units) and
+       ``gv_readout`` among them, and the unit tests of ``gv_link_align``,
+       ``gv_lane_rx``, ``gv_unpack`` and ``gv_sort`` in both configurations
+       (design notes, section 7). A synthesis of this build at 32 tree lanes
+       was also asked for and is not added, because OBJ_LANES changes only
+       logic before the feature copies, which the 8-lane synthesis of the
+       build times whole, and the parts that grow with the tree lanes are
+       those of the default build, which ``make synth-lanes-32`` times.
+     - ``make pnr`` of each changed unit of the 12-lane input, not run yet.
+       The unit tests of ``gv_link_align``, ``gv_lane_rx``, ``gv_unpack`` and
+       ``gv_sort`` in the default configuration and in ``input12``
+       (``-GOBJ_LANES=12``), not run yet in the new configuration.
+   * - L3
+     - Every object lane of the 12-lane input sends standard frames. Read as
+       dense, the frame of a jet lane has tag 0x0000 and CRC field 0x0000,
+       and its dense CRC matches with a probability of 2^-16, so about 1.8
+       of 120,000 frames pass. Such a frame takes rule 2 (tag flag and
+       STRAY), or rule 3b while an event with tag 0x0000 is open, and is
+       then held with its trailer read as object word 7. A test that expects
+       a CRC flag on every object lane fails on some seeds.
+     - low
+     - The test takes the expected flags from the model: no object lane is
+       good unless its dense CRC happens to match, and the track lanes are
+       good. Two directed standard frames whose dense CRC has been made to
+       match, one with a tag that no open event carries and one with the tag
+       of an open event, show how the attribution rules treat a frame of the
+       wrong format that passes the CRC (interface section 5.2).
+     - Top-level test of the 12-lane input with standard frames on every
+       object lane, and the two directed frames. Not run yet.
