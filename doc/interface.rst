@@ -72,8 +72,7 @@ o_apb_pready       1      out  APB4 ready
 o_apb_pslverr      1      out  APB4 error
 =================  =====  ===  =================================================
 
-The number of lanes L is 12, or 16 when OBJ_LANES is 12. OBJ_LANES is the only
-build parameter that changes the port list.
+The number of lanes L is 12, or 16 when OBJ_LANES is 12 (section 17).
 
 When ``o_dec_valid`` is low, ``o_dec_accept`` and ``o_dec_tag`` are zero. When
 ``o_apb_pready`` is low or the transfer is a write, ``o_apb_prdata`` is zero.
