@@ -9,6 +9,10 @@ rtl/gv_lane_rx.sv
 rtl/gv_link_events.sv
 rtl/gv_link_align.sv
 rtl/gv_unpack.sv
+rtl/gv_sort_pkg.sv
+rtl/gv_sort_pairs.sv
+rtl/gv_sort_select.sv
+rtl/gv_sort_group.sv
 rtl/gv_sort.sv
 rtl/gv_vertex_csa.sv
 rtl/gv_vertex_select.sv

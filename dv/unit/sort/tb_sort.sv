@@ -2,14 +2,23 @@
 // tb_sort.sv : unpack and sort unit testbench
 // =============================================================================
 
-module tb_sort;
+module tb_sort
   import gv_pkg::*;
+#(
+  parameter int unsigned OBJ_LANES = 8
+);
 
   localparam int MAX_CYCLES = 200_000;
   localparam int HIST = 8;
   localparam int UNPACK_LAT = 1;
   localparam int SORT_LAT = 3;
   localparam int GROUPS = 4;
+  localparam int PORT_LANES = 16;
+
+  // Slot map of the build: 7 words on 8 object lanes, or 8 on 12
+  localparam bit DENSE = (OBJ_LANES == 12);
+  localparam int WORDS = DENSE ? 8 : 7;
+  localparam int SLOTS = DENSE ? 96 : 56;
 
   // ===========================================================================
   // Clock, reset and watchdog
@@ -46,7 +55,9 @@ module tb_sort;
   evt_info_t     direct_info;
   sorted_evt_t   direct_out;
 
-  gv_unpack u_unpack (
+  gv_unpack #(
+    .OBJ_LANES(OBJ_LANES)
+  ) u_unpack (
     .i_clk  (clk),
     .i_rst_n(rst_n),
     .i_evt  (evt_in),
@@ -54,7 +65,9 @@ module tb_sort;
     .o_obj  (unpack_obj)
   );
 
-  gv_sort u_sort (
+  gv_sort #(
+    .OBJ_LANES(OBJ_LANES)
+  ) u_sort (
     .i_clk   (clk),
     .i_rst_n (rst_n),
     .i_info  (unpack_info),
@@ -64,7 +77,9 @@ module tb_sort;
   );
 
   // Driven directly, so invalid objects can carry nonzero fields
-  gv_sort u_sort_direct (
+  gv_sort #(
+    .OBJ_LANES(OBJ_LANES)
+  ) u_sort_direct (
     .i_clk   (clk),
     .i_rst_n (rst_n),
     .i_info  (direct_info_in),
@@ -77,7 +92,15 @@ module tb_sort;
   // Reference model
   // ===========================================================================
 
+  // Jets, e/gamma, muons, taus
   function automatic int unsigned group_size(input int unsigned g);
+    if (DENSE) begin
+      case (g)
+        0:       return 32;
+        1:       return 24;
+        default: return 16;
+      endcase
+    end
     return (g < 2) ? 16 : 8;
   endfunction
 
@@ -85,13 +108,35 @@ module tb_sort;
     return (g == 0) ? 4 : 2;
   endfunction
 
+  // First slot of each type, sums last
+  function automatic int unsigned type_first(input int unsigned t);
+    int unsigned first;
+    first = 0;
+    for (int unsigned g = 0; g < t - 1; g++) first += group_size(g);
+    return first;
+  endfunction
+
   // Slot type from the slot map table
   function automatic int unsigned slot_type(input int unsigned s);
+    if (DENSE) begin
+      if (s <= 31) return 1;
+      if (s <= 55) return 2;
+      if (s <= 71) return 3;
+      if (s <= 87) return 4;
+      return 5;
+    end
     if (s <= 15) return 1;
     if (s <= 31) return 2;
     if (s <= 39) return 3;
     if (s <= 47) return 4;
     return 5;
+  endfunction
+
+  // Object lanes 8 to 11 of the 12-lane input are lanes 12 to 15
+  function automatic int unsigned slot_lane(input int unsigned s);
+    int unsigned lane;
+    lane = s / WORDS;
+    return (lane < 8) ? lane : lane + 4;
   endfunction
 
   function automatic obj_t decode_word(input logic [63:0] word, input int unsigned s,
@@ -113,16 +158,17 @@ module tb_sort;
     /* verilator no_inline_task */
     unpacked_evt_t result;
     obj_t          obj;
-    for (int s = 0; s < 56; s++) begin
-      obj = decode_word(evt.words[s], s, evt.lane_good[s/7]);
-      case (slot_type(
-        s
-      ))
+    int unsigned   t;
+    result = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      obj = decode_word(evt.words[s], s, evt.lane_good[slot_lane(s)]);
+      t   = slot_type(s);
+      case (t)
         1:       result.jet[s] = obj;
-        2:       result.egam[s-16] = obj;
-        3:       result.muon[s-32] = obj;
-        4:       result.tau[s-40] = obj;
-        default: result.sums[s-48] = obj;
+        2:       result.egam[s-type_first(t)] = obj;
+        3:       result.muon[s-type_first(t)] = obj;
+        4:       result.tau[s-type_first(t)] = obj;
+        default: result.sums[s-type_first(t)] = obj;
       endcase
     end
     return result;
@@ -150,8 +196,9 @@ module tb_sort;
     int                 lead;
     int                 best;
     int                 count;
-    bit          [15:0] taken;
-    lead = 0;
+    bit          [31:0] taken;
+    result = '0;
+    lead   = 0;
     for (int g = 0; g < GROUPS; g++) begin
       taken = '0;
       count = 0;
@@ -159,10 +206,10 @@ module tb_sort;
         if (group_obj(evt, g, i).valid) count++;
       end
       case (g)
-        0:       result.n_jet = 5'(count);
+        0:       result.n_jet = 6'(count);
         1:       result.n_egam = 5'(count);
-        2:       result.n_muon = 4'(count);
-        default: result.n_tau = 4'(count);
+        2:       result.n_muon = 5'(count);
+        default: result.n_tau = 5'(count);
       endcase
       for (int r = 0; r < group_lead(g); r++) begin
         best = -1;
@@ -247,6 +294,8 @@ module tb_sort;
     MODE_TIES,
     MODE_BAD_LANES,
     MODE_TRACK_WORDS,
+    MODE_EQUAL_PT,
+    MODE_ONE_LANE,
     MODE_COUNT
   } mode_e;
 
@@ -274,9 +323,14 @@ module tb_sort;
     pt      = random_pt(4);
     case (mode)
       MODE_ABSENT: present = 1'b0;
-      MODE_ALL_VALID: begin
+      MODE_ALL_VALID, MODE_ONE_LANE: begin
         present = 1'b1;
         otype   = 3'(slot_type(s));
+      end
+      MODE_EQUAL_PT: begin
+        present = 1'b1;
+        otype   = 3'(slot_type(s));
+        pt      = tie_pt;
       end
       MODE_TYPE_EMPTY: begin
         if (slot_type(s) == empty_type) begin
@@ -298,6 +352,7 @@ module tb_sort;
     word[63]    = present;
     word[62:60] = otype;
     word[59:44] = pt;
+    if (DENSE) word[19:16] = '0;
     return word;
   endfunction
 
@@ -321,13 +376,21 @@ module tb_sort;
     bits           = {$urandom, $urandom, $urandom, $urandom};
     evt.info       = bits[$bits(evt_info_t)-1:0];
     evt.info.valid = valid;
-    for (int l = 0; l < LANES; l++) evt.lane_good[l] = ($urandom_range(7) != 0);
+    for (int l = 0; l < PORT_LANES; l++) evt.lane_good[l] = ($urandom_range(7) != 0);
     case (mode)
-      MODE_ALL_VALID, MODE_TIES, MODE_TRACK_WORDS: evt.lane_good = '1;
-      MODE_BAD_LANES: evt.lane_good = LANES'($urandom);
+      MODE_ALL_VALID, MODE_TIES, MODE_TRACK_WORDS, MODE_EQUAL_PT: evt.lane_good = '1;
+      MODE_BAD_LANES: evt.lane_good = PORT_LANES'($urandom);
+      MODE_ONE_LANE: begin
+        evt.lane_good = '1;
+        evt.lane_good[$urandom_range(PORT_LANES-1)] = 1'b0;
+      end
       default: ;
     endcase
-    for (int s = 0; s < SLOTS; s++) evt.words[s] = random_word(s, mode, empty_type, tie_pt);
+
+    // Words past the build's slots are never read
+    for (int s = 0; s < SLOTS_MAX; s++) begin
+      evt.words[s] = (s < SLOTS) ? random_word(s, mode, empty_type, tie_pt) : {$urandom, $urandom};
+    end
     for (int t = 0; t < N_TRACKS; t++) evt.tracks[t] = random_track_word();
     return evt;
   endfunction
@@ -345,10 +408,10 @@ module tb_sort;
   function automatic unpacked_evt_t random_unpacked();
     /* verilator no_inline_task */
     unpacked_evt_t evt;
-    for (int i = 0; i < N_JETS; i++) evt.jet[i] = random_obj();
-    for (int i = 0; i < N_EGAM; i++) evt.egam[i] = random_obj();
-    for (int i = 0; i < N_MUON; i++) evt.muon[i] = random_obj();
-    for (int i = 0; i < N_TAU; i++) evt.tau[i] = random_obj();
+    for (int i = 0; i < N_JETS_MAX; i++) evt.jet[i] = random_obj();
+    for (int i = 0; i < N_EGAM_MAX; i++) evt.egam[i] = random_obj();
+    for (int i = 0; i < N_MUON_MAX; i++) evt.muon[i] = random_obj();
+    for (int i = 0; i < N_TAU_MAX; i++) evt.tau[i] = random_obj();
     for (int k = 0; k < N_SUMS; k++) evt.sums[k] = random_obj();
     return evt;
   endfunction
@@ -358,6 +421,7 @@ module tb_sort;
   // ===========================================================================
 
   aligned_evt_t  stim_hist       [      HIST];
+  mode_e         mode_hist       [      HIST];
   unpacked_evt_t direct_hist     [      HIST];
   evt_info_t     direct_info_hist[      HIST];
   logic          rst_hist        [      HIST];
@@ -366,6 +430,7 @@ module tb_sort;
   int            checked_sort;
   int            checked_direct;
   int            tie_events;
+  int            equal_pt_events;
   int            mode_events     [MODE_COUNT];
 
   function automatic int slot_of(input int n);
@@ -379,6 +444,33 @@ module tb_sort;
     for (int d = 1; d <= depth; d++) result &= rst_hist[slot_of(n-d)];
     return result;
   endfunction
+
+  // Every slot valid with one pT: each type leads with its lowest slots
+  task automatic check_equal_pt(input int n, input unpacked_evt_t evt);
+    int first;
+    int count;
+    first = 0;
+    for (int g = 0; g < GROUPS; g++) begin
+      case (g)
+        0:       count = int'(sort_out.n_jet);
+        1:       count = int'(sort_out.n_egam);
+        2:       count = int'(sort_out.n_muon);
+        default: count = int'(sort_out.n_tau);
+      endcase
+      if (count != int'(group_size(g)))
+        $fatal(1, "cycle %0d equal pT: group %0d count %0d", n, g, count);
+      for (int r = 0; r < group_lead(g); r++) begin
+        if (!sort_out.lead[first+r].valid || sort_out.lead[first+r] !== group_obj(evt, g, r)) begin
+          $display("  expected %s", obj_str(group_obj(evt, g, r)));
+          $display("  seen     %s", obj_str(sort_out.lead[first+r]));
+          $fatal(1, "cycle %0d equal pT: group %0d rank %0d is not slot %0d of its type", n, g, r,
+                 r);
+        end
+      end
+      first += group_lead(g);
+    end
+    equal_pt_events++;
+  endtask
 
   task automatic check_outputs(input int n);
     aligned_evt_t  stim;
@@ -402,7 +494,7 @@ module tb_sort;
         exp_info.valid = 1'b1;
         if (unpack_obj !== exp_obj || unpack_info !== exp_info) begin
           for (int s = 0; s < SLOTS; s++) $display("  stimulus slot %0d %016h", s, stim.words[s]);
-          $display("  stimulus lane_good %08b info %p", stim.lane_good, stim.info);
+          $display("  stimulus lane_good %016b info %p", stim.lane_good, stim.info);
           $display("  expected %s", unpacked_str(exp_obj));
           $display("  seen     %s", unpacked_str(unpack_obj));
           $display("  seen info %p", unpack_info);
@@ -428,6 +520,7 @@ module tb_sort;
           $display("  info expected %p, seen %p", stim.info, sort_info);
           $fatal(1, "cycle %0d sort mismatch", n);
         end
+        if (mode_hist[slot_of(n-UNPACK_LAT-SORT_LAT)] == MODE_EQUAL_PT) check_equal_pt(n, exp_obj);
         checked_sort++;
         if (slot_decides(exp_obj)) tie_events++;
       end
@@ -473,8 +566,8 @@ module tb_sort;
     info       = bits[$bits(evt_info_t)-1:0];
     info.valid = valid;
     if (mode == MODE_TIES) begin
-      for (int i = 0; i < N_JETS; i++) direct.jet[i].pt = 16'd7;
-      for (int i = 0; i < N_MUON; i++) direct.muon[i].pt = 16'd7;
+      for (int i = 0; i < N_JETS_MAX; i++) direct.jet[i].pt = 16'd7;
+      for (int i = 0; i < N_MUON_MAX; i++) direct.muon[i].pt = 16'd7;
     end
 
     evt_in                       = evt;
@@ -483,6 +576,7 @@ module tb_sort;
     rst_n                        = reset_n;
 
     stim_hist[slot_of(n)]        = evt;
+    mode_hist[slot_of(n)]        = mode;
     direct_hist[slot_of(n)]      = direct;
     direct_info_hist[slot_of(n)] = info;
     rst_hist[slot_of(n)]         = reset_n;
@@ -498,7 +592,9 @@ module tb_sort;
     if (roll < 76) return MODE_ALL_VALID;
     if (roll < 84) return MODE_TYPE_EMPTY;
     if (roll < 92) return MODE_TIES;
-    if (roll < 96) return MODE_BAD_LANES;
+    if (roll < 94) return MODE_BAD_LANES;
+    if (roll < 96) return MODE_ONE_LANE;
+    if (roll < 98) return MODE_EQUAL_PT;
     return MODE_TRACK_WORDS;
   endfunction
 
@@ -537,13 +633,15 @@ module tb_sort;
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("tb_sort: seed %0d", seed);
+    $display("tb_sort: seed %0d, %0d object lanes, %0d slots", seed, OBJ_LANES, SLOTS);
+    if (OBJ_LANES != 8 && OBJ_LANES != 12) $fatal(1, "OBJ_LANES must be 8 or 12");
 
-    driven         = 0;
-    checked_unpack = 0;
-    checked_sort   = 0;
-    checked_direct = 0;
-    tie_events     = 0;
+    driven          = 0;
+    checked_unpack  = 0;
+    checked_sort    = 0;
+    checked_direct  = 0;
+    tie_events      = 0;
+    equal_pt_events = 0;
     foreach (mode_events[m]) mode_events[m] = 0;
     rst_n          = 1'b0;
     evt_in         = '0;
@@ -581,6 +679,8 @@ module tb_sort;
       if (mode_events[m] == 0) $fatal(1, "mode %s never ran", mode.name());
     end
     $display("tb_sort: %0d events with valid leading objects tied in pT", tie_events);
+    $display("tb_sort: %0d events with every slot valid at one pT", equal_pt_events);
+    if (equal_pt_events == 0) $fatal(1, "no event with every slot valid at one pT");
     if (checked_sort < 10000) $fatal(1, "too few events checked: %0d", checked_sort);
     if (tie_events < 100) $fatal(1, "too few tied events: %0d", tie_events);
     $display("TEST PASSED");

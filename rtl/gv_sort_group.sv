@@ -1,0 +1,50 @@
+// =============================================================================
+// gv_sort_group.sv : leading objects of one object type
+// =============================================================================
+
+module gv_sort_group
+  import gv_pkg::*;
+  import gv_sort_pkg::*;
+#(
+  parameter int unsigned N    = 16,
+  parameter int unsigned LEAD = 2
+) (
+  input  logic                       i_clk,
+  input  logic                       i_rst_n,
+  input  logic                       i_compared,
+  input  obj_t [              N-1:0] i_obj,
+  output obj_t [           LEAD-1:0] o_lead,
+  output logic [$clog2(N + 1) - 1:0] o_count
+);
+
+  localparam int unsigned COUNT_W = $clog2(N + 1);
+
+  logic [pair_count(N)-1:0] beat;
+  obj_t [            N-1:0] compared_obj;
+  logic [      COUNT_W-1:0] compared_count;
+
+  gv_sort_pairs #(
+    .N(N)
+  ) u_pairs (
+    .i_clk  (i_clk),
+    .i_obj  (i_obj),
+    .o_beat (beat),
+    .o_obj  (compared_obj),
+    .o_count(compared_count)
+  );
+
+  gv_sort_select #(
+    .N   (N),
+    .LEAD(LEAD)
+  ) u_select (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_compared),
+    .i_beat (beat),
+    .i_obj  (compared_obj),
+    .i_count(compared_count),
+    .o_lead (o_lead),
+    .o_count(o_count)
+  );
+
+endmodule
