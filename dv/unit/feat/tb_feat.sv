@@ -241,10 +241,11 @@ module tb_feat;
     sorted_evt_t evt;
     for (int o = 0; o < LEAD_OBJS; o++) evt.lead[o] = random_obj(kind);
     for (int k = 0; k < N_SUMS; k++) evt.sums[k] = random_obj(kind);
-    evt.n_jet  = 5'($urandom_range(16));
-    evt.n_egam = 5'($urandom_range(16));
-    evt.n_muon = 4'($urandom_range(8));
-    evt.n_tau  = 4'($urandom_range(8));
+    // Counts over the range of the 12-lane input
+    evt.n_jet  = 6'($urandom_range(N_JETS_MAX));
+    evt.n_egam = 5'($urandom_range(N_EGAM_MAX));
+    evt.n_muon = 5'($urandom_range(N_MUON_MAX));
+    evt.n_tau  = 5'($urandom_range(N_TAU_MAX));
 
     // HT of exactly 65535 and 65536
     if (kind == PT_EDGE) begin
