@@ -47,4 +47,40 @@ module gv_sort_group
     .o_count(o_count)
   );
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic [1:0] out_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) out_valid_r <= '0;
+    else out_valid_r <= {out_valid_r[0], i_compared};
+  end
+
+  // Leaders valid up to the count, in order
+  for (genvar r = 0; r < LEAD; r++) begin : g_lead_check
+    a_lead_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_valid_r[1] |-> (o_lead[r].valid == (o_count > COUNT_W'(r))));
+
+    if (r > 0) begin : g_order
+      logic        ahead_valid;
+      logic        lead_valid;
+      logic [15:0] ahead_pt;
+      logic [15:0] lead_pt;
+
+      assign ahead_valid = o_lead[r-1].valid;
+      assign lead_valid  = o_lead[r].valid;
+      assign ahead_pt    = o_lead[r-1].pt;
+      assign lead_pt     = o_lead[r].pt;
+
+      a_lead_order :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        out_valid_r[1] && lead_valid |-> (ahead_valid && (ahead_pt >= lead_pt)));
+    end
+  end
+`endif
+
 endmodule

@@ -95,4 +95,29 @@ module gv_sort_pairs
     $error("gv_sort_pairs: N must be 2 to 32");
   end
 
+`ifndef SYNTHESIS
+  // The compares order the objects, with no cycle among any three
+  logic transitive;
+
+  always_comb begin
+    logic beat_ij;
+    logic beat_jk;
+    logic beat_ik;
+    transitive = 1'b1;
+    for (int i = 0; i < N; i++) begin
+      for (int j = i + 1; j < N; j++) begin
+        for (int k = j + 1; k < N; k++) begin
+          beat_ij = beat_nxt[pair_index(N, i, j)];
+          beat_jk = beat_nxt[pair_index(N, j, k)];
+          beat_ik = beat_nxt[pair_index(N, i, k)];
+          if (beat_ij == beat_jk && beat_ik != beat_ij) transitive = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_order_transitive :
+  assert property (@(posedge i_clk) transitive);
+`endif
+
 endmodule
