@@ -110,7 +110,7 @@ module gv_sort_pairs
           beat_ij = beat_nxt[pair_index(N, i, j)];
           beat_jk = beat_nxt[pair_index(N, j, k)];
           beat_ik = beat_nxt[pair_index(N, i, k)];
-          if (beat_ij == beat_jk && beat_ik != beat_ij) transitive = 1'b0;
+          transitive &= !(beat_ij == beat_jk && beat_ik != beat_ij);
         end
       end
     end
