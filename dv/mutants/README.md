@@ -208,6 +208,13 @@ What changed in the table since the rows were drawn, in one place:
   constant data bit with its strobe and is now a plain shift register of the
   strobe, so M69 names the depth of that register (`HOLD_DEPTH`) and still
   turns its difference of stages into a sum.
+- Moved with their logic: M08 to M10, when the compare, rank and select of
+  each object type in `gv_sort` became the modules `gv_sort_pairs` and
+  `gv_sort_select`, with the bit count in `gv_sort_pkg`. M08 and M09 keep
+  their text and fault, now in `gv_sort_select` and `gv_sort_pkg`. The row of
+  M10 is now indexed by object and reads the compare input of
+  `gv_sort_select` (`beaten_by[j][i] = !i_beat[...]`), and its fault still
+  drops the inversion.
 
 ## 2. Running the rows
 
