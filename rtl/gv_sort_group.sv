@@ -19,9 +19,9 @@ module gv_sort_group
 
   localparam int unsigned COUNT_W = $clog2(N + 1);
 
-  logic [pair_count(N)-1:0] beat;
-  obj_t [            N-1:0] compared_obj;
-  logic [      COUNT_W-1:0] compared_count;
+  logic [          pair_count(N)-1:0] beat;
+  obj_t [                      N-1:0] compared_obj;
+  logic [compared_count_width(N)-1:0] compared_count;
 
   gv_sort_pairs #(
     .N(N)

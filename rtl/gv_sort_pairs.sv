@@ -8,15 +8,15 @@ module gv_sort_pairs
 #(
   parameter int unsigned N = 16
 ) (
-  input  logic                       i_clk,
-  input  obj_t [              N-1:0] i_obj,
-  output logic [  pair_count(N)-1:0] o_beat,
-  output obj_t [              N-1:0] o_obj,
-  output logic [$clog2(N + 1) - 1:0] o_count
+  input  logic                               i_clk,
+  input  obj_t [                      N-1:0] i_obj,
+  output logic [          pair_count(N)-1:0] o_beat,
+  output obj_t [                      N-1:0] o_obj,
+  output logic [compared_count_width(N)-1:0] o_count
 );
 
   localparam int unsigned COMPARES = pair_count(N);
-  localparam int unsigned COUNT_W = $clog2(N + 1);
+  localparam int unsigned COUNT_W = compared_count_width(N);
 
   // ===========================================================================
   // Valid count
@@ -30,13 +30,11 @@ module gv_sort_pairs
     for (int i = 0; i < N; i++) valid_bits[i] = i_obj[i].valid;
   end
 
+  // Two halves, added in the next stage
   if (N > COUNT_TREE) begin : g_count_wide
-    logic [COUNT_TREE_W-1:0] low_count;
-    logic [COUNT_TREE_W-1:0] high_count;
-
-    assign low_count  = count_ones(valid_bits[COUNT_TREE-1:0]);
-    assign high_count = count_ones(valid_bits[2*COUNT_TREE-1:COUNT_TREE]);
-    assign count_nxt  = COUNT_W'(low_count) + COUNT_W'(high_count);
+    assign count_nxt = {
+      count_ones(valid_bits[2*COUNT_TREE-1:COUNT_TREE]), count_ones(valid_bits[COUNT_TREE-1:0])
+    };
   end else begin : g_count
     logic unused_bits;
 

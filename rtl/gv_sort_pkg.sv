@@ -8,6 +8,12 @@ package gv_sort_pkg;
   localparam int unsigned COUNT_TREE = 16;
   localparam int unsigned COUNT_TREE_W = $clog2(COUNT_TREE + 1);
 
+  // Valid count of n objects after the compare stage: the count itself, or
+  // the counts of the two halves when n needs more than one tree
+  function automatic int unsigned compared_count_width(input int unsigned n);
+    return n > COUNT_TREE ? 2 * COUNT_TREE_W : $clog2(n + 1);
+  endfunction
+
   // Compares of an all-pairs matrix over n objects
   function automatic int unsigned pair_count(input int unsigned n);
     return n * (n - 1) / 2;

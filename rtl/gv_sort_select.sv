@@ -9,14 +9,14 @@ module gv_sort_select
   parameter int unsigned N    = 16,
   parameter int unsigned LEAD = 2
 ) (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
-  input  logic                       i_valid,
-  input  logic [  pair_count(N)-1:0] i_beat,
-  input  obj_t [              N-1:0] i_obj,
-  input  logic [$clog2(N + 1) - 1:0] i_count,
-  output obj_t [           LEAD-1:0] o_lead,
-  output logic [$clog2(N + 1) - 1:0] o_count
+  input  logic                               i_clk,
+  input  logic                               i_rst_n,
+  input  logic                               i_valid,
+  input  logic [          pair_count(N)-1:0] i_beat,
+  input  obj_t [                      N-1:0] i_obj,
+  input  logic [compared_count_width(N)-1:0] i_count,
+  output obj_t [                   LEAD-1:0] o_lead,
+  output logic [        $clog2(N + 1) - 1:0] o_count
 );
 
   localparam int unsigned COUNT_W = $clog2(N + 1);
@@ -112,12 +112,25 @@ module gv_sort_select
   // Payload and count
   // ===========================================================================
 
+  logic [COUNT_W-1:0] count;
+
+  // Halves of a wide count from the compare stage
+  if (N > COUNT_TREE) begin : g_count_wide
+    logic [COUNT_TREE_W-1:0] low_count;
+    logic [COUNT_TREE_W-1:0] high_count;
+
+    assign {high_count, low_count} = i_count;
+    assign count                   = COUNT_W'(low_count) + COUNT_W'(high_count);
+  end else begin : g_count
+    assign count = i_count;
+  end
+
   obj_t [N-1:0]              obj_r;
   logic [  1:0][COUNT_W-1:0] count_r;
 
   always_ff @(posedge i_clk) begin
     obj_r   <= i_obj;
-    count_r <= {count_r[0], i_count};
+    count_r <= {count_r[0], count};
   end
 
   assign o_count = count_r[1];
@@ -181,7 +194,7 @@ module gv_sort_select
   for (genvar j = 0; j < N; j++) begin : g_rank_check
     a_rank_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid |-> (i_obj[j].valid == (rank_full[j] < i_count)));
+      i_valid |-> (i_obj[j].valid == (rank_full[j] < count)));
   end
 
   // One object per leading rank
