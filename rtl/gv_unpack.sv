@@ -116,6 +116,7 @@ module gv_unpack
 
   assign unused_tracks = ^{i_evt.tracks, i_evt.lane_good[DENSE_LANE0-1:TRACK_LANE0]};
 
+  // Slots and lanes of the 12-lane input only
   if (OBJ_LANES == OBJ_LANES_STD) begin : g_std_unused
     logic unused_words;
 
