@@ -80,12 +80,77 @@ int32_t signExtend(uint32_t value, int bits) {
   return static_cast<int32_t>(value);
 }
 
-int slotType(int slot) {
-  if (slot < 16) return 1;
-  if (slot < 32) return 2;
-  if (slot < 40) return 3;
-  if (slot < 48) return 4;
+// =============================================================================
+// Slot maps and dense frames
+// =============================================================================
+
+const SlotMap& slotMap(int obj_lanes) {
+  static const SlotMap standard;
+  static const SlotMap dense = [] {
+    SlotMap map;
+    map.lane_words = kDenseWords;
+    const int first[6] = {0, 32, 56, 72, 88, 96};
+    for (int t = 0; t < 6; ++t) map.first[t] = first[t];
+    return map;
+  }();
+  return obj_lanes == kObjLanesDense ? dense : standard;
+}
+
+int laneCount(int obj_lanes) { return obj_lanes == kObjLanesDense ? kLanesMax : kLanes; }
+
+int objLanePort(int object_lane) { return object_lane < kTrackLane0 ? object_lane : object_lane + kTrackLanes; }
+
+// Object lane of a port lane, -1 for a track lane
+int portObjLane(int lane) {
+  if (lane < kTrackLane0) return lane;
+  if (lane >= kDenseLane0) return lane - kTrackLanes;
+  return -1;
+}
+
+bool denseLane(int obj_lanes, int lane) { return obj_lanes == kObjLanesDense && portObjLane(lane) >= 0; }
+
+int slotType(int slot, int obj_lanes) {
+  const SlotMap& map = slotMap(obj_lanes);
+  for (int type = 1; type < 5; ++type)
+    if (slot < map.first[type]) return type;
   return 5;
+}
+
+// The lane number goes in first, then words 0-3 whole and words 4-7 without
+// their CRC nibble
+uint16_t denseFrameCrc(int lane, const uint64_t words[kDenseWords]) {
+  uint16_t crc = crc16Bits(0xFFFF, uint64_t(lane & 0xF), 4);
+  for (int w = 0; w < kDenseWords; ++w) {
+    if (w < 4) {
+      crc = crc16Bits(crc, words[w], 64);
+    } else {
+      crc = crc16Bits(crc, words[w] >> 20, 44);
+      crc = crc16Bits(crc, words[w] & 0xFFFF, 16);
+    }
+  }
+  return crc;
+}
+
+namespace {
+
+uint16_t nibbles(const uint64_t* words) {
+  uint16_t value = 0;
+  for (int w = 0; w < 4; ++w) value = uint16_t(value << 4 | ((words[w] >> 16) & 0xF));
+  return value;
+}
+
+}  // namespace
+
+uint16_t denseTag(const uint64_t words[kDenseWords]) { return nibbles(words); }
+uint16_t denseCrcField(const uint64_t words[kDenseWords]) { return nibbles(words + 4); }
+
+// Fills the tag and CRC nibbles of eight object words in place
+void denseFrame(int lane, uint16_t tag, uint64_t words[kDenseWords]) {
+  constexpr uint64_t kNibble = 0xFull << 16;
+  for (int w = 0; w < 4; ++w) words[w] = (words[w] & ~kNibble) | (uint64_t((tag >> (12 - 4 * w)) & 0xF) << 16);
+  const uint16_t crc = denseFrameCrc(lane, words);
+  for (int w = 0; w < 4; ++w)
+    words[4 + w] = (words[4 + w] & ~kNibble) | (uint64_t((crc >> (12 - 4 * w)) & 0xF) << 16);
 }
 
 // Object lanes 0-7, as in record beat 0
@@ -102,6 +167,13 @@ uint32_t EventResult::track_flag_word() const {
   return word;
 }
 
+// Object lanes 8-11 of the 12-lane input (port lanes 12-15), as in record beat 3
+uint32_t EventResult::dense_flag_word() const {
+  uint32_t word = 0;
+  for (int l = 0; l < kLanesMax - kDenseLane0; ++l) word |= flags[kDenseLane0 + l].nibble() << (4 * l);
+  return word;
+}
+
 // Indices 144 to 255 select an entry that is never valid
 const Feature& EventResult::feature(int index) const {
   static const Feature never;
@@ -112,7 +184,11 @@ const Feature& EventResult::feature(int index) const {
 // Construction and reset
 // =============================================================================
 
-Model::Model(const BuildConfig& config) : config_(config), readout_(config.spy_en) {
+Model::Model(const BuildConfig& config) : config_(config), readout_(config.spy_en, config.obj_lanes == kObjLanesDense) {
+  if (config_.obj_lanes != kObjLanes && config_.obj_lanes != kObjLanesDense) {
+    std::fprintf(stderr, "model: OBJ_LANES %d is not a build of the datasheet\n", config_.obj_lanes);
+    std::abort();
+  }
   for (int b = 0; b < 2; ++b) {
     table_[b].assign(kTableWords, 0);
     known_[b].assign(kTableWords, 0);
@@ -313,7 +389,7 @@ Model::CounterStep Model::unstepped(uint64_t edge) const {
       total.tag_seq += step.tag_seq;
     }
     if (step.edge + kWordCountDelay < edge) continue;
-    for (int l = 0; l < kLanes; ++l)
+    for (int l = 0; l < kLanesMax; ++l)
       for (int c = 0; c < kLaneCounters; ++c) total.lane[l][c] += step.lane[l][c];
   }
   return total;
@@ -327,7 +403,8 @@ void Model::countStray(uint64_t edge, int lane, int counter) {
 }
 
 void Model::laneWord(uint64_t edge, int lane, bool start, uint64_t data) {
-  if (lane >= kTrackLane0 && !config_.track_en) return;
+  if (lane < 0 || lane >= lanes()) return;
+  if (portObjLane(lane) < 0 && !config_.track_en) return;
   last_activity_edge_ = edge;
   Frame& frame = frame_[lane];
 
@@ -351,9 +428,11 @@ void Model::laneWord(uint64_t edge, int lane, bool start, uint64_t data) {
 
 void Model::attribute(uint64_t edge, int lane, const Frame& frame) {
   const uint64_t trailer = frame.words[kObjWords];
-  const uint16_t tag = uint16_t(trailer >> 48);
-  const int lane_field = int((trailer >> 44) & 0xF);
-  const bool crc_ok = frameCrc(frame.words) == uint16_t(trailer & 0xFFFF);
+  const bool dense = denseLane(config_.obj_lanes, lane);
+  const uint16_t tag = dense ? denseTag(frame.words) : uint16_t(trailer >> 48);
+  const int lane_field = dense ? lane : int((trailer >> 44) & 0xF);
+  const bool crc_ok = dense ? denseFrameCrc(lane, frame.words) == denseCrcField(frame.words)
+                            : frameCrc(frame.words) == uint16_t(trailer & 0xFFFF);
   const uint64_t s = frame.start;
 
   auto is_open = [&](const OpenEvent& e) {
@@ -409,7 +488,7 @@ void Model::endEdge(uint64_t edge) {
   swapEndEdge(edge);
   for (auto& e : events_in_flight_) {
     if (e.marker_edge + kTrailerLast == edge) {
-      for (int l = 0; l < kLanes; ++l)
+      for (int l = 0; l < lanes(); ++l)
         if (frame_[l].active) e.flags[l].skew = true;
     }
   }
@@ -445,14 +524,19 @@ void Model::readEvent(OpenEvent& event, uint64_t edge) {
   result.run_first     = event.run_first;
   result.seq_err       = event.seq_err;
 
-  for (int l = 0; l < kLanes; ++l) {
-    if (l >= kTrackLane0 && !config_.track_en) continue;
+  const int lane_words = laneWords();
+  for (int l = 0; l < lanes(); ++l) {
+    const int object_lane = portObjLane(l);
+    if (object_lane < 0 && !config_.track_en) continue;
     const bool good = event.held[l] && !event.flags[l].tag;
     result.lane_good[l] = good;
     if (good) {
-      for (int w = 0; w < kObjWords; ++w) {
-        if (l < kTrackLane0) result.words[kObjWords * l + w] = event.words[l][w];
-        else result.tracks[kObjWords * (l - kTrackLane0) + w] = event.words[l][w];
+      // Bits 19:16 of a dense word carry the tag and CRC, and read as zero
+      const uint64_t keep = denseLane(config_.obj_lanes, l) ? ~(0xFull << 16) : ~0ull;
+      if (object_lane >= 0) {
+        for (int w = 0; w < lane_words; ++w) result.words[lane_words * object_lane + w] = event.words[l][w] & keep;
+      } else {
+        for (int w = 0; w < kObjWords; ++w) result.tracks[kObjWords * (l - kTrackLane0) + w] = event.words[l][w];
       }
       continue;
     }
@@ -535,7 +619,7 @@ HostResult Model::registerRead(uint64_t edge, uint32_t addr) {
   if (addr == kRegSwapCtrl || addr == kRegSwapStatus) return swapRead(edge, addr);
   if (readout_.registerRead(edge, addr, &result)) return result;
 
-  if (addr >= kRegLaneCnt0 && addr < kRegLaneCnt0 + kLanes * kLaneCntStride) {
+  if (addr >= kRegLaneCnt0 && addr < kRegLaneCnt0 + uint32_t(lanes()) * kLaneCntStride) {
     const uint32_t lane = (addr - kRegLaneCnt0) / kLaneCntStride;
     const uint32_t index = ((addr - kRegLaneCnt0) % kLaneCntStride) / 4;
     if (index >= uint32_t(kLaneCounters)) {
@@ -555,7 +639,8 @@ HostResult Model::registerRead(uint64_t edge, uint32_t addr) {
     case kRegId: result.value = kIdValue; break;
     case kRegBuild:
       result.value = uint32_t(config_.tree_lanes & 0xFF) | (config_.pairwise_en << 8) | (config_.spy_en << 9) |
-                     (config_.multiclass_en << 10) | (config_.track_en << 11) | (uint32_t(kNaturalLatency) << 16) |
+                     (config_.multiclass_en << 10) | (config_.track_en << 11) |
+                     (uint32_t(config_.obj_lanes == kObjLanesDense) << 12) | (uint32_t(kNaturalLatency) << 16) |
                      (kVersion << 24);
       break;
     case kRegCtrl: result.value = run_en_ ? 1 : 0; break;
@@ -678,7 +763,7 @@ HostResult Model::registerWrite(uint64_t edge, uint32_t addr, uint32_t data) {
         marker_drop_ = now.marker_drop;
         marker_idle_ = now.marker_idle;
         tag_seq_ = now.tag_seq;
-        for (int l = 0; l < kLanes; ++l)
+        for (int l = 0; l < kLanesMax; ++l)
           for (int c = 0; c < kLaneCounters; ++c) lane_cnt_[l][c] = now.lane[l][c];
         readout_.countClear();
       }

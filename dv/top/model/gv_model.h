@@ -21,13 +21,21 @@ namespace gv {
 // Constants
 // =============================================================================
 
+// Lanes and slots. kObjLanes, kLanes and kSlots are those of the standard
+// input. The 12-lane input has kLanesMax lanes and kSlotsMax slots, and its
+// object lanes 8 to 11 are port lanes kDenseLane0 to 15.
 constexpr int kObjLanes       = 8;
+constexpr int kObjLanesDense  = 12;
 constexpr int kTrackLanes     = 4;
-constexpr int kTrackLane0     = kObjLanes;
+constexpr int kTrackLane0     = 8;
+constexpr int kDenseLane0     = 12;
 constexpr int kLanes          = kObjLanes + kTrackLanes;
+constexpr int kLanesMax       = 16;
 constexpr int kFrameWords     = 8;
 constexpr int kObjWords       = 7;
+constexpr int kDenseWords     = 8;
 constexpr int kSlots          = 56;
+constexpr int kSlotsMax       = 96;
 constexpr int kTracks         = kTrackLanes * 7;
 constexpr int kSkewMax        = 16;
 constexpr int kTrailerLast    = 23;
@@ -138,7 +146,7 @@ enum Reg : uint32_t {
 };
 
 constexpr uint32_t kIdValue      = 0x47564254;
-constexpr uint32_t kVersion      = 0x12;
+constexpr uint32_t kVersion      = 0x13;
 constexpr uint32_t kLaneCntStride = 0x20;
 
 enum LaneCounter { kCntAbsent = 0, kCntCrc, kCntTag, kCntSkew, kCntStray, kCntTrunc, kLaneCounters };
@@ -153,7 +161,23 @@ struct BuildConfig {
   bool spy_en        = true;
   bool multiclass_en = true;
   bool track_en      = true;
+  int  obj_lanes     = kObjLanes;
 };
+
+// Slot map of one input: words per object lane, first slot of each type
+// (jet, e/gamma, muon, tau, sum) and the slot count
+struct SlotMap {
+  int lane_words = kObjWords;
+  int first[6]   = {0, 16, 32, 40, 48, 56};
+  int slots() const { return first[5]; }
+  int count(int type) const { return first[type] - first[type - 1]; }
+};
+
+const SlotMap& slotMap(int obj_lanes);
+int  laneCount(int obj_lanes);
+int  objLanePort(int object_lane);
+int  portObjLane(int lane);
+bool denseLane(int obj_lanes, int lane);
 
 // =============================================================================
 // Pure functions of the datasheet
@@ -171,7 +195,14 @@ uint16_t deltaPhi(uint16_t phi_a, uint16_t phi_b);
 uint16_t deltaEta(uint16_t eta_a, uint16_t eta_b);
 int32_t  saturateScore(int64_t value);
 int32_t  signExtend(uint32_t value, int bits);
-int      slotType(int slot);
+int      slotType(int slot, int obj_lanes = kObjLanes);
+
+// Dense frame of the 12-lane input: tag nibbles in bits 19:16 of words 0-3,
+// CRC nibbles in bits 19:16 of words 4-7
+uint16_t denseFrameCrc(int lane, const uint64_t words[kDenseWords]);
+uint16_t denseTag(const uint64_t words[kDenseWords]);
+uint16_t denseCrcField(const uint64_t words[kDenseWords]);
+void     denseFrame(int lane, uint16_t tag, uint64_t words[kDenseWords]);
 
 // =============================================================================
 // Per-event results
@@ -256,12 +287,12 @@ struct EventResult {
   int       bank       = 0;
   bool      run_first  = false;
   bool      seq_err    = false;
-  bool      lane_good[kLanes] = {};
-  LaneFlags flags[kLanes];
-  uint64_t  words[kSlots] = {};
+  bool      lane_good[kLanesMax] = {};
+  LaneFlags flags[kLanesMax];
+  uint64_t  words[kSlotsMax] = {};
   uint64_t  tracks[kTracks] = {};
   VertexResult vertex = {};
-  Object    slots[kSlots];
+  Object    slots[kSlotsMax];
   Object    lead[kLeadObjects];
   int       counts[4] = {};
   Feature   feat[kFeatures];
@@ -273,6 +304,7 @@ struct EventResult {
   bool      accept     = false;
   uint32_t  lane_flag_word() const;
   uint32_t  track_flag_word() const;
+  uint32_t  dense_flag_word() const;
   const Feature& feature(int index) const;
 };
 
@@ -328,6 +360,10 @@ class Model {
   uint32_t markerIdles() const { return marker_idle_; }
   uint32_t tagSeqCounter() const { return tag_seq_; }
   const BuildConfig& config() const { return config_; }
+  int      objLanes() const { return config_.obj_lanes; }
+  int      lanes() const { return laneCount(config_.obj_lanes); }
+  int      slots() const { return slotMap(config_.obj_lanes).slots(); }
+  int      laneWords() const { return slotMap(config_.obj_lanes).lane_words; }
   Readout&       readout() { return readout_; }
   const Readout& readout() const { return readout_; }
 
@@ -367,9 +403,9 @@ class Model {
     bool      run_first   = false;
     bool      seq_err     = false;
     uint32_t  number      = 0;
-    int       held[kLanes] = {};
-    uint64_t  words[kLanes][kFrameWords] = {};
-    LaneFlags flags[kLanes];
+    int       held[kLanesMax] = {};
+    uint64_t  words[kLanesMax][kFrameWords] = {};
+    LaneFlags flags[kLanesMax];
     bool      read_done   = false;
   };
 
@@ -389,7 +425,7 @@ class Model {
     uint32_t     marker_drop = 0;
     uint32_t     marker_idle = 0;
     uint32_t     tag_seq     = 0;
-    uint32_t     lane[kLanes][kLaneCounters] = {};
+    uint32_t     lane[kLanesMax][kLaneCounters] = {};
   };
 
   uint32_t tableWord(int bank, uint32_t word);
@@ -444,7 +480,7 @@ class Model {
   std::deque<bool> rule_history_[kRules];
 
   // Lanes and events
-  Frame                 frame_[kLanes];
+  Frame                 frame_[kLanesMax];
   std::deque<OpenEvent> events_in_flight_;
   std::deque<Decision>  decisions_;
   std::deque<EventResult> results_;
@@ -455,7 +491,7 @@ class Model {
   uint32_t marker_drop_ = 0;
   uint32_t marker_idle_ = 0;
   uint32_t tag_seq_     = 0;
-  uint32_t     lane_cnt_[kLanes][kLaneCounters] = {};
+  uint32_t     lane_cnt_[kLanesMax][kLaneCounters] = {};
   std::deque<CounterStep> steps_;
 
   Readout readout_;

@@ -12,7 +12,7 @@ namespace {
 
 // Leading objects of one type, ranked valid first, then pT down, then slot up
 void selectLeading(const Object* slots, int first, int count, int keep, Object* out, int* valid_count) {
-  int order[16];
+  int order[kSlotsMax];
   for (int i = 0; i < count; ++i) order[i] = first + i;
   for (int i = 1; i < count; ++i) {
     const int key = order[i];
@@ -97,13 +97,15 @@ bool nodeRight(const Node& node, const Feature& a, const Feature& b) {
 
 void Model::evaluate(EventResult& r) {
   // Typed slots
-  for (int s = 0; s < kSlots; ++s) {
-    const int lane = s / kObjWords;
+  const SlotMap& map = slotMap(config_.obj_lanes);
+  for (int s = 0; s < kSlotsMax; ++s) r.slots[s] = Object();
+  for (int s = 0; s < map.slots(); ++s) {
+    const int lane = objLanePort(s / map.lane_words);
     const uint64_t word = r.words[s];
     Object object;
     const bool present = (word >> 63) & 1;
     const int type = int((word >> 60) & 7);
-    if (r.lane_good[lane] && present && type == slotType(s)) {
+    if (r.lane_good[lane] && present && type == slotType(s, config_.obj_lanes)) {
       object.valid = true;
       object.pt    = uint16_t(word >> 44);
       object.eta   = uint16_t((word >> 32) & 0xFFF);
@@ -115,10 +117,12 @@ void Model::evaluate(EventResult& r) {
   }
 
   // Leading objects
-  selectLeading(r.slots, 0, 16, 4, &r.lead[0], &r.counts[0]);
-  selectLeading(r.slots, 16, 16, 2, &r.lead[4], &r.counts[1]);
-  selectLeading(r.slots, 32, 8, 2, &r.lead[6], &r.counts[2]);
-  selectLeading(r.slots, 40, 8, 2, &r.lead[8], &r.counts[3]);
+  const int keep[4] = {4, 2, 2, 2};
+  int lead = 0;
+  for (int t = 0; t < 4; ++t) {
+    selectLeading(r.slots, map.first[t], map.count(t + 1), keep[t], &r.lead[lead], &r.counts[t]);
+    lead += keep[t];
+  }
 
   // Feature vector
   for (auto& f : r.feat) f = Feature();
@@ -130,7 +134,8 @@ void Model::evaluate(EventResult& r) {
     r.feat[4 * o + 3] = feature(object.valid, object.qual & 0xFFFF);
   }
   for (int t = 0; t < 4; ++t) r.feat[40 + t] = feature(true, uint32_t(r.counts[t]));
-  for (int k = 0; k < 8; ++k) r.feat[44 + k] = feature(r.slots[48 + k].valid, r.slots[48 + k].pt);
+  const Object* sum_slots = &r.slots[map.first[4]];
+  for (int k = 0; k < 8; ++k) r.feat[44 + k] = feature(sum_slots[k].valid, sum_slots[k].pt);
 
   uint32_t ht = 0;
   for (int o = 0; o < 4; ++o)
@@ -140,8 +145,8 @@ void Model::evaluate(EventResult& r) {
     if (r.lead[o].valid) leptons += r.lead[o].pt;
   r.feat[52] = feature(true, std::min<uint32_t>(ht, 0xFFFF));
   r.feat[53] = feature(true, std::min<uint32_t>(leptons, 0xFFFF));
-  r.feat[54] = feature(r.slots[48 + 2].valid, phiKey(r.slots[48 + 2].phi));
-  r.feat[55] = feature(r.slots[48 + 3].valid, phiKey(r.slots[48 + 3].phi));
+  r.feat[54] = feature(sum_slots[2].valid, phiKey(sum_slots[2].phi));
+  r.feat[55] = feature(sum_slots[3].valid, phiKey(sum_slots[3].phi));
 
   pairFeatures(r.lead, config_.pairwise_en, r.feat);
 

@@ -29,7 +29,7 @@ void recordBeats(const EventResult& result, uint32_t beat[kRecordBeats][kBeatWor
 
   lo[3] = uint64_t(result.track_flag_word()) | (uint64_t(uint32_t(result.vertex.z_pv) & 0xFFF) << 16) |
           (uint64_t(result.vertex.peak & 0x1FFFF) << 32) | (uint64_t(result.vertex.assoc_count & 0x1F) << 56);
-  hi[3] = 0;
+  hi[3] = result.dense_flag_word();
 
   for (int b = 0; b < kRecordBeats; ++b) {
     beat[b][0] = uint32_t(lo[b]);
@@ -73,8 +73,10 @@ void Readout::reset(uint64_t edge) {
   counted_       = 0;
   setup_frozen_  = false;
   setup_held_    = 0;
+  page_          = 0;
+  setup_page_    = 0;
   any_capture_   = false;
-  spy_.assign(kSpyEntries, std::array<uint32_t, kSpyWords>{});
+  spy_.assign(kSpyEntries, std::array<uint32_t, kSpyEntryWords>{});
 }
 
 uint32_t Readout::open(uint64_t edge) {
@@ -106,15 +108,18 @@ void Readout::read(const EventResult& result) {
     if (event.number != result.number || !event.captured) continue;
     ++counted_;
     auto& words = spy_[size_t(event.entry)];
-    for (int s = 0; s < kSlots; ++s) {
-      words[size_t(2 * s)]     = uint32_t(result.words[s]);
-      words[size_t(2 * s + 1)] = uint32_t(result.words[s] >> 32);
+    // Slots 56 and up are page 1, which follows page 0 in the entry
+    const int slots = paged() ? kSlotsMax : kSlots;
+    for (int s = 0; s < slots; ++s) {
+      const size_t word = s < kSlots ? size_t(2 * s) : size_t(kSpyWords + 2 * (s - kSlots));
+      words[word]     = uint32_t(result.words[s]);
+      words[word + 1] = uint32_t(result.words[s] >> 32);
     }
     words[kSpyWordTag] = uint32_t(result.tag) | (uint32_t(result.bank & 1) << 16) | (uint32_t(result.seq_err) << 17);
     words[kSpyWordFlags] = result.lane_flag_word();
     for (int b = 0; b < kRecordBeats; ++b)
       for (int j = 0; j < kBeatWords; ++j) words[size_t(kSpyWordRec0 + kBeatWords * b + j)] = record.beat[b][j];
-    words[kSpyWordTrackFlags] = result.track_flag_word();
+    words[kSpyWordTrackFlags] = result.track_flag_word() | (result.dense_flag_word() << 16);
     for (int t = 0; t < kTracks; ++t) {
       words[size_t(kSpyWordTrack0 + 2 * t)]     = uint32_t(result.tracks[t]);
       words[size_t(kSpyWordTrack0 + 2 * t + 1)] = uint32_t(result.tracks[t] >> 32);
@@ -211,8 +216,9 @@ void Readout::release(uint64_t edge) {
   frozen_change_ = edge;
   captured_      = 0;
   counted_       = 0;
+  page_          = 0;
   any_capture_   = false;
-  spy_.assign(kSpyEntries, std::array<uint32_t, kSpyWords>{});
+  spy_.assign(kSpyEntries, std::array<uint32_t, kSpyEntryWords>{});
   if (!in_flight_.empty() && in_flight_.back().marker_edge == edge && !in_flight_.back().captured) {
     in_flight_.back().captured = true;
     in_flight_.back().entry = 0;
@@ -239,10 +245,11 @@ HostResult Readout::spyRead(uint64_t edge, uint32_t addr) const {
   const uint32_t offset = addr - kSpyBase;
   const uint32_t entry = offset / kSpyStride;
   const uint32_t word = (offset % kSpyStride) / 4;
-  const bool served =
-      setup_frozen_ && word < uint32_t(kSpyWords) && word != uint32_t(kSpyWordHole) && entry < setup_held_;
+  const bool page_word = setup_page_ == 0 ? word < uint32_t(kSpyWords) && word != uint32_t(kSpyWordHole)
+                                            : word < uint32_t(kSpyPageWords);
+  const bool served = setup_frozen_ && page_word && entry < setup_held_;
   result.err = !served;
-  if (served) result.value = spy_[entry][word];
+  if (served) result.value = spy_[entry][setup_page_ == 0 ? word : kSpyWords + word];
   return result;
 }
 
@@ -265,6 +272,10 @@ bool Readout::registerRead(uint64_t edge, uint32_t addr, HostResult* result) con
     case kRegDaqWater: result->value = daq_water_; return true;
     case kRegDaqStatus: result->value = uint32_t(fifo_.size()) | (busy_ ? 0x100u : 0u); return true;
     case kRegDaqDrops: result->value = drops_; return true;
+    case kRegSpyPage:
+      if (!paged()) return false;
+      result->value = spy_en_ ? page_ : 0;
+      return true;
     default: return false;
   }
 }
@@ -278,6 +289,11 @@ bool Readout::registerWrite(uint64_t edge, uint32_t addr, uint32_t data, HostRes
       next_boundary_ = edge + data;
       return true;
     case kRegDaqWater: daq_water_ = data & 0x3F3F; return true;
+    case kRegSpyPage:
+      if (!paged()) return false;
+      if (!spy_en_ || !setup_frozen_) result->err = true;
+      else page_ = data & 1;
+      return true;
     case kRegSpyCtrl: {
       const uint32_t command = data & 3;
       if (!spy_en_) {

@@ -29,6 +29,9 @@ constexpr int      kSpyWordRec0  = 114;
 constexpr int      kSpyWordTrackFlags = 130;
 constexpr int      kSpyWordHole  = 131;
 constexpr int      kSpyWordTrack0 = 132;
+constexpr int      kSpyPageWords = 80;
+constexpr int      kSpyEntryWords = kSpyWords + kSpyPageWords;
+constexpr uint32_t kRegSpyPage   = 0x05C;
 constexpr uint32_t kSpyBase      = 0x80000;
 constexpr uint32_t kSpyEnd       = 0xFFFFF;
 constexpr uint32_t kSpyStride    = 0x400;
@@ -49,7 +52,8 @@ bool readoutSelfTest();
 
 class Readout {
  public:
-  explicit Readout(bool spy_en) : spy_en_(spy_en) { reset(0); }
+  // A paged spy entry belongs to the 12-lane input
+  explicit Readout(bool spy_en, bool paged = false) : spy_en_(spy_en), paged_(paged) { reset(0); }
 
   // Hooks of the event model, in edge order
   void     reset(uint64_t edge);
@@ -89,11 +93,14 @@ class Readout {
   bool     spyFreezing() const { return freezing_; }
   bool     spyFrozen() const { return frozen_; }
   uint32_t spyCaptured() const { return captured_; }
-  void     noteSetup() { setup_frozen_ = frozen_; setup_held_ = spyHeld(); }
+  void     noteSetup() { setup_frozen_ = frozen_; setup_held_ = spyHeld(); setup_page_ = page_; }
+  uint32_t spyPage() const { return page_; }
   uint64_t spyLastCapture() const { return any_capture_ ? last_capture_ : 0; }
   uint32_t spyHeld() const { return counted_ < uint32_t(kSpyEntries) ? counted_ : uint32_t(kSpyEntries); }
   uint32_t spyStatus() const;
-  uint32_t spyWord(int entry, int word) const { return spy_[size_t(entry)][size_t(word)]; }
+  uint32_t spyWord(int entry, int word, int page = 0) const {
+    return spy_[size_t(entry)][size_t(page == 0 ? word : kSpyWords + word)];
+  }
 
  private:
   struct InFlight {
@@ -112,6 +119,8 @@ class Readout {
   void release(uint64_t edge);
 
   bool spy_en_;
+  bool paged_;
+  bool paged() const { return paged_; }
 
   // Event numbering and events between open and record
   uint32_t              opened_ = 0;
@@ -148,9 +157,11 @@ class Readout {
   uint32_t counted_        = 0;
   bool     setup_frozen_   = false;
   uint32_t setup_held_     = 0;
+  uint32_t page_           = 0;
+  uint32_t setup_page_     = 0;
   uint64_t last_capture_   = 0;
   bool     any_capture_    = false;
-  std::vector<std::array<uint32_t, kSpyWords>> spy_;
+  std::vector<std::array<uint32_t, kSpyEntryWords>> spy_;
 };
 
 }  // namespace gv

@@ -724,7 +724,7 @@ void checkHostWindow(Checker& check) {
   model.hostWrite(40, kRegCtrl, 1, 0xF);
   check.equal("run constant refused while running", model.hostWrite(41, kRegBankSel, 1, 0xF).err, 1);
   check.equal("unmapped read refused", model.hostRead(42, 0x05C).err, 1);
-  check.equal("BUILD", model.hostRead(43, kRegBuild).value, 0x123A0B02);
+  check.equal("BUILD", model.hostRead(43, kRegBuild).value, 0x133A0B02);
   check.equal("lane 11 TRUNC read", model.hostRead(44, 0x374).err, 0);
   check.equal("lane 11 offset 0x18 refused", model.hostRead(45, 0x378).err, 1);
   check.equal("lane 12 refused", model.hostRead(46, 0x380).err, 1);
