@@ -144,6 +144,29 @@ uint16_t nibbles(const uint64_t* words) {
 uint16_t denseTag(const uint64_t words[kDenseWords]) { return nibbles(words); }
 uint16_t denseCrcField(const uint64_t words[kDenseWords]) { return nibbles(words + 4); }
 
+// A standard frame whose dense reading passes the CRC with the tag
+// dense_tag, for the directed wrong-format cases. The tag nibbles go in the
+// quality bits 19:16 of words 0-3 and the CRC nibbles in those of words 4-6.
+// Word 7 bits 19:16 are reserved and stay zero, so a solution needs a dense
+// CRC ending in nibble 0, searched over the eta and phi of word 0. False when
+// the search finds none.
+bool denseMatchedStandardFrame(int lane, uint16_t tag, uint16_t dense_tag, uint64_t words[kFrameWords]) {
+  constexpr uint64_t kNibble = 0xFull << 16;
+  constexpr uint64_t kFree = 0xFFFFFFull << 20;
+  for (int w = 0; w < kObjWords; ++w) words[w] &= ~kNibble;
+  for (int w = 0; w < 4; ++w) words[w] |= uint64_t((dense_tag >> (12 - 4 * w)) & 0xF) << 16;
+  for (uint64_t free = 0; free < (1u << 24); ++free) {
+    words[0] = (words[0] & ~kFree) | (free << 20);
+    for (uint32_t crc_nibbles = 0; crc_nibbles < 0x1000; ++crc_nibbles) {
+      for (int w = 0; w < 3; ++w) words[4 + w] = (words[4 + w] & ~kNibble) | (uint64_t((crc_nibbles >> (8 - 4 * w)) & 0xF) << 16);
+      words[kObjWords] = trailerWord(tag, lane, 0);
+      words[kObjWords] = trailerWord(tag, lane, frameCrc(words));
+      if (denseFrameCrc(lane, words) == uint16_t(crc_nibbles << 4)) return true;
+    }
+  }
+  return false;
+}
+
 // Fills the tag and CRC nibbles of eight object words in place
 void denseFrame(int lane, uint16_t tag, uint64_t words[kDenseWords]) {
   constexpr uint64_t kNibble = 0xFull << 16;

@@ -203,6 +203,7 @@ uint16_t denseFrameCrc(int lane, const uint64_t words[kDenseWords]);
 uint16_t denseTag(const uint64_t words[kDenseWords]);
 uint16_t denseCrcField(const uint64_t words[kDenseWords]);
 void     denseFrame(int lane, uint16_t tag, uint64_t words[kDenseWords]);
+bool     denseMatchedStandardFrame(int lane, uint16_t tag, uint16_t dense_tag, uint64_t words[kFrameWords]);
 
 // =============================================================================
 // Per-event results

@@ -950,6 +950,349 @@ void checkEventEdges(Checker& check) {
   }
 }
 
+
+// =============================================================================
+// 12-lane input
+// =============================================================================
+
+void checkDenseCrc(Checker& check) {
+  uint64_t words[kDenseWords] = {};
+  words[0] = objectWord(true, 4, 0x0123, -100, 0x100, 0x42);
+  words[1] = objectWord(true, 4, 0x45, 200, 0xF00, 0x10);
+  denseFrame(13, 0xBEEF, words);
+  const uint64_t expected[kDenseWords] = {0xC0123F9C100B0042ull, 0xC00450C8F00E0010ull, 0x00000000000E0000ull,
+                                          0x00000000000F0000ull, 0x0000000000050000ull, 0x00000000000D0000ull,
+                                          0x00000000000D0000ull, 0x0000000000060000ull};
+  for (int w = 0; w < kDenseWords; ++w) {
+    char what[64];
+    std::snprintf(what, sizeof what, "dense example word %d", w);
+    check.equal(what, static_cast<long long>(words[w]), static_cast<long long>(expected[w]));
+  }
+  check.equal("dense example CRC", denseFrameCrc(13, words), 0x5DD6);
+  check.equal("dense example tag", denseTag(words), 0xBEEF);
+  check.equal("dense example CRC field", denseCrcField(words), 0x5DD6);
+
+  // The lane number is part of the CRC, and the CRC nibbles are not
+  check.equal("dense example CRC on lane 12", denseFrameCrc(12, words), 0x4E2A);
+  words[6] ^= 0xFull << 16;
+  check.equal("CRC nibbles left out", denseFrameCrc(13, words), 0x5DD6);
+  words[2] ^= 1ull << 17;
+  check.equal("tag nibbles covered", denseFrameCrc(13, words) != 0x5DD6, 1);
+
+  check.equal("slot type 31", slotType(31, 12), 1);
+  check.equal("slot type 32", slotType(32, 12), 2);
+  check.equal("slot type 56", slotType(56, 12), 3);
+  check.equal("slot type 72", slotType(72, 12), 4);
+  check.equal("slot type 88", slotType(88, 12), 5);
+  check.equal("slot type 48 standard", slotType(48), 5);
+  check.equal("port of object lane 8", objLanePort(8), 12);
+  check.equal("object lane of port 15", portObjLane(15), 11);
+  check.equal("object lane of port 9", portObjLane(9), -1);
+}
+
+// Events on the 12-lane input, every lane's frame sent on consecutive clocks
+// from the edge after the marker
+class DenseBench {
+ public:
+  explicit DenseBench(int obj_lanes) : model_(config(obj_lanes)) {
+    loadNeutral(model_, 0);
+    loadNeutral(model_, 1);
+    model_.hostWrite(edge_++, kRegCtrl, 1, 0xF);
+  }
+
+  static BuildConfig config(int obj_lanes) {
+    BuildConfig c;
+    c.tree_lanes = 1;
+    c.obj_lanes = obj_lanes;
+    return c;
+  }
+
+  // Dense object words of object lane k, slot 8k + w in the type of its slot
+  static void objects(int k, int pt_mode, uint64_t* words) {
+    for (int w = 0; w < kDenseWords; ++w) {
+      const int slot = kDenseWords * k + w;
+      const uint16_t pt = pt_mode == 0 ? uint16_t(500) : uint16_t(100 + slot);
+      words[w] = objectWord(true, slotType(slot, kObjLanesDense), pt, slot, uint16_t(40 * slot), 0xF0A00u + uint32_t(slot));
+    }
+  }
+
+  static void trackFrame(int lane, uint16_t tag, uint64_t* words) {
+    for (int w = 0; w < kObjWords; ++w) words[w] = objectWord(false, 6, 0, 0, 0, 0);
+    words[kObjWords] = trailerWord(tag, lane, 0);
+    words[kObjWords] = trailerWord(tag, lane, frameCrc(words));
+  }
+
+  void send(int lane, const uint64_t* words) {
+    for (int w = 0; w < kFrameWords; ++w) schedule_.push_back({marker_ + 1 + uint64_t(w), lane, w == 0, words[w]});
+  }
+
+  // One event: the caller has queued its frames with send after marker()
+  void marker(uint16_t tag) {
+    marker_ = edge_ + 10;
+    tag_ = tag;
+  }
+
+  EventResult run() {
+    for (; edge_ < marker_ + 40; ++edge_) {
+      if (edge_ == marker_) model_.marker(edge_, tag_);
+      for (const auto& word : schedule_)
+        if (word.edge == edge_) model_.laneWord(edge_, word.lane, word.start, word.data);
+      model_.endEdge(edge_);
+    }
+    schedule_.clear();
+    EventResult result;
+    if (model_.pendingResults()) {
+      result = model_.frontResult();
+      model_.popResult();
+    } else {
+      result.number = 0xFFFFFFFF;
+    }
+    return result;
+  }
+
+  void idle(int edges) {
+    for (int i = 0; i < edges; ++i) model_.endEdge(edge_++);
+  }
+
+  Model&   model() { return model_; }
+  uint64_t edge() { return edge_++; }
+
+ private:
+  struct Word {
+    uint64_t edge;
+    int      lane;
+    bool     start;
+    uint64_t data;
+  };
+  Model             model_;
+  uint64_t          edge_   = 5;
+  uint64_t          marker_ = 0;
+  uint16_t          tag_    = 0;
+  std::vector<Word> schedule_;
+};
+
+void checkDenseFaults(Checker& check) {
+  DenseBench bench(kObjLanesDense);
+  check.equal("lanes of the 12-lane input", bench.model().lanes(), 16);
+  check.equal("slots of the 12-lane input", bench.model().slots(), 96);
+  const uint16_t tag = 0x1234;
+  bench.marker(tag);
+  uint64_t frames[kObjLanesDense][kDenseWords];
+  for (int k = 0; k < kObjLanesDense; ++k) {
+    DenseBench::objects(k, 1, frames[k]);
+    denseFrame(objLanePort(k), tag, frames[k]);
+  }
+
+  // Lanes 0-3: one wrong tag nibble in word k, with a CRC that matches it
+  for (int k = 0; k < 4; ++k) {
+    uint64_t words[kDenseWords];
+    DenseBench::objects(k, 1, words);
+    denseFrame(k, uint16_t(tag ^ (0x8 << (12 - 4 * k))), words);
+    bench.send(k, words);
+  }
+
+  // Lanes 4-7: one wrong CRC nibble in word k
+  for (int k = 4; k < 8; ++k) {
+    frames[k][k] ^= 0x1ull << 16;
+    bench.send(k, frames[k]);
+  }
+
+  // Lanes 12 and 13 exchange their frames
+  bench.send(12, frames[9]);
+  bench.send(13, frames[8]);
+
+  // Lane 14 sends a standard frame whose dense reading fails the CRC
+  uint64_t standard[kFrameWords];
+  for (int w = 0; w < kObjWords; ++w) standard[w] = objectWord(true, 4, uint16_t(300 + w), 0, 0, 0x42);
+  standard[kObjWords] = trailerWord(tag, 14, 0);
+  standard[kObjWords] = trailerWord(tag, 14, frameCrc(standard));
+  check.equal("standard frame fails the dense CRC", denseFrameCrc(14, standard) != denseCrcField(standard), 1);
+  bench.send(14, standard);
+
+  // Lane 15 and the track lanes are good
+  bench.send(15, frames[11]);
+  for (int l = kTrackLane0; l < kDenseLane0; ++l) {
+    uint64_t words[kFrameWords];
+    DenseBench::trackFrame(l, tag, words);
+    bench.send(l, words);
+  }
+
+  const EventResult x = bench.run();
+  check.equal("dense fault event", x.number, 0);
+  check.equal("lanes 0-7 flags", x.lane_flag_word(), 0x22224444);
+  check.equal("lanes 8-11 flags", x.track_flag_word(), 0);
+  check.equal("lanes 12-15 flags", x.dense_flag_word(), 0x0222);
+  uint32_t good = 0;
+  for (int l = 0; l < kLanesMax; ++l) good |= uint32_t(x.lane_good[l]) << l;
+  check.equal("good lanes", good, 0x8F00);
+
+  // Only the sums of object lane 11 (lane 15) are valid
+  check.equal("jet count", x.counts[0], 0);
+  check.equal("e/gamma count", x.counts[1], 0);
+  check.equal("muon count", x.counts[2], 0);
+  check.equal("tau count", x.counts[3], 0);
+  check.equal("sum 0 entry", x.feat[44].key, 188);
+  check.equal("sum 7 entry", x.feat[51].key, 195);
+  check.equal("missing ET direction", x.feat[54].key, 40 * 90);
+  check.equal("word 95 bits 19:16", static_cast<long long>((x.words[95] >> 16) & 0xF), 0);
+  check.equal("word 95 quality", static_cast<long long>(x.words[95] & 0xFFFFF), 0x0A00 + 95);
+  check.equal("word 0 of a bad lane", static_cast<long long>(x.words[0]), 0);
+
+  // Record beat 3 bits 79:64 and spy word 130
+  uint32_t beat[kRecordBeats][kBeatWords];
+  recordBeats(x, beat);
+  check.equal("beat 3 bits 79:64", beat[3][2], 0x0222);
+  check.equal("beat 0 bits 111:80", (beat[0][2] >> 16) | (beat[0][3] << 16), 0x22224444);
+
+  // Counters: one STRAY per wrong tag, one CRC per corrupt frame
+  Model& model = bench.model();
+  for (int l = 0; l < kLanesMax; ++l) {
+    const bool tag_lane = l < 4;
+    const bool crc_lane = (l >= 4 && l < 8) || (l >= 12 && l < 15);
+    char what[64];
+    std::snprintf(what, sizeof what, "lane %d TAG", l);
+    check.equal(what, model.laneCounter(l, kCntTag), tag_lane);
+    std::snprintf(what, sizeof what, "lane %d STRAY", l);
+    check.equal(what, model.laneCounter(l, kCntStray), tag_lane);
+    std::snprintf(what, sizeof what, "lane %d CRC", l);
+    check.equal(what, model.laneCounter(l, kCntCrc), crc_lane);
+    std::snprintf(what, sizeof what, "lane %d ABSENT", l);
+    check.equal(what, model.laneCounter(l, kCntAbsent), 0);
+  }
+  bench.idle(10);
+  const uint32_t lane14_crc = kRegLaneCnt0 + 14 * kLaneCntStride + 4 * kCntCrc;
+  const uint32_t lane15_crc = kRegLaneCnt0 + 15 * kLaneCntStride + 4 * kCntCrc;
+  check.equal("lane 14 CRC read", model.hostRead(bench.edge(), lane14_crc).value, 1);
+  check.equal("lane 15 CRC read", model.hostRead(bench.edge(), lane15_crc).value, 0);
+  check.equal("lane 15 TRUNC read", model.hostRead(bench.edge(), lane15_crc + 16).err, 0);
+  check.equal("lane 15 word 6 refused", model.hostRead(bench.edge(), lane15_crc + 20).err, 1);
+  check.equal("BUILD", model.hostRead(bench.edge(), kRegBuild).value, 0x133A1F01);
+  check.equal("dense model error", model.error().empty() ? 0 : 1, 0);
+
+  // The standard input keeps its 12 lanes and has no SPY_PAGE
+  DenseBench standard_bench(kObjLanes);
+  Model& standard_model = standard_bench.model();
+  check.equal("standard lane 12 refused", standard_model.hostRead(10, kRegLaneCnt0 + 12 * kLaneCntStride).err, 1);
+  check.equal("standard SPY_PAGE read refused", standard_model.hostRead(11, kRegSpyPage).err, 1);
+  check.equal("standard SPY_PAGE write refused", standard_model.hostWrite(12, kRegSpyPage, 1, 0xF).err, 1);
+  check.equal("standard BUILD", standard_model.hostRead(13, kRegBuild).value, 0x133A0F01);
+}
+
+// Standard frames that pass the dense CRC take the attribution rules by their
+// dense tag: one unknown (rule 2) and one of the open event (rule 3b)
+void checkDenseWrongFormat(Checker& check) {
+  DenseBench bench(kObjLanesDense);
+  const uint16_t tag = 0x2000;
+  bench.marker(tag);
+  uint64_t unknown[kFrameWords];
+  uint64_t held[kFrameWords];
+  for (int w = 0; w < kObjWords; ++w) {
+    unknown[w] = objectWord(true, 1, uint16_t(70 + w), 0, 0, 0);
+    held[w] = objectWord(true, 2, uint16_t(80 + w), 0, 0, 0x123);
+  }
+  check.equal("unknown-tag standard frame found", denseMatchedStandardFrame(3, tag, 0x0BAD, unknown), 1);
+  check.equal("open-tag standard frame found", denseMatchedStandardFrame(5, tag, tag, held), 1);
+  check.equal("standard CRC of the held frame", frameCrc(held), static_cast<long long>(held[kObjWords] & 0xFFFF));
+  check.equal("dense tag of the held frame", denseTag(held), tag);
+  bench.send(3, unknown);
+  bench.send(5, held);
+  const EventResult x = bench.run();
+  check.equal("wrong-format event", x.number, 0);
+  check.equal("lane 3 tag flag", x.flags[3].nibble(), 0x4);
+  check.equal("lane 3 STRAY", bench.model().laneCounter(3, kCntStray), 1);
+  check.equal("lane 5 good", x.lane_good[5], 1);
+  check.equal("lane 5 STRAY", bench.model().laneCounter(5, kCntStray), 0);
+  check.equal("e/gamma count", x.counts[1], 7);
+  check.equal("e0 pT", x.lead[4].pt, 86);
+  check.equal("trailer as slot 47", static_cast<long long>(x.words[47]),
+              static_cast<long long>(held[kObjWords] & ~(0xFull << 16)));
+  check.equal("lane 0 absent", x.flags[0].nibble(), 0x1);
+  check.equal("wrong-format model error", bench.model().error().empty() ? 0 : 1, 0);
+}
+
+// Every slot valid with one pT: each type ranks by slot, and the spy keeps
+// all 96 words over its two pages
+void checkDenseSlots(Checker& check) {
+  DenseBench bench(kObjLanesDense);
+  const uint16_t tags[2] = {0x0100, 0x0101};
+  EventResult results[2];
+  uint64_t sent[kObjLanesDense][kDenseWords];
+  for (int e = 0; e < 2; ++e) {
+    bench.marker(tags[e]);
+    for (int k = 0; k < kObjLanesDense; ++k) {
+      DenseBench::objects(k, e == 0 ? 0 : 1, sent[k]);
+      denseFrame(objLanePort(k), tags[e], sent[k]);
+      bench.send(objLanePort(k), sent[k]);
+    }
+    for (int l = kTrackLane0; l < kDenseLane0; ++l) {
+      uint64_t words[kFrameWords];
+      DenseBench::trackFrame(l, tags[e], words);
+      bench.send(l, words);
+    }
+    results[e] = bench.run();
+  }
+
+  const EventResult& equal = results[0];
+  check.equal("equal pT flags", equal.lane_flag_word() | equal.track_flag_word() | equal.dense_flag_word(), 0);
+  const int lead_slot[kLeadObjects] = {0, 1, 2, 3, 32, 33, 56, 57, 72, 73};
+  for (int o = 0; o < kLeadObjects; ++o) {
+    char what[64];
+    std::snprintf(what, sizeof what, "equal pT leading object %d slot", o);
+    check.equal(what, equal.lead[o].slot, lead_slot[o]);
+  }
+  check.equal("equal pT jet count", equal.feat[40].key, 32);
+  check.equal("equal pT e/gamma count", equal.feat[41].key, 24);
+  check.equal("equal pT muon count", equal.feat[42].key, 16);
+  check.equal("equal pT tau count", equal.feat[43].key, 16);
+  check.equal("equal pT HT", equal.feat[52].key, 2000);
+  check.equal("equal pT j3 eta", equal.feat[13].key, etaKey(3));
+  check.equal("equal pT t1 quality", equal.feat[39].key, 0x0A00 + 73);
+  check.equal("equal pT sum 0", equal.feat[44].key, 500);
+  check.equal("equal pT missing HT direction", equal.feat[55].key, 40 * 91);
+
+  // Rising pT: the last words of each type lead, word 7 of a lane included
+  const EventResult& rising = results[1];
+  const int rising_slot[kLeadObjects] = {31, 30, 29, 28, 55, 54, 71, 70, 87, 86};
+  for (int o = 0; o < kLeadObjects; ++o) {
+    char what[64];
+    std::snprintf(what, sizeof what, "rising pT leading object %d slot", o);
+    check.equal(what, rising.lead[o].slot, rising_slot[o]);
+  }
+  check.equal("rising pT j0", rising.feat[0].key, 131);
+  check.equal("rising pT HT", rising.feat[52].key, 131 + 130 + 129 + 128);
+  check.equal("rising pT slot 64 word", static_cast<long long>(rising.words[64]),
+              static_cast<long long>(sent[8][0] & ~(0xFull << 16)));
+
+  // Spy pages
+  Model& model = bench.model();
+  check.equal("SPY_PAGE write refused while capturing", model.hostWrite(bench.edge(), kRegSpyPage, 1, 0xF).err, 1);
+  check.equal("spy freeze", model.hostWrite(bench.edge(), kRegSpyCtrl, 1, 0xF).err, 0);
+  bench.idle(30);
+  check.equal("spy frozen", model.readout().spyFrozen(), 1);
+  auto spy = [&](uint32_t addr) {
+    const uint64_t edge = bench.edge();
+    model.hostSetup(edge, addr);
+    model.readout().noteSetup();
+    const HostResult r = model.hostRead(edge + 1, addr);
+    bench.edge();
+    return r.err ? -1ll : static_cast<long long>(r.value);
+  };
+  const uint32_t entry1 = kSpyBase + kSpyStride;
+  check.equal("spy page 0 word 111 (slot 55 high)", spy(entry1 + 4 * 111), static_cast<long long>(rising.words[55] >> 32));
+  check.equal("spy page 0 word 130", spy(entry1 + 4 * 130), 0);
+  check.equal("spy page 0 word 188 refused", spy(entry1 + 4 * 188), -1);
+  model.readout().noteSetup();
+  check.equal("SPY_PAGE write", model.hostWrite(bench.edge(), kRegSpyPage, 0xFFFFFFFF, 0xF).err, 0);
+  check.equal("SPY_PAGE read", spy(kRegSpyPage), 1);
+  check.equal("spy page 1 word 0 (slot 56 low)", spy(entry1), static_cast<long long>(rising.words[56] & 0xFFFFFFFF));
+  check.equal("spy page 1 word 79 (slot 95 high)", spy(entry1 + 4 * 79), static_cast<long long>(rising.words[95] >> 32));
+  check.equal("spy page 1 word 80 refused", spy(entry1 + 4 * 80), -1);
+  check.equal("spy page 1 word 131", spy(entry1 + 4 * 131), -1);
+  check.equal("spy release", model.hostWrite(bench.edge(), kRegSpyCtrl, 2, 0xF).err, 0);
+  check.equal("SPY_PAGE after release", spy(kRegSpyPage), 0);
+  check.equal("dense slots model error", model.error().empty() ? 0 : 1, 0);
+}
+
 }  // namespace
 
 bool modelSelfTest() {
@@ -965,6 +1308,10 @@ bool modelSelfTest() {
   checkNodes(check);
   checkObliqueTrees(check);
   checkEventEdges(check);
+  checkDenseCrc(check);
+  checkDenseFaults(check);
+  checkDenseSlots(check);
+  checkDenseWrongFormat(check);
   std::printf("model self-test: %d checks, %d failed\n", check.checks, check.failures);
   const bool vertex = vertexSelfTest();
   return check.failures == 0 && vertex;
