@@ -20,7 +20,8 @@ and the cut nearest its threshold.
 
 Each ensemble is a part. With --run a part's counts go to a result file, and
 --check applies the pass criteria to the results of every part. With neither,
-every part runs in this process and the check follows.
+every part runs in this process and the check follows. --build input12 selects
+the parts of the 12-lane input, whose testbench dumps 96 object words an event.
 """
 
 import argparse
@@ -30,6 +31,7 @@ import os
 import subprocess
 import sys
 import time
+from collections import namedtuple
 from concurrent.futures import ThreadPoolExecutor
 
 import numpy as np
@@ -69,11 +71,25 @@ RUNS = [
     ("boost", None, 108, 1.5),
 ]
 
+# Parts of the 12-lane input, on its own testbench
+RUNS_INPUT12 = [
+    ("in12_uniform", "in12_uniform", 131, 0.5),
+    ("in12_pair", "in12_pair", 132, 0.5),
+    ("in12_oblique", "in12_oblique", 133, 0.4),
+    ("in12_deep", "in12_deep", 134, 0.3),
+    ("in12_track", "in12_track", 135, 0.3),
+]
+
 SCALES = {"quick": 550, "full": 10000}
 
-# The full run must reach this many events, and at every scale more than this
-# share of the events must fall on ensembles that read the track entries
-FULL_EVENTS = 100000
+# Per build: its parts, the object lanes of its dumps, the events that the full
+# run must reach, and whether more than TRACK_SHARE of the events must fall on
+# ensembles that read the track entries
+Build = namedtuple("Build", "runs obj_lanes full_events track_share")
+BUILDS = {
+    "default": Build(RUNS, 8, 100000, True),
+    "input12": Build(RUNS_INPUT12, 12, 20000, False),
+}
 TRACK_SHARE = 0.5
 
 
@@ -132,6 +148,8 @@ def final(tables, raw, run_first):
 def read_dump(path):
     pairwise = multiclass = None
     tree_lanes = LANES
+    obj_lanes = 8
+    slots = features.SLOTS
     port, first, good, words, tracks = [], [], [], [], []
     with open(path, encoding="ascii") as source:
         for line in source:
@@ -143,20 +161,24 @@ def read_dump(path):
                 tree_lanes = int(options["tree_lanes"])
                 pairwise = options["pairwise"] == "1"
                 multiclass = options["multiclass"] == "1"
+                obj_lanes = int(options.get("obj_lanes", "8"))
+                if obj_lanes not in (8, 12):
+                    raise SystemExit(f"agreement: {path}: build with {obj_lanes} object lanes")
+                slots = features.SLOTS_DENSE if obj_lanes == 12 else features.SLOTS
             elif fields[0] == "event":
-                if len(fields) != 6 + features.SLOTS + track_eval.TRACKS:
-                    raise SystemExit(f"agreement: {path}: event line without 56 object and 28 track words")
+                if len(fields) != 6 + slots + track_eval.TRACKS:
+                    raise SystemExit(f"agreement: {path}: event line without {slots} object and 28 track words")
                 port.append(fields[3] == "1")
                 good.append(int(fields[4], 16))
                 first.append(fields[5] == "1")
-                words.append([int(w, 16) for w in fields[6:6 + features.SLOTS]])
-                tracks.append([int(w, 16) for w in fields[6 + features.SLOTS:]])
+                words.append([int(w, 16) for w in fields[6:6 + slots]])
+                tracks.append([int(w, 16) for w in fields[6 + slots:]])
             elif fields[0] != "ensemble":
                 raise SystemExit(f"agreement: {path}: cannot parse '{line.strip()}'")
     if pairwise is None:
         raise SystemExit(f"agreement: {path}: no build line")
-    return dict(port=np.array(port, dtype=bool), run_first=np.array(first, dtype=bool),
-                good=np.array(good, dtype=np.int64), words=np.array(words, dtype=np.uint64),
+    return dict(port=np.array(port, dtype=bool), run_first=np.array(first, dtype=bool), obj_lanes=obj_lanes,
+                good=np.array(good, dtype=np.int64), words=np.array(words, dtype=np.uint64).reshape(-1, slots),
                 tracks=np.array(tracks, dtype=np.uint64).reshape(-1, track_eval.TRACKS), pairwise=pairwise, multiclass=multiclass, tree_lanes=tree_lanes)
 
 
@@ -243,11 +265,14 @@ def track_nodes(tables):
     return int(np.sum(reads & axis)), int(np.sum(reads & ~axis))
 
 
-def compare(name, ensemble, dump_path, out):
+def compare(name, ensemble, dump_path, out, build="default"):
     dump = read_dump(dump_path)
     count = len(dump["port"])
     if count == 0:
         raise SystemExit(f"agreement: {name}: the dump holds no event")
+    if dump["obj_lanes"] != BUILDS[build].obj_lanes:
+        raise SystemExit(f"agreement: {name}: the dump has {dump['obj_lanes']} object lanes, "
+                         f"the {build} build {BUILDS[build].obj_lanes}")
     tables = oblique_eval.Tables.load(ensemble, dump["tree_lanes"], dump["multiclass"])
     params = tables.track_params
     if params is None and tables.uses_tracks():
@@ -298,9 +323,13 @@ def compare(name, ensemble, dump_path, out):
 # Parts and their results
 # =============================================================================
 
+def find_run(name):
+    return next(run for build in BUILDS.values() for run in build.runs if run[0] == name)
+
+
 def part_plan(name, scale, out):
     """Ensemble file, seed, event count and object file of one part."""
-    _, recipe, seed, share = next(run for run in RUNS if run[0] == name)
+    _, recipe, seed, share = find_run(name)
     events = int(SCALES[scale] * share)
     objects = os.path.join(out, name + "_events.txt") if recipe is None else None
     return os.path.join(out, name + ".txt"), seed, events, objects
@@ -308,7 +337,7 @@ def part_plan(name, scale, out):
 
 def write_ensemble(name, scale, out):
     import boost
-    _, recipe, _, _ = next(run for run in RUNS if run[0] == name)
+    _, recipe, _, _ = find_run(name)
     ensemble, seed, events, objects = part_plan(name, scale, out)
     if recipe is None:
         boost.build(ensemble, objects, seed, events)
@@ -320,11 +349,11 @@ def result_path(out, name):
     return os.path.join(out, name + ".result")
 
 
-def finish_part(name, scale, out, dump):
+def finish_part(name, scale, out, dump, build="default"):
     """Compare one part's dump and write its result file. False when the dump
     does not hold the events that the part ran."""
     ensemble, _, events, _ = part_plan(name, scale, out)
-    agree, count, reads_tracks, axis_track, other_track = compare(name, ensemble, dump, out)
+    agree, count, reads_tracks, axis_track, other_track = compare(name, ensemble, dump, out, build)
     if count != events:
         print(f"agreement: {name}: {count} events dumped, {events} run")
         return False
@@ -364,9 +393,10 @@ def read_result(name, scale, out):
     return result
 
 
-def check(scale, out):
-    """Pass criteria over the results of every part."""
-    results = [read_result(name, scale, out) for name, _, _, _ in RUNS]
+def check(scale, out, build="default"):
+    """Pass criteria over the results of every part of one build."""
+    plan = BUILDS[build]
+    results = [read_result(name, scale, out) for name, _, _, _ in plan.runs]
     if any(result is None for result in results):
         return False
 
@@ -388,10 +418,10 @@ def check(scale, out):
 
     # Shape of the run
     passed = figure >= TARGET
-    if scale == "full" and total < FULL_EVENTS:
-        print(f"agreement: {total} events, fewer than the {FULL_EVENTS} of the full run")
+    if scale == "full" and total < plan.full_events:
+        print(f"agreement: {total} events, fewer than the {plan.full_events} of the full run")
         passed = False
-    if track_events <= TRACK_SHARE * total or not axis_events or not other_events:
+    if plan.track_share and (track_events <= TRACK_SHARE * total or not axis_events or not other_events):
         print("agreement: too few events on ensembles whose axis and other nodes read the track entries")
         passed = False
     return passed
@@ -410,30 +440,34 @@ def main(argv):
     parser = argparse.ArgumentParser(description=__doc__)
     mode = parser.add_mutually_exclusive_group()
     mode.add_argument("--list", action="store_true", help="print the part names, one per ensemble")
-    mode.add_argument("--run", metavar="PART", choices=[run[0] for run in RUNS],
-                      help="run the events of one part and write its result file")
+    mode.add_argument("--run", metavar="PART", help="run the events of one part and write its result file")
     mode.add_argument("--check", action="store_true",
                       help="apply the pass criteria to the result files of every part")
     parser.add_argument("--harness", help="top-level testbench executable")
     parser.add_argument("--scale", choices=sorted(SCALES), default="quick")
+    parser.add_argument("--build", choices=sorted(BUILDS), default="default",
+                        help="top-level build whose parts are listed, run and checked")
     parser.add_argument("--out", default="build/agreement")
     parser.add_argument("--jobs", type=int, default=2,
                         help="testbenches at once when every part runs in this process")
     args = parser.parse_args(argv)
+    runs = BUILDS[args.build].runs
+    if args.run and args.run not in [run[0] for run in runs]:
+        parser.error(f"--run {args.run} is not a part of the {args.build} build")
 
     if args.list:
-        for name, _, _, _ in RUNS:
+        for name, _, _, _ in runs:
             print(name)
         return 0
     if args.check:
-        return verdict(check(args.scale, args.out))
+        return verdict(check(args.scale, args.out, args.build))
 
     if not args.harness or not os.access(args.harness, os.X_OK):
         print(f"agreement: no testbench executable {args.harness}")
         return verdict(False)
     os.makedirs(args.out, exist_ok=True)
     oblique_eval.check_float64()
-    names = [args.run] if args.run else [run[0] for run in RUNS]
+    names = [args.run] if args.run else [run[0] for run in runs]
     for name in names:
         if os.path.exists(result_path(args.out, name)):
             os.remove(result_path(args.out, name))
@@ -448,9 +482,9 @@ def main(argv):
         dumps = list(pool.map(harness_run, names))
     print(f"top-level runs: {len(names)} in {time.monotonic() - start:.0f} s")
 
-    passed = all([finish_part(name, args.scale, args.out, dump) for name, dump in zip(names, dumps)])
+    passed = all([finish_part(name, args.scale, args.out, dump, args.build) for name, dump in zip(names, dumps)])
     if passed and not args.run:
-        passed = check(args.scale, args.out)
+        passed = check(args.scale, args.out, args.build)
     return verdict(passed)
 
 

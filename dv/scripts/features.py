@@ -1,8 +1,9 @@
 # =============================================================================
 # features.py : float and key feature vectors of lane object words
 # =============================================================================
-"""Feature vectors of events given as the 56 object words of the aligned read
-and, for the track group, its 28 track words and the bank's track parameters.
+"""Feature vectors of events given as the object words of the aligned read (56,
+or 96 for the 12-lane input) and, for the track group, its 28 track words and
+the bank's track parameters. The slot map follows from the number of words.
 
 float_features() gives the physical quantities in float64 (pT and sums in LSB,
 eta in eta units, phi and delta-phi in radians, delta-eta in eta units, mass
@@ -25,14 +26,45 @@ FEATURES = 144
 INDICES = 256
 TRACK0 = 128
 SLOTS = 56
+SLOTS_DENSE = 96
 OBJ_WORDS = 7
+DENSE_WORDS = 8
+TRACK_LANES = 4
+TRACK_LANE0 = 8
 LEAD = 10
+KEEP = (4, 2, 2, 2)
 PHI_LSB = 2.0 * math.pi / 4096.0
 ETA_LSB = 1.0 / 256.0
 
-# Slot type per slot, and the leading-object selection per type
-SLOT_TYPE = np.array([1] * 16 + [2] * 16 + [3] * 8 + [4] * 8 + [5] * 8)
-TYPE_BLOCKS = [(0, 16, 4), (16, 16, 2), (32, 8, 2), (40, 8, 2)]
+
+class SlotMap:
+    """Slot map of one input: the port lane and type of every slot, the
+    leading-object selection per type and the first sum slot."""
+
+    def __init__(self, lane_words, counts):
+        self.lane_words = lane_words
+        self.slots = sum(counts)
+        self.slot_type = np.repeat(np.arange(1, 6), counts)
+        first = np.concatenate([[0], np.cumsum(counts)])
+        self.blocks = [(int(first[t]), counts[t], KEEP[t]) for t in range(4)]
+        self.sum0 = int(first[4])
+        object_lane = np.arange(self.slots) // lane_words
+        self.lane = np.where(object_lane < TRACK_LANE0, object_lane, object_lane + TRACK_LANES)
+
+
+# Standard input: slot 7 * lane + word. 12-lane input: slot 8 * k + word of
+# object lane k, whose lanes 8 to 11 are port lanes 12 to 15.
+SLOT_MAPS = {SLOTS: SlotMap(OBJ_WORDS, (16, 16, 8, 8, 8)),
+             SLOTS_DENSE: SlotMap(DENSE_WORDS, (32, 24, 16, 16, 8))}
+SLOT_TYPE = SLOT_MAPS[SLOTS].slot_type
+TYPE_BLOCKS = SLOT_MAPS[SLOTS].blocks
+
+
+def slot_map(words):
+    slots = np.asarray(words).shape[1]
+    if slots not in SLOT_MAPS:
+        raise ValueError(f"features: events of {slots} object words, not 56 or 96")
+    return SLOT_MAPS[slots]
 
 # Pair table as leading-object numbers (j0-j3 0-3, e0 e1 4 5, m0 m1 6 7, t0 t1 8 9)
 PAIRS = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3), (4, 5), (6, 7), (8, 9),
@@ -150,14 +182,14 @@ def quantize(feature, value):
 def decode(words, lane_good):
     """Valid bits and integer fields of every slot.
 
-    words is an (events, 56) uint64 array, lane_good an (events,) mask of good
-    lanes, one bit per lane."""
+    words is an (events, 56) or (events, 96) uint64 array, lane_good an
+    (events,) mask of good lanes, one bit per port lane."""
     words = np.asarray(words, dtype=np.uint64)
-    lanes = np.arange(SLOTS) // OBJ_WORDS
-    good = ((np.asarray(lane_good, dtype=np.int64)[:, None] >> lanes[None, :]) & 1) == 1
+    slots = slot_map(words)
+    good = ((np.asarray(lane_good, dtype=np.int64)[:, None] >> slots.lane[None, :]) & 1) == 1
     present = ((words >> np.uint64(63)) & np.uint64(1)) == 1
     types = ((words >> np.uint64(60)) & np.uint64(7)).astype(np.int64)
-    valid = good & present & (types == SLOT_TYPE[None, :])
+    valid = good & present & (types == slots.slot_type[None, :])
     pt = ((words >> np.uint64(44)) & np.uint64(0xFFFF)).astype(np.int64)
     eta = ((words >> np.uint64(32)) & np.uint64(0xFFF)).astype(np.int64)
     eta = np.where(eta >= 2048, eta - 4096, eta)
@@ -165,7 +197,7 @@ def decode(words, lane_good):
     quality = (words & np.uint64(0xFFFF)).astype(np.int64)
     zero = ~valid
     return dict(valid=valid, pt=np.where(zero, 0, pt), eta=np.where(zero, 0, eta),
-                phi=np.where(zero, 0, phi), quality=np.where(zero, 0, quality))
+                phi=np.where(zero, 0, phi), quality=np.where(zero, 0, quality), map=slots)
 
 
 def leading(objects):
@@ -174,10 +206,10 @@ def leading(objects):
     events = valid.shape[0]
     rows = np.arange(events)[:, None]
     picks, counts = [], []
-    for first, count, keep in TYPE_BLOCKS:
+    for first, count, keep in objects["map"].blocks:
         slots = np.arange(first, first + count)
         # Valid first, then pT down, then slot up
-        rank = (valid[:, slots].astype(np.int64) << 22) | (pt[:, slots] << 6) | (63 - slots)[None, :]
+        rank = (valid[:, slots].astype(np.int64) << 23) | (pt[:, slots] << 7) | (127 - slots)[None, :]
         order = np.argsort(-rank, axis=1, kind="stable")[:, :keep]
         picks.append(first + order)
         counts.append(valid[:, slots].sum(axis=1))
@@ -217,11 +249,12 @@ def float_features(words, lane_good, pairwise=True, tracks=None, params=None):
     x[:, 2:40:4] = np.where(lv, lead["phi"] * PHI_LSB, np.nan)
     x[:, 3:40:4] = np.where(lv, lead["quality"], np.nan)
     x[:, 40:44] = counts
-    sums = np.arange(48, 56)
+    sum0 = objects["map"].sum0
+    sums = np.arange(sum0, sum0 + 8)
     x[:, 44:52] = np.where(objects["valid"][:, sums], objects["pt"][:, sums], np.nan)
     x[:, 52] = np.where(lv[:, 0:4], lead["pt"][:, 0:4], 0).sum(axis=1)
     x[:, 53] = np.where(lv[:, 4:8], lead["pt"][:, 4:8], 0).sum(axis=1)
-    for entry, slot in ((54, 50), (55, 51)):
+    for entry, slot in ((54, sum0 + 2), (55, sum0 + 3)):
         x[:, entry] = np.where(objects["valid"][:, slot], objects["phi"][:, slot] * PHI_LSB, np.nan)
     if pairwise:
         deta, dphi, m2, valid = pair_quantities(lead)
@@ -254,13 +287,14 @@ def key_features(words, lane_good, pairwise=True, tracks=None, params=None):
         valid[:, field:40:4] = lv
     keys[:, 40:44] = counts
     valid[:, 40:44] = True
-    sums = np.arange(48, 56)
+    sum0 = objects["map"].sum0
+    sums = np.arange(sum0, sum0 + 8)
     keys[:, 44:52] = objects["pt"][:, sums]
     valid[:, 44:52] = objects["valid"][:, sums]
     keys[:, 52] = np.minimum(np.where(lv[:, 0:4], lead["pt"][:, 0:4], 0).sum(axis=1), 65535)
     keys[:, 53] = np.minimum(np.where(lv[:, 4:8], lead["pt"][:, 4:8], 0).sum(axis=1), 65535)
     valid[:, 52:54] = True
-    for entry, slot in ((54, 50), (55, 51)):
+    for entry, slot in ((54, sum0 + 2), (55, sum0 + 3)):
         keys[:, entry] = objects["phi"][:, slot]
         valid[:, entry] = objects["valid"][:, slot]
     if pairwise:
@@ -292,11 +326,12 @@ def unit_features(words, lane_good, pairwise=True, tracks=None, params=None):
     for field, values in enumerate((lead["pt"], lead["eta"] + 2048, lead["phi"], lead["quality"])):
         x[:, field:40:4] = np.where(lv, values, np.nan)
     x[:, 40:44] = counts
-    sums = np.arange(48, 56)
+    sum0 = objects["map"].sum0
+    sums = np.arange(sum0, sum0 + 8)
     x[:, 44:52] = np.where(objects["valid"][:, sums], objects["pt"][:, sums], np.nan)
     x[:, 52] = np.minimum(np.where(lv[:, 0:4], lead["pt"][:, 0:4], 0).sum(axis=1), 65535)
     x[:, 53] = np.minimum(np.where(lv[:, 4:8], lead["pt"][:, 4:8], 0).sum(axis=1), 65535)
-    for entry, slot in ((54, 50), (55, 51)):
+    for entry, slot in ((54, sum0 + 2), (55, sum0 + 3)):
         x[:, entry] = np.where(objects["valid"][:, slot], objects["phi"][:, slot], np.nan)
     if pairwise:
         a = np.array([p[0] for p in PAIRS])

@@ -69,10 +69,16 @@ OFTEN_INVALID = list(range(28, 40)) + list(range(44, 52)) + list(range(77, 83))
 # need a vertex, and the never-valid entries and indices
 OFTEN_INVALID_TRACK = OFTEN_INVALID + list(range(137, 144)) + [150, 200, 255]
 
+# Upper ends of the object count thresholds (entries 40 to 43), for the
+# standard input and for the 96 objects of the 12-lane input
+COUNTS_STD = (13, 8, 6, 5)
+COUNTS_DENSE = (25, 19, 12, 12)
+
 # Recipes: depth range, class split, leaf spread, base scores, node kind
 # (axis: release 1.0 nodes mapped as wa = 1, wb = 0; oblique: two-feature
-# nodes; hybrid: an even share of both), pairwise share of the features, and
-# the share of nodes drawn from the corner list
+# nodes; hybrid: an even share of both), pairwise share of the features, the
+# share of nodes drawn from the corner list, and the count thresholds. The
+# in12_ recipes are for the 12-lane input.
 RECIPES = {
     "mix_uniform": dict(depths=(1, 6), classes="uniform", leaf_sigma=400, base_sigma=20000),
     "mix_class0": dict(depths=(1, 6), classes="class0", leaf_sigma=400, base_sigma=20000),
@@ -110,6 +116,15 @@ RECIPES = {
                      track_share=0.45, corner_share=0.1),
     "trk_pair": dict(depths=(1, 6), classes="uniform", leaf_sigma=400, base_sigma=20000, nodes="hybrid",
                      pair_share=0.4, track_share=0.4),
+    "in12_uniform": dict(depths=(1, 6), classes="uniform", leaf_sigma=400, base_sigma=20000, counts=COUNTS_DENSE),
+    "in12_pair": dict(depths=(1, 6), classes="skewed", leaf_sigma=400, base_sigma=20000, nodes="hybrid",
+                      pair_share=0.5, counts=COUNTS_DENSE),
+    "in12_oblique": dict(depths=(1, 6), classes="uniform", leaf_sigma=400, base_sigma=20000, nodes="oblique",
+                         counts=COUNTS_DENSE),
+    "in12_deep": dict(depths=(6, 6), classes="skewed", leaf_sigma=800, base_sigma=20000, nodes="hybrid",
+                      pair_share=0.35, corner_share=0.1, counts=COUNTS_DENSE),
+    "in12_track": dict(depths=(1, 6), classes="uniform", leaf_sigma=400, base_sigma=20000, nodes="hybrid",
+                       track_share=0.4, counts=COUNTS_DENSE),
 }
 
 CLASS_SPLITS = {
@@ -165,7 +180,7 @@ def sample_track_key(rng, feature):
     return int(rng.integers(0, 40)) if rng.random() < 0.5 else int(rng.integers(0, 4065))
 
 
-def sample_key(rng, feature):
+def sample_key(rng, feature, counts=COUNTS_STD):
     """A key drawn near the values that the feature takes."""
     if feature >= TRACK0:
         return sample_track_key(rng, feature) if feature < FEATURES else int(rng.integers(0, 65536))
@@ -180,7 +195,7 @@ def sample_key(rng, feature):
             return int(rng.integers(0, 4096))
         return int(rng.integers(0, 65536))
     if feature < 44:
-        return int(rng.integers(0, [13, 8, 6, 5][feature - 40]))
+        return int(rng.integers(0, counts[feature - 40]))
     if feature < 52:
         return min(65535, int(rng.exponential(400.0)))
     if feature == 52:
@@ -202,7 +217,7 @@ def sample_pair_key(rng, feature):
     return int(features.mass_code(2.0 ** rng.uniform(-4.0, 34.0)))
 
 
-def sample_threshold(rng, feature, pair_keys=False):
+def sample_threshold(rng, feature, pair_keys=False, counts=COUNTS_STD):
     pick = rng.random()
     if pick < 0.03:
         return 0
@@ -210,7 +225,7 @@ def sample_threshold(rng, feature, pair_keys=False):
         return 0xFFFF
     if pair_keys and RAW_FEATURES <= feature < PAIR_END:
         return sample_pair_key(rng, feature)
-    return sample_key(rng, feature) & 0xFFFF
+    return sample_key(rng, feature, counts) & 0xFFFF
 
 
 def sample_feature(rng, pair_share=None, track_share=None):
@@ -239,10 +254,10 @@ def index_range(recipe):
     return INDICES if "track_share" in recipe else PAIR_END
 
 
-def sample_any_key(rng, feature, pair_keys):
+def sample_any_key(rng, feature, pair_keys, counts=COUNTS_STD):
     if pair_keys and RAW_FEATURES <= feature < PAIR_END:
         return sample_pair_key(rng, feature)
-    return sample_key(rng, feature) & 0xFFFF
+    return sample_key(rng, feature, counts) & 0xFFFF
 
 
 def sample_weight(rng):
@@ -274,7 +289,8 @@ def axis_node(rng, recipe):
     """A release 1.0 node on one feature, as wa = 1, wb = 0, fb = 0."""
     feature = recipe_feature(rng, recipe)
     dflt = int(rng.integers(0, 2))
-    return Node(feature, 0, 1, 0, sample_threshold(rng, feature, "pair_share" in recipe), dflt)
+    counts = recipe.get("counts", COUNTS_STD)
+    return Node(feature, 0, 1, 0, sample_threshold(rng, feature, "pair_share" in recipe, counts), dflt)
 
 
 def oblique_node(rng, recipe):
@@ -298,7 +314,9 @@ def oblique_node(rng, recipe):
     elif pick < 0.06:
         threshold = SUM_MIN
     else:
-        threshold = wa * sample_any_key(rng, fa, pair_keys) + wb * sample_any_key(rng, fb, pair_keys)
+        counts = recipe.get("counts", COUNTS_STD)
+        threshold = (wa * sample_any_key(rng, fa, pair_keys, counts) +
+                     wb * sample_any_key(rng, fb, pair_keys, counts))
     return Node(fa, fb, wa, wb, threshold, dflt)
 
 
@@ -309,6 +327,7 @@ def corner_node(rng, recipe):
     rare = int(rng.choice(often_invalid(recipe)))
     dflt = int(rng.integers(0, 2))
     limit = [WEIGHT_MIN, WEIGHT_MAX]
+    counts = recipe.get("counts", COUNTS_STD)
     pick = int(rng.integers(0, 9))
     if pick == 0:
         return Node(fa, fb, WEIGHT_MAX, WEIGHT_MAX, int(rng.choice([SUM_MAX, SUM_MAX + 1, ALWAYS_LEFT])), dflt)
@@ -320,11 +339,11 @@ def corner_node(rng, recipe):
     if pick == 3:
         # Used entry that is often invalid, so the default is taken
         wa = int(rng.choice(limit))
-        return Node(rare, fb, wa, 0, wa * sample_any_key(rng, rare, True), dflt)
+        return Node(rare, fb, wa, 0, wa * sample_any_key(rng, rare, True, counts), dflt)
     if pick == 4:
         # Weight 0 on an entry that is often invalid
         wa = sample_weight(rng)
-        return Node(fa, rare, wa, 0, wa * sample_any_key(rng, fa, True), dflt)
+        return Node(fa, rare, wa, 0, wa * sample_any_key(rng, fa, True, counts), dflt)
     if pick == 5:
         return Node(rare, fb, 0, 0, int(rng.choice([0, 1, -1])), dflt)
     if pick == 6:
@@ -333,8 +352,10 @@ def corner_node(rng, recipe):
         return Node(fa, fa, w, -w if w != WEIGHT_MIN else WEIGHT_MAX, int(rng.choice([0, 1])), dflt)
     if pick == 7:
         wa, wb = int(rng.choice(limit)), int(rng.choice(limit))
-        return Node(fa, fb, wa, wb, wa * sample_any_key(rng, fa, True) + wb * sample_any_key(rng, fb, True), dflt)
-    return Node(fa, fb, 0, int(rng.choice(limit)), int(rng.choice(limit)) * sample_any_key(rng, fb, True), dflt)
+        threshold = wa * sample_any_key(rng, fa, True, counts) + wb * sample_any_key(rng, fb, True, counts)
+        return Node(fa, fb, wa, wb, threshold, dflt)
+    return Node(fa, fb, 0, int(rng.choice(limit)), int(rng.choice(limit)) * sample_any_key(rng, fb, True, counts),
+                dflt)
 
 
 def often_invalid(recipe):
@@ -489,7 +510,7 @@ def generate(recipe_name, seed):
             source = 0
         else:
             index = recipe_feature(rng, recipe)
-            threshold = sample_threshold(rng, index, "pair_share" in recipe)
+            threshold = sample_threshold(rng, index, "pair_share" in recipe, recipe.get("counts", COUNTS_STD))
             source = 1
         op = int(rng.integers(0, 2))
         words.append((CUT0 + 2 * j, (threshold & 0xFFFFFF) | junk(rng, 0xFFFFFF)))

@@ -956,6 +956,29 @@ void checkEventEdges(Checker& check) {
 // =============================================================================
 
 void checkDenseCrc(Checker& check) {
+  // Worked example of the datasheet: lane 12, tag 0x5A3C, four muons
+  uint64_t example[kDenseWords] = {};
+  example[0] = objectWord(true, 3, 0x0150, -300, 0x200, 0x0123);
+  example[1] = objectWord(true, 3, 0x0042, 512, 0xFF0, 0x0007);
+  example[2] = objectWord(true, 3, 0x0009, 0, 0x800, 0xFFFF);
+  example[5] = objectWord(true, 3, 0x1234, -1, 0x001, 0xBEEF);
+  check.equal("datasheet dense word 0", static_cast<long long>(example[0]),
+              static_cast<long long>(0xB0150ED420000123ull));
+  check.equal("datasheet dense word 5", static_cast<long long>(example[5]),
+              static_cast<long long>(0xB1234FFF0010BEEFull));
+  denseFrame(12, 0x5A3C, example);
+  const uint64_t sent[kDenseWords] = {0xB0150ED420050123ull, 0xB0042200FF0A0007ull, 0xB00090008003FFFFull,
+                                      0x00000000000C0000ull, 0x0000000000060000ull, 0xB1234FFF001CBEEFull,
+                                      0x0000000000020000ull, 0x0000000000060000ull};
+  for (int w = 0; w < kDenseWords; ++w) {
+    char what[64];
+    std::snprintf(what, sizeof what, "datasheet dense word %d as sent", w);
+    check.equal(what, static_cast<long long>(example[w]), static_cast<long long>(sent[w]));
+  }
+  check.equal("datasheet dense CRC", denseFrameCrc(12, example), 0x6C26);
+
+  // A second frame, lane 13 and tag 0xBEEF, with words and CRC from a separate
+  // bit-string implementation of the CRC
   uint64_t words[kDenseWords] = {};
   words[0] = objectWord(true, 4, 0x0123, -100, 0x100, 0x42);
   words[1] = objectWord(true, 4, 0x45, 200, 0xF00, 0x10);
