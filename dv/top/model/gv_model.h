@@ -135,6 +135,7 @@ enum Reg : uint32_t {
   kRegDaqWater    = 0x050,
   kRegDaqStatus   = 0x054,
   kRegDaqDrops    = 0x058,
+  kRegSpyPage     = 0x05C,
   kRegLastTag     = 0x060,
   kRegEvents      = 0x064,
   kRegAccepts     = 0x068,

@@ -31,7 +31,6 @@ constexpr int      kSpyWordHole  = 131;
 constexpr int      kSpyWordTrack0 = 132;
 constexpr int      kSpyPageWords = 80;
 constexpr int      kSpyEntryWords = kSpyWords + kSpyPageWords;
-constexpr uint32_t kRegSpyPage   = 0x05C;
 constexpr uint32_t kSpyBase      = 0x80000;
 constexpr uint32_t kSpyEnd       = 0xFFFFF;
 constexpr uint32_t kSpyStride    = 0x400;
