@@ -992,7 +992,7 @@ bits act when written with 1 and read as 0, RC is a run constant (section 14.3).
 Offset  Name          Access  Reset       Fields
 ======  ============  ======  ==========  ============================================
 0x000   ID            RO      0x47564254  "GVBT"
-0x004   BUILD         RO      build       7:0 TREE_LANES, 8 PAIRWISE, 9 SPY, 10 MULTICLASS, 11 TRACK, 23:16 natural latency (58), 31:28 major version (1), 27:24 minor version (2)
+0x004   BUILD         RO      build       7:0 TREE_LANES, 8 PAIRWISE, 9 SPY, 10 MULTICLASS, 11 TRACK, 12 OBJ_LANES (1 when OBJ_LANES is 12), 23:16 natural latency (58), 31:28 major version (1), 27:24 minor version (3)
 0x008   CTRL          RW      0           0 RUN_EN, 1 CNT_CLR (W1)
 0x00C   STATUS        RO      0           0 RUN_EN, 1 BUSY, 2 active bank, 3 swap armed, 4 swap drain, 5 the run is enabled and an event has opened in it
 0x010   LATENCY       RW RC   58          7:0 LATENCY, 58 to 255
@@ -1011,20 +1011,23 @@ Offset  Name          Access  Reset       Fields
 0x050   DAQ_WATER     RW      0x0818      5:0 HIGH (24), 13:8 LOW (8)
 0x054   DAQ_STATUS    RO      0           5:0 records held, 8 busy
 0x058   DAQ_DROPS     RO      0           31:0 dropped records
+0x05C   SPY_PAGE      RW      0           0 PAGE, spy page (section 15.2). Only when OBJ_LANES is 12.
 0x060   LAST_TAG      RO      0           15:0 newest event tag, 16 valid
 0x064   EVENTS        RO      0           31:0 events opened since reset
 0x068   ACCEPTS       RO      0           31:0 accepts since reset
 0x100   MARKER_DROP   RO      0           markers closer than 8 clocks
 0x104   MARKER_IDLE   RO      0           markers while the run is disabled
 0x108   TAG_SEQ       RO      0           events with an out-of-sequence tag
-0x200   LANE l        RO      0           six counters at 0x200 + 0x20l (l = 0 to 11): +0 ABSENT, +4 CRC, +8 TAG, +0xC SKEW, +0x10 STRAY, +0x14 TRUNC
+0x200   LANE l        RO      0           six counters at 0x200 + 0x20l (l = 0 to 11, or 0 to 15 when OBJ_LANES is 12): +0 ABSENT, +4 CRC, +8 TAG, +0xC SKEW, +0x10 STRAY, +0x14 TRUNC
 0x400   RATE i        RO      0           snapshot of trigger bit i at 0x400 + 4i
 ======  ============  ======  ==========  ============================================
 
 Register bits outside the listed fields read as zero and are ignored on write.
-All counters are 32 bits. The error counters (0x100 to 0x374) saturate at
-0xFFFFFFFF, the others wrap. CTRL.CNT_CLR clears the error counters, EVENTS,
-ACCEPTS and DAQ_DROPS. When a clear and an increment meet at one edge, the clear
+SPY_PAGE and the counter blocks of lanes 12 to 15 (0x380 to 0x3F4) exist only
+when OBJ_LANES is 12. In every other build these addresses are unmapped. All
+counters are 32 bits. The error counters (0x100 to 0x374, or to 0x3F4 when
+OBJ_LANES is 12) saturate at 0xFFFFFFFF, the others wrap. CTRL.CNT_CLR clears
+the error counters, EVENTS, ACCEPTS and DAQ_DROPS. When a clear and an increment meet at one edge, the clear
 wins. STRAY and TRUNC count only when RUN_EN is 1 at the edge that samples the
 word that caused them.
 
@@ -1147,8 +1150,8 @@ read when the two differ.
 ---------------
 
 The spy buffer keeps the last 512 events of the run: the aligned read of each
-event (56 object words, 28 track words, tag, lane flags, bank) and its decision
-record. Object and track words of a lane that is not good for the event read as
+event (56 object words, or 96 when OBJ_LANES is 12, 28 track words, tag, lane
+flags, bank) and its decision record. Object and track words of a lane that is not good for the event read as
 zero, as at the aligned read. The n-th event captured since reset or the last release (n from 0) is
 entry n mod 512, so the buffer wraps and keeps the newest 512.
 
@@ -1169,10 +1172,19 @@ a register read completing at T\ :sub:`E` + 26 or later includes it. FREEZE is r
 FREEZING nor FROZEN), RELEASE is refused unless FROZEN, and a write with both
 bits or neither is refused.
 
+When OBJ_LANES is 12 an entry holds more words than its 256 addresses, so it is
+read in two pages, and SPY_PAGE.PAGE selects the page that the spy window
+addresses. A SPY_PAGE write is accepted only while FROZEN is set at its setup
+edge and is refused otherwise. The page returns to 0 at reset and at the
+completing edge of an accepted RELEASE. A spy read uses the page held at the
+edge that samples its setup phase. SPY_PAGE can be read at any time. When SPY_EN
+is 0, SPY_PAGE writes are refused and SPY_PAGE reads zero.
+
 Entry e (0 to 511) is at 0x80000 + 0x400 e and holds the words listed below.
 Spy reads are refused while not frozen, and so are reads of word 131 and words
 188 to 255 of an entry, of an entry not held, and every spy write. FROZEN and the entries held
-are taken at the edge that samples the setup phase.
+are taken at the edge that samples the setup phase. When OBJ_LANES is 12 the
+table below is page 0, and object word s counts slots of the 96-slot map.
 
 ===========  =================================================================
 Word         Content
@@ -1181,9 +1193,20 @@ Word         Content
 112          15:0 tag, 16 bank, 17 tag sequence flag
 113          flags of lanes 0 to 7, as in record beat 0 bits 111:80
 114 - 129    record beat b (0 to 3) word j at 114 + 4b + j (bits 32j+31:32j)
-130          15:0 flags of lanes 8 to 11, as in record beat 3 bits 15:0
+130          15:0 flags of lanes 8 to 11, as in record beat 3 bits 15:0, 31:16
+             flags of lanes 12 to 15, as in record beat 3 bits 79:64
 132 - 187    track word t (0 to 27): word 132 + 2t bits 31:0, word 133 + 2t
              bits 63:32
+===========  =================================================================
+
+Page 1 holds the remaining object words, as listed below. Reads of words 80 to
+255 of page 1 are refused.
+
+===========  =================================================================
+Word         Content
+===========  =================================================================
+0 - 79       object word s (56 to 95): word 2(s - 56) bits 31:0, word
+             2(s - 56) + 1 bits 63:32
 ===========  =================================================================
 
 16. Reset
