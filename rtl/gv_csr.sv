@@ -6,11 +6,13 @@ module gv_csr
   import gv_pkg::*;
   import gv_csr_pkg::*;
 #(
-  parameter int unsigned TREE_LANES    = 32,
-  parameter bit          PAIRWISE_EN   = 1'b1,
-  parameter bit          SPY_EN        = 1'b1,
-  parameter bit          MULTICLASS_EN = 1'b1,
-  parameter bit          TRACK_EN      = 1'b1
+  parameter  int unsigned TREE_LANES    = 32,
+  parameter  bit          PAIRWISE_EN   = 1'b1,
+  parameter  bit          SPY_EN        = 1'b1,
+  parameter  bit          MULTICLASS_EN = 1'b1,
+  parameter  bit          TRACK_EN      = 1'b1,
+  parameter  int unsigned OBJ_LANES     = OBJ_LANES_STD,
+  localparam int unsigned LANES         = lane_count(OBJ_LANES)
 ) (
   input  logic                                        i_clk,
   input  logic                                        i_rst_n,
@@ -64,10 +66,13 @@ module gv_csr
   // Constants
   // ===========================================================================
 
+  localparam bit DENSE = (OBJ_LANES == OBJ_LANES_DENSE);
+
   localparam logic [WORD_W-1:0] BUILD_VALUE = {
     BUILD_VERSION,
     8'(NATURAL_LATENCY),
-    4'd0,
+    3'd0,
+    DENSE,
     TRACK_EN,
     MULTICLASS_EN,
     SPY_EN,
@@ -91,6 +96,7 @@ module gv_csr
   logic [    INDEX_W-1:0] index;
   logic [  LANE_ID_W-1:0] lane;
   logic                   reg_run_const;
+  logic                   spy_page_sel;
   logic [       N_WR-1:0] reg_wsel;
   logic                   refuse;
   logic                   swap_lock;
@@ -99,6 +105,7 @@ module gv_csr
   logic                   spy_running;
   logic                   spy_frozen;
   logic [ SPY_HELD_W-1:0] spy_held;
+  logic                   spy_page;
   logic [SPY_ENTRY_W-1:0] spy_entry;
   logic [ SPY_WORD_W-1:0] spy_word;
   logic                   spy_rsp_valid;
@@ -110,31 +117,34 @@ module gv_csr
   assign swap_lock = i_swap_state.armed || i_swap_state.drain;
 
   gv_csr_decode #(
-    .SPY_EN(SPY_EN)
+    .OBJ_LANES(OBJ_LANES),
+    .SPY_EN   (SPY_EN)
   ) u_decode (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_pwrite     (i_pwrite),
-    .i_paddr      (i_paddr),
-    .i_pwdata     (i_pwdata),
-    .i_pstrb      (i_pstrb),
-    .i_spy_frozen (spy_frozen),
-    .i_spy_held   (spy_held),
-    .i_swap_lock  (swap_lock),
-    .o_in_regs    (in_regs),
-    .o_in_table   (in_table),
-    .o_in_spy     (in_spy),
-    .o_page_main  (page_main),
-    .o_page_marker(page_marker),
-    .o_page_lane  (page_lane),
-    .o_page_rate  (page_rate),
-    .o_index      (index),
-    .o_lane       (lane),
-    .o_run_const  (reg_run_const),
-    .o_wsel       (reg_wsel),
-    .o_refuse     (refuse),
-    .o_spy_entry  (spy_entry),
-    .o_spy_word   (spy_word)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_pwrite      (i_pwrite),
+    .i_paddr       (i_paddr),
+    .i_pwdata      (i_pwdata),
+    .i_pstrb       (i_pstrb),
+    .i_spy_frozen  (spy_frozen),
+    .i_spy_held    (spy_held),
+    .i_spy_page    (spy_page),
+    .i_swap_lock   (swap_lock),
+    .o_in_regs     (in_regs),
+    .o_in_table    (in_table),
+    .o_in_spy      (in_spy),
+    .o_page_main   (page_main),
+    .o_page_marker (page_marker),
+    .o_page_lane   (page_lane),
+    .o_page_rate   (page_rate),
+    .o_index       (index),
+    .o_lane        (lane),
+    .o_run_const   (reg_run_const),
+    .o_spy_page_sel(spy_page_sel),
+    .o_wsel        (reg_wsel),
+    .o_refuse      (refuse),
+    .o_spy_entry   (spy_entry),
+    .o_spy_word    (spy_word)
   );
 
   // ===========================================================================
@@ -395,7 +405,8 @@ module gv_csr
   logic [WORD_W-1:0] lane_rdata;
 
   gv_csr_counters #(
-    .TRACK_EN(TRACK_EN)
+    .TRACK_EN (TRACK_EN),
+    .OBJ_LANES(OBJ_LANES)
   ) u_counters (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
@@ -452,6 +463,7 @@ module gv_csr
   logic                   spy_req_r;
   logic [SPY_ENTRY_W-1:0] spy_req_entry_r;
   logic [ SPY_WORD_W-1:0] spy_req_word_r;
+  logic                   spy_req_page;
   logic                   spy_freeze;
   logic                   spy_release;
   logic                   spy_freezing;
@@ -484,9 +496,49 @@ module gv_csr
   assign spy_freeze   = write_ok && spy_freeze_r && !spy_cmd_held;
   assign spy_release  = write_ok && spy_release_r && !spy_cmd_held;
 
+  // Page select of the 12-lane input. FROZEN was checked at the setup edge and
+  // nothing but a release clears it, so the write needs no second check.
+  if (DENSE) begin : g_spy_page
+    logic spy_page_wr_r;
+    logic spy_page_r;
+    logic req_page_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        spy_page_wr_r <= 1'b0;
+      end else if (setup) begin
+        spy_page_wr_r <= i_pwrite && spy_page_sel;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || spy_release) begin
+        spy_page_r <= 1'b0;
+      end else if (write_ok && spy_page_wr_r) begin
+        spy_page_r <= i_pwdata[SPY_PAGE_SEL];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (setup) begin
+        req_page_r <= spy_page_r;
+      end
+    end
+
+    assign spy_page     = spy_page_r;
+    assign spy_req_page = req_page_r;
+  end else begin : g_no_spy_page
+    logic unused_page_sel;
+
+    assign unused_page_sel = spy_page_sel;
+    assign spy_page        = 1'b0;
+    assign spy_req_page    = 1'b0;
+  end
+
   if (SPY_EN) begin : g_spy
     gv_spy #(
-      .TRACK_EN(TRACK_EN)
+      .TRACK_EN (TRACK_EN),
+      .OBJ_LANES(OBJ_LANES)
     ) u_spy (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -501,6 +553,7 @@ module gv_csr
       .i_rd_valid  (spy_req_r),
       .i_rd_entry  (spy_req_entry_r),
       .i_rd_word   (spy_req_word_r),
+      .i_rd_page   (spy_req_page),
       .o_rd_valid  (spy_rsp_valid),
       .o_rd_data   (spy_rsp_data),
       .o_running   (spy_running),
@@ -522,7 +575,8 @@ module gv_csr
       spy_release,
       spy_req_r,
       spy_req_entry_r,
-      spy_req_word_r
+      spy_req_word_r,
+      spy_req_page
     };
 
     assign spy_rsp_valid = 1'b0;
@@ -611,6 +665,7 @@ module gv_csr
     end
     if (index_r == IDX_SWAP_CTRL) main_rdata = WORD_W'(i_swap_state.tag);
     if (index_r == IDX_SWAP_STATUS) main_rdata = swap_status_word;
+    if (DENSE && (index_r == IDX_SPY_PAGE)) main_rdata = WORD_W'(spy_page);
   end
 
   always_comb begin

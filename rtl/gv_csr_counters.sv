@@ -6,7 +6,9 @@ module gv_csr_counters
   import gv_pkg::*;
   import gv_csr_pkg::*;
 #(
-  parameter bit TRACK_EN = 1'b1
+  parameter  bit          TRACK_EN  = 1'b1,
+  parameter  int unsigned OBJ_LANES = OBJ_LANES_STD,
+  localparam int unsigned LANES     = lane_count(OBJ_LANES)
 ) (
   input  logic                             i_clk,
   input  logic                             i_rst_n,
@@ -30,8 +32,16 @@ module gv_csr_counters
   // ===========================================================================
 
   // Lanes with counters. Without track lanes, lanes 8 to 11 hold no counter
-  // and read zero.
-  localparam int unsigned RX_LANES = TRACK_EN ? LANES : OBJ_LANES;
+  // and read zero, and the lanes above them take the rows below.
+  localparam int unsigned RX_LANES = TRACK_EN ? LANES : LANES - TRACK_LANES;
+
+  function automatic bit lane_counted(input int unsigned lane);
+    return TRACK_EN || (lane < TRACK_LANE0) || (lane >= TRACK_LANE0 + TRACK_LANES);
+  endfunction
+
+  function automatic int unsigned counter_row(input int unsigned lane);
+    return (TRACK_EN || (lane < TRACK_LANE0)) ? lane : lane - TRACK_LANES;
+  endfunction
 
   // Marker counters, in address order
   localparam int unsigned MCNT_DROP = 0;
@@ -67,9 +77,12 @@ module gv_csr_counters
       for (int c = 0; c < N_MCNT; c++) begin
         marker_cnt_r[c] <= sat_inc(marker_cnt_r[c], marker_inc[c]);
       end
-      for (int l = 0; l < RX_LANES; l++) begin
-        for (int c = 0; c < N_LCNT; c++) begin
-          lane_cnt_r[l][c] <= sat_inc(lane_cnt_r[l][c], i_lane_inc[l][c]);
+      for (int l = 0; l < LANES; l++) begin
+        if (lane_counted(l)) begin
+          for (int c = 0; c < N_LCNT; c++) begin
+            lane_cnt_r[counter_row(l)][c] <=
+              sat_inc(lane_cnt_r[counter_row(l)][c], i_lane_inc[l][c]);
+          end
         end
       end
     end
@@ -93,8 +106,8 @@ module gv_csr_counters
 
   always_comb begin
     lane_row = '0;
-    for (int l = 0; l < RX_LANES; l++) begin
-      if (i_rd_lane == LANE_ID_W'(l)) lane_row = lane_cnt_r[l];
+    for (int l = 0; l < LANES; l++) begin
+      if (lane_counted(l) && (i_rd_lane == LANE_ID_W'(l))) lane_row = lane_cnt_r[counter_row(l)];
     end
   end
 
@@ -103,9 +116,9 @@ module gv_csr_counters
   assign o_events     = events_r;
   assign o_accepts    = accepts_r;
 
-  if (RX_LANES < LANES) begin : g_no_track
+  if (!TRACK_EN) begin : g_no_track
     logic unused_track_inc;
-    assign unused_track_inc = ^i_lane_inc[LANES-1:RX_LANES];
+    assign unused_track_inc = ^i_lane_inc[TRACK_LANE0+TRACK_LANES-1:TRACK_LANE0];
   end
 
   // ===========================================================================

@@ -6,7 +6,8 @@ module gv_csr_decode
   import gv_pkg::*;
   import gv_csr_pkg::*;
 #(
-  parameter bit SPY_EN = 1'b1
+  parameter int unsigned OBJ_LANES = OBJ_LANES_STD,
+  parameter bit          SPY_EN    = 1'b1
 ) (
   input  logic                   i_clk,
   input  logic                   i_rst_n,
@@ -16,6 +17,7 @@ module gv_csr_decode
   input  logic [            3:0] i_pstrb,
   input  logic                   i_spy_frozen,
   input  logic [ SPY_HELD_W-1:0] i_spy_held,
+  input  logic                   i_spy_page,
   input  logic                   i_swap_lock,
   output logic                   o_in_regs,
   output logic                   o_in_table,
@@ -27,6 +29,7 @@ module gv_csr_decode
   output logic [    INDEX_W-1:0] o_index,
   output logic [  LANE_ID_W-1:0] o_lane,
   output logic                   o_run_const,
+  output logic                   o_spy_page_sel,
   output logic [       N_WR-1:0] o_wsel,
   output logic                   o_refuse,
   output logic [SPY_ENTRY_W-1:0] o_spy_entry,
@@ -36,6 +39,9 @@ module gv_csr_decode
   // ===========================================================================
   // Address decode
   // ===========================================================================
+
+  localparam bit DENSE = (OBJ_LANES == OBJ_LANES_DENSE);
+  localparam int unsigned LANE_COUNT = lane_count(OBJ_LANES);
 
   // The spy window runs to the top of the address space, so it has no end test
   if (SPY_END != {APB_ADDR_W{1'b1}}) begin : g_bad_spy_end
@@ -86,6 +92,15 @@ module gv_csr_decode
     if (spy_word >= SPY_WORD_W'(SPY_WORDS)) spy_read_ok = 1'b0;
     if (spy_word == SPY_WORD_W'(SPY_WORD_GAP)) spy_read_ok = 1'b0;
     if (SPY_HELD_W'(spy_entry) >= i_spy_held) spy_read_ok = 1'b0;
+    if (DENSE && i_spy_page) begin
+      spy_read_ok = SPY_EN && !i_pwrite && i_spy_frozen && (SPY_HELD_W'(spy_entry) < i_spy_held) &&
+          (spy_word < SPY_WORD_W'(SPY_PAGE1_WORDS));
+    end
+  end
+
+  if (!DENSE) begin : g_no_page
+    logic unused_page;
+    assign unused_page = i_spy_page;
   end
 
   // ===========================================================================
@@ -156,6 +171,13 @@ module gv_csr_decode
         end
       endcase
 
+      // The page only moves over a frozen buffer
+      if (DENSE && (index == IDX_SPY_PAGE)) begin
+        reg_mapped = 1'b1;
+        reg_read_only = 1'b0;
+        value_bad = !SPY_EN || !i_spy_frozen;
+      end
+
       for (int r = 0; r < N_RULES; r++) begin
         if (index == IDX_RULE0 + INDEX_W'(r)) begin
           reg_mapped = 1'b1;
@@ -172,7 +194,7 @@ module gv_csr_decode
     end
 
     if (page_lane) begin
-      reg_mapped = (32'(lane) < LANES) && (32'(index[LCNT_SEL_W-1:0]) < N_LCNT);
+      reg_mapped = (32'(lane) < LANE_COUNT) && (32'(index[LCNT_SEL_W-1:0]) < N_LCNT);
     end
 
     if (page_rate) begin
@@ -196,20 +218,21 @@ module gv_csr_decode
   // Outputs
   // ===========================================================================
 
-  assign o_in_regs     = in_regs;
-  assign o_in_table    = in_table;
-  assign o_in_spy      = in_spy;
-  assign o_page_main   = page_main;
-  assign o_page_marker = page_marker;
-  assign o_page_lane   = page_lane;
-  assign o_page_rate   = page_rate;
-  assign o_index       = index;
-  assign o_lane        = lane;
-  assign o_run_const   = reg_run_const;
-  assign o_wsel        = reg_wsel;
-  assign o_refuse      = refuse;
-  assign o_spy_entry   = spy_entry;
-  assign o_spy_word    = spy_word;
+  assign o_in_regs      = in_regs;
+  assign o_in_table     = in_table;
+  assign o_in_spy       = in_spy;
+  assign o_page_main    = page_main;
+  assign o_page_marker  = page_marker;
+  assign o_page_lane    = page_lane;
+  assign o_page_rate    = page_rate;
+  assign o_index        = index;
+  assign o_lane         = lane;
+  assign o_run_const    = reg_run_const;
+  assign o_spy_page_sel = DENSE && page_main && (index == IDX_SPY_PAGE);
+  assign o_wsel         = reg_wsel;
+  assign o_refuse       = refuse;
+  assign o_spy_entry    = spy_entry;
+  assign o_spy_word     = spy_word;
 
   // ===========================================================================
   // Assertions

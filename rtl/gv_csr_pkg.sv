@@ -13,7 +13,7 @@ package gv_csr_pkg;
   localparam int unsigned WORD_W = 32;
   localparam int unsigned PAGE_W = 8;
   localparam int unsigned INDEX_W = 6;
-  localparam logic [7:0] BUILD_VERSION = 8'h12;  // major and minor, 1.2
+  localparam logic [7:0] BUILD_VERSION = 8'h13;  // major and minor, 1.3
   localparam logic [3:0] STRB_FULL = 4'hF;
 
   // Register pages, address bits 15:8
@@ -49,6 +49,10 @@ package gv_csr_pkg;
   localparam logic [INDEX_W-1:0] IDX_MARKER_IDLE = REG_MARKER_IDLE[7:2];
   localparam logic [INDEX_W-1:0] IDX_TAG_SEQ = REG_TAG_SEQ[7:2];
 
+  // Spy page select, only in the 12-lane input
+  localparam logic [19:0] REG_SPY_PAGE = 20'h0005C;
+  localparam logic [INDEX_W-1:0] IDX_SPY_PAGE = REG_SPY_PAGE[7:2];
+
   // Lane counter area from REG_LANE_CNT0, lane in address bits 8:5 and
   // counter in bits 4:2
   localparam int unsigned LANE_SEL_LSB = $clog2(LANE_CNT_STRIDE);
@@ -57,6 +61,10 @@ package gv_csr_pkg;
 
   // Spy word between the track lane flags and the track words, refused
   localparam int unsigned SPY_WORD_GAP = SPY_WORD_TRACK_FLAGS + 1;
+
+  // Page 1 of a 12-lane input entry holds the object words of slots 56 to 95
+  localparam int unsigned SPY_PAGE1_SLOT0 = SPY_WORD_TAG / 2;
+  localparam int unsigned SPY_PAGE1_WORDS = 2 * (SLOTS_MAX - SPY_PAGE1_SLOT0);
 
   // ===========================================================================
   // Write selects
@@ -95,6 +103,7 @@ package gv_csr_pkg;
   localparam int unsigned SPY_FROZEN = 1;
   localparam int unsigned SPY_HELD_LSB = 2;
   localparam int unsigned SPY_NEWEST_LSB = 16;
+  localparam int unsigned SPY_PAGE_SEL = 0;
   localparam int unsigned SWAP_ST_ARMED = 0;
   localparam int unsigned SWAP_ST_DRAIN = 1;
   localparam int unsigned SWAP_ST_DONE = 2;

@@ -5,7 +5,8 @@
 module gv_spy
   import gv_pkg::*;
 #(
-  parameter bit TRACK_EN = 1'b1
+  parameter bit          TRACK_EN  = 1'b1,
+  parameter int unsigned OBJ_LANES = OBJ_LANES_STD
 ) (
   input  logic                            i_clk,
   input  logic                            i_rst_n,
@@ -20,6 +21,7 @@ module gv_spy
   input  logic                            i_rd_valid,
   input  logic          [SPY_ENTRY_W-1:0] i_rd_entry,
   input  logic          [ SPY_WORD_W-1:0] i_rd_word,
+  input  logic                            i_rd_page,
   output logic                            o_rd_valid,
   output logic          [           31:0] o_rd_data,
   output logic                            o_running,
@@ -47,20 +49,34 @@ module gv_spy
   // so a read finds its word in one RAM row. The record words are a whole
   // number of slots, so a spy word and its stored word share the phase.
   // Without track lanes only the words below the record words are stored.
+  // Page 1 of the 12-lane input follows page 0 in storage, and page 0 holds a
+  // whole number of slots, so its words also keep their phase.
+  localparam bit DENSE = (OBJ_LANES == OBJ_LANES_DENSE);
   localparam int unsigned PHASES = 4;
   localparam int unsigned PHASE_W = 2;
   localparam int unsigned REC_SLOTS = REC_WORDS / PHASES;
   localparam int unsigned STORE_TRACK_FLAGS = SPY_WORD_TRACK_FLAGS - REC_WORDS;
   localparam int unsigned STORE_TRACK0 = SPY_WORD_TRACK0 - REC_WORDS;
-  localparam int unsigned STORE_WORDS = SPY_WORDS - REC_WORDS;
-  localparam int unsigned IN_WORDS = TRACK_EN ? STORE_WORDS : SPY_WORD_REC0;
+  localparam int unsigned PAGE0_WORDS = SPY_WORDS - REC_WORDS;
+  localparam int unsigned PAGE1_SLOT0 = SPY_WORD_TAG / 2;
+  localparam int unsigned PAGE1_WORDS = 2 * (SLOTS_MAX - PAGE1_SLOT0);
+  localparam int unsigned PAGE1_SLOTS = PAGE0_WORDS / PHASES;
+  localparam int unsigned STORE_WORDS = DENSE ? PAGE0_WORDS + PAGE1_WORDS : PAGE0_WORDS;
+  localparam int unsigned IN_WORDS = (TRACK_EN || DENSE) ? STORE_WORDS : SPY_WORD_REC0;
   localparam int unsigned SLOTS_PER_PHASE = (IN_WORDS + PHASES - 1) / PHASES;
   localparam int unsigned IN_ROW_W = SLOTS_PER_PHASE * WORD_W;
   localparam int unsigned IN_DEPTH = SPY_ENTRIES * PHASES;
-  localparam int unsigned IN_COPIES = 4;
   localparam int unsigned SLOT_W = SPY_WORD_W - PHASE_W;
 
-  if (REC_END != SPY_WORD_TRACK_FLAGS || REC_WORDS % PHASES != 0) begin : g_bad_layout
+  // Lane flags in the track flag word, lanes 12 to 15 in its upper half
+  localparam int unsigned FLAG_LANES = DENSE ? LANES_MAX : DENSE_LANE0;
+
+  // Address copies, so that no copy drives more than 9 of the 2048x39 macro
+  // columns (36 columns, or 52 in the 12-lane input)
+  localparam int unsigned IN_COPIES = DENSE ? 6 : 4;
+
+  if (REC_END != SPY_WORD_TRACK_FLAGS || REC_WORDS % PHASES != 0 || PAGE0_WORDS % PHASES != 0)
+  begin : g_bad_layout
     $fatal(1, "gv_spy: record words %0d to %0d do not fit the phases", SPY_WORD_REC0, REC_END);
   end
 
@@ -196,11 +212,24 @@ module gv_spy
       in_word[k] = i_in.words[k/2][(k%2)*WORD_W+:WORD_W];
     end
     in_word[SPY_WORD_TAG] = WORD_W'({i_in.seq_err, i_in.bank, i_in.tag});
-    in_word[SPY_WORD_FLAGS] = i_in.lane_flags[OBJ_LANES-1:0];
-    in_word[STORE_TRACK_FLAGS] = WORD_W'(i_in.lane_flags[LANES-1:TRACK_LANE0]);
+    in_word[SPY_WORD_FLAGS] = i_in.lane_flags[TRACK_LANE0-1:0];
+    in_word[STORE_TRACK_FLAGS] = WORD_W'(i_in.lane_flags[FLAG_LANES-1:TRACK_LANE0]);
     for (int k = 0; k < 2 * N_TRACKS; k++) begin
       in_word[STORE_TRACK0+k] = i_in.tracks[k/2][(k%2)*WORD_W+:WORD_W];
     end
+    if (DENSE) begin
+      for (int k = 0; k < PAGE1_WORDS; k++) begin
+        in_word[PAGE0_WORDS+k] = i_in.words[PAGE1_SLOT0+k/2][(k%2)*WORD_W+:WORD_W];
+      end
+    end
+  end
+
+  // Slots and lanes that the build does not have
+  if (!DENSE) begin : g_std_in
+    logic unused_in;
+    assign unused_in = ^{
+      i_in.words[SLOTS_MAX-1:PAGE1_SLOT0], i_in.lane_flags[LANES_MAX-1:DENSE_LANE0], i_rd_page
+    };
   end
 
   if (IN_WORDS < STORE_WORDS) begin : g_no_track
@@ -254,8 +283,8 @@ module gv_spy
   logic [REC_ROW_W-1:0]                       rec_rdata;
 
   // Reads come only while frozen, when no captured event is being written
-  assign rd_in   = i_rd_valid &&
-      ((i_rd_word < SPY_WORD_W'(SPY_WORD_REC0)) || (i_rd_word >= SPY_WORD_W'(REC_END)));
+  assign rd_in   = i_rd_valid && ((DENSE && i_rd_page) ||
+      (i_rd_word < SPY_WORD_W'(SPY_WORD_REC0)) || (i_rd_word >= SPY_WORD_W'(REC_END)));
   assign rd_rec = i_rd_valid && !rd_in;
 
   // Each group of input RAM columns takes its address from its own copy of the
@@ -339,9 +368,30 @@ module gv_spy
     end
   end
 
-  // Spy words past the record words sit REC_SLOTS slots lower
-  assign rd_slot = (rd_word_r < SPY_WORD_W'(SPY_WORD_REC0)) ? rd_word_r[SPY_WORD_W-1:PHASE_W] :
-      rd_word_r[SPY_WORD_W-1:PHASE_W] - SLOT_W'(REC_SLOTS);
+  // Spy words past the record words sit REC_SLOTS slots lower, and page 1
+  // words PAGE1_SLOTS higher
+  if (DENSE) begin : g_page
+    logic rd_page_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_rd_valid) begin
+        rd_page_r <= i_rd_page;
+      end
+    end
+
+    always_comb begin
+      if (rd_page_r) begin
+        rd_slot = rd_word_r[SPY_WORD_W-1:PHASE_W] + SLOT_W'(PAGE1_SLOTS);
+      end else if (rd_word_r < SPY_WORD_W'(SPY_WORD_REC0)) begin
+        rd_slot = rd_word_r[SPY_WORD_W-1:PHASE_W];
+      end else begin
+        rd_slot = rd_word_r[SPY_WORD_W-1:PHASE_W] - SLOT_W'(REC_SLOTS);
+      end
+    end
+  end else begin : g_one_page
+    assign rd_slot = (rd_word_r < SPY_WORD_W'(SPY_WORD_REC0)) ? rd_word_r[SPY_WORD_W-1:PHASE_W] :
+        rd_word_r[SPY_WORD_W-1:PHASE_W] - SLOT_W'(REC_SLOTS);
+  end
   assign rd_rec_word = REC_IDX_W'(rd_word_r - SPY_WORD_W'(SPY_WORD_REC0));
 
   always_comb begin
@@ -392,8 +442,12 @@ module gv_spy
   assert property (i_rd_valid |-> frozen_r && !i_release);
 
   a_read_of_held_entry :
-  assert property (i_rd_valid |-> ({2'b00, i_rd_entry} < held_r) && (i_rd_word < SPY_WORD_W'(SPY_WORDS))
-    && (i_rd_word != SPY_WORD_W'(SPY_WORD_TRACK_FLAGS + 1)));
+  assert property (i_rd_valid && !(DENSE && i_rd_page) |-> ({2'b00, i_rd_entry} < held_r) &&
+    (i_rd_word < SPY_WORD_W'(SPY_WORDS)) && (i_rd_word != SPY_WORD_W'(SPY_WORD_TRACK_FLAGS + 1)));
+
+  a_read_of_page1 :
+  assert property (i_rd_valid && DENSE && i_rd_page |->
+    ({2'b00, i_rd_entry} < held_r) && (i_rd_word < SPY_WORD_W'(PAGE1_WORDS)));
 
   a_no_port_clash :
   assert property (!(stage_busy_r && rd_in) && !(rec_write && rd_rec));

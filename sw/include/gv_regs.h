@@ -49,6 +49,7 @@
 #define GV_REG_DAQ_WATER                 0x050u
 #define GV_REG_DAQ_STATUS                0x054u
 #define GV_REG_DAQ_DROPS                 0x058u
+#define GV_REG_SPY_PAGE                  0x05Cu
 #define GV_REG_LAST_TAG                  0x060u
 #define GV_REG_EVENTS                    0x064u
 #define GV_REG_ACCEPTS                   0x068u
@@ -59,11 +60,15 @@
 #define GV_REG_LANE_CNT_STRIDE           0x020u
 #define GV_REG_RATE0                     0x400u
 
-/* Lanes 0 to 7 carry objects, lanes 8 to 11 tracks */
+/* Lanes 0 to 7 carry objects, lanes 8 to 11 tracks. The 12-lane input
+ * (BUILD.OBJ_LANES set) adds object lanes 12 to 15. */
 #define GV_N_LANES                       12u
 #define GV_N_OBJ_LANES                   8u
 #define GV_TRACK_LANE0                   8u
 #define GV_N_TRACK_LANES                 4u
+#define GV_N_LANES_DENSE                 16u
+#define GV_N_OBJ_LANES_DENSE             12u
+#define GV_DENSE_LANE0                   12u
 
 /* Rule r, lane counter c of lane l, rate of trigger bit i */
 #define GV_REG_RULE(r)                   (GV_REG_RULE0 + 4u * (unsigned)(r))
@@ -99,6 +104,8 @@
 #define GV_BUILD_MULTICLASS_MASK         0x00000400u
 #define GV_BUILD_TRACK_SHIFT             11u
 #define GV_BUILD_TRACK_MASK              0x00000800u
+#define GV_BUILD_OBJ_LANES_SHIFT         12u
+#define GV_BUILD_OBJ_LANES_MASK          0x00001000u
 #define GV_BUILD_NATURAL_LAT_SHIFT       16u
 #define GV_BUILD_NATURAL_LAT_MASK        0x00FF0000u
 #define GV_BUILD_VERSION_SHIFT           24u
@@ -107,7 +114,7 @@
 #define GV_BUILD_MAJOR_MASK              0xF0000000u
 #define GV_BUILD_MINOR_SHIFT             24u
 #define GV_BUILD_MINOR_MASK              0x0F000000u
-#define GV_BUILD_VERSION                 0x12u
+#define GV_BUILD_VERSION                 0x13u
 
 /* CTRL */
 #define GV_CTRL_RUN_EN_SHIFT             0u
@@ -201,6 +208,10 @@
 #define GV_SPY_STATUS_HELD_MASK          0x00001FFCu
 #define GV_SPY_STATUS_NEWEST_SHIFT       16u
 #define GV_SPY_STATUS_NEWEST_MASK        0x01FF0000u
+
+/* SPY_PAGE, 12-lane input only, written while frozen */
+#define GV_SPY_PAGE_SHIFT                0u
+#define GV_SPY_PAGE_MASK                 0x00000001u
 
 /* DAQ_WATER */
 #define GV_DAQ_WATER_HIGH_SHIFT          0u
@@ -399,6 +410,12 @@
 #define GV_SPY_TRACK_LO(t)               (132u + 2u * (unsigned)(t))
 #define GV_SPY_TRACK_HI(t)               (133u + 2u * (unsigned)(t))
 
+/* Page 1 of a 12-lane input entry, object slots 56 to 95 at words 0 to 79 */
+#define GV_SPY_PAGE1_SLOT0               56u
+#define GV_SPY_PAGE1_WORDS               80u
+#define GV_SPY_PAGE1_OBJ_LO(s)           (2u * ((unsigned)(s) - GV_SPY_PAGE1_SLOT0))
+#define GV_SPY_PAGE1_OBJ_HI(s)           (2u * ((unsigned)(s) - GV_SPY_PAGE1_SLOT0) + 1u)
+
 /* Info word */
 #define GV_SPY_INFO_TAG_SHIFT            0u
 #define GV_SPY_INFO_TAG_MASK             0x0000FFFFu
@@ -407,8 +424,8 @@
 #define GV_SPY_INFO_TAG_SEQ_SHIFT        17u
 #define GV_SPY_INFO_TAG_SEQ_MASK         0x00020000u
 
-/* Lane flags, {skew, tag, crc, absent}: object lane l in the lane flags word,
- * track lane l in the track lane flags word */
+/* Lane flags, {skew, tag, crc, absent}: lane l below 8 in the lane flags word,
+ * lanes 8 to 15 in the track lane flags word */
 #define GV_LANE_FLAGS_SHIFT(l)           (4u * (unsigned)(l))
 #define GV_TRACK_LANE_FLAGS_SHIFT(l)     (4u * ((unsigned)(l) - GV_TRACK_LANE0))
 #define GV_LANE_FLAG_ABSENT              0x1u
