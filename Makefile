@@ -21,11 +21,12 @@ TOP       := gv_top
 WAIVERS   := rtl/lint/verilator.vlt
 
 # Shipped builds and their parameters
-BUILDS         := default min lanes8 notrack
+BUILDS         := default min lanes8 notrack input12
 PARAMS_default :=
 PARAMS_min     := PAIRWISE_EN=0 SPY_EN=0 MULTICLASS_EN=0
 PARAMS_lanes8  := TREE_LANES=8
 PARAMS_notrack := TRACK_EN=0
+PARAMS_input12 := OBJ_LANES=12
 
 # Slang flags, each with its reason
 #   -Wextra  : the extra warning group on top of the default set

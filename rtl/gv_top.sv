@@ -5,11 +5,13 @@
 module gv_top
   import gv_pkg::*;
 #(
-  parameter int unsigned TREE_LANES    = 32,
-  parameter bit          PAIRWISE_EN   = 1'b1,
-  parameter bit          SPY_EN        = 1'b1,
-  parameter bit          MULTICLASS_EN = 1'b1,
-  parameter bit          TRACK_EN      = 1'b1
+  parameter  int unsigned TREE_LANES    = 32,
+  parameter  bit          PAIRWISE_EN   = 1'b1,
+  parameter  bit          SPY_EN        = 1'b1,
+  parameter  bit          MULTICLASS_EN = 1'b1,
+  parameter  bit          TRACK_EN      = 1'b1,
+  parameter  int unsigned OBJ_LANES     = OBJ_LANES_STD,
+  localparam int unsigned LANES         = lane_count(OBJ_LANES)
 ) (
   input  logic                              i_clk,
   input  logic                              i_rst_n,
@@ -37,6 +39,10 @@ module gv_top
   output logic                              o_apb_pready,
   output logic                              o_apb_pslverr
 );
+
+  if (OBJ_LANES != OBJ_LANES_STD && OBJ_LANES != OBJ_LANES_DENSE) begin : g_bad_obj_lanes
+    $fatal(1, "gv_top: OBJ_LANES %0d is neither 8 nor 12", OBJ_LANES);
+  end
 
   // ===========================================================================
   // Control and status
@@ -149,7 +155,8 @@ module gv_top
     .PAIRWISE_EN  (PAIRWISE_EN),
     .SPY_EN       (SPY_EN),
     .MULTICLASS_EN(MULTICLASS_EN),
-    .TRACK_EN     (TRACK_EN)
+    .TRACK_EN     (TRACK_EN),
+    .OBJ_LANES    (OBJ_LANES)
   ) u_csr (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
@@ -204,7 +211,8 @@ module gv_top
   // ===========================================================================
 
   gv_link_align #(
-    .TRACK_EN(TRACK_EN)
+    .OBJ_LANES(OBJ_LANES),
+    .TRACK_EN (TRACK_EN)
   ) u_link_align (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
@@ -227,7 +235,9 @@ module gv_top
     .o_lane_inc   (lane_inc)
   );
 
-  gv_unpack u_unpack (
+  gv_unpack #(
+    .OBJ_LANES(OBJ_LANES)
+  ) u_unpack (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_evt  (aligned),
@@ -235,7 +245,9 @@ module gv_top
     .o_obj  (unpacked)
   );
 
-  gv_sort u_sort (
+  gv_sort #(
+    .OBJ_LANES(OBJ_LANES)
+  ) u_sort (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
     .i_info  (unpack_info),
@@ -262,6 +274,7 @@ module gv_top
   end
 
   gv_feat #(
+    .OBJ_LANES  (OBJ_LANES),
     .PAIRWISE_EN(PAIRWISE_EN),
     .TRACK_EN   (TRACK_EN)
   ) u_feat (
@@ -555,11 +568,14 @@ module gv_top
   a_lanes_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (&lane_valid) || !(|lane_valid));
 
-  // Every copy of the marker rule opens the same events in the same clock
-  for (genvar lane = 0; lane < (TRACK_EN ? LANES : OBJ_LANES); lane++) begin : g_marker_copy
+  // Every copy of the marker rule opens the same events in the same clock.
+  // Without track lanes the receivers from 8 on serve lanes 12 to 15.
+  localparam int unsigned RECEIVERS = TRACK_EN ? LANES : LANES - TRACK_LANES;
+
+  for (genvar receiver = 0; receiver < RECEIVERS; receiver++) begin : g_marker_copy
     a_marker_copy_lane :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      u_link_align.g_lane[lane].u_lane.event_alloc == u_link_align.u_events.event_alloc);
+      u_link_align.g_lane[receiver].u_lane.event_alloc == u_link_align.u_events.event_alloc);
   end
 
   a_marker_copy_swap :
