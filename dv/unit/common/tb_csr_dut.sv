@@ -7,11 +7,13 @@
 module tb_csr_dut
   import gv_pkg::*;
 #(
-  parameter int unsigned TREE_LANES    = 32,
-  parameter bit          PAIRWISE_EN   = 1'b1,
-  parameter bit          SPY_EN        = 1'b1,
-  parameter bit          MULTICLASS_EN = 1'b1,
-  parameter bit          TRACK_EN      = 1'b1
+  parameter  int unsigned TREE_LANES    = 32,
+  parameter  bit          PAIRWISE_EN   = 1'b1,
+  parameter  bit          SPY_EN        = 1'b1,
+  parameter  bit          MULTICLASS_EN = 1'b1,
+  parameter  bit          TRACK_EN      = 1'b1,
+  parameter  int unsigned OBJ_LANES     = OBJ_LANES_STD,
+  localparam int unsigned LANES         = lane_count(OBJ_LANES)
 ) (
   input  logic                                        clk,
   input  logic                                        rst_n,
@@ -57,7 +59,8 @@ module tb_csr_dut
     .PAIRWISE_EN  (PAIRWISE_EN),
     .SPY_EN       (SPY_EN),
     .MULTICLASS_EN(MULTICLASS_EN),
-    .TRACK_EN     (TRACK_EN)
+    .TRACK_EN     (TRACK_EN),
+    .OBJ_LANES    (OBJ_LANES)
   ) u_csr (
     .i_clk        (clk),
     .i_rst_n      (rst_n),

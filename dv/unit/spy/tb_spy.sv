@@ -7,6 +7,12 @@ module tb_spy;
   import tb_rng_pkg::*;
 
   parameter bit TRACK_EN = 1'b1;
+  parameter int unsigned OBJ_LANES = 8;
+
+  // The 12-lane input has 96 object slots, 16 lanes and a second entry page
+  localparam bit DENSE = (OBJ_LANES == 12);
+  localparam int unsigned PAGE1_SLOT0 = 56;
+  localparam int unsigned PAGE1_WORDS = 80;
 
   localparam int unsigned WATCHDOG_CYCLES = 3000000;
   localparam int unsigned MAX_WAITS = 8;
@@ -22,6 +28,7 @@ module tb_spy;
 
   localparam logic [19:0] A_SPY_CTRL = 20'h048;
   localparam logic [19:0] A_SPY_STATUS = 20'h04C;
+  localparam logic [19:0] A_SPY_PAGE = 20'h05C;
   localparam logic [19:0] A_SPY = 20'h80000;
   localparam bit [31:0] FREEZE = 32'h1;
   localparam bit [31:0] RELEASE = 32'h2;
@@ -45,7 +52,8 @@ module tb_spy;
   tb_apb_driver #(.MAX_WAITS(MAX_WAITS)) bus (clk);
 
   tb_csr_dut #(
-    .TRACK_EN(TRACK_EN)
+    .TRACK_EN (TRACK_EN),
+    .OBJ_LANES(OBJ_LANES)
   ) dut (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -75,16 +83,29 @@ module tb_spy;
   int            event_at     [longint];  // marker edge to event index
   bit     [31:0] event_number;
 
+  // Slots 56 to 95 and lanes 12 to 15 are zero outside the 12-lane input, as
+  // the top level drives them
   function automatic spy_in_t random_in();
-    bit [$bits(spy_in_t)+31:0] bits;
+    bit      [$bits(spy_in_t)+31:0] bits;
+    spy_in_t                        in;
     for (int b = 0; b < $bits(spy_in_t); b += 32) bits[b+:32] = rnd();
-    return spy_in_t'(bits[$bits(spy_in_t)-1:0]);
+    in = spy_in_t'(bits[$bits(spy_in_t)-1:0]);
+    if (!DENSE) begin
+      for (int k = PAGE1_SLOT0; k < SLOTS_MAX; k++) in.words[k] = '0;
+      for (int l = 12; l < 16; l++) in.lane_flags[l] = '0;
+    end
+    return in;
   endfunction
 
   function automatic decision_rec_t random_rec();
-    bit [$bits(decision_rec_t)+31:0] bits;
+    bit            [$bits(decision_rec_t)+31:0] bits;
+    decision_rec_t                              r;
     for (int b = 0; b < $bits(decision_rec_t); b += 32) bits[b+:32] = rnd();
-    return decision_rec_t'(bits[$bits(decision_rec_t)-1:0]);
+    r = decision_rec_t'(bits[$bits(decision_rec_t)-1:0]);
+    if (!DENSE) begin
+      for (int l = 12; l < 16; l++) r.lane_flags[l] = '0;
+    end
+    return r;
   endfunction
 
   function automatic event_t new_event(input longint marker);
@@ -109,6 +130,7 @@ module tb_spy;
   bit     m_freezing;
   bit     m_frozen;
   longint m_frozen_at;
+  bit     m_page;
   int     m_captured;
   int     m_held;
   int     m_newest;
@@ -120,6 +142,7 @@ module tb_spy;
     m_freezing = 1'b0;
     m_frozen = 1'b0;
     m_frozen_at = -1;
+    m_page = 1'b0;
     m_captured = 0;
     m_held = 0;
     m_newest = 0;
@@ -161,21 +184,23 @@ module tb_spy;
         d[27:16] = r.vertex.z_pv;
         d[48:32] = r.vertex.peak;
         d[60:56] = r.vertex.assoc_count;
+        d[79:64] = r.lane_flags[15:12];
       end
     endcase
     return d;
   endfunction
 
-  function automatic bit [31:0] entry_word(input int entry, input int word);
+  function automatic bit [31:0] entry_word(input int entry, input bit page, input int word);
     event_t e;
     e = events[m_entry_event[entry]];
+    if (page) return e.in.words[PAGE1_SLOT0+word/2][(word%2)*32+:32];
     if (word < 112) return e.in.words[word/2][(word%2)*32+:32];
     if (word == 112) return {14'd0, e.in.seq_err, e.in.bank, e.in.tag};
     if (word == 113) return e.in.lane_flags[7:0];
     if (word < 130) return beat(e.rec, e.number, (word - 114) / 4) [((word-114)%4)*32+:32];
     // Track lanes: none stored without them
     if (!TRACK_EN) return '0;
-    if (word == 130) return 32'(e.in.lane_flags[11:8]);
+    if (word == 130) return {e.in.lane_flags[15:12], e.in.lane_flags[11:8]};
     return e.in.tracks[(word-132)/2][((word-132)%2)*32+:32];
   endfunction
 
@@ -186,10 +211,11 @@ module tb_spy;
     entry = int'(addr[18:10]);
     word  = int'(addr[9:2]);
     data  = '0;
-    if (!m_frozen || word >= WORDS || word == WORD_GAP || entry >= m_held) return 1'b0;
+    if (!m_frozen || entry >= m_held) return 1'b0;
+    if (m_page ? word >= PAGE1_WORDS : (word >= WORDS || word == WORD_GAP)) return 1'b0;
     if (m_entry_event[entry] < 0 || !m_entry_rec[entry])
       $fatal(1, "model: held entry %0d empty", entry);
-    data = entry_word(entry, word);
+    data = entry_word(entry, m_page, word);
     return 1'b1;
   endfunction
 
@@ -207,6 +233,7 @@ module tb_spy;
     if (release_cmd) begin
       m_running = 1'b1;
       m_frozen = 1'b0;
+      m_page = 1'b0;
       m_captured = 0;
       m_held = 0;
       m_newest = 0;
@@ -260,6 +287,7 @@ module tb_spy;
   bit                 model_valid;
   int                 reads_checked;
   int                 markers_at_freeze;
+  bit                 page_frozen_at_setup;
 
   function automatic void fail(input string what);
     $fatal(1, "[edge %0d] %s", cycle, what);
@@ -297,12 +325,15 @@ module tb_spy;
   function automatic void edge_update();
     bit freeze;
     bit release_cmd;
+    bit page_write;
     freeze = 1'b0;
     release_cmd = 1'b0;
+    page_write = 1'b0;
     bus.sample(cycle, rst_n);
     if (rst_n && bus.psel && !bus.penable && bus.addr >= A_SPY) begin
       xfer_ok = model_spy_read(bus.addr, xfer_expected) && !bus.write;
     end
+    if (rst_n && bus.psel && !bus.penable) page_frozen_at_setup = m_frozen;
     if (bus.completing) begin
       if (bus.addr == A_SPY_STATUS && !bus.write) begin
         xfer_ok = 1'b1;
@@ -312,6 +343,11 @@ module tb_spy;
         xfer_expected = '0;
         freeze = xfer_ok && bus.wdata[0];
         release_cmd = xfer_ok && bus.wdata[1];
+      end else if (bus.addr == A_SPY_PAGE) begin
+        // The page exists only in the 12-lane input and moves only while frozen
+        xfer_ok = DENSE && (!bus.write || page_frozen_at_setup);
+        xfer_expected = (xfer_ok && !bus.write) ? 32'(m_page) : '0;
+        page_write = xfer_ok && bus.write;
       end
       if (bus.pslverr !== !xfer_ok ||
           bus.prdata !== (xfer_ok && !bus.write ? xfer_expected : 32'h0)) begin
@@ -334,6 +370,7 @@ module tb_spy;
       event_at.delete();
     end else begin
       model_edge(freeze, release_cmd);
+      if (page_write) m_page = bus.wdata[0];
     end
     cycle++;
   endfunction
@@ -397,6 +434,16 @@ module tb_spy;
     return 20'(A_SPY + ENTRY_BYTES * entry + 4 * word);
   endfunction
 
+  // A page write while frozen, read back
+  task automatic set_page(input bit page);
+    bit [31:0] data;
+    wr(A_SPY_PAGE, 32'(page));
+    expect_err(1'b0);
+    rd(A_SPY_PAGE, data);
+    if (data != 32'(page))
+      fail($sformatf("SPY_PAGE reads 0x%08h after a write of %0d", data, page));
+  endtask
+
   // Polls SPY_STATUS until FROZEN
   task automatic wait_frozen();
     bit [31:0] status;
@@ -419,6 +466,11 @@ module tb_spy;
       int entry;
       entry = (n == 0) ? m_newest : (n == 1) ? (m_newest + 1) % held : int'(rnd() % held);
       for (int w = 0; w < ENTRY_BYTES / 4; w++) rd(spy_addr(entry, w), data);
+      if (DENSE) begin
+        set_page(1'b1);
+        for (int w = 0; w < ENTRY_BYTES / 4; w++) rd(spy_addr(entry, w), data);
+        set_page(1'b0);
+      end
     end
     for (int entry = 0; entry < held; entry++) begin
       rd(spy_addr(entry, 112), data);
@@ -426,6 +478,28 @@ module tb_spy;
       rd(spy_addr(entry, 130), data);
       rd(spy_addr(entry, 132 + int'(rnd() % 56)), data);
       rd(spy_addr(entry, int'(rnd() % WORDS)), data);
+    end
+    if (DENSE) begin
+      set_page(1'b1);
+      for (int entry = 0; entry < held; entry++) begin
+        rd(spy_addr(entry, 0), data);
+        rd(spy_addr(entry, PAGE1_WORDS - 1), data);
+        rd(spy_addr(entry, int'(rnd() % 256)), data);
+      end
+      rd(spy_addr(0, PAGE1_WORDS), data);
+      expect_err(1'b1);
+      rd(spy_addr(0, WORD_GAP), data);
+      expect_err(1'b1);
+      if (held < ENTRIES) begin
+        rd(spy_addr(held, 0), data);
+        expect_err(1'b1);
+      end
+      // Bits above the page field are ignored
+      wr(A_SPY_PAGE, 32'hFFFF_FFFE);
+      expect_err(1'b0);
+      rd(A_SPY_PAGE, data);
+      if (data != 0) fail($sformatf("SPY_PAGE 0x%08h after a write of 0xFFFFFFFE", data));
+      set_page(1'b1);
     end
     if (held < ENTRIES) begin
       rd(spy_addr(held, 0), data);
@@ -446,6 +520,10 @@ module tb_spy;
   task automatic test_refusals_running();
     bit [31:0] data;
     rd(A_SPY_STATUS, data);
+    wr(A_SPY_PAGE, 32'h1);
+    expect_err(1'b1);
+    rd(A_SPY_PAGE, data);
+    expect_err(!DENSE);
     rd(spy_addr(0, 0), data);
     expect_err(1'b1);
     wr(A_SPY_CTRL, RELEASE);
@@ -469,6 +547,8 @@ module tb_spy;
     wr(A_SPY_CTRL, FREEZE);
     expect_err(1'b0);
     rd(spy_addr(0, 0), data);
+    expect_err(1'b1);
+    wr(A_SPY_PAGE, 32'h1);
     expect_err(1'b1);
     wait_frozen();
     if (m_held < 90 || m_held >= ENTRIES) fail($sformatf("unexpected held count %0d", m_held));
@@ -561,8 +641,11 @@ module tb_spy;
         rd(spy_addr(int'(rnd() % ENTRIES), int'(rnd() % 256)), data);
       end else if (kind < 65) begin
         if (m_frozen && m_held > 0) rd(spy_addr(int'(rnd() % m_held), int'(rnd() % 256)), data);
-      end else if (kind < 75) begin
+      end else if (kind < 72) begin
         wr(A_SPY_CTRL, chance(80) ? (chance(50) ? FREEZE : RELEASE) : rnd() % 4);
+      end else if (kind < 75) begin
+        if (chance(50)) wr(A_SPY_PAGE, rnd() % 4);
+        else rd(A_SPY_PAGE, data);
       end else if (kind < 99) begin
         idle(1 + rnd() % 40);
       end else begin
