@@ -222,6 +222,18 @@ module gv_spy
         in_word[PAGE0_WORDS+k] = i_in.words[PAGE1_SLOT0+k/2][(k%2)*WORD_W+:WORD_W];
       end
     end
+
+    // The 12-lane input stores page 0 whole, so track words and the flags of
+    // lanes 8 to 11 are cleared here when the build has no track lanes
+    if (DENSE && !TRACK_EN) begin
+      in_word[STORE_TRACK_FLAGS][TRACK_LANES*$bits(lane_flags_t)-1:0] = '0;
+      for (int k = 0; k < 2 * N_TRACKS; k++) in_word[STORE_TRACK0+k] = '0;
+    end
+  end
+
+  if (DENSE && !TRACK_EN) begin : g_dense_no_track
+    logic unused_track_in;
+    assign unused_track_in = ^{i_in.tracks, i_in.lane_flags[DENSE_LANE0-1:TRACK_LANE0]};
   end
 
   // Slots and lanes that the build does not have

@@ -11,14 +11,24 @@ module tb_csr;
   parameter bit SPY_EN = 1'b1;
   parameter bit MULTICLASS_EN = 1'b1;
   parameter bit TRACK_EN = 1'b1;
+  parameter int unsigned OBJ_LANES = 8;
+
+  // The 12-lane input adds lanes 12 to 15 and the SPY_PAGE register
+  localparam bit DENSE = (OBJ_LANES == 12);
+  localparam int unsigned LANES = DENSE ? 16 : 12;
 
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned RANDOM_OPS = 6000;
   localparam int unsigned MAX_WAITS = 8;
-  localparam int unsigned RANDOM_WRITE_REGS = 28;  // main page, MARKER_DROP, MARKER_IDLE
+  localparam int unsigned RANDOM_WRITE_REGS = DENSE ? 29 : 28;  // main page, MARKER_DROP, MARKER_IDLE
   localparam int unsigned MARKER_COUNTERS = 3;
   localparam int unsigned N_PULSES = 5 + LANES * N_LCNT;
-  localparam int unsigned RX_LANES = TRACK_EN ? 12 : 8;  // lanes that count errors
+  localparam int unsigned RX_LANES = TRACK_EN ? LANES : LANES - 4;  // lanes that count errors
+
+  // Without track lanes, lanes 8 to 11 count nothing
+  function automatic bit lane_counted(input int lane);
+    return lane < LANES && (TRACK_EN || lane < 8 || lane >= 12);
+  endfunction
 
   // Transfer classes
   localparam int unsigned XFER_REG = 0;
@@ -66,6 +76,7 @@ module tb_csr;
 
   tb_csr_dut #(
     .TREE_LANES   (TREE_LANES),
+    .OBJ_LANES    (OBJ_LANES),
     .PAIRWISE_EN  (PAIRWISE_EN),
     .SPY_EN       (SPY_EN),
     .MULTICLASS_EN(MULTICLASS_EN),
@@ -116,7 +127,7 @@ module tb_csr;
   bit            m_bank;
   bit     [63:0] m_veto;
   bit     [63:0] m_accept;
-  bit     [31:0] m_rule          [ 4];
+  bit     [31:0] m_rule              [ 4];
   bit     [31:0] m_boundary;
   bit     [31:0] m_water;
   bit            m_run_event;
@@ -124,8 +135,8 @@ module tb_csr;
   bit     [15:0] m_last_tag;
   bit     [31:0] m_events;
   bit     [31:0] m_accepts;
-  bit     [31:0] m_marker        [ 3];
-  bit     [31:0] m_lane          [12] [6];
+  bit     [31:0] m_marker            [ 3];
+  bit     [31:0] m_lane              [16] [6];
 
   // Boundaries and spy state. No raw fire, aligned read or record reaches the
   // unit here, so RATE stays zero, no entry is held and a captured open leaves
@@ -134,11 +145,15 @@ module tb_csr;
   longint        m_next_boundary;
   bit            m_spy_freezing;
   bit            m_spy_frozen;
+  bit            m_spy_page;
+  bit            spy_frozen_at_setup;
   bit            m_spy_mark;
   longint        m_spy_last_open;
 
   function automatic bit [31:0] build_word();
-    return {8'h12, 8'd58, 4'd0, TRACK_EN, MULTICLASS_EN, SPY_EN, PAIRWISE_EN, 8'(TREE_LANES)};
+    return {
+      8'h13, 8'd58, 3'd0, DENSE, TRACK_EN, MULTICLASS_EN, SPY_EN, PAIRWISE_EN, 8'(TREE_LANES)
+    };
   endfunction
 
   function automatic void model_reset();
@@ -161,6 +176,7 @@ module tb_csr;
     m_next_boundary = -1;
     m_spy_freezing = 1'b0;
     m_spy_frozen = 1'b0;
+    m_spy_page = 1'b0;
     m_spy_mark = 1'b1;
     m_spy_last_open = -100;
   endfunction
@@ -178,9 +194,9 @@ module tb_csr;
                                     output bit [31:0] data);
     data = '0;
     if (addr[1:0] != 2'b00) return 1'b0;
-    // Lane l at 0x200 + 0x20 l, l = 0 to 11, six counters each
+    // Lane l at 0x200 + 0x20 l, l = 0 to 11 (15 in the 12-lane input), six counters each
     if (addr >= 20'h200 && addr < 20'h400) begin
-      if ((addr & 20'h1F) >= 20'h18 || addr >= 20'h380) return 1'b0;
+      if ((addr & 20'h1F) >= 20'h18 || addr >= 20'(32'h200 + 32 * LANES)) return 1'b0;
       data = m_lane[4'((addr-20'h200)>>5)][3'((addr&20'h1F)>>2)];
       return 1'b1;
     end
@@ -213,6 +229,10 @@ module tb_csr;
       20'h100: data = m_marker[0];
       20'h104: data = m_marker[1];
       20'h108: data = m_marker[2];
+      20'h05C: begin
+        if (!DENSE) return 1'b0;
+        data = 32'(m_spy_page);
+      end
       default: return 1'b0;
     endcase
     return 1'b1;
@@ -234,6 +254,8 @@ module tb_csr;
         if (!SPY_EN || data[0] == data[1]) return 1'b0;
         return data[0] ? !(m_spy_freezing || m_spy_frozen) : m_spy_frozen;
       end
+      // FROZEN as held at the setup edge
+      20'h05C: return DENSE && SPY_EN && spy_frozen_at_setup;
       default: return 1'b0;
     endcase
   endfunction
@@ -260,8 +282,12 @@ module tb_csr;
       end
       20'h048: begin
         if (data[0]) m_spy_freezing = 1'b1;
-        if (data[1]) m_spy_frozen = 1'b0;
+        if (data[1]) begin
+          m_spy_frozen = 1'b0;
+          m_spy_page   = 1'b0;
+        end
       end
+      20'h05C: m_spy_page = data[0];
       20'h050: m_water = data & 32'h0000_3F3F;
       default: ;
     endcase
@@ -417,6 +443,7 @@ module tb_csr;
     bit        spy_command;
 
     bus.sample(cycle, rst_n);
+    if (bus.psel && !bus.penable) spy_frozen_at_setup = m_spy_frozen;
     check_outputs();
     check_request(req_taken, req_err, req_rdata);
     write_now = 1'b0;
@@ -524,7 +551,7 @@ module tb_csr;
         if (marker_idle && m_marker[1] != '1) m_marker[1]++;
         if (tag_seq && m_marker[2] != '1) m_marker[2]++;
         foreach (m_lane[l, c]) begin
-          if (l < RX_LANES && lane_inc[l][c] && m_lane[l][c] != '1) m_lane[l][c]++;
+          if (lane_counted(l) && lane_inc[l][c] && m_lane[l][c] != '1) m_lane[l][c]++;
         end
       end
       rsp_valid[3] = rsp_valid[2];
@@ -827,7 +854,7 @@ module tb_csr;
         force dut.u_csr.u_counters.events_r = preload_event;
         force dut.u_csr.u_counters.accepts_r = preload_event;
         foreach (m_marker[c]) m_marker[c] = op.data;
-        foreach (m_lane[l, c]) m_lane[l][c] = (l < RX_LANES) ? op.data : '0;
+        foreach (m_lane[l, c]) m_lane[l][c] = lane_counted(l) ? op.data : '0;
         m_events  = op.expected;
         m_accepts = op.expected;
         step();
@@ -849,12 +876,12 @@ module tb_csr;
 
   function automatic void list_registers();
     for (bit [19:0] a = 20'h000; a <= 20'h068; a += 4) begin
-      if (a != 20'h05C) mapped_regs.push_back(a);
+      if (a != 20'h05C || DENSE) mapped_regs.push_back(a);
     end
     mapped_regs.push_back(20'h100);
     mapped_regs.push_back(20'h104);
     mapped_regs.push_back(20'h108);
-    for (int l = 0; l < 12; l++) begin
+    for (int l = 0; l < LANES; l++) begin
       for (int c = 0; c < 6; c++) mapped_regs.push_back(20'(32'h200 + 32 * l + 4 * c));
     end
     for (int i = 0; i < 64; i++) mapped_regs.push_back(20'(32'h400 + 4 * i));
@@ -953,7 +980,6 @@ module tb_csr;
 
     // Unmapped addresses
     unmapped = '{
-      20'h05C,
       20'h06C,
       20'h0FC,
       20'h10C,
@@ -966,9 +992,8 @@ module tb_csr;
       20'h31C,
       20'h378,
       20'h37C,
-      20'h380,
-      20'h394,
-      20'h3E0,
+      20'h398,
+      20'h3F8,
       20'h3FC,
       20'h500,
       20'h800,
@@ -978,6 +1003,7 @@ module tb_csr;
       20'hC0000,
       20'hFFFFC
     };
+    if (!DENSE) unmapped = {unmapped, 20'h05C, 20'h380, 20'h394, 20'h3E0, 20'h3F4};
     foreach (unmapped[i]) begin
       rd_expect(unmapped[i], 32'h0, 1'b1);
       wr(unmapped[i], 32'hFFFF_FFFF, 1'b1);
@@ -1007,6 +1033,7 @@ module tb_csr;
       20'h400,
       20'h4FC
     };
+    if (DENSE) read_only = {read_only, 20'h380, 20'h394, 20'h3E0, 20'h3F4};
     foreach (read_only[i]) wr(read_only[i], 32'hFFFF_FFFF, 1'b1);
 
     // LATENCY range
@@ -1042,8 +1069,16 @@ module tb_csr;
     wr(20'h048, 32'h1, 1'b1);
     wr(20'h048, 32'h3, 1'b1);
     rd_expect(20'h80000, 32'h0, 1'b1);
+
+    // Spy page, accepted only while frozen, cleared by the release
+    wr(20'h05C, 32'hFFFF_FFFF, !(DENSE && SPY_EN));
+    rd_expect(20'h05C, (DENSE && SPY_EN) ? 32'h1 : 32'h0, !DENSE);
+    rd_expect(20'h80000, 32'h0, 1'b1);
     wr(20'h048, 32'h2, !SPY_EN);
     rd_expect(20'h04C, 32'h0);
+    rd_expect(20'h05C, 32'h0, !DENSE);
+    wr(20'h05C, 32'h1, 1'b1);
+    rd_expect(20'h05C, 32'h0, !DENSE);
     wr(20'h048, 32'h0, 1'b1);
     wr(20'h018, 32'h0001_0005, 1'b1);
     wr(20'h018, 32'h0002_0000, 1'b1);
@@ -1196,6 +1231,7 @@ module tb_csr;
     rd_expect(20'h064, 32'h1);
     rd_expect(20'h200, 32'h1);
     rd_expect(20'h360, TRACK_EN ? 32'h1 : 32'h0);
+    if (DENSE) rd_expect(20'h3E0, 32'h1);
 
     // Clear together with a run enable
     pulses_all(16'h0202);
@@ -1222,6 +1258,10 @@ module tb_csr;
     rd_expect(20'h2F4, 32'hFFFF_FFFF);
     rd_expect(20'h300, TRACK_EN ? 32'hFFFF_FFFF : 32'h0);
     rd_expect(20'h374, TRACK_EN ? 32'hFFFF_FFFF : 32'h0);
+    if (DENSE) begin
+      rd_expect(20'h380, 32'hFFFF_FFFF);
+      rd_expect(20'h3F4, 32'hFFFF_FFFF);
+    end
     rd_expect(20'h064, 32'h0000_0002);
     rd_expect(20'h068, 32'h0000_0002);
     read_all();
@@ -1358,12 +1398,14 @@ module tb_csr;
     // The first access has its setup phase at the first edge after reset
     reset_for(4);
     rd_expect(20'h000, 32'h4756_4254);
-    if (TREE_LANES == 32 && PAIRWISE_EN && SPY_EN && MULTICLASS_EN && TRACK_EN)
-      rd_expect(20'h004, 32'h123A_0F20);
-    if (TREE_LANES == 8 && !PAIRWISE_EN && !SPY_EN && !MULTICLASS_EN && TRACK_EN)
-      rd_expect(20'h004, 32'h123A_0808);
-    if (TREE_LANES == 32 && PAIRWISE_EN && SPY_EN && MULTICLASS_EN && !TRACK_EN)
-      rd_expect(20'h004, 32'h123A_0720);
+    if (TREE_LANES == 32 && PAIRWISE_EN && SPY_EN && MULTICLASS_EN && TRACK_EN && !DENSE)
+      rd_expect(20'h004, 32'h133A_0F20);
+    if (TREE_LANES == 8 && !PAIRWISE_EN && !SPY_EN && !MULTICLASS_EN && TRACK_EN && !DENSE)
+      rd_expect(20'h004, 32'h133A_0808);
+    if (TREE_LANES == 32 && PAIRWISE_EN && SPY_EN && MULTICLASS_EN && !TRACK_EN && !DENSE)
+      rd_expect(20'h004, 32'h133A_0720);
+    if (TREE_LANES == 32 && PAIRWISE_EN && SPY_EN && MULTICLASS_EN && TRACK_EN && DENSE)
+      rd_expect(20'h004, 32'h133A_1F20);
     test_reset_values();
     test_read_write();
     test_refusals();

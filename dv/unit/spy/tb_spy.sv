@@ -199,7 +199,7 @@ module tb_spy;
     if (word == 113) return e.in.lane_flags[7:0];
     if (word < 130) return beat(e.rec, e.number, (word - 114) / 4) [((word-114)%4)*32+:32];
     // Track lanes: none stored without them
-    if (!TRACK_EN) return '0;
+    if (!TRACK_EN) return (word == 130) ? {e.in.lane_flags[15:12], 16'h0} : '0;
     if (word == 130) return {e.in.lane_flags[15:12], e.in.lane_flags[11:8]};
     return e.in.tracks[(word-132)/2][((word-132)%2)*32+:32];
   endfunction
