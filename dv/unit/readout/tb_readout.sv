@@ -5,6 +5,10 @@
 module tb_readout;
   import gv_pkg::*;
 
+  // Lanes 12 to 15 carry flags only in the 12-lane input
+  parameter int unsigned OBJ_LANES = 8;
+
+  localparam bit DENSE = (OBJ_LANES == 12);
   localparam int unsigned PHASES = 9;
   localparam int unsigned RESET_LEN = 3;
   localparam int unsigned WATCHDOG = 2000000;
@@ -123,6 +127,12 @@ module tb_readout;
       data[27:16] = r.vertex.z_pv;
       data[48:32] = r.vertex.peak;
       data[60:56] = r.vertex.assoc_count;
+      for (int i = 0; i < 4; i++) begin
+        data[64+4*i+3] = r.lane_flags[12+i].skew;
+        data[64+4*i+2] = r.lane_flags[12+i].tag;
+        data[64+4*i+1] = r.lane_flags[12+i].crc;
+        data[64+4*i]   = r.lane_flags[12+i].absent;
+      end
     end
     return data;
   endfunction
@@ -313,6 +323,9 @@ module tb_readout;
           $urandom,
           $urandom
         });
+        if (!DENSE) begin
+          for (int l = 12; l < 16; l++) rec.lane_flags[l] = '0;
+        end
         number = ($urandom_range(0, 9) == 0) ? $urandom : number + 1;
         rec_number = number;
         next_record = n + $urandom_range(phases[phase].spacing_min, phases[phase].spacing_max);
