@@ -274,7 +274,6 @@ module gv_top
   end
 
   gv_feat #(
-    .OBJ_LANES  (OBJ_LANES),
     .PAIRWISE_EN(PAIRWISE_EN),
     .TRACK_EN   (TRACK_EN)
   ) u_feat (
