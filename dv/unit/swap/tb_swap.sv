@@ -7,6 +7,7 @@ module tb_swap;
   import tb_rng_pkg::*;
 
   localparam int unsigned TREE_LANES = 2;
+  localparam int unsigned LANES = lane_count(OBJ_LANES_STD);
   localparam int unsigned WATCHDOG_CYCLES = 600000;
   localparam int unsigned RANDOM_STEPS = 4000;
 
