@@ -6,7 +6,9 @@ module gv_lane_rx
   import gv_pkg::*;
   import gv_link_pkg::*;
 #(
-  parameter int unsigned LANE = 0
+  parameter  int unsigned LANE   = 0,
+  parameter  frame_e      FORMAT = FRAME_STD,
+  localparam int unsigned WORDS  = stored_words(FORMAT)
 ) (
   input  logic                                      i_clk,
   input  logic                                      i_rst_n,
@@ -25,11 +27,18 @@ module gv_lane_rx
   input  event_mask_t                               i_event_read,
   output logic                                      o_good,
   output lane_flags_t                               o_flags,
-  output logic        [  OBJ_WORDS-1:0][LANE_W-1:0] o_words,
+  output logic        [      WORDS-1:0][LANE_W-1:0] o_words,
   output logic        [     N_LCNT-1:0]             o_increment
 );
 
   localparam logic [LANE_ID_W-1:0] LANE_ID = LANE_ID_W'(LANE);
+  localparam bit DENSE = FORMAT == FRAME_DENSE;
+  localparam int unsigned DENSE_TAG_WORDS = TAG_W / DENSE_FIELD_W;
+
+  // The tag and CRC nibbles of a dense word are not object data, so they are
+  // stored as zero.
+  localparam logic [LANE_W-1:0] STORE_MASK = DENSE ?
+      ~(LANE_W'({DENSE_FIELD_W{1'b1}}) << DENSE_FIELD_LSB) : '1;
 
   // ===========================================================================
   // Entry opened by the marker
@@ -155,7 +164,7 @@ module gv_lane_rx
     // a free slot is always found.
     new_slot      = busy_r ? fill_slot_r : first_free;
 
-    write_enable  = start_word | object_word;
+    write_enable  = start_word | object_word | (DENSE & trailer);
     write_slot    = start_word ? new_slot : fill_slot_r;
     write_index   = start_word ? '0 : word_count_r;
 
@@ -173,23 +182,43 @@ module gv_lane_rx
   end
 
   // Running CRC
-  always_comb begin
-    crc_nxt = crc_r;
-    if (start_word) begin
-      crc_nxt = crc16_word(CRC_INIT, in_data_r);
-    end else if (object_word) begin
-      crc_nxt = crc16_word(crc_r, in_data_r);
+  if (DENSE) begin : g_dense_crc
+    // The lane number opens the CRC, and words 4 to 7 leave out their CRC
+    // nibble. The eighth word is checked without a step, as a trailer is.
+    localparam logic [CRC_W-1:0] LANE_CRC_INIT = crc16_lane(CRC_INIT, LANE_ID);
+
+    logic             full_word;
+    logic [CRC_W-1:0] crc_state;
+
+    always_comb begin
+      full_word = start_word | (object_word & (word_count_r < word_index_t'(DENSE_TAG_WORDS)));
+      crc_state = start_word ? LANE_CRC_INIT : crc_r;
+      crc_nxt   = crc_r;
+      if (full_word) begin
+        crc_nxt = crc16_word(crc_state, in_data_r);
+      end else if (object_word) begin
+        crc_nxt = crc16_dense(crc_r, in_data_r);
+      end
+    end
+  end else begin : g_crc
+    always_comb begin
+      crc_nxt = crc_r;
+      if (start_word) begin
+        crc_nxt = crc16_word(CRC_INIT, in_data_r);
+      end else if (object_word) begin
+        crc_nxt = crc16_word(crc_r, in_data_r);
+      end
     end
   end
 
   // Slot words
-  logic [FRAME_SLOTS-1:0][OBJ_WORDS-1:0][LANE_W-1:0] slot_word_r;
+  logic [FRAME_SLOTS-1:0][WORDS-1:0][LANE_W-1:0] slot_word_r;
 
   always_ff @(posedge i_clk) begin
     for (int f = 0; f < FRAME_SLOTS; f++) begin
-      for (int w = 0; w < OBJ_WORDS; w++) begin
+      for (int w = 0; w < WORDS; w++) begin
         if (write_enable && write_slot == frame_slot_t'(f) && write_index == word_index_t'(w)) begin
-          slot_word_r[f][w] <= in_data_r;
+          slot_word_r[f][w] <= in_data_r & STORE_MASK;
         end
       end
     end
@@ -199,35 +228,69 @@ module gv_lane_rx
   // Trailer check and attribution
   // ===========================================================================
 
-  trailer_t                       trailer_word;
-  logic        [LANE_W-CRC_W-1:0] trailer_data;
-  logic                           crc_ok;
-  logic                           lane_ok;
-  event_mask_t                    match;
-  event_mask_t                    oldest;
-  event_mask_t                    window;
-  event_mask_t                    older_match;
-  logic                           hit;
-  logic                           early_hit;
-  logic                           duplicate;
-  logic                           stray_frame;
-  logic                           by_tag;
-  logic                           tag_hold;
-  logic                           tag_skew;
-  logic                           tag_duplicate;
-  logic                           last_window;
-  logic                           last_oldest;
-  event_mask_t                    tag_set;
+  logic [TAG_W-1:0] frame_tag;
+  logic             crc_ok;
+  logic             lane_ok;
+
+  if (DENSE) begin : g_dense_check
+    // Tag and CRC nibbles, gathered as the words arrive
+    logic         [              TAG_W-1:0] tag_r;
+    logic         [CRC_W-DENSE_FIELD_W-1:0] crc_field_r;
+    dense_field_t                           field;
+
+    assign field = in_data_r[DENSE_FIELD_LSB+:DENSE_FIELD_W];
+
+    always_ff @(posedge i_clk) begin
+      for (int w = 0; w < DENSE_TAG_WORDS; w++) begin
+        if (write_enable && write_index == word_index_t'(w)) begin
+          tag_r[TAG_W-DENSE_FIELD_W*(w+1)+:DENSE_FIELD_W] <= field;
+        end
+      end
+      for (int w = DENSE_TAG_WORDS; w < DENSE_WORDS - 1; w++) begin
+        if (write_enable && write_index == word_index_t'(w)) begin
+          crc_field_r[CRC_W-DENSE_FIELD_W*(w-DENSE_TAG_WORDS+2)+:DENSE_FIELD_W] <= field;
+        end
+      end
+    end
+
+    // The frame has no lane field, so a frame on the wrong lane fails the CRC,
+    // which covers the lane number.
+    assign frame_tag = tag_r;
+    assign crc_ok    = crc16_dense(crc_r, in_data_r) == {crc_field_r, field};
+    assign lane_ok   = 1'b1;
+  end else begin : g_trailer_check
+    trailer_t                    trailer_word;
+    logic     [LANE_W-CRC_W-1:0] trailer_data;
+
+    always_comb begin
+      trailer_word = trailer_t'(in_data_r);
+      trailer_data = {trailer_word.tag, trailer_word.lane, trailer_word.reserved};
+      frame_tag    = trailer_word.tag;
+      crc_ok       = crc16_trailer(crc_r, trailer_data) == trailer_word.crc;
+      lane_ok      = trailer_word.lane == LANE_ID;
+    end
+  end
+
+  event_mask_t match;
+  event_mask_t oldest;
+  event_mask_t window;
+  event_mask_t older_match;
+  logic        hit;
+  logic        early_hit;
+  logic        duplicate;
+  logic        stray_frame;
+  logic        by_tag;
+  logic        tag_hold;
+  logic        tag_skew;
+  logic        tag_duplicate;
+  logic        last_window;
+  logic        last_oldest;
+  event_mask_t tag_set;
 
   always_comb begin
-    trailer_word = trailer_t'(in_data_r);
-    trailer_data = {trailer_word.tag, trailer_word.lane, trailer_word.reserved};
-    crc_ok       = crc16_trailer(crc_r, trailer_data) == trailer_word.crc;
-    lane_ok      = trailer_word.lane == LANE_ID;
-
     // Oldest open event with the frame's tag
     for (int k = 0; k < OPEN_EVENTS; k++) begin
-      match[k] = i_event_open[k] & (i_event_tag[k] == trailer_word.tag);
+      match[k] = i_event_open[k] & (i_event_tag[k] == frame_tag);
     end
     for (int k = 0; k < OPEN_EVENTS; k++) begin
       for (int j = 0; j < OPEN_EVENTS; j++) begin
@@ -504,6 +567,33 @@ module gv_lane_rx
 
   a_verdict_spacing :
   assert property (verdict_valid_r |-> !trailer);
+
+  // Dense frames
+  if (DENSE) begin : g_dense_assert
+    word_index_t words_seen_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || trailer) words_seen_r <= '0;
+      else if (start_word) words_seen_r <= word_index_t'(1);
+      else if (next_word && busy_r) words_seen_r <= words_seen_r + word_index_t'(1);
+    end
+
+    a_dense_eighth :
+    assert property (trailer == (next_word && busy_r && (words_seen_r == word_index_t'(FRAME_WORDS - 1))));
+
+    a_dense_last_stored :
+    assert property (trailer |=> slot_word_r[verdict_slot_r][DENSE_WORDS-1] == ($past(
+      in_data_r
+    ) & STORE_MASK));
+
+    a_dense_no_lane_field :
+    assert property (trailer |-> stray_frame == !hit);
+
+    for (genvar w = 0; w < WORDS; w++) begin : g_word_assert
+      a_dense_field_zero :
+      assert property (o_words[w][DENSE_FIELD_LSB+:DENSE_FIELD_W] == '0);
+    end
+  end
 `endif
 
 endmodule

@@ -6,7 +6,9 @@ module gv_link_align
   import gv_pkg::*;
   import gv_link_pkg::*;
 #(
-  parameter bit TRACK_EN = 1'b1
+  parameter  int unsigned OBJ_LANES = OBJ_LANES_STD,
+  parameter  bit          TRACK_EN  = 1'b1,
+  localparam int unsigned LANES     = lane_count(OBJ_LANES)
 ) (
   input  logic                                 i_clk,
   input  logic                                 i_rst_n,
@@ -77,23 +79,36 @@ module gv_link_align
   // Lanes
   // ===========================================================================
 
-  logic        [LANES-1:0]                            lane_good;
-  lane_flags_t [LANES-1:0]                            lane_flags;
-  logic        [LANES-1:0][OBJ_WORDS-1:0][LANE_W-1:0] lane_words;
+  localparam int unsigned WORDS = lane_words(OBJ_LANES);
+  localparam int unsigned SLOTS = slot_count(OBJ_LANES);
+  localparam int unsigned OFF_LANE_END = TRACK_EN ? TRACK_LANE0 : TRACK_LANE0 + TRACK_LANES;
+  localparam int unsigned RECEIVERS = LANES - (OFF_LANE_END - TRACK_LANE0);
 
-  // Track lanes left out of the build have no receiver
-  localparam int unsigned RECEIVED_LANES = TRACK_EN ? LANES : TRACK_LANE0;
+  // Receiver r serves lane r, except in a build without track lanes, where the
+  // receivers from 8 on serve lanes 12 to 15
+  function automatic int unsigned receiver_lane(input int unsigned r);
+    return (TRACK_EN || r < TRACK_LANE0) ? r : r + TRACK_LANES;
+  endfunction
 
-  for (genvar l = 0; l < RECEIVED_LANES; l++) begin : g_lane
+  logic        [LANES-1:0]                        lane_good;
+  lane_flags_t [LANES-1:0]                        lane_flags;
+  logic        [LANES-1:0][WORDS-1:0][LANE_W-1:0] lane_word;
+
+  for (genvar r = 0; r < RECEIVERS; r++) begin : g_lane
+    localparam int unsigned LANE = receiver_lane(r);
+    localparam frame_e FORMAT = lane_format(OBJ_LANES, LANE);
+    localparam int unsigned RX_WORDS = stored_words(FORMAT);
+
     gv_lane_rx #(
-      .LANE(l)
+      .LANE  (LANE),
+      .FORMAT(FORMAT)
     ) u_lane (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_run_en      (i_run_en),
-      .i_valid       (i_lane_valid[l]),
-      .i_start       (i_lane_start[l]),
-      .i_data        (i_lane_data[l]),
+      .i_valid       (i_lane_valid[LANE]),
+      .i_start       (i_lane_start[LANE]),
+      .i_data        (i_lane_data[LANE]),
       .i_marker      (i_evt_marker),
       .i_open_ready  (o_open_ready),
       .i_alloc_select(alloc_select),
@@ -102,17 +117,22 @@ module gv_link_align
       .i_event_older (event_older),
       .i_event_last  (event_last),
       .i_event_read  (event_read),
-      .o_good        (lane_good[l]),
-      .o_flags       (lane_flags[l]),
-      .o_words       (lane_words[l]),
-      .o_increment   (o_lane_inc[l])
+      .o_good        (lane_good[LANE]),
+      .o_flags       (lane_flags[LANE]),
+      .o_words       (lane_word[LANE][RX_WORDS-1:0]),
+      .o_increment   (o_lane_inc[LANE])
     );
+
+    // A track lane of the dense build has one word less than the object lanes
+    for (genvar w = RX_WORDS; w < WORDS; w++) begin : g_word_off
+      assign lane_word[LANE][w] = '0;
+    end
   end
 
-  for (genvar l = RECEIVED_LANES; l < LANES; l++) begin : g_lane_off
+  for (genvar l = TRACK_LANE0; l < OFF_LANE_END; l++) begin : g_lane_off
     assign lane_good[l]  = 1'b0;
     assign lane_flags[l] = '0;
-    assign lane_words[l] = '0;
+    assign lane_word[l]  = '0;
     assign o_lane_inc[l] = '0;
 
     logic unused_lane;
@@ -123,23 +143,25 @@ module gv_link_align
   // Aligned read
   // ===========================================================================
 
+  // Object lane k word w is slot WORDS * k + w. Lanes, flags and slots that
+  // the build does not have read zero.
   always_comb begin
-    o_evt.info.valid      = read_valid;
-    o_evt.info.tag        = read_tag;
-    o_evt.info.bank       = read_bank;
-    o_evt.info.seq_err    = read_sequence_error;
-    o_evt.info.run_first  = read_first;
-    o_evt.info.lane_flags = lane_flags;
-    o_evt.info.vertex     = '0;
-    o_evt.lane_good       = lane_good;
-    for (int l = 0; l < OBJ_LANES; l++) begin
-      for (int w = 0; w < OBJ_WORDS; w++) begin
-        o_evt.words[OBJ_WORDS*l+w] = lane_words[l][w];
+    o_evt                            = '0;
+    o_evt.info.valid                 = read_valid;
+    o_evt.info.tag                   = read_tag;
+    o_evt.info.bank                  = read_bank;
+    o_evt.info.seq_err               = read_sequence_error;
+    o_evt.info.run_first             = read_first;
+    o_evt.info.lane_flags[LANES-1:0] = lane_flags;
+    o_evt.lane_good[LANES-1:0]       = lane_good;
+    for (int k = 0; k < OBJ_LANES; k++) begin
+      for (int w = 0; w < WORDS; w++) begin
+        o_evt.words[WORDS*k+w] = lane_word[obj_lane_port(k)][w];
       end
     end
     for (int l = 0; l < TRACK_LANES; l++) begin
       for (int w = 0; w < OBJ_WORDS; w++) begin
-        o_evt.tracks[OBJ_WORDS*l+w] = lane_words[TRACK_LANE0+l][w];
+        o_evt.tracks[OBJ_WORDS*l+w] = lane_word[TRACK_LANE0+l][w];
       end
     end
   end
@@ -160,16 +182,30 @@ module gv_link_align
     assert property (!(lane_good[l] && (lane_flags[l] != '0)));
 
     a_words_good :
-    assert property (!lane_good[l] |-> lane_words[l] == '0);
+    assert property (!lane_good[l] |-> lane_word[l] == '0);
 
     a_read_lane :
     assert property (!read_valid |-> !lane_good[l] && (lane_flags[l] == '0));
   end
 
   // A received lane is good or flagged at every read
-  for (genvar l = 0; l < RECEIVED_LANES; l++) begin : g_verdict_assert
+  for (genvar r = 0; r < RECEIVERS; r++) begin : g_verdict_assert
+    localparam int unsigned LANE = receiver_lane(r);
+
     a_read_verdict :
-    assert property (read_valid |-> lane_good[l] || (lane_flags[l] != '0));
+    assert property (read_valid |-> lane_good[LANE] || (lane_flags[LANE] != '0));
+  end
+
+  // Nothing outside the build
+  if (SLOTS < SLOTS_MAX) begin : g_slots_off_assert
+    a_slots_off :
+    assert property (o_evt.words[SLOTS_MAX-1:SLOTS] == '0);
+  end
+
+  if (LANES < LANES_MAX) begin : g_lanes_off_assert
+    a_lanes_off :
+    assert property ((o_evt.lane_good[LANES_MAX-1:LANES] == '0) &&
+      (o_evt.info.lane_flags[LANES_MAX-1:LANES] == '0));
   end
 `endif
 

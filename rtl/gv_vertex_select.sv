@@ -122,13 +122,15 @@ module gv_vertex_select
   assign o_assoc_window = assoc_window_r;
 
   // Aligned read fields of the object path
-  logic      [      SLOTS-1:0][LANE_W-1:0] unused_words;
-  logic      [TRACK_LANE0-1:0]             unused_object_good;
-  evt_info_t                               unused_info;
+  logic      [            SLOTS_MAX-1:0][LANE_W-1:0] unused_words;
+  logic      [LANES_MAX-TRACK_LANES-1:0]             unused_object_good;
+  evt_info_t                                         unused_info;
 
-  assign unused_words       = i_evt.words;
-  assign unused_object_good = i_evt.lane_good[TRACK_LANE0-1:0];
-  assign unused_info        = i_evt.info;
+  assign unused_words = i_evt.words;
+  assign unused_object_good = {
+    i_evt.lane_good[LANES_MAX-1:DENSE_LANE0], i_evt.lane_good[TRACK_LANE0-1:0]
+  };
+  assign unused_info = i_evt.info;
 
   // ===========================================================================
   // Assertions
