@@ -12,16 +12,16 @@ package tb_align_model_pkg;
 
   typedef logic [FRAME_WORDS-1:0][LANE_W-1:0] frame_t;
 
-  // Inputs sampled at one edge
+  // Inputs sampled at one edge, sized for the 16-lane build
   typedef struct packed {
-    logic                         rst_n;
-    logic                         run_en;
-    logic                         marker;
-    logic [TAG_W-1:0]             tag;
-    logic                         bank;
-    logic [LANES-1:0]             valid;
-    logic [LANES-1:0]             start;
-    logic [LANES-1:0][LANE_W-1:0] data;
+    logic                             rst_n;
+    logic                             run_en;
+    logic                             marker;
+    logic [TAG_W-1:0]                 tag;
+    logic                             bank;
+    logic [LANES_MAX-1:0]             valid;
+    logic [LANES_MAX-1:0]             start;
+    logic [LANES_MAX-1:0][LANE_W-1:0] data;
   } cyc_t;
 
   // Counter occurrence kinds, lane kinds follow the LCNT order
@@ -51,14 +51,43 @@ package tb_align_model_pkg;
 
   // Summary of one read
   typedef struct {
-    int                      t0;
-    logic [TAG_W-1:0]        tag;
-    logic                    bank;
-    logic                    seq_err;
-    logic                    first;
-    logic [LANES-1:0]        good;
-    lane_flags_t [LANES-1:0] flags;
+    int                          t0;
+    logic [TAG_W-1:0]            tag;
+    logic                        bank;
+    logic                        seq_err;
+    logic                        first;
+    logic [LANES_MAX-1:0]        good;
+    lane_flags_t [LANES_MAX-1:0] flags;
   } read_rec_t;
+
+  // ===========================================================================
+  // Lanes of a build
+  // ===========================================================================
+
+  // The 12-lane input puts its object lanes 8 to 11 on lanes 12 to 15, and
+  // every object lane sends dense frames. The track lanes are 8 to 11.
+  function automatic int lane_total(int obj_lanes);
+    return (obj_lanes == 12) ? 16 : 12;
+  endfunction
+
+  function automatic bit is_track(int lane);
+    return lane >= 8 && lane < 12;
+  endfunction
+
+  function automatic bit is_dense(int obj_lanes, int lane);
+    return obj_lanes == 12 && !is_track(lane);
+  endfunction
+
+  // Object lane of a lane, or -1 for a track lane
+  function automatic int object_lane(int lane);
+    if (is_track(lane)) return -1;
+    return (lane < 8) ? lane : lane - 4;
+  endfunction
+
+  // Object words of a frame
+  function automatic int frame_objects(int obj_lanes, int lane);
+    return is_dense(obj_lanes, lane) ? 8 : 7;
+  endfunction
 
   // ===========================================================================
   // CRC-16, bit-serial
@@ -82,6 +111,37 @@ package tb_align_model_pkg;
     return crc;
   endfunction
 
+  // Dense frame: tag in bits 19:16 of words 0 to 3, CRC in bits 19:16 of
+  // words 4 to 7, most significant nibble first. The CRC covers the lane
+  // number and then every bit of the eight words except the CRC nibbles.
+  function automatic logic [15:0] dense_crc(input frame_t frame, input int lane);
+    logic [15:0] crc;
+    logic [ 3:0] number;
+    crc    = 16'hFFFF;
+    number = 4'(lane);
+    for (int b = 3; b >= 0; b--) crc = crc_bit(crc, number[b]);
+    for (int w = 0; w < 8; w++) begin
+      for (int b = LANE_W - 1; b >= 0; b--) begin
+        if (w < 4 || b < 16 || b > 19) crc = crc_bit(crc, frame[w][b]);
+      end
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [15:0] dense_tag(input frame_t frame);
+    return {frame[0][19:16], frame[1][19:16], frame[2][19:16], frame[3][19:16]};
+  endfunction
+
+  function automatic logic [15:0] dense_crc_field(input frame_t frame);
+    return {frame[4][19:16], frame[5][19:16], frame[6][19:16], frame[7][19:16]};
+  endfunction
+
+  // Object words as read, the tag and CRC nibbles cleared
+  function automatic frame_t dense_objects(input frame_t frame);
+    for (int w = 0; w < 8; w++) frame[w][19:16] = 4'h0;
+    return frame;
+  endfunction
+
   function automatic logic [15:0] text_crc(input string text);
     logic [15:0] crc;
     logic [ 7:0] char;
@@ -98,27 +158,29 @@ package tb_align_model_pkg;
   // ===========================================================================
 
   class align_event;
-    int                 t0;
-    logic   [TAG_W-1:0] tag;
-    logic               bank;
-    logic               seq_err;
-    logic               first;
-    logic   [LANES-1:0] held;
-    logic   [LANES-1:0] flag_crc;
-    logic   [LANES-1:0] flag_tag;
-    logic   [LANES-1:0] flag_skew;
-    frame_t             frame     [LANES];
+    int                     t0;
+    int                     lanes;
+    logic   [    TAG_W-1:0] tag;
+    logic                   bank;
+    logic                   seq_err;
+    logic                   first;
+    logic   [LANES_MAX-1:0] held;
+    logic   [LANES_MAX-1:0] flag_crc;
+    logic   [LANES_MAX-1:0] flag_tag;
+    logic   [LANES_MAX-1:0] flag_skew;
+    frame_t                 frame     [LANES_MAX];
 
-    function new(int t0, logic [TAG_W-1:0] tag, logic bank);
-      this.t0   = t0;
-      this.tag  = tag;
-      this.bank = bank;
-      held      = '0;
-      flag_crc  = '0;
-      flag_tag  = '0;
-      flag_skew = '0;
-      seq_err   = 1'b0;
-      first     = 1'b0;
+    function new(int t0, logic [TAG_W-1:0] tag, logic bank, int lanes);
+      this.t0    = t0;
+      this.lanes = lanes;
+      this.tag   = tag;
+      this.bank  = bank;
+      held       = '0;
+      flag_crc   = '0;
+      flag_tag   = '0;
+      flag_skew  = '0;
+      seq_err    = 1'b0;
+      first      = 1'b0;
     endfunction
 
     function bit is_open(int at);
@@ -133,11 +195,11 @@ package tb_align_model_pkg;
       return held[lane] && !flag_tag[lane];
     endfunction
 
-    // Reported flags, all zero on a good lane
+    // Reported flags, all zero on a good lane and on a lane outside the build
     function lane_flags_t flags(int lane);
       lane_flags_t f;
       f = '0;
-      if (!good(lane)) begin
+      if (lane < lanes && !good(lane)) begin
         f.skew   = flag_skew[lane];
         f.tag    = flag_tag[lane];
         f.crc    = flag_crc[lane];
@@ -153,7 +215,7 @@ package tb_align_model_pkg;
       r.bank    = bank;
       r.seq_err = seq_err;
       r.first   = first;
-      for (int l = 0; l < LANES; l++) begin
+      for (int l = 0; l < LANES_MAX; l++) begin
         r.good[l]  = good(l);
         r.flags[l] = flags(l);
       end
@@ -168,6 +230,9 @@ package tb_align_model_pkg;
   class align_model;
     localparam int LOG_DEPTH = 14;
 
+    int                     obj_lanes;
+    int                     lanes;
+
     // Markers and runs
     bit                     have_last;
     int                     last_open;
@@ -178,22 +243,24 @@ package tb_align_model_pkg;
     int                     dropped;
 
     // Lane assembly
-    bit                     in_frame      [    LANES];
-    int                     start_at      [    LANES];
-    int                     words_in      [    LANES];
-    frame_t                 partial       [    LANES];
+    bit                     in_frame      [LANES_MAX];
+    int                     start_at      [LANES_MAX];
+    int                     words_in      [LANES_MAX];
+    frame_t                 partial       [LANES_MAX];
 
     // Counter occurrences since the last drain
     occ_t                   occ           [        $];
     int                     hits          [HIT_KINDS];
 
     // Recent history for failure reports
-    string                  lane_log      [    LANES] [$];
+    string                  lane_log      [LANES_MAX] [$];
     string                  marker_log    [        $];
 
-    function new();
-      opened  = 0;
-      dropped = 0;
+    function new(int obj_lanes);
+      this.obj_lanes = obj_lanes;
+      lanes          = lane_total(obj_lanes);
+      opened         = 0;
+      dropped        = 0;
       foreach (hits[i]) hits[i] = 0;
       reset();
     endfunction
@@ -204,7 +271,7 @@ package tb_align_model_pkg;
       first_pending = 1;
       prev_tag      = '0;
       events.delete();
-      for (int l = 0; l < LANES; l++) begin
+      for (int l = 0; l < LANES_MAX; l++) begin
         in_frame[l] = 0;
         start_at[l] = 0;
         words_in[l] = 0;
@@ -272,14 +339,14 @@ package tb_align_model_pkg;
       if (x.marker) marker(at, x.tag, x.bank, x.run_en);
       if (!x.run_en) first_pending = 1;
 
-      for (int l = 0; l < LANES; l++) begin
+      for (int l = 0; l < lanes; l++) begin
         if (x.valid[l]) lane_word(at, l, x.start[l], x.data[l]);
       end
 
       // Frame still arriving at the last trailer edge
       foreach (events[i]) begin
         if (events[i].t0 + int'(TRAILER_LAST) == at) begin
-          for (int l = 0; l < LANES; l++) begin
+          for (int l = 0; l < lanes; l++) begin
             if (in_frame[l]) begin
               events[i].flag_skew[l] = 1'b1;
               hits[HIT_IN_PROGRESS]++;
@@ -308,7 +375,7 @@ package tb_align_model_pkg;
         note_marker($sformatf("c=%0d marker tag %04h dropped", at, tag));
         return;
       end
-      ev         = new(at, tag, bank);
+      ev         = new(at, tag, bank, lanes);
       ev.first   = first_pending;
       ev.seq_err = !first_pending && (tag != TAG_W'(prev_tag + 1'b1));
       if (ev.seq_err) add_occ(OCC_TAG_SEQ, -1, at);
@@ -363,12 +430,21 @@ package tb_align_model_pkg;
       align_event             match;
       string                  head;
 
-      frame      = partial[lane];
-      s          = start_at[lane];
-      tag        = frame[OBJ_WORDS][63:48];
-      lane_field = frame[OBJ_WORDS][47:44];
-      crc_ok     = frame_crc(frame) == frame[OBJ_WORDS][15:0];
-      match      = null;
+      frame = partial[lane];
+      s     = start_at[lane];
+      if (is_dense(obj_lanes, lane)) begin
+        // No lane field, the lane number is in the CRC instead
+        tag        = dense_tag(frame);
+        lane_field = 4'(lane);
+        crc_ok     = dense_crc(frame, lane) == dense_crc_field(frame);
+        frame      = dense_objects(frame);
+      end else begin
+        tag              = frame[OBJ_WORDS][63:48];
+        lane_field       = frame[OBJ_WORDS][47:44];
+        crc_ok           = frame_crc(frame) == frame[OBJ_WORDS][15:0];
+        frame[OBJ_WORDS] = '0;
+      end
+      match = null;
       foreach (events[i]) begin
         if (match == null && events[i].is_open(at) && events[i].tag == tag) match = events[i];
       end

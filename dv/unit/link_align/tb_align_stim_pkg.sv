@@ -47,14 +47,18 @@ package tb_align_stim_pkg;
   // ===========================================================================
 
   class tb_stim;
-    cyc_t  cyc      [    $];
-    int    lane_free[LANES];
+    cyc_t  cyc       [        $];
+    int    lane_free [LANES_MAX];
+    int    obj_lanes;
+    int    lanes;
     logic  run_val;
     tb_rng rng;
 
-    function new(tb_rng rng, logic run_val);
-      this.rng     = rng;
-      this.run_val = run_val;
+    function new(tb_rng rng, logic run_val, int obj_lanes);
+      this.rng       = rng;
+      this.run_val   = run_val;
+      this.obj_lanes = obj_lanes;
+      lanes          = lane_total(obj_lanes);
       foreach (lane_free[l]) lane_free[l] = 0;
     endfunction
 
@@ -69,8 +73,8 @@ package tb_align_stim_pkg;
         x.run_en = run_val;
         x.tag    = noise[TAG_W-1:0];
         x.bank   = noise[32];
-        x.start  = noise[63-:LANES];
-        for (int l = 0; l < LANES; l++) x.data[l] = rng.next64();
+        for (int l = 0; l < lanes; l++) x.start[l] = noise[64-lanes+l];
+        for (int l = 0; l < lanes; l++) x.data[l] = rng.next64();
         cyc.push_back(x);
       end
     endfunction
@@ -115,12 +119,27 @@ package tb_align_stim_pkg;
       return rng.next64();
     endfunction
 
-    // Frame with random objects, right lane field and CRC
+    function bit dense(int lane);
+      return is_dense(obj_lanes, lane);
+    endfunction
+
+    // Frame of the lane's format with random objects, right lane and CRC
     function frame_t frame(int lane, logic [TAG_W-1:0] tag);
+      if (dense(lane)) return dense_frame(lane, tag);
+      return std_frame(lane, tag);
+    endfunction
+
+    function frame_t std_frame(int lane, logic [TAG_W-1:0] tag);
       frame_t f;
       for (int w = 0; w < OBJ_WORDS; w++) f[w] = next_word();
       f[OBJ_WORDS] = {tag, 4'(lane), 28'd0, 16'd0};
       return seal(f);
+    endfunction
+
+    function frame_t dense_frame(int lane, logic [TAG_W-1:0] tag);
+      frame_t f;
+      for (int w = 0; w < FRAME_WORDS; w++) f[w] = next_word();
+      return dense_seal(dense_set_tag(f, tag), lane);
     endfunction
 
     function frame_t seal(frame_t f);
@@ -128,9 +147,40 @@ package tb_align_stim_pkg;
       return f;
     endfunction
 
-    function frame_t retag(frame_t f, logic [TAG_W-1:0] tag, logic [3:0] lane_field);
+    function frame_t dense_set_tag(frame_t f, logic [TAG_W-1:0] tag);
+      for (int w = 0; w < 4; w++) f[w][19:16] = tag[15-4*w-:4];
+      return f;
+    endfunction
+
+    // CRC nibbles for the given lane number
+    function frame_t dense_seal(frame_t f, int lane);
+      logic [15:0] crc;
+      crc = dense_crc(f, lane);
+      for (int w = 0; w < 4; w++) f[4+w][19:16] = crc[15-4*w-:4];
+      return f;
+    endfunction
+
+    // New tag and lane field of a frame for the given lane. A dense frame has
+    // no lane field and is sealed for lane_field instead.
+    function frame_t retag(int lane, frame_t f, logic [TAG_W-1:0] tag, logic [3:0] lane_field);
+      if (dense(lane)) return dense_seal(dense_set_tag(f, tag), int'(lane_field));
       f[OBJ_WORDS][63:44] = {tag, lane_field};
       return seal(f);
+    endfunction
+
+    // Nibble n of the tag changed, sealed again or not
+    function frame_t tag_nibble(int lane, frame_t f, int n, bit reseal);
+      f[n][19:16] = f[n][19:16] ^ 4'(rng.range(1, 15));
+      if (reseal) f = dense_seal(f, lane);
+      return f;
+    endfunction
+
+    // One CRC nibble of a dense frame changed
+    function frame_t crc_nibble(frame_t f);
+      int n;
+      n = rng.range(4, 7);
+      f[n][19:16] = f[n][19:16] ^ 4'(rng.range(1, 15));
+      return f;
     endfunction
 
     // Release 1.1 trailer: lane number in bits 47:45, so the field reads 2n
@@ -154,11 +204,11 @@ package tb_align_stim_pkg;
       int at;
       int gap_after[FRAME_WORDS];
       foreach (gap_after[w]) gap_after[w] = 0;
-      repeat (gaps) gap_after[rng.below(OBJ_WORDS)]++;
+      repeat (gaps) gap_after[rng.below(FRAME_WORDS-1)]++;
       at = (start > lane_free[lane]) ? start : lane_free[lane];
       for (int w = 0; w < FRAME_WORDS; w++) begin
         if (at < limit) word(lane, at, w == 0, f[w]);
-        if (w < OBJ_WORDS) at += 1 + gap_after[w];
+        if (w < FRAME_WORDS - 1) at += 1 + gap_after[w];
       end
       return at;
     endfunction

@@ -2,11 +2,16 @@
 // tb_link_align.sv : unit testbench of gv_link_align
 // =============================================================================
 
-module tb_link_align;
-
+module tb_link_align
   import gv_pkg::*;
   import tb_align_model_pkg::*;
   import tb_align_stim_pkg::*;
+#(
+  parameter int unsigned OBJ_LANES = OBJ_LANES_STD
+);
+
+  localparam int LANES = lane_count(OBJ_LANES);
+  localparam bit DENSE_BUILD = OBJ_LANES == OBJ_LANES_DENSE;
 
   localparam int PERIOD = 10;
   localparam int WATCHDOG_EDGES = 300000;
@@ -44,7 +49,8 @@ module tb_link_align;
 
   for (genvar d = 0; d < DUTS; d++) begin : g_dut
     gv_link_align #(
-      .TRACK_EN(DUT_TRACK_EN[d])
+      .OBJ_LANES(OBJ_LANES),
+      .TRACK_EN (DUT_TRACK_EN[d])
     ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -120,8 +126,8 @@ module tb_link_align;
   // ===========================================================================
 
   function automatic void fail(string what, int lane, string expected, string seen);
-    $display("FAIL [%s] edge %0d, unit with TRACK_EN %0d: %s", scenario, now, DUT_TRACK_EN[dut],
-             what);
+    $display("FAIL [%s] edge %0d, unit with OBJ_LANES %0d TRACK_EN %0d: %s", scenario, now,
+             OBJ_LANES, DUT_TRACK_EN[dut], what);
     $display("  expected: %s", expected);
     $display("  seen:     %s", seen);
     model.dump(lane);
@@ -152,9 +158,9 @@ module tb_link_align;
         end
       end
     end
-    if (expect_all_good && exp.good != '1) begin
-      fail($sformatf("scenario expects every lane good, T=%0d", ev.t0), -1, "lane_good fff",
-           $sformatf("model lane_good %03h", exp.good));
+    if (expect_all_good && exp.good[LANES-1:0] != '1) begin
+      fail($sformatf("scenario expects every lane good, T=%0d", ev.t0), -1, "every lane good",
+           $sformatf("model lane_good %04h", exp.good));
     end
   endfunction
 
@@ -163,7 +169,8 @@ module tb_link_align;
     read_rec_t exp;
     exp = ev.summary();
     if (!DUT_TRACK_EN[d]) begin
-      for (int l = TRACK_LANE0; l < LANES; l++) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (!is_track(l)) continue;
         exp.good[l]  = 1'b0;
         exp.flags[l] = '0;
       end
@@ -171,9 +178,11 @@ module tb_link_align;
     return exp;
   endfunction
 
+  // Slot of object lane k word w is (words per frame) * k + w, track t of
+  // track lane l word w is 7 * (l - 8) + w
   function automatic logic [LANE_W-1:0] read_word(aligned_evt_t e, int lane, int word);
-    if (lane < TRACK_LANE0) return e.words[OBJ_WORDS*lane+word];
-    return e.tracks[OBJ_WORDS*(lane-TRACK_LANE0)+word];
+    if (is_track(lane)) return e.tracks[7*(lane-8)+word];
+    return e.words[frame_objects(OBJ_LANES, lane)*object_lane(lane)+word];
   endfunction
 
   // Flag counter pulses of the event read at the previous edge
@@ -245,13 +254,27 @@ module tb_link_align;
              "good %0d %s", exp.good[l], flag_text(exp.flags[l])), $sformatf(
              "good %b %s", seen.lane_good[l], flag_text(seen.info.lane_flags[l])));
       end
-      for (int w = 0; w < OBJ_WORDS; w++) begin
+      for (int w = 0; w < frame_objects(OBJ_LANES, l); w++) begin
         logic [LANE_W-1:0] want;
         want = exp.good[l] ? ev.frame[l][w] : '0;
         if (read_word(seen, l, w) !== want) begin
           fail($sformatf("event T=%0d lane %0d word %0d", ev.t0, l, w), l, $sformatf("%016h", want),
                $sformatf("%016h", read_word(seen, l, w)));
         end
+      end
+    end
+
+    // Slots and lanes outside the build read zero
+    for (int k = OBJ_LANES * frame_objects(OBJ_LANES, 0); k < SLOTS_MAX; k++) begin
+      if (seen.words[k] !== '0) begin
+        fail($sformatf("event T=%0d slot %0d outside the build", ev.t0, k), -1, "zero", $sformatf(
+             "%016h", seen.words[k]));
+      end
+    end
+    for (int l = LANES; l < LANES_MAX; l++) begin
+      if (seen.lane_good[l] !== 1'b0 || seen.info.lane_flags[l] !== '0) begin
+        fail($sformatf("event T=%0d lane %0d outside the build", ev.t0, l), -1, "good 0, flags 0",
+             $sformatf("good %b %s", seen.lane_good[l], flag_text(seen.info.lane_flags[l])));
       end
     end
   endfunction
@@ -296,10 +319,8 @@ module tb_link_align;
         int l;
         l = model.occ[i].lane;
         case (model.occ[i].kind)
-          LCNT_STRAY:
-          if (DUT_TRACK_EN[d] || l < TRACK_LANE0) track_stray[d][l].add(model.occ[i].at);
-          LCNT_TRUNC:
-          if (DUT_TRACK_EN[d] || l < TRACK_LANE0) track_trunc[d][l].add(model.occ[i].at);
+          LCNT_STRAY: if (DUT_TRACK_EN[d] || !is_track(l)) track_stray[d][l].add(model.occ[i].at);
+          LCNT_TRUNC: if (DUT_TRACK_EN[d] || !is_track(l)) track_trunc[d][l].add(model.occ[i].at);
           OCC_MARKER_DROP: track_drop[d].add(model.occ[i].at);
           OCC_MARKER_IDLE: track_idle[d].add(model.occ[i].at);
           OCC_TAG_SEQ: track_seq[d].add(model.occ[i].at);
@@ -361,9 +382,9 @@ module tb_link_align;
     evt_tag     = x.tag;
     evt_bank    = marker_bank;
     marker_bank = x.bank;
-    lane_valid  = x.valid;
-    lane_start  = x.start;
-    lane_data   = x.data;
+    lane_valid  = x.valid[LANES-1:0];
+    lane_start  = x.start[LANES-1:0];
+    lane_data   = x.data[LANES-1:0];
   endtask
 
   task automatic play(tb_stim sb, string name);
@@ -442,6 +463,13 @@ module tb_link_align;
     return 1'(rng.below(2));
   endfunction
 
+  // A lane field that names no lane of the build, or another lane where every
+  // field names one
+  function automatic int out_of_range(int lane);
+    if (LANES < 16) return rng.range(LANES, 15);
+    return (lane + rng.range(1, LANES - 1)) % LANES;
+  endfunction
+
   function automatic int max_free(tb_stim sb);
     int m;
     m = 0;
@@ -474,7 +502,7 @@ module tb_link_align;
 
   function automatic void model_only(tb_stim sb, ref read_rec_t reads[$], ref occ_count_t counts);
     align_model m;
-    m = new();
+    m = new(OBJ_LANES);
     reads.delete();
     foreach (counts[k, l]) counts[k][l] = 0;
     for (int at = 0; at < sb.length(); at++) begin
@@ -537,7 +565,7 @@ module tb_link_align;
     if (frame_crc(f) != 16'h7AF2) $fatal(1, "crc of the lane 2 frame is %04h", frame_crc(f));
 
     // Duplicate: frame for 10 carries tag 11, skew 8 on every lane
-    sb = new(rng, 1'b1);
+    sb = new(rng, 1'b1, OBJ_LANES);
     for (int e = 0; e < 5; e++) begin
       logic [TAG_W-1:0] tag;
       tag = TAG_W'(8 + e);
@@ -559,7 +587,7 @@ module tb_link_align;
     end
 
     // Skew 16 is good, skew 17 is late on every event
-    sb = new(rng, 1'b1);
+    sb = new(rng, 1'b1, OBJ_LANES);
     for (int e = 0; e < 6; e++) begin
       sb.marker(8 * e, TAG_W'(100 + e), 1'b1);
       void'(sb.place(0, 8 * e + 16, sb.frame(0, TAG_W'(100 + e)), 0));
@@ -575,7 +603,7 @@ module tb_link_align;
     self_lane("skew 17", reads, 16'd100, 2, 1'b0, F_ABSENT);
 
     // Early frames
-    sb = new(rng, 1'b1);
+    sb = new(rng, 1'b1, OBJ_LANES);
     sb.marker(16, 16'd200, 1'b0);
     void'(sb.place(0, 9, sb.frame(0, 16'd200), 0));
     void'(sb.place(1, 8, sb.frame(1, 16'd200), 0));
@@ -592,7 +620,7 @@ module tb_link_align;
     self_count("early", counts, LCNT_STRAY, 0, 0);
 
     // Gaps around the last trailer edge
-    sb = new(rng, 1'b1);
+    sb = new(rng, 1'b1, OBJ_LANES);
     sb.marker(0, 16'd300, 1'b0);
     void'(sb.place(0, 5, sb.frame(0, 16'd300), 11));
     void'(sb.place(1, 5, sb.frame(1, 16'd300), 12));
@@ -609,7 +637,7 @@ module tb_link_align;
     self_count("gaps", counts, LCNT_STRAY, 3, 1);
 
     // CRC error flags every open event whose window holds the start
-    sb = new(rng, 1'b1);
+    sb = new(rng, 1'b1, OBJ_LANES);
     for (int e = 0; e < 3; e++) sb.marker(8 * e, TAG_W'(400 + e), 1'b0);
     void'(sb.place(0, 4, sb.frame(0, 16'd400), 0));
     void'(sb.place(0, 12, sb.flip(sb.frame(0, 16'd401)), 0));
@@ -628,7 +656,7 @@ module tb_link_align;
     self_lane("crc", reads, 16'd402, 1, 1'b1, F_NONE);
 
     // Marker spacing, idle markers and runs
-    sb = new(rng, 1'b0);
+    sb = new(rng, 1'b0, OBJ_LANES);
     sb.marker(5, 16'd49, 1'b0);
     sb.run_from(10, 1'b1);
     sb.marker(10, 16'd50, 1'b0);
@@ -650,42 +678,47 @@ module tb_link_align;
       $fatal(1, "model self-check markers: wrong events");
     end
 
-    // Release 1.1 trailers on every object lane, then lane fields naming
-    // another lane, from object to track lanes and back
-    sb = new(rng, 1'b1);
-    sb.marker(0, 16'd600, 1'b0);
-    sb.marker(24, 16'd601, 1'b0);
-    for (int l = 0; l < LANES; l++) begin
-      f = sb.frame(l, 16'd600);
-      if (l < OBJ_LANES) f = sb.legacy(f, l);
-      void'(sb.place(l, 2, f, 0));
+    if (!DENSE_BUILD) begin
+      // Release 1.1 trailers on every object lane, then lane fields naming
+      // another lane, from object to track lanes and back
+      sb = new(rng, 1'b1, OBJ_LANES);
+      sb.marker(0, 16'd600, 1'b0);
+      sb.marker(24, 16'd601, 1'b0);
+      for (int l = 0; l < LANES; l++) begin
+        f = sb.frame(l, 16'd600);
+        if (!is_track(l)) f = sb.legacy(f, l);
+        void'(sb.place(l, 2, f, 0));
+      end
+      void'(sb.place(4, 26, sb.retag(4, sb.frame(4, 16'd601), 16'd601, 4'd8), 0));
+      void'(sb.place(8, 26, sb.retag(8, sb.frame(8, 16'd601), 16'd601, 4'd4), 0));
+      void'(sb.place(11, 26, sb.retag(11, sb.frame(11, 16'd601), 16'd601, 4'd0), 0));
+      void'(sb.place(0, 26, sb.frame(0, 16'd601), 0));
+      void'(sb.place(9, 26, sb.frame(9, 16'd601), 0));
+      sb.pad(DRAIN);
+      model_only(sb, reads, counts);
+      self_lane("1.1 trailer", reads, 16'd600, 0, 1'b1, F_NONE);
+      for (int l = 1; l < TRACK_LANE0; l++)
+      self_lane("1.1 trailer", reads, 16'd600, l, 1'b0, F_TAG);
+      for (int l = TRACK_LANE0; l < TRACK_LANE0 + TRACK_LANES; l++)
+      self_lane("1.1 trailer", reads, 16'd600, l, 1'b1, F_NONE);
+      self_lane("lane field", reads, 16'd601, 4, 1'b0, F_TAG);
+      self_lane("lane field", reads, 16'd601, 8, 1'b0, F_TAG);
+      self_lane("lane field", reads, 16'd601, 11, 1'b0, F_TAG);
+      self_lane("lane field", reads, 16'd601, 0, 1'b1, F_NONE);
+      self_lane("lane field", reads, 16'd601, 9, 1'b1, F_NONE);
+      self_lane("lane field", reads, 16'd601, 1, 1'b0, F_ABSENT);
+      self_count("lane field", counts, LCNT_STRAY, 0, 0);
+      self_count("lane field", counts, LCNT_STRAY, 3, 1);
+      self_count("lane field", counts, LCNT_STRAY, 4, 2);
+      self_count("lane field", counts, LCNT_STRAY, 8, 1);
+      self_count("lane field", counts, LCNT_STRAY, 9, 0);
+      self_count("lane field", counts, LCNT_STRAY, 11, 1);
+    end else begin
+      dense_self_check();
     end
-    void'(sb.place(4, 26, sb.retag(sb.frame(4, 16'd601), 16'd601, 4'd8), 0));
-    void'(sb.place(8, 26, sb.retag(sb.frame(8, 16'd601), 16'd601, 4'd4), 0));
-    void'(sb.place(11, 26, sb.retag(sb.frame(11, 16'd601), 16'd601, 4'd0), 0));
-    void'(sb.place(0, 26, sb.frame(0, 16'd601), 0));
-    void'(sb.place(9, 26, sb.frame(9, 16'd601), 0));
-    sb.pad(DRAIN);
-    model_only(sb, reads, counts);
-    self_lane("1.1 trailer", reads, 16'd600, 0, 1'b1, F_NONE);
-    for (int l = 1; l < OBJ_LANES; l++) self_lane("1.1 trailer", reads, 16'd600, l, 1'b0, F_TAG);
-    for (int l = TRACK_LANE0; l < LANES; l++)
-    self_lane("1.1 trailer", reads, 16'd600, l, 1'b1, F_NONE);
-    self_lane("lane field", reads, 16'd601, 4, 1'b0, F_TAG);
-    self_lane("lane field", reads, 16'd601, 8, 1'b0, F_TAG);
-    self_lane("lane field", reads, 16'd601, 11, 1'b0, F_TAG);
-    self_lane("lane field", reads, 16'd601, 0, 1'b1, F_NONE);
-    self_lane("lane field", reads, 16'd601, 9, 1'b1, F_NONE);
-    self_lane("lane field", reads, 16'd601, 1, 1'b0, F_ABSENT);
-    self_count("lane field", counts, LCNT_STRAY, 0, 0);
-    self_count("lane field", counts, LCNT_STRAY, 3, 1);
-    self_count("lane field", counts, LCNT_STRAY, 4, 2);
-    self_count("lane field", counts, LCNT_STRAY, 8, 1);
-    self_count("lane field", counts, LCNT_STRAY, 9, 0);
-    self_count("lane field", counts, LCNT_STRAY, 11, 1);
 
     // Truncated bursts and orphans
-    sb = new(rng, 1'b1);
+    sb = new(rng, 1'b1, OBJ_LANES);
     for (int k = 0; k < 4; k++) sb.fragment(0, 2 * k, 2);
     sb.marker(8, 16'd500, 1'b0);
     void'(sb.place(0, 8, sb.frame(0, 16'd500), 0));
@@ -700,6 +733,107 @@ module tb_link_align;
     $display("model self-check passed");
   endfunction
 
+  // Dense frames of the 12-lane input. The worked frame and its CRC come from
+  // an implementation of the frame rules outside this testbench.
+  function automatic void dense_self_check();
+    tb_stim     sb;
+    read_rec_t  reads    [$];
+    occ_count_t counts;
+    frame_t     f;
+    frame_t     worked;
+    frame_t     standard;
+
+    // Lane 2, tag 1234, the two jets of the standard worked frame
+    worked    = '0;
+    worked[0] = 64'h9012_3F9C_1001_0042;
+    worked[1] = 64'h9004_50C8_F002_0010;
+    worked[2] = 64'h0000_0000_0003_0000;
+    worked[3] = 64'h0000_0000_0004_0000;
+    worked[4] = 64'h0000_0000_000D_0000;
+    worked[6] = 64'h0000_0000_000B_0000;
+    if (dense_crc(worked, 2) != 16'hD0B0)
+      $fatal(1, "dense crc of the worked frame is %04h", dense_crc(worked, 2));
+    if (dense_crc(worked, 3) != 16'hC34C)
+      $fatal(1, "dense crc of the worked frame on lane 3 is %04h", dense_crc(worked, 3));
+    if (dense_tag(worked) != 16'h1234 || dense_crc_field(worked) != 16'hD0B0)
+      $fatal(
+        1,
+        "dense fields of the worked frame are %04h %04h",
+        dense_tag(
+          worked
+        ),
+        dense_crc_field(
+          worked
+        )
+      );
+    sb = new(rng, 1'b1, OBJ_LANES);
+    f = '0;
+    f[0] = 64'h9012_3F9C_1000_0042;
+    f[1] = 64'h9004_50C8_F000_0010;
+    if (sb.dense_seal(sb.dense_set_tag(f, 16'h1234), 2) != worked)
+      $fatal(1, "dense frame builder disagrees with the worked frame");
+
+    // Standard worked frame, read as dense on lane 2: tag 0000, CRC field 0000
+    // against D3B7
+    standard    = f;
+    standard[7] = 64'h1234_2000_0000_7AF2;
+    if (dense_crc(standard, 2) != 16'hD3B7 || dense_tag(standard) != 16'h0000)
+      $fatal(
+        1,
+        "standard frame read as dense: crc %04h tag %04h",
+        dense_crc(
+          standard, 2
+        ),
+        dense_tag(
+          standard
+        )
+      );
+
+    // Faults per lane over four events 24 edges apart
+    sb = new(rng, 1'b1, OBJ_LANES);
+    for (int e = 0; e < 4; e++) begin
+      logic [TAG_W-1:0] tag;
+      tag = TAG_W'(700 + e);
+      sb.marker(24 * e, tag, 1'b0);
+      for (int l = 0; l < LANES; l++) begin
+        int gaps;
+        gaps = 0;
+        f    = sb.frame(l, tag);
+        case (l)
+          0: f = sb.tag_nibble(0, f, e, 1'b1);
+          1: f = sb.tag_nibble(1, f, e, 1'b0);
+          2: f = (e == 3) ? standard : sb.crc_nibble(f);
+          3: f = sb.retag(3, f, tag, 4'(12 + e));
+          8: if (e == 0) f = worked;
+          13: gaps = 9;
+          14: sb.fragment(14, 24 * e, 3);
+          default: ;
+        endcase
+        void'(sb.place(l, 24 * e + 4, f, gaps));
+      end
+    end
+    sb.pad(DRAIN);
+    model_only(sb, reads, counts);
+    for (int e = 0; e < 4; e++) begin
+      logic [TAG_W-1:0] tag;
+      tag = TAG_W'(700 + e);
+      self_lane("dense tag nibble", reads, tag, 0, 1'b0, F_TAG);
+      self_lane("dense tag nibble, not sealed", reads, tag, 1, 1'b0, F_CRC);
+      self_lane("dense crc nibble", reads, tag, 2, 1'b0, F_CRC);
+      self_lane("dense wrong lane", reads, tag, 3, 1'b0, F_CRC);
+      self_lane("dense frame on a track lane", reads, tag, 8, e != 0, (e == 0) ? F_CRC : F_NONE);
+      self_lane("dense gaps", reads, tag, 13, 1'b1, F_NONE);
+      self_lane("dense truncation", reads, tag, 14, 1'b1, F_NONE);
+      for (int l = 4; l < LANES; l++) begin
+        if (l != 8 && l != 13 && l != 14) self_lane("dense good", reads, tag, l, 1'b1, F_NONE);
+      end
+    end
+    self_count("dense tag nibble", counts, LCNT_STRAY, 0, 4);
+    self_count("dense tag nibble, not sealed", counts, LCNT_STRAY, 1, 0);
+    self_count("dense truncation", counts, LCNT_TRUNC, 14, 4);
+    self_count("dense gaps", counts, LCNT_STRAY, 13, 0);
+  endfunction
+
   // ===========================================================================
   // Scenarios
   // ===========================================================================
@@ -708,7 +842,7 @@ module tb_link_align;
   function automatic tb_stim scen_skew();
     tb_stim sb;
     int     at;
-    sb = new(rng, 1'b1);
+    sb = new(rng, 1'b1, OBJ_LANES);
     at = 4;
     for (int d = 0; d <= 24; d++) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -742,7 +876,7 @@ module tb_link_align;
   // Frames that start before their marker, some ending on the marker edge
   function automatic tb_stim scen_early();
     tb_stim sb;
-    sb = new(rng, 1'b1);
+    sb = new(rng, 1'b1, OBJ_LANES);
     for (int e = 0; e < 300; e++) begin
       int               t0;
       logic [TAG_W-1:0] tag;
@@ -775,7 +909,7 @@ module tb_link_align;
     int                 skew  [LANES];
     logic   [TAG_W-1:0] saved;
 
-    sb    = new(rng, 1'b0);
+    sb    = new(rng, 1'b0, OBJ_LANES);
     saved = next_tag;
 
     // Duplicate case: new run with tags 8 to 12, skew 8, lane 3 sends tag 11 for 10
@@ -805,11 +939,13 @@ module tb_link_align;
         f    = sb.frame(l, tag);
         pick = rng.range(0, 99);
         if (pick < 5) f = sb.flip(f);
-        else if (pick < 8) f = sb.retag(f, tag ^ TAG_W'(rng.range(16, 32767)), 4'(l));
-        else if (pick < 11) f = sb.retag(f, rng.percent(50) ? tag + 1'b1 : tag - 1'b1, 4'(l));
-        else if (pick < 13) f = sb.retag(f, tag, 4'((l + rng.range(1, LANES - 1)) % LANES));
-        else if (pick < 14) f = sb.retag(f, tag, 4'(rng.range(LANES, 15)));
-        else if (pick < 16 && l < OBJ_LANES) f = sb.legacy(f, l);
+        else if (pick < 8) f = sb.retag(l, f, tag ^ TAG_W'(rng.range(16, 32767)), 4'(l));
+        else if (pick < 11) f = sb.retag(l, f, rng.percent(50) ? tag + 1'b1 : tag - 1'b1, 4'(l));
+        else if (pick < 13) f = sb.retag(l, f, tag, 4'((l + rng.range(1, LANES - 1)) % LANES));
+        else if (pick < 14) f = sb.retag(l, f, tag, 4'(out_of_range(l)));
+        else if (pick < 16 && sb.dense(l))
+          f = (pick < 15) ? sb.crc_nibble(f) : sb.tag_nibble(l, f, rng.range(0, 3), 1'b1);
+        else if (pick < 16 && !is_track(l)) f = sb.legacy(f, l);
         if (pick >= 16 && pick < 20) continue;
         void'(sb.place(l, at + skew[l], f, 0));
         if (pick >= 20 && pick < 22) void'(sb.place(l, at + skew[l], f, 0));
@@ -817,6 +953,76 @@ module tb_link_align;
       at += rng.percent(70) ? 8 : rng.range(9, 16);
     end
     next_tag = saved;
+    sb.pad(DRAIN);
+    return sb;
+  endfunction
+
+  // Dense frame faults, standard frames on the dense lanes and dense frames
+  // on the track lanes
+  function automatic tb_stim scen_dense();
+    localparam int EVENTS = 800;
+    tb_stim sb;
+    int     at;
+    int     skew     [ LANES];
+    int     t0s      [EVENTS];
+    bit     crc_hand [EVENTS] [LANES];
+    bit     low_retag[EVENTS] [LANES];
+    sb = new(rng, 1'b1, OBJ_LANES);
+    at = 8;
+    for (int e = 0; e < EVENTS; e++) begin
+      logic [TAG_W-1:0] tag;
+      if (e % 40 == 0) foreach (skew[l]) skew[l] = rng.range(0, SKEW_MAX);
+      tag = take_tag();
+      sb.marker(at, tag, coin());
+      for (int l = 0; l < LANES; l++) begin
+        frame_t f;
+        int     pick;
+        int     gaps;
+        bit     crc_wrong;
+        f               = sb.frame(l, tag);
+        pick            = rng.range(0, 99);
+        gaps            = rng.percent(10) ? rng.range(0, 2) : 0;
+        crc_wrong       = 0;
+        low_retag[e][l] = 0;
+        if (sb.dense(l)) begin
+          if (pick < 6) begin
+            f         = sb.crc_nibble(f);
+            crc_wrong = 1;
+          end else if (pick < 18) begin
+            f               = sb.tag_nibble(l, f, pick % 4, 1'b1);
+            low_retag[e][l] = pick % 4 == 3;
+          end else if (pick < 22) begin
+            f         = sb.tag_nibble(l, f, pick % 4, 1'b0);
+            crc_wrong = 1;
+          end else if (pick < 26) begin
+            f         = sb.retag(l, f, tag, 4'((l + rng.range(1, LANES - 1)) % LANES));
+            crc_wrong = 1;
+          end else if (pick < 32) begin
+            f = sb.std_frame(l, tag);
+          end
+        end else if (pick < 8) begin
+          f = sb.dense_frame(l, tag);
+        end
+        crc_hand[e][l] = crc_wrong && sb.lane_free[l] <= at + skew[l] &&
+            skew[l] + 7 + gaps <= int'(TRAILER_LAST);
+        void'(sb.place(l, at + skew[l], f, gaps));
+      end
+      t0s[e] = at;
+      at += rng.percent(70) ? 8 : rng.range(9, 16);
+    end
+
+    // A wrong low tag nibble can give a neighbour's tag, so a lane with such a
+    // frame near the event is left to the model
+    for (int e = 0; e < EVENTS; e++) begin
+      for (int l = 0; l < LANES; l++) begin
+        bit near;
+        near = 0;
+        for (int n = e - 3; n <= e + 3; n++) begin
+          if (n >= 0 && n < EVENTS && low_retag[n][l]) near = 1;
+        end
+        if (crc_hand[e][l] && !near) hand(t0s[e], l, 1'b0, F_CRC, F_CRC);
+      end
+    end
     sb.pad(DRAIN);
     return sb;
   endfunction
@@ -829,7 +1035,7 @@ module tb_link_align;
     int     wrong_field[DIRECTED] = '{8, 4, 11, 0, 10, 2};
     tb_stim sb;
     int     at;
-    sb = new(rng, 1'b1);
+    sb = new(rng, 1'b1, OBJ_LANES);
     at = 8;
     for (int e = 0; e < 240; e++) begin
       logic [TAG_W-1:0] tag;
@@ -844,18 +1050,19 @@ module tb_link_align;
         field = wrong_field[e];
       end else begin
         bad   = rng.range(0, LANES - 1);
-        field = rng.percent(20) ? rng.range(LANES, 15) : (bad + rng.range(1, LANES - 1)) % LANES;
+        field = rng.percent(20) ? out_of_range(bad) : (bad + rng.range(1, LANES - 1)) % LANES;
       end
       for (int l = 0; l < LANES; l++) begin
         frame_t f;
         f = sb.frame(l, tag);
-        if (legacy && l < OBJ_LANES) begin
+        if (legacy && !sb.dense(l) && !is_track(l)) begin
           f = sb.legacy(f, l);
           if (l == 0) hand(at, l, 1'b1);
           else hand(at, l, 1'b0, '1, F_TAG);
         end else if (!legacy && l == bad) begin
-          f = sb.retag(f, tag, 4'(field));
-          hand(at, l, 1'b0, '1, F_TAG);
+          // A dense frame sealed for another lane fails the CRC
+          f = sb.retag(l, f, tag, 4'(field));
+          hand(at, l, 1'b0, '1, sb.dense(l) ? F_CRC : F_TAG);
         end else begin
           hand(at, l, 1'b1);
         end
@@ -872,7 +1079,7 @@ module tb_link_align;
     tb_stim sb;
     int     at;
     bit     late[LANES];
-    sb = new(rng, 1'b1);
+    sb = new(rng, 1'b1, OBJ_LANES);
     at = 20;
     foreach (late[l]) late[l] = 0;
     for (int e = 0; e < 300; e++) begin
@@ -913,7 +1120,7 @@ module tb_link_align;
     logic   [TAG_W-1:0] tags[    $];
     int                 skew[LANES];
     int                 n;
-    sb = new(rng, 1'b1);
+    sb = new(rng, 1'b1, OBJ_LANES);
     n  = 600;
     for (int e = 0; e < n; e++) begin
       t0s.push_back(10 + 8 * e);
@@ -980,7 +1187,7 @@ module tb_link_align;
     int                 skew[LANES];
     logic   [TAG_W-1:0] tag;
 
-    sb = new(rng, 1'b0);
+    sb = new(rng, 1'b0, OBJ_LANES);
 
     // Marker while disabled, then the run starts at a marker edge
     sb.marker(4, take_tag(), coin());
@@ -1047,7 +1254,7 @@ module tb_link_align;
   function automatic tb_stim scen_full();
     tb_stim sb;
     int     at;
-    sb = new(rng, 1'b0);
+    sb = new(rng, 1'b0, OBJ_LANES);
     at = 8;
 
     // Constant skew per lane per run
@@ -1105,7 +1312,7 @@ module tb_link_align;
   function automatic tb_stim scen_reset();
     tb_stim sb;
     int     at;
-    sb = new(rng, 1'b1);
+    sb = new(rng, 1'b1, OBJ_LANES);
     at = 8;
     for (int blk = 0; blk < 16; blk++) begin
       int               r0;
@@ -1162,7 +1369,7 @@ module tb_link_align;
     tb_stim sb;
     int     at;
     bit     late[LANES];
-    sb = new(rng, 1'b1);
+    sb = new(rng, 1'b1, OBJ_LANES);
     at = 8;
     foreach (late[l]) late[l] = 0;
     for (int e = 0; e < 500; e++) begin
@@ -1214,7 +1421,7 @@ module tb_link_align;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng      = new(seed);
-    model    = new();
+    model    = new(OBJ_LANES);
     now      = 0;
     run_ring = '0;
     in_reset = 0;
@@ -1238,7 +1445,7 @@ module tb_link_align;
     model_self_check();
 
     // Power-on reset
-    sb = new(rng, 1'b0);
+    sb = new(rng, 1'b0, OBJ_LANES);
     sb.reset_at(0, 4);
     sb.pad(4);
     play(sb, "power-on reset");
@@ -1253,6 +1460,7 @@ module tb_link_align;
     play(scen_full(), "full occupancy");
     play(scen_reset(), "reset in traffic");
     play(scen_gaps(), "gaps in frames");
+    if (DENSE_BUILD) play(scen_dense(), "dense frames");
 
     $display("%0d events read over %0d edges", total_reads, now);
     $display("counter occurrences: MARKER_DROP %0d, MARKER_IDLE %0d, TAG_SEQ %0d",
