@@ -175,6 +175,58 @@ package tb_align_stim_pkg;
       return f;
     endfunction
 
+    // Standard frame that also passes the dense CRC of its lane, with dense_tag
+    // in bits 19:16 of words 0 to 3. Bits 15:0 of words 0 and 1 are solved for
+    // over GF(2), because both CRCs are affine in them. The polynomial has the
+    // factor x + 1, so the dense check of a sealed standard frame keeps the
+    // parity of the lane number. Only a lane number with an even count of ones
+    // can match.
+    function frame_t std_dense_match(int lane, logic [TAG_W-1:0] tag, logic [TAG_W-1:0] dense_tag);
+      frame_t        base;
+      frame_t        f;
+      logic   [15:0] target;
+      logic   [15:0] basis     [16];
+      logic   [31:0] basis_mask[16];
+      logic   [15:0] v;
+      logic   [31:0] m;
+      base   = seal(dense_set_tag(std_frame(lane, tag), dense_tag));
+      target = dense_crc(base, lane) ^ dense_crc_field(base);
+      foreach (basis[b]) basis[b] = '0;
+      for (int i = 0; i < 32; i++) begin
+        f = base;
+        f[i/16][i%16] = !f[i/16][i%16];
+        f = seal(f);
+        v = dense_crc(f, lane) ^ dense_crc_field(f) ^ target;
+        m = 32'(1) << i;
+        for (int b = 15; b >= 0; b--) begin
+          if (v[b]) begin
+            if (basis[b] == '0) begin
+              basis[b]      = v;
+              basis_mask[b] = m;
+              break;
+            end
+            v = v ^ basis[b];
+            m = m ^ basis_mask[b];
+          end
+        end
+      end
+      v = target;
+      m = '0;
+      for (int b = 15; b >= 0; b--) begin
+        if (v[b]) begin
+          if (basis[b] == '0) $fatal(1, "stimulus: no dense match for lane %0d", lane);
+          v = v ^ basis[b];
+          m = m ^ basis_mask[b];
+        end
+      end
+      f = base;
+      for (int i = 0; i < 32; i++) if (m[i]) f[i/16][i%16] = !f[i/16][i%16];
+      f = seal(f);
+      if (dense_crc(f, lane) != dense_crc_field(f) || frame_crc(f) != f[OBJ_WORDS][15:0])
+        $fatal(1, "stimulus: dense match failed on lane %0d", lane);
+      return f;
+    endfunction
+
     // One CRC nibble of a dense frame changed
     function frame_t crc_nibble(frame_t f);
       int n;

@@ -968,7 +968,31 @@ module tb_link_align
     bit     crc_hand [EVENTS] [LANES];
     bit     low_retag[EVENTS] [LANES];
     sb = new(rng, 1'b1, OBJ_LANES);
-    at = 8;
+
+    // Standard frames that pass the dense CRC, one with a tag that no open
+    // event carries and one with the tag of its event, on lanes 0 and 3
+    // because no odd-parity lane number can match
+    begin
+      logic [TAG_W-1:0] tag_first;
+      logic [TAG_W-1:0] tag_second;
+      tag_first  = take_tag();
+      tag_second = take_tag();
+      sb.marker(8, tag_first, 1'b0);
+      sb.marker(32, tag_second, 1'b1);
+      for (int l = 0; l < LANES; l++) begin
+        frame_t f;
+        f = sb.frame(l, tag_first);
+        if (l == 0) f = sb.std_dense_match(0, tag_first, tag_first ^ 16'h8000);
+        void'(sb.place(l, 10, f, 0));
+        f = sb.frame(l, tag_second);
+        if (l == 3) f = sb.std_dense_match(3, tag_second, tag_second);
+        void'(sb.place(l, 34, f, 0));
+      end
+      hand(8, 0, 1'b0, '1, F_TAG);
+      hand(32, 3, 1'b1);
+    end
+
+    at = max_free(sb) + 8;
     for (int e = 0; e < EVENTS; e++) begin
       logic [TAG_W-1:0] tag;
       if (e % 40 == 0) foreach (skew[l]) skew[l] = rng.range(0, SKEW_MAX);
