@@ -730,8 +730,11 @@ as listed.
    * - L3
      - Every object lane of the 12-lane input sends standard frames. Read as
        dense, the frame of a jet lane has tag 0x0000 and CRC field 0x0000,
-       and its dense CRC matches with a probability of 2^-16, so about 1.8
-       of 120,000 frames pass. Such a frame takes rule 2 (tag flag and
+       and its dense CRC can match, so a few of 120,000 frames pass. The
+       polynomial has the factor x + 1, so the parity of the check is fixed
+       by the parity of the lane number. A standard frame passes with a
+       probability of 2^-15 on lanes 0, 3, 5, 6, 12 and 15, and never on the
+       other object lanes. Such a frame takes rule 2 (tag flag and
        STRAY), or rule 3b while an event with tag 0x0000 is open, and is
        then held with its trailer read as object word 7. A test that expects
        a CRC flag on every object lane fails on some seeds.
@@ -741,6 +744,7 @@ as listed.
        good. Two directed standard frames whose dense CRC has been made to
        match, one with a tag that no open event carries and one with the tag
        of an open event, show how the attribution rules treat a frame of the
-       wrong format that passes the CRC (interface section 5.2).
+       wrong format that passes the CRC (interface section 5.2). The
+       directed frames are sent on lanes of even parity.
      - Top-level test of the 12-lane input with standard frames on every
        object lane, and the two directed frames. Not run yet.

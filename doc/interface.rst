@@ -392,7 +392,10 @@ standard frame on a dense lane is therefore read as a dense frame, with its
 trailer as object word 7, and takes the tag and CRC found in bits 19:16 of its
 words (both are 0x0000 when those bits are zero). It normally fails rule 1. When
 its dense CRC happens to match, it is handled by rule 2 or rule 3 as any other
-frame.
+frame. Because the polynomial has the factor x + 1, a correctly sent standard
+frame read as dense can pass the CRC only on a lane whose number has even
+parity (lanes 0, 3, 5, 6, 12 and 15), where it passes with a probability of
+2\ :sup:`-15`.
 
 5.3 Read and lane flags
 -----------------------
