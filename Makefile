@@ -286,9 +286,9 @@ synth-sta-%:
 # UNIT=<module> lays out one unit, with the parameters the 8-lane gv_top gives it.
 PNR_DIR   := $(BUILD_DIR)/pnr
 PNR_LANES := 8
-PNR_UNITS := gv_tree_lane gv_lane_tables gv_pair_slice gv_score gv_menu_feat_cut gv_menu_score_trig \
-             gv_final gv_feat gv_sort gv_unpack gv_lane_rx gv_link_events gv_readout gv_csr \
-             gv_model_bank_tables gv_model_bank_window gv_swap gv_side_band \
+PNR_UNITS := gv_tree_lane_head gv_tree_lane_tail gv_lane_tables gv_pair_slice gv_score \
+             gv_menu_feat_cut gv_menu_score_trig gv_final gv_feat gv_sort gv_unpack gv_lane_rx \
+             gv_link_events gv_readout gv_csr gv_model_bank_tables gv_model_bank_window gv_swap gv_side_band \
              gv_vertex_select gv_vertex_hist gv_vertex_peak gv_vertex_assoc
 
 # Unit parameters, name and value pairs
@@ -302,11 +302,12 @@ PNR_PARAMS_gv_model_bank_window := TREE_LANES $(PNR_LANES) MULTICLASS_EN 1
 PNR_PARAMS_gv_vertex_hist       := BIN0 0 BINS 16
 
 # Pin pitch in routing tracks where the pins, at the default two tracks, need a
-# larger die than the cells. The tree lane has about 13,000 pins (six feature
-# copies and the table read ports), which need a die perimeter of about
-# 1,250 um at two tracks and 625 um at one, and gv_unpack 7,114 pins, 683 um at
-# two tracks.
-PNR_PINS_gv_tree_lane       := 1
+# larger die than the cells. The head and tail of the tree lane have 7,679 and
+# 7,886 pins (three feature copies each and their table read ports), which need
+# a die perimeter of 369 and 379 um at one track, and gv_unpack 7,114 pins,
+# 683 um at two tracks.
+PNR_PINS_gv_tree_lane_head  := 1
+PNR_PINS_gv_tree_lane_tail  := 1
 PNR_PINS_gv_menu_feat_cut   := 1
 PNR_PINS_gv_menu_score_trig := 1
 PNR_PINS_gv_unpack          := 1
@@ -316,14 +317,23 @@ PNR_PINS_gv_feat            := 1
 # and trigger part of gv_menu 12,970, more than one track on M4 and M5 holds
 # at the die that their cells need.
 PNR_PIN_LAYERS_gv_feat             := 4
-PNR_PIN_LAYERS_gv_tree_lane        := 4
-PNR_PIN_LAYERS_gv_menu_score_trig := 4
+PNR_PIN_LAYERS_gv_tree_lane_head   := 4
+PNR_PIN_LAYERS_gv_tree_lane_tail   := 4
+PNR_PIN_LAYERS_gv_menu_score_trig  := 4
 
-# Core utilization in percent where the pins, not the cells, set the die
-PNR_UTIL_gv_tree_lane  := 27
-PNR_UTIL_gv_unpack     := 20
-PNR_UTIL_gv_final      := 30
-PNR_UTIL_gv_feat       := 35
+# Core utilization in percent where the pins, not the cells, set the die. At
+# 35 % the head and tail hold their pins at one track on M4 and M5 alone, with
+# 6 % to spare, and M6 and M7 add room on top.
+PNR_UTIL_gv_tree_lane_head := 35
+PNR_UTIL_gv_tree_lane_tail := 35
+PNR_UTIL_gv_unpack         := 20
+PNR_UTIL_gv_final          := 30
+PNR_UTIL_gv_feat           := 35
+
+# Units synthesized flat. The tree lane head and tail hold the other part's
+# inputs at zero, which removes those levels only once the lane is flattened.
+PNR_FLAT_gv_tree_lane_head := 1
+PNR_FLAT_gv_tree_lane_tail := 1
 
 # Macro halo in um, x and y. At 2 um the macro placer left a 1.8 um channel
 # between two lane table macros, narrower than the 5.4 um pitch of the M5 grid.
@@ -334,6 +344,7 @@ PNR_MAKE  = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
             GV_UNIT=$* GV_PARAMS="$(PNR_PARAMS_$*)" $(if $(PNR_UTIL_$*),GV_UTILIZATION=$(PNR_UTIL_$*)) \
             $(if $(PNR_PINS_$*),GV_PIN_TRACKS=$(PNR_PINS_$*)) $(if $(PNR_HALO_$*),GV_HALO="$(PNR_HALO_$*)") \
             $(if $(PNR_PIN_LAYERS_$*),GV_PIN_LAYERS=$(PNR_PIN_LAYERS_$*)) \
+            $(if $(PNR_FLAT_$*),GV_FLATTEN=1) \
             WORK_HOME=$(abspath $(PNR_DIR)/$*/flow)
 PNR_BASE  = $(PNR_DIR)/$*/flow/%s/asap7/$*_$(PNR_LANES)/base
 

@@ -15,10 +15,13 @@ export PLATFORM        = asap7
 
 GV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-# The slices join parts of different units for layout only
+# The slices join parts of different units for layout only, and the tree
+# lane head and tail each hold one part of a lane
 export VERILOG_FILES := $(addprefix $(GV_ROOT)/,$(filter %.sv,$(shell sed -e 's://.*::' $(GV_ROOT)/rtl/gv.f))) \
                         $(GV_ROOT)/syn/gv_pair_slice.sv \
-                        $(GV_ROOT)/syn/gv_menu_score_trig.sv
+                        $(GV_ROOT)/syn/gv_menu_score_trig.sv \
+                        $(GV_ROOT)/syn/gv_tree_lane_head.sv \
+                        $(GV_ROOT)/syn/gv_tree_lane_tail.sv
 export VERILOG_DEFINES    = -D GV_ASAP7
 export VERILOG_TOP_PARAMS = $(GV_PARAMS)
 export SDC_FILE           = $(GV_ROOT)/syn/constraint.sdc
@@ -30,8 +33,11 @@ export SYNTH_HDL_FRONTEND = slang
 export DFF_MAP_FILE       = $(GV_ROOT)/syn/cells_dff.v
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
-# Units above the flow's minimum keep size stay separate, so cells are reported per unit
-export SYNTH_HIERARCHICAL = 1
+# Units above the flow's minimum keep size stay separate, so cells are reported
+# per unit. GV_FLATTEN=1 flattens the design first, for a wrapper that holds
+# part of a kept module at zero, because constants do not cross a kept module.
+GV_FLATTEN ?= 0
+export SYNTH_HIERARCHICAL = $(if $(filter 1,$(GV_FLATTEN)),0,1)
 
 # In the whole block, every instance of a make pnr unit also stays separate
 # whatever its size, so that syn/sta.tcl finds the unit boundaries. The names
