@@ -1485,9 +1485,13 @@ zero, so that routing detours do not undo it.
 ========================  ==================  ====================================
 Unit                      Parameters          Contents
 ========================  ==================  ====================================
-``gv_tree_lane``                              One tree lane with its six
-                                              ``gv_tree_node``
-``gv_lane_tables``        MULTICLASS_EN=1     The tables of one tree lane, with 22
+``gv_tree_lane_head``                         Levels 0 to 2 of one tree lane with
+                                              the tree sequencer, from
+                                              ``syn/gv_tree_lane_head.sv``
+``gv_tree_lane_tail``                         Levels 3 to 5 of one tree lane with
+                                              the leaf select and class sums, from
+                                              ``syn/gv_tree_lane_tail.sv``
+``gv_lane_tables``        MULTICLASS_EN=1     The tables of one tree lane, with 26
                                               macros
 ``gv_pair_slice``                             One pair, its ``gv_pair_entry``
                                               (deltas and level copies) with its
@@ -1510,7 +1514,7 @@ Unit                      Parameters          Contents
 ``gv_link_events``                            The marker rules, open events and
                                               read fields of ``gv_link_align``
 ``gv_readout``                                With its two macros
-``gv_csr``                TREE_LANES=8, all   With ``gv_rate`` and ``gv_spy`` (28
+``gv_csr``                TREE_LANES=8, all   With ``gv_rate`` and ``gv_spy`` (40
                           options on          macros)
 ``gv_model_bank_tables``  MULTICLASS_EN=1     The model-wide tables of one bank.
                                               Both banks are instances of this
@@ -1524,19 +1528,66 @@ Unit                      Parameters          Contents
                                               feature hold to the lane results
 ========================  ==================  ====================================
 
+The flow routes about 30,000 cells an hour, and 60,000 cells take 18 GB of the
+24 GB machine. A unit that cannot reach the end of detailed route alone in
+about four hours is split along its own module boundaries or laid out at a
+reduced size from the same configuration. Every unit in the list fits one run
+except ``gv_csr`` (section 7.5). ``gv_lane_tables`` (51,993 cells),
+``gv_model_bank_tables`` (41,840) and ``gv_menu_score_trig`` (37,592) need
+about 1 h 45 min, 1 h 25 min and 1 h 15 min and 16, 13 and 11 GB by that
+rate, so each fits one run with the machine to itself.
+
+The tree lane has 70,958 cells and 15,559 pins in the 8-lane build, so it is
+laid out as a head of levels 0 to 2 and a tail of levels 3 to 5. The walk
+passes only registers from level 2 to level 3: the read enable, bank and
+address that level 2 combines (``combine_en_r``, ``combine_bank_r``,
+``combine_addr_r``) and its direction ``dir_r``. No module boundary lies
+there, and the boundary of ``gv_tree_node`` is no place to cut, because the
+direction output of a node comes from its combine stage without a register.
+Each part is therefore the lane itself with the feature copies and table data
+of the other part's levels held at zero, and it is synthesized flat
+(``GV_FLATTEN`` in ``syn/config.mk``), because constants do not cross a kept
+module. The head drives the table reads of levels 0 to 3 and brings the
+level-2 direction out a clock later, as the low address bit of level 4, so
+that the level-2 compare is not removed. The tail reads level 2 as a node with
+a used weight and an invalid feature, whose direction is then the default bit
+from its input ``i_right``, so that the pair select of level 3 stays in. Both
+parts keep the sequencer and the read address chain of the lane, about 30
+flops, twice.
+
+Each part keeps the longest paths of its levels, because the node combine
+stage runs from the select stage registers through the Booth rows, the
+carry-save tree and the sign into ``dir_r`` (``leaf_r`` at level 5) within one
+level, and the paths from the table data and feature inputs through the pair
+and feature selects into those registers are those of the whole lane. Each
+part also carries the pin load of its levels, since their three feature copies
+and table ports are its pins. The parts are given below from the synthesis
+step of the flow alone, run with the variables of ``make pnr``. Neither part
+has been laid out yet.
+
+=====================  ==========  ==========  =====  ======
+Unit                   Cells       Area (um2)  Flops  Pins
+=====================  ==========  ==========  =====  ======
+``gv_tree_lane``       70,958      6,733.2     639    15,559
+``gv_tree_lane_head``  34,479      3,243.2     269    7,679
+``gv_tree_lane_tail``  36,221      3,463.9     399    7,886
+=====================  ==========  ==========  =====  ======
+
 Every unit is placed at 40 % core utilization and a placement density of 0.55,
 with its pins two tracks apart on M4 and M5 and a 2 um macro halo. The pin
 pitch and pin layers are changed where the pins at the default would need a
 larger die than the cells, and the utilization where the pins and not the cells
-set the die. At a 2 um halo the macro placer left a 1.8 um channel between two
-lane table macros, narrower than the 5.4 um pitch of the M5 power grid, so the
-lane tables take a 6 um halo. The units with settings of their own are given
-below (``PNR_*`` in the Makefile).
+set the die. At 35 % the die of each tree lane part holds its pins at one
+track on M4 and M5 alone, with 6 % to spare. At a 2 um halo the macro placer
+left a 1.8 um channel between two lane table macros, narrower than the 5.4 um
+pitch of the M5 power grid, so the lane tables take a 6 um halo. The units with
+settings of their own are given below (``PNR_*`` in the Makefile).
 
 ======================  ==================  ==========  ===============  =========
 Unit                    Pin pitch (tracks)  Pin layers  Utilization (%)  Halo (um)
 ======================  ==================  ==========  ===============  =========
-``gv_tree_lane``        1                   M4 to M7    27               2
+``gv_tree_lane_head``   1                   M4 to M7    35               2
+``gv_tree_lane_tail``   1                   M4 to M7    35               2
 ``gv_lane_tables``      2                   M4, M5      40               6
 ``gv_menu_feat_cut``    1                   M4, M5      40               2
 ``gv_menu_score_trig``  1                   M4 to M7    40               2
@@ -1552,10 +1603,11 @@ Every RTL module of the 8-lane build is laid out in the unit given below.
 ``gv_top``, ``gv_link_align``, ``gv_pair``, ``gv_model_bank`` and ``gv_menu``
 hold instances and wiring only and have no unit of their own.
 
-======================================================  ======================================
+======================================================  ========================================
 Module                                                  Layout unit
-======================================================  ======================================
-``gv_tree_lane``, ``gv_tree_node``                      ``gv_tree_lane``, one per tree lane
+======================================================  ========================================
+``gv_tree_lane``, ``gv_tree_node`` of levels 0 to 2     ``gv_tree_lane_head``, one per tree lane
+``gv_tree_lane``, ``gv_tree_node`` of levels 3 to 5     ``gv_tree_lane_tail``, one per tree lane
 ``gv_lane_tables`` with its ``gv_ram_1rw``              ``gv_lane_tables``, one per tree lane
 ``gv_pair_entry``, ``gv_pair_mass``, ``gv_mass_term``   ``gv_pair_slice``, one per pair
 ``gv_score``                                            ``gv_score``
@@ -1574,7 +1626,7 @@ Module                                                  Layout unit
 ``gv_model_bank_window``                                ``gv_model_bank_window``
 ``gv_swap``                                             ``gv_swap``
 ``gv_side_band`` with its ``gv_delay``                  ``gv_side_band``
-======================================================  ======================================
+======================================================  ========================================
 
 7.4 Routed units
 ----------------
@@ -1642,12 +1694,14 @@ attempt's own synthesis.
 ========================  =======  ====================================  ============================
 Unit                      Cells    Best attempt                          How it ended
 ========================  =======  ====================================  ============================
-``gv_tree_lane``                   Not laid out as a unit. The lane      Stopped after about 3 hours
-                                   slice of both units, before oblique   on 3 threads of a loaded
-                                   splits, reached detailed placement    machine
-                                   with pins at one track, a 6 um halo
-                                   and 27 % utilization
-``gv_lane_tables``                 As ``gv_tree_lane``                   As ``gv_tree_lane``
+``gv_tree_lane_head``     34,479   Not laid out yet                      Not run
+``gv_tree_lane_tail``     36,221   Not laid out yet                      Not run
+``gv_lane_tables``                 Not laid out as a unit. A slice of    Stopped after about 3 hours
+                                   one tree lane with its tables,        on 3 threads of a loaded
+                                   before oblique splits, reached        machine
+                                   detailed placement with pins at one
+                                   track, a 6 um halo and 27 %
+                                   utilization
 ``gv_feat``               19,608   Hold met after the clock tree with    Out-of-memory killer at 9.4
                                    11,469 buffers, 4,102 violations at   GB, beside other runs
                                    60 % of the first detailed route
@@ -1668,6 +1722,18 @@ Unit                      Cells    Best attempt                          How it 
 ``gv_model_bank_tables``  34,050   Not laid out from the current RTL     Not run
 ========================  =======  ====================================  ============================
 
+``gv_csr`` with ``gv_rate`` and ``gv_spy`` has 72,092 cells and 40 macros in
+the 8-lane build, more than one run can route, but it is not split. Alone
+from the synthesis step of the flow, ``gv_spy`` has 26,712 cells with all 40
+macros, and ``gv_csr`` with SPY_EN=0 has 47,556, so either would fit one run.
+Every spy output is a register, with the valid gate behind the read data, and
+so are the read request, entry and word that ``gv_csr`` sends. The FREEZE and
+RELEASE strobes (``spy_freeze``, ``spy_release``) are not. They pass the
+refusal gate of ``gv_csr`` (``spy_cmd_held``), which takes ``running_r`` and
+``frozen_r`` of the spy, so a path would leave the spy and come back through
+logic in the other unit, where the port budget of section 5 does not cover
+it. The cut needs that check to be made inside ``gv_spy`` as well, which does
+not change a cycle.
 7.6 Netlist simulation
 ----------------------
 

@@ -147,7 +147,9 @@ sta::redirect_file_end
 # gv_top are given below as instance paths, one pattern per member instance.
 # A wrapper unit of syn/ has several members, which share a group per index
 # (the pair). The caller asks for this section with GV_UNIT_BUDGETS, in every
-# synthesized build, because both builds have the same unit boundaries.
+# synthesized build, because both builds have the same unit boundaries. The
+# head and tail of a tree lane meet at registers inside the lane, so the lane
+# stays one group.
 set unit_members {
   gv_tree_lane         {{^g_lane\[(\d+)\]\.u_tree_lane$}}
   gv_lane_tables       {{^u_model_bank\.g_lane\[(\d+)\]\.u_tables$}}

@@ -2,6 +2,11 @@
 
 ## Unreleased
 
+- `make pnr` lays out each tree lane as `gv_tree_lane_head` (levels 0 to 2,
+  34,479 cells) and `gv_tree_lane_tail` (levels 3 to 5, 36,221 cells), from the
+  layout-only wrappers in `syn/`, synthesized flat (`GV_FLATTEN`). The cut
+  between levels 2 and 3 carries registers only. Neither part has been laid
+  out yet.
 - The single-port RAM wrapper takes its address as one or more equal copies
   (parameter `ADDR_COPIES`, default 1) and shares them out over its macro
   columns. The spy input RAM takes four copies from four copies of the stage

@@ -162,7 +162,11 @@ weakness, with its reason.
   `gv_lane_tables`, `gv_feat`, `gv_sort`, `gv_menu_feat_cut`,
   `gv_menu_score_trig`, `gv_csr`, `gv_model_bank_tables`) and the vertex units
   have no routed figure (`make pnr`), because no attempt alone on the machine
-  reached the end of detailed route (design notes, section 7.5).
+  reached the end of detailed route (design notes, section 7.5). The tree lane
+  is now laid out as a head and a tail, which have not been laid out yet.
+- `gv_csr` with its spy (72,092 cells) is more than one layout run can route,
+  and it is not split, because the FREEZE and RELEASE strobes pass from the
+  spy through logic of `gv_csr` and back (design notes, section 7.5).
 - The routed figures are of release 1.1 or earlier RTL, because no unit has
   been laid out since the track lanes changed it (`make pnr`).
 - The block is timed before placement only, and paths between laid-out
