@@ -38,6 +38,7 @@ BUILD_PARAMS = {
     "min":     {"PAIRWISE_EN": 0, "SPY_EN": 0, "MULTICLASS_EN": 0, "TRACK_EN": 1},
     "lanes8":  {"TREE_LANES": 8, "PAIRWISE_EN": 1, "SPY_EN": 1, "MULTICLASS_EN": 1, "TRACK_EN": 1},
     "notrack": {"PAIRWISE_EN": 1, "SPY_EN": 1, "MULTICLASS_EN": 1, "TRACK_EN": 0},
+    "input12": {"PAIRWISE_EN": 1, "SPY_EN": 1, "MULTICLASS_EN": 1, "TRACK_EN": 1, "OBJ_LANES": 12},
 }
 
 # Verilator groups its C++ into as many files as build jobs, which put the
@@ -61,6 +62,7 @@ TOP_COVERAGE_FLAGS = {
     "min":     LINE_COVERAGE_FLAGS,
     "lanes8":  LINE_COVERAGE_FLAGS,
     "notrack": LINE_COVERAGE_FLAGS,
+    "input12": LINE_COVERAGE_FLAGS,
 }
 UNIT_COVERAGE_FLAGS = {"tree": LINE_COVERAGE_FLAGS}
 COVER_SOURCES = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "cover").glob("*.sv"))

@@ -186,6 +186,130 @@ class TrackGenerator {
 };
 
 // =============================================================================
+// Lane map of the build
+// =============================================================================
+
+#ifndef GV_OBJ_LANES
+#define GV_OBJ_LANES 8
+#endif
+
+// The 12-lane input puts object lanes 8 to 11 on port lanes 12 to 15, so the
+// track lanes keep numbers 8 to 11 in every build
+constexpr int  kObjLanesBuild = GV_OBJ_LANES;
+constexpr bool kDenseBuild    = GV_OBJ_LANES == 12;
+constexpr int  kPortLanes     = kDenseBuild ? 16 : 12;
+constexpr int  kLaneWords     = kDenseBuild ? 8 : 7;
+constexpr int  kBuildSlots    = kObjLanesBuild * kLaneWords;
+constexpr int  kSlotsMax      = 96;
+constexpr int  kTrackPort0    = 8;
+constexpr int  kDensePort0    = 12;
+
+constexpr int  objLanePort(int k) { return k < kTrackPort0 ? k : k + 4; }
+constexpr bool trackLane(int lane) { return lane >= kTrackPort0 && lane < kTrackPort0 + 4; }
+constexpr bool denseLane(int lane) { return kDenseBuild && !trackLane(lane); }
+
+// Object lane of a port lane, -1 for a track lane
+constexpr int objLaneOf(int lane) { return lane < kTrackPort0 ? lane : trackLane(lane) ? -1 : lane - 4; }
+
+// Slot types of the build: 1 jet, 2 e/gamma, 3 muon, 4 tau, 5 sum
+inline int buildSlotType(int slot) {
+  const int dense_bounds[5] = {32, 56, 72, 88, 96};
+  const int std_bounds[5]   = {16, 32, 40, 48, 56};
+  const int* bounds = kDenseBuild ? dense_bounds : std_bounds;
+  for (int t = 0; t < 5; ++t)
+    if (slot < bounds[t]) return t + 1;
+  return 0;
+}
+
+using EventObjects = std::array<uint64_t, kSlotsMax>;
+
+// =============================================================================
+// Dense frames
+// =============================================================================
+
+// Bits 19:16 of words 0 to 3 carry the tag and of words 4 to 7 the CRC, most
+// significant nibble first
+constexpr uint64_t kNibbleMask  = 0xFull << 16;
+constexpr int      kDenseWords  = 8;
+
+inline uint16_t crcStep(uint16_t crc, uint64_t data, int bits) {
+  for (int i = bits - 1; i >= 0; --i) {
+    const bool feedback = ((crc >> 15) ^ (data >> i)) & 1;
+    crc = uint16_t(crc << 1);
+    if (feedback) crc = uint16_t(crc ^ 0x1021);
+  }
+  return crc;
+}
+
+inline uint16_t denseCrc(int lane, const uint64_t words[kDenseWords]) {
+  uint16_t crc = crcStep(0xFFFF, uint64_t(lane), 4);
+  for (int w = 0; w < kDenseWords; ++w) {
+    if (w < 4) {
+      crc = crcStep(crc, words[w], 64);
+    } else {
+      crc = crcStep(crc, words[w] >> 20, 44);
+      crc = crcStep(crc, words[w] & 0xFFFF, 16);
+    }
+  }
+  return crc;
+}
+
+inline uint64_t withNibble(uint64_t word, unsigned nibble) { return (word & ~kNibbleMask) | (uint64_t(nibble & 15) << 16); }
+inline unsigned nibbleOf(uint64_t word) { return unsigned(word >> 16) & 15; }
+inline uint16_t denseTag(const uint64_t words[kDenseWords]) {
+  uint16_t tag = 0;
+  for (int w = 0; w < 4; ++w) tag = uint16_t((tag << 4) | nibbleOf(words[w]));
+  return tag;
+}
+inline uint16_t denseCrcField(const uint64_t words[kDenseWords]) {
+  uint16_t crc = 0;
+  for (int w = 4; w < 8; ++w) crc = uint16_t((crc << 4) | nibbleOf(words[w]));
+  return crc;
+}
+
+// Tag nibbles, then the CRC of the lane number given (the sender's own
+// unless a wrong-lane fault asks for another)
+inline void denseFrame(int crc_lane, uint16_t tag, uint64_t words[kDenseWords]) {
+  for (int w = 0; w < 4; ++w) words[w] = withNibble(words[w], unsigned(tag >> (12 - 4 * w)));
+  for (int w = 4; w < 8; ++w) words[w] &= ~kNibbleMask;
+  const uint16_t crc = denseCrc(crc_lane, words);
+  for (int w = 4; w < 8; ++w) words[w] = withNibble(words[w], unsigned(crc >> (28 - 4 * w)));
+}
+
+// Standard frame of seven object words and a trailer
+inline void standardFrame(int lane_field, uint16_t tag, uint64_t words[gv::kFrameWords]) {
+  words[gv::kObjWords] = gv::trailerWord(tag, lane_field, 0);
+  words[gv::kObjWords] = gv::trailerWord(tag, lane_field, gv::frameCrc(words));
+}
+
+// A standard frame whose dense reading also passes the CRC, with dense tag
+// dense_tag. Bits 19:16 of the trailer are reserved and zero, so the dense
+// CRC must end in nibble 0, and the CRC nibbles of words 4 to 6 feed the
+// trailer's own CRC. Quality bits 15:0 of word 0 and the three nibbles are
+// drawn until the dense CRC agrees, about 2^16 draws.
+//
+// The generator has the factor x + 1, so the parity of a CRC is the parity of
+// its message and initial value. Worked through both CRCs, such a frame can
+// pass only on a lane whose number has even parity (0, 3, 5, 6, 12, 15), and
+// the search gives up at once on the others.
+constexpr bool matchableLane(int lane) { return (__builtin_popcount(unsigned(lane)) & 1) == 0; }
+
+inline bool matchedStandardFrame(int lane, uint16_t trailer_tag, uint16_t dense_tag, Random& random,
+                                 uint64_t words[gv::kFrameWords]) {
+  if (!matchableLane(lane)) return false;
+  for (int w = 0; w < 4; ++w) words[w] = withNibble(words[w], unsigned(dense_tag >> (12 - 4 * w)));
+  for (int attempt = 0; attempt < (1 << 22); ++attempt) {
+    const uint64_t draw = random.bits();
+    words[0] = (words[0] & ~uint64_t(0xFFFF)) | (draw & 0xFFFF);
+    const unsigned crc_high = unsigned(draw >> 16) & 0xFFF;
+    for (int w = 4; w < 7; ++w) words[w] = withNibble(words[w], crc_high >> (24 - 4 * w));
+    standardFrame(lane, trailer_tag, words);
+    if (denseCrc(lane, words) == uint16_t(crc_high << 4)) return true;
+  }
+  return false;
+}
+
+// =============================================================================
 // Traffic generator
 // =============================================================================
 
@@ -208,9 +332,15 @@ struct TrafficConfig {
   double  p_orphan       = 0.0;
   double  p_gaps         = 0.0;
   double  p_duplicate    = 0.0;
+  double  p_crc_nibble   = 0.0;   // dense lanes only, the kinds below too
+  double  p_tag_nibble   = 0.0;
+  double  p_std_frame    = 0.0;
   double  p_tag_jump     = 0.0;   // marker tag out of sequence
   double  p_close_marker = 0.0;   // extra marker less than 8 clocks after an event
+  double  p_exchange     = 0.0;   // events with two object lanes' frames exchanged
   int     max_fault_lanes = 2;
+  int     tag_nibble_word = -1;   // word of a wrong tag nibble, -1 for any
+  bool    std_frames     = false; // every dense lane sends standard frames
   // Share of lane field faults sent as a release 1.1 trailer would carry the
   // lane number (bits 47:45), which reads as 2n in the 4-bit field
   double  release11_share = 0.25;
@@ -221,8 +351,26 @@ struct TrafficConfig {
 
 struct FaultStats {
   int crc = 0, tag = 0, lane_field = 0, late = 0, early = 0, missing = 0, truncate = 0, no_start = 0,
-      orphan = 0, gaps = 0, duplicate = 0, tag_jump = 0, close_marker = 0;
+      orphan = 0, gaps = 0, duplicate = 0, tag_jump = 0, close_marker = 0, crc_nibble = 0, std_frame = 0,
+      exchange = 0, directed = 0;
+  int tag_nibble[4] = {};
 };
+
+// One lane's frame of one event, as it will be sent
+struct LaneFrame {
+  int64_t  first     = 0;
+  int      count     = gv::kFrameWords;
+  bool     start     = true;
+  bool     gaps      = false;
+  bool     duplicate = false;
+  bool     faulty    = false;
+  int      orphans   = 0;
+  uint64_t words[gv::kFrameWords] = {};
+};
+
+// Called for every clean frame of a dense lane, before it is queued. A hook
+// that rewrites the words returns true.
+using FrameHook = std::function<bool(uint16_t tag, int lane, uint64_t* words)>;
 
 class Traffic {
  public:
@@ -230,10 +378,10 @@ class Traffic {
 
   Traffic(uint64_t seed, const TrafficConfig& config) : random_(seed), config_(config), tracks_(seed) {
     // Lane skews cover both ends of the window
-    for (int l = 0; l < gv::kLanes; ++l) skew_[l] = random_.range(0, gv::kSkewMax);
+    for (int l = 0; l < kPortLanes; ++l) skew_[l] = random_.range(0, gv::kSkewMax);
     skew_[0] = 0;
-    skew_[gv::kLanes - 1] = gv::kSkewMax;
-    std::shuffle(skew_ + 1, skew_ + gv::kLanes - 1, std::mt19937(uint32_t(seed)));
+    skew_[kPortLanes - 1] = gv::kSkewMax;
+    std::shuffle(skew_ + 1, skew_ + kPortLanes - 1, std::mt19937(uint32_t(seed)));
     // Tags start close to the wrap so that every run crosses 0xFFFF
     tag_ = uint16_t(0xFFFF - random_.range(0, 200));
   }
@@ -255,9 +403,11 @@ class Traffic {
   uint64_t nextMarker() const { return next_marker_; }
   int generated() const { return generated_; }
   const FaultStats& faults() const { return faults_; }
+  FaultStats& faults() { return faults_; }
 
   // Object words taken in turn from a list of events instead of drawn
-  void setObjects(const std::vector<std::array<uint64_t, gv::kSlots>>& events) { objects_ = events; }
+  void setObjects(const std::vector<EventObjects>& events) { objects_ = events; }
+  void setFrameHook(FrameHook hook) { frame_hook_ = std::move(hook); }
 
   // Track words: the generator's knobs, words taken in turn from a list of
   // events instead, and a hook that sees every event's tracks as generated
@@ -280,7 +430,7 @@ class Traffic {
 
  private:
   uint64_t objectFor(int slot) {
-    const int type = gv::slotType(slot);
+    const int type = buildSlotType(slot);
     if (config_.content == Content::kEmpty) {
       uint64_t word = random_.bits() & ~(1ull << 63);
       if (random_.chance(0.5)) word = gv::objectWord(false, type, 0, 0, 0, 0);
@@ -337,99 +487,161 @@ class Traffic {
     if (track_hook_) track_hook_(tracks);
 
     const bool faulty = config_.fault_event > 0 && random_.chance(config_.fault_event);
-    bool fault_lane[gv::kLanes] = {};
+    bool fault_lane[kPortLanes] = {};
     const int faulty_lanes = faulty ? random_.range(1, std::max(1, config_.max_fault_lanes)) : 0;
-    for (int k = 0; k < faulty_lanes; ++k) fault_lane[random_.range(0, gv::kLanes - 1)] = true;
+    for (int k = 0; k < faulty_lanes; ++k) fault_lane[random_.range(0, kPortLanes - 1)] = true;
 
-    for (int l = 0; l < gv::kLanes; ++l) {
+    // Frames of every lane. With an exchange they are queued after the last
+    // one is made, otherwise each at once, which keeps the draws in order.
+    const bool swap = kDenseBuild && config_.p_exchange > 0 && random_.chance(config_.p_exchange);
+    LaneFrame frames[kPortLanes];
+    bool sent[kPortLanes] = {};
+    for (int l = 0; l < kPortLanes; ++l) {
       if (replaced_[l] > 0) {
         --replaced_[l];
         ++faults_.missing;
         continue;
       }
-      uint64_t words[gv::kFrameWords];
-      for (int w = 0; w < gv::kObjWords; ++w) {
-        const int slot = gv::kObjWords * l + w;
-        if (l >= gv::kTrackLane0) words[w] = tracks.words[slot - gv::kSlots];
-        else if (objects_.empty()) words[w] = objectFor(slot);
-        else words[w] = objects_[object_event_ % objects_.size()][size_t(slot)];
+      const int object_lane = objLaneOf(l);
+      const int words = object_lane < 0 ? gv::kObjWords : kLaneWords;
+      for (int w = 0; w < words; ++w) {
+        const int slot = kLaneWords * object_lane + w;
+        if (object_lane < 0) frames[l].words[w] = tracks.words[gv::kObjWords * (l - kTrackPort0) + w];
+        else if (objects_.empty()) frames[l].words[w] = objectFor(slot);
+        else frames[l].words[w] = objects_[object_event_ % objects_.size()][size_t(slot)];
       }
-      makeFrame(marker_edge, tag, l, words, fault_lane[l], lanes[l]);
+      sent[l] = planFrame(marker_edge, tag, l, fault_lane[l], &frames[l]);
+      if (sent[l] && !swap) pushFrame(l, frames[l], lanes[l]);
     }
     ++object_event_;
+    if (!swap) return;
+    exchange(frames, sent);
+    for (int l = 0; l < kPortLanes; ++l)
+      if (sent[l]) pushFrame(l, frames[l], lanes[l]);
   }
 
-  void makeFrame(uint64_t marker_edge, uint16_t tag, int lane, uint64_t* words, bool fault, LaneDriver& driver) {
-    uint16_t trailer_tag = tag;
+  // Two object lanes with clean frames trade their words; each lane keeps its timing
+  void exchange(LaneFrame* frames, const bool* sent) {
+    int candidates[kPortLanes];
+    int count = 0;
+    for (int l = 0; l < kPortLanes; ++l)
+      if (denseLane(l) && sent[l] && !frames[l].faulty) candidates[count++] = l;
+    if (count < 2) return;
+    const int a = random_.range(0, count - 1);
+    const int b = (a + random_.range(1, count - 1)) % count;
+    for (int w = 0; w < gv::kFrameWords; ++w) std::swap(frames[candidates[a]].words[w], frames[candidates[b]].words[w]);
+    ++faults_.exchange;
+  }
+
+  // Words and timing of one frame. Returns false for a missing frame.
+  bool planFrame(uint64_t marker_edge, uint16_t tag, int lane, bool fault, LaneFrame* frame) {
+    const bool dense = denseLane(lane);
+    uint16_t frame_tag = tag;
     int lane_field = lane;
-    int64_t first = int64_t(marker_edge) + skew_[lane];
-    int count = gv::kFrameWords;
-    bool start = true;
-    bool gaps = false;
-    bool duplicate = false;
     bool corrupt = false;
-    int orphans = 0;
+    int crc_nibble = -1;
+    int tag_nibble = -1;
+    bool standard = dense && config_.std_frames;
+    frame->first = int64_t(marker_edge) + skew_[lane];
+
+    // A lane that none of the fault kinds applies to stays clean
+    const int kinds = 14;
+    const double weights[kinds] = {config_.p_crc,        config_.p_tag,        config_.p_lane_field,
+                                   config_.p_late,       config_.p_early,      config_.p_missing,
+                                   config_.p_truncate,   config_.p_no_start,   config_.p_orphan,
+                                   config_.p_gaps,       config_.p_duplicate,  dense ? config_.p_crc_nibble : 0,
+                                   dense ? config_.p_tag_nibble : 0,           dense ? config_.p_std_frame : 0};
+    double total = 0;
+    for (double w : weights) total += w;
+    if (total == 0) fault = false;
 
     if (fault) {
-      const int kinds = 11;
-      const double weights[kinds] = {config_.p_crc,      config_.p_tag,      config_.p_lane_field,
-                                     config_.p_late,     config_.p_early,    config_.p_missing,
-                                     config_.p_truncate, config_.p_no_start, config_.p_orphan,
-                                     config_.p_gaps,     config_.p_duplicate};
-      double total = 0;
-      for (double w : weights) total += w;
+      frame->faulty = true;
       double pick = random_.uniform(total);
+      int last = kinds - 1;
+      while (last > 0 && weights[last] == 0) --last;
       int kind = 0;
-      while (kind < kinds - 1 && pick >= weights[kind]) pick -= weights[kind++];
+      while (kind < last && pick >= weights[kind]) pick -= weights[kind++];
       switch (kind) {
         case 0: corrupt = true; ++faults_.crc; break;
         case 1:
-          trailer_tag = uint16_t(tag + (random_.chance(0.3) ? 1 : random_.range(2, 60000)));
+          frame_tag = uint16_t(tag + (random_.chance(0.3) ? 1 : random_.range(2, 60000)));
           ++faults_.tag;
           break;
         case 2:
-          // Another lane's number, or one past the last lane
+          // Another lane's number, or one past the last lane. A dense frame
+          // has no lane field and carries the other number in its CRC.
           lane_field = (lane + random_.range(1, 15)) & 15;
-          if ((lane & 7) != 0 && random_.chance(config_.release11_share)) lane_field = (lane & 7) << 1;
+          if (!dense && (lane & 7) != 0 && random_.chance(config_.release11_share)) lane_field = (lane & 7) << 1;
           ++faults_.lane_field;
           break;
         case 3:
-          first = int64_t(marker_edge) + gv::kSkewMax + random_.range(1, 10);
-          if (config_.late_replaces) replaced_[lane] = int(first - int64_t(marker_edge) - skew_[lane] + 7) / 8;
+          frame->first = int64_t(marker_edge) + gv::kSkewMax + random_.range(1, 10);
+          if (config_.late_replaces) replaced_[lane] = int(frame->first - int64_t(marker_edge) - skew_[lane] + 7) / 8;
           ++faults_.late;
           break;
-        case 4: first = int64_t(marker_edge) - random_.range(1, 6); ++faults_.early; break;
-        case 5: ++faults_.missing; return;
-        case 6: count = random_.range(1, 7); ++faults_.truncate; break;
-        case 7: start = false; ++faults_.no_start; break;
-        case 8: orphans = random_.range(1, 2); ++faults_.orphan; break;
-        case 9: gaps = true; ++faults_.gaps; break;
-        default: duplicate = true; ++faults_.duplicate; break;
+        case 4: frame->first = int64_t(marker_edge) - random_.range(1, 6); ++faults_.early; break;
+        case 5: ++faults_.missing; return false;
+        case 6: frame->count = random_.range(1, 7); ++faults_.truncate; break;
+        case 7: frame->start = false; ++faults_.no_start; break;
+        case 8: frame->orphans = random_.range(1, 2); ++faults_.orphan; break;
+        case 9: frame->gaps = true; ++faults_.gaps; break;
+        case 10: frame->duplicate = true; ++faults_.duplicate; break;
+        case 11: crc_nibble = random_.range(4, 7); ++faults_.crc_nibble; break;
+        case 12:
+          tag_nibble = config_.tag_nibble_word >= 0 ? config_.tag_nibble_word : random_.range(0, 3);
+          ++faults_.tag_nibble[tag_nibble];
+          break;
+        default: standard = true; ++faults_.std_frame; break;
       }
     }
 
-    words[gv::kObjWords] = gv::trailerWord(trailer_tag, lane_field, 0);
-    words[gv::kObjWords] = gv::trailerWord(trailer_tag, lane_field, gv::frameCrc(words));
+    uint64_t* words = frame->words;
+    if (!dense || standard) {
+      standardFrame(lane_field, frame_tag, words);
+    } else {
+      denseFrame(lane_field, frame_tag, words);
+      if (tag_nibble >= 0) retag(lane_field, frame_tag, tag_nibble, words);
+      if (crc_nibble >= 0) words[crc_nibble] ^= uint64_t(random_.range(1, 15)) << 16;
+      if (frame_hook_ && !fault && frame_hook_(tag, lane, words)) ++faults_.directed;
+    }
     if (corrupt) {
       const int w = random_.range(0, gv::kObjWords);
       words[w] ^= 1ull << random_.range(0, 63);
     }
+    return true;
+  }
 
-    for (int k = 0; k < orphans; ++k) {
+  // One tag nibble changed so that the tag is at least five away from the
+  // sent one, beyond every open event's tag, and the CRC made to match again
+  void retag(int crc_lane, uint16_t tag, int word, uint64_t* words) {
+    const int shift = 12 - 4 * word;
+    const unsigned nibble = (tag >> shift) & 15;
+    unsigned changed = nibble;
+    while (true) {
+      changed = unsigned(random_.range(0, 15));
+      const int distance = std::abs(int(changed) - int(nibble));
+      if (shift > 0 ? changed != nibble : distance >= 5) break;
+    }
+    denseFrame(crc_lane, uint16_t((tag & ~(15u << shift)) | (changed << shift)), words);
+  }
+
+  void pushFrame(int lane, const LaneFrame& frame, LaneDriver& driver) {
+    for (int k = 0; k < frame.orphans; ++k) {
       LaneItem item;
       item.earliest = -1;
       item.data = random_.bits();
       driver.push(item);
     }
-    const int copies = duplicate ? 2 : 1;
+    const int copies = frame.duplicate ? 2 : 1;
     int budget = gv::kSkewMax - skew_[lane];
     for (int c = 0; c < copies; ++c) {
-      for (int w = 0; w < count; ++w) {
+      for (int w = 0; w < frame.count; ++w) {
         LaneItem item;
-        item.earliest = (w == 0) ? std::max<int64_t>(first, 0) : -1;
-        item.start = (w == 0) && start;
-        item.data = words[w];
-        if (gaps && w > 0 && budget > 0) {
+        item.earliest = (w == 0) ? std::max<int64_t>(frame.first, 0) : -1;
+        item.start = (w == 0) && frame.start;
+        item.data = frame.words[w];
+        if (frame.gaps && w > 0 && budget > 0) {
           item.gap = random_.range(0, std::min(budget, 3));
           budget -= item.gap;
         }
@@ -440,8 +652,8 @@ class Traffic {
 
   Random        random_;
   TrafficConfig config_;
-  int           skew_[gv::kLanes] = {};
-  int           replaced_[gv::kLanes] = {};
+  int           skew_[kPortLanes] = {};
+  int           replaced_[kPortLanes] = {};
   uint16_t      tag_ = 0;
   uint64_t      next_marker_ = 0;
   int           remaining_ = 0;
@@ -450,8 +662,9 @@ class Traffic {
   int           last_pt_type_ = -1;
   uint16_t      last_pt_ = 0;
   FaultStats    faults_;
-  std::vector<std::array<uint64_t, gv::kSlots>> objects_;
+  std::vector<EventObjects> objects_;
   size_t        object_event_ = 0;
+  FrameHook     frame_hook_;
   TrackGenerator tracks_;
   std::vector<std::array<uint64_t, gv::kTracks>> forced_tracks_;
   size_t        track_event_ = 0;

@@ -1544,10 +1544,10 @@ int testEdgeSkewMax(Bench& bench) {
   config.p_close_marker = 0;
   bench.setTrafficConfig(config);
   bench.setMaxCycles(budget(o.events, 16));
-  for (int l = 0; l < gv::kLanes; ++l) bench.traffic().setSkew(l, gv::kSkewMax);
+  for (int l = 0; l < kPortLanes; ++l) bench.traffic().setSkew(l, gv::kSkewMax);
   uint64_t at_limit = 0;
   bench.setResultHook([&](const gv::EventResult& x) {
-    for (int l = 0; l < gv::kLanes; ++l) at_limit += x.lane_good[l];
+    for (int l = 0; l < kPortLanes; ++l) at_limit += x.lane_good[l];
   });
   bringUp(bench, o.latency, false);
   bench.traffic().start(bench.edge() + 20, o.events);
@@ -1558,7 +1558,7 @@ int testEdgeSkewMax(Bench& bench) {
   const Stats& s = bench.stats();
   std::printf("good lanes with the trailer at T+23: %" PRIu64 "\n", at_limit);
   if (o.fault_rate == 0) {
-    if (at_limit != s.events * gv::kLanes) bench.fail("a lane with its trailer at T+23 was not good");
+    if (at_limit != s.events * uint64_t(kPortLanes)) bench.fail("a lane with its trailer at T+23 was not good");
   } else if (s.lane_flag[0] == 0 || s.lane_flag[1] == 0 || s.lane_flag[2] == 0 || s.lane_flag[3] == 0 ||
              at_limit < s.events) {
     bench.fail("coverage: a lane flag or enough good lanes at the limit missing");

@@ -47,10 +47,13 @@
 #ifndef GV_TRACK_EN
 #define GV_TRACK_EN 1
 #endif
+#ifndef GV_OBJ_LANES
+#define GV_OBJ_LANES 8
+#endif
 
 namespace gvtb {
 
-constexpr uint32_t kLaneMask = (1u << gv::kLanes) - 1;
+constexpr uint32_t kLaneMask = (1u << kPortLanes) - 1;
 
 // Smallest LATENCY of the interface specification (section 3.2), kept apart
 // from the model's own constant so that literal checks do not share its faults
@@ -151,9 +154,10 @@ bool loadEnsemble(const std::string& path, Ensemble* ensemble, std::string* erro
   return true;
 }
 
-// Input words of whole events for +objects=FILE: 56 hex object words a line,
-// or 84 with the 28 track words after them
-bool loadObjects(const std::string& path, std::vector<std::array<uint64_t, gv::kSlots>>* events,
+// Input words of whole events for +objects=FILE: the build's object words
+// (56, or 96 in the 12-lane input) in hex a line, or those with the 28 track
+// words after them
+bool loadObjects(const std::string& path, std::vector<EventObjects>* events,
                  std::vector<std::array<uint64_t, gv::kTracks>>* tracks, std::string* error) {
   std::ifstream file(path);
   if (!file) {
@@ -166,32 +170,33 @@ bool loadObjects(const std::string& path, std::vector<std::array<uint64_t, gv::k
     ++number;
     if (line.empty() || line[0] == '#') continue;
     std::istringstream fields(line);
-    std::array<uint64_t, gv::kSlots + gv::kTracks> words{};
+    std::array<uint64_t, kBuildSlots + gv::kTracks> words{};
     std::string field;
     int count = 0;
     while (fields >> field) {
       char* end = nullptr;
       const unsigned long long value = std::strtoull(field.c_str(), &end, 16);
-      if (*end != '\0' || count >= gv::kSlots + gv::kTracks) {
+      if (*end != '\0' || count >= kBuildSlots + gv::kTracks) {
         *error = path + ":" + std::to_string(number) + ": bad object line";
         return false;
       }
       words[size_t(count++)] = value;
     }
-    if (count != gv::kSlots && count != gv::kSlots + gv::kTracks) {
-      *error = path + ":" + std::to_string(number) + ": expected 56 object words, or 84 with the track words";
+    if (count != kBuildSlots && count != kBuildSlots + gv::kTracks) {
+      *error = path + ":" + std::to_string(number) + ": expected " + std::to_string(kBuildSlots) +
+               " object words, or " + std::to_string(kBuildSlots + gv::kTracks) + " with the track words";
       return false;
     }
-    if (count > gv::kSlots && tracks->size() != events->size()) {
+    if (count > kBuildSlots && tracks->size() != events->size()) {
       *error = path + ":" + std::to_string(number) + ": track words on some lines only";
       return false;
     }
-    std::array<uint64_t, gv::kSlots> objects{};
-    std::copy(words.begin(), words.begin() + gv::kSlots, objects.begin());
+    EventObjects objects{};
+    std::copy(words.begin(), words.begin() + kBuildSlots, objects.begin());
     events->push_back(objects);
-    if (count > gv::kSlots) {
+    if (count > kBuildSlots) {
       std::array<uint64_t, gv::kTracks> event_tracks{};
-      std::copy(words.begin() + gv::kSlots, words.end(), event_tracks.begin());
+      std::copy(words.begin() + kBuildSlots, words.end(), event_tracks.begin());
       tracks->push_back(event_tracks);
     }
   }
@@ -221,6 +226,7 @@ struct ExpectedDecision {
 struct Stats {
   uint64_t events = 0, accepts = 0, vetoed = 0, records = 0, seq_err = 0, discarded = 0, dropped = 0;
   uint64_t lanes_good = 0, lane_flag[4] = {};
+  uint32_t lanes_flagged = 0;
   uint64_t vertices = 0, usable_tracks = 0, associated_tracks = 0, track_lanes_bad = 0, track_entries_valid = 0;
   uint64_t raw_seen = 0, prescaled_seen = 0, saturated = 0;
   uint64_t latency_min = ~0ull, latency_max = 0;
@@ -267,7 +273,7 @@ class Bench {
   }
 
   // Lanes that the build receives, whose flags and counters can be non-zero
-  int receivedLanes() const { return model_.config().track_en ? gv::kLanes : gv::kObjLanes; }
+  int receivedLanes() const { return model_.config().track_en ? kPortLanes : kObjLanesBuild; }
 
   // Track selection that loadTables writes into each bank
   const gv::TrackParams& trackParams(int bank) const { return track_params_[bank]; }
@@ -320,11 +326,11 @@ class Bench {
     top->i_evt_marker = marker;
     top->i_evt_tag = tag;
 
-    bool valid[gv::kLanes] = {};
-    bool start[gv::kLanes] = {};
-    uint64_t data[gv::kLanes] = {};
+    bool valid[kPortLanes] = {};
+    bool start[kPortLanes] = {};
+    uint64_t data[kPortLanes] = {};
     uint32_t valid_bits = 0, start_bits = 0;
-    for (int l = 0; l < gv::kLanes; ++l) {
+    for (int l = 0; l < kPortLanes; ++l) {
       LaneItem item;
       if (lanes_[l].next(e, &item)) {
         valid[l] = true;
@@ -392,7 +398,7 @@ class Bench {
       if (apb_.phase() == ApbMaster::kSetup) model_.hostSetup(e, op.addr);
       if (apb_done && !op.write) expected = model_.hostRead(e, op.addr);
       if (marker) model_.marker(e, tag);
-      for (int l = 0; l < gv::kLanes; ++l)
+      for (int l = 0; l < kPortLanes; ++l)
         if (valid[l]) model_.laneWord(e, l, start[l], data[l]);
       model_.endEdge(e);
       if (wait_state_edge) model_.hostWaitState(e, op.addr, op.data, op.strb);
@@ -530,7 +536,7 @@ class Bench {
   void describe(const gv::EventResult& x) {
     std::printf("expected event %u tag 0x%04x bank %d marker edge %" PRIu64 ":\n", x.number, x.tag, x.bank,
                 x.marker_edge);
-    for (int l = 0; l < gv::kLanes; ++l)
+    for (int l = 0; l < kPortLanes; ++l)
       std::printf("  lane %d good %d flags 0x%x\n", l, x.lane_good[l], x.flags[l].nibble());
     std::printf("  vertex %d z_PV %d peak %u associated %u usable %u\n", int(x.vertex.exists), x.vertex.z_pv,
                 x.vertex.peak, x.vertex.assoc_count, x.vertex.usable_count);
@@ -545,14 +551,14 @@ class Bench {
   // ===========================================================================
 
   // One line per decided event: number, tag, the accept seen at the port, the
-  // good lanes (12 bits), the run start, the 56 object words and the 28 track
-  // words of the aligned read
+  // good lanes (12 bits, 16 in the 12-lane input), the run start, the build's
+  // object words and the 28 track words of the aligned read
   void openDump(const gv::BuildConfig& config) {
     dump_ = std::fopen(options_.dump.c_str(), "w");
     if (dump_ == nullptr) fail("cannot write the decision dump " + options_.dump);
     std::fprintf(dump_, "# Gravina-BDT decision dump\n");
-    std::fprintf(dump_, "build tree_lanes %d pairwise %d multiclass %d track %d\n", config.tree_lanes,
-                 int(config.pairwise_en), int(config.multiclass_en), int(config.track_en));
+    std::fprintf(dump_, "build tree_lanes %d pairwise %d multiclass %d track %d obj_lanes %d\n", config.tree_lanes,
+                 int(config.pairwise_en), int(config.multiclass_en), int(config.track_en), kObjLanesBuild);
     std::fprintf(dump_, "ensemble %s\n", options_.ensemble.c_str());
   }
 
@@ -561,9 +567,10 @@ class Bench {
     if (found == dump_inputs_.end()) fail("decision dump: no inputs recorded for the event");
     const gv::EventResult& x = found->second;
     uint32_t good = 0;
-    for (int l = 0; l < gv::kLanes; ++l) good |= uint32_t(x.lane_good[l]) << l;
-    std::fprintf(dump_, "event %u %04x %d %03x %d", x.number, x.tag, int(accept), good, int(x.run_first));
-    for (int s = 0; s < gv::kSlots; ++s) std::fprintf(dump_, " %016" PRIx64, x.words[s]);
+    for (int l = 0; l < kPortLanes; ++l) good |= uint32_t(x.lane_good[l]) << l;
+    std::fprintf(dump_, "event %u %04x %d %0*x %d", x.number, x.tag, int(accept), kPortLanes / 4, good,
+                 int(x.run_first));
+    for (int s = 0; s < kBuildSlots; ++s) std::fprintf(dump_, " %016" PRIx64, x.words[s]);
     for (int t = 0; t < gv::kTracks; ++t) std::fprintf(dump_, " %016" PRIx64, x.tracks[t]);
     std::fprintf(dump_, "\n");
     dump_inputs_.erase(found);
@@ -581,13 +588,14 @@ class Bench {
       ++stats_.events;
       if (x.vetoed) ++stats_.vetoed;
       if (x.seq_err) ++stats_.seq_err;
-      for (int l = 0; l < gv::kLanes; ++l) {
+      for (int l = 0; l < kPortLanes; ++l) {
         if (x.lane_good[l]) ++stats_.lanes_good;
         if (x.flags[l].absent) ++stats_.lane_flag[0];
         if (x.flags[l].crc) ++stats_.lane_flag[1];
         if (x.flags[l].tag) ++stats_.lane_flag[2];
         if (x.flags[l].skew) ++stats_.lane_flag[3];
-        if (l >= gv::kTrackLane0 && x.flags[l].nibble() != 0) ++stats_.track_lanes_bad;
+        if (x.flags[l].nibble() != 0) stats_.lanes_flagged |= 1u << l;
+        if (trackLane(l) && x.flags[l].nibble() != 0) ++stats_.track_lanes_bad;
       }
       if (x.vertex.exists) ++stats_.vertices;
       for (int i = gv::kTrackFeature0; i < gv::kFeatures; ++i) stats_.track_entries_valid += x.feat[i].valid;
@@ -737,7 +745,7 @@ class Bench {
   std::unique_ptr<Vgv_top>  top_;
   DaqSink                   daq_;
   ApbMaster                 apb_;
-  LaneDriver                lanes_[gv::kLanes];
+  LaneDriver                lanes_[kPortLanes];
   std::deque<std::pair<uint64_t, uint16_t>> markers_;
   std::deque<ExpectedDecision> expected_decisions_;
   ApbOp                     last_apb_;
@@ -963,7 +971,7 @@ void compareCounters(Bench& bench) {
     if (bench.lastExpected().check_mask != 0xFFFFFFFF) bench.fail("counter read while traffic was not quiet");
   }
   compareReadout(bench);
-  for (int l = 0; l < gv::kLanes; ++l) {
+  for (int l = 0; l < kPortLanes; ++l) {
     for (int c = 0; c < gv::kLaneCounters; ++c) {
       const uint32_t count = bench.model().laneCounter(l, c);
       const ApbOp op = bench.read(gv::kRegLaneCnt0 + gv::kLaneCntStride * l + 4 * c);
@@ -1024,7 +1032,7 @@ Ensemble bringUp(Bench& bench, int latency, bool check_reset_values) {
                                   gv::kRegDaqStatus, gv::kRegDaqDrops, gv::kRegRate0,    gv::kRegRate0 + 252};
     bench.run(gv::kQuietEdges + 2);
     for (uint32_t addr : registers) bench.read(addr);
-    for (int l = 0; l < gv::kLanes; ++l)
+    for (int l = 0; l < kPortLanes; ++l)
       for (int c = 0; c < gv::kLaneCounters; ++c) bench.read(gv::kRegLaneCnt0 + gv::kLaneCntStride * l + 4 * c);
   }
   const Ensemble ensemble = requireEnsemble(bench, bench.options().ensemble);
@@ -1061,8 +1069,12 @@ TrafficConfig degradedTraffic(const Options& options) {
   config.p_orphan       = 1;
   config.p_gaps         = 2;
   config.p_duplicate    = 1;
+  config.p_crc_nibble   = 1;
+  config.p_tag_nibble   = 2;
+  config.p_std_frame    = 1;
   config.p_tag_jump     = 0.03;
   config.p_close_marker = 0.03;
+  config.p_exchange     = 0.02;
   return config;
 }
 
@@ -1105,7 +1117,7 @@ int testTraffic(Bench& bench, const TrafficConfig& config, Content content) {
   bench.setTrafficConfig(traffic);
   bench.setMaxCycles(budget(o.events, 24));
   if (!o.objects.empty()) {
-    std::vector<std::array<uint64_t, gv::kSlots>> events;
+    std::vector<EventObjects> events;
     std::vector<std::array<uint64_t, gv::kTracks>> tracks;
     std::string error;
     if (!loadObjects(o.objects, &events, &tracks, &error)) bench.fail(error);
@@ -1134,7 +1146,7 @@ int testTraffic(Bench& bench, const TrafficConfig& config, Content content) {
     const Stats& s = bench.stats();
     const gv::Model& m = bench.model();
     uint32_t stray = 0, trunc = 0;
-    for (int l = 0; l < gv::kLanes; ++l) {
+    for (int l = 0; l < kPortLanes; ++l) {
       stray += m.laneCounter(l, gv::kCntStray);
       trunc += m.laneCounter(l, gv::kCntTrunc);
     }
@@ -1147,6 +1159,15 @@ int testTraffic(Bench& bench, const TrafficConfig& config, Content content) {
         s.seq_err == 0 || m.markerDrops() == 0 || stray == 0 || trunc == 0)
       bench.fail("coverage: the degraded run missed a flag, a counter or a marker case");
     if (m.config().track_en && s.track_lanes_bad == 0) bench.fail("coverage: no fault reached a track lane");
+    if (kDenseBuild) {
+      std::printf("dense faults: crc nibble %d, tag nibble in words 0-3 %d %d %d %d, standard frame %d, "
+                  "exchanged pairs %d; lanes flagged 0x%04x\n",
+                  f.crc_nibble, f.tag_nibble[0], f.tag_nibble[1], f.tag_nibble[2], f.tag_nibble[3], f.std_frame,
+                  f.exchange, s.lanes_flagged);
+      if (s.lanes_flagged != kLaneMask || f.crc_nibble == 0 || f.std_frame == 0 || f.exchange == 0 ||
+          f.tag_nibble[0] == 0 || f.tag_nibble[1] == 0 || f.tag_nibble[2] == 0 || f.tag_nibble[3] == 0)
+        bench.fail("coverage: the degraded run missed a lane or a dense frame fault");
+    }
   }
   // Without track lanes, spy entries read whole: track words and beat 3 zero
   if (!bench.model().config().track_en && bench.model().config().spy_en) spySample(bench, 12);
@@ -1335,6 +1356,7 @@ int testRunConstants(Bench& bench) {
 #include "tb_edge.h"
 #include "tb_oblique.h"
 #include "tb_track.h"
+#include "tb_dense.h"
 
 // =============================================================================
 // Main
@@ -1389,9 +1411,9 @@ int main(int argc, char** argv) {
   }
 
   std::printf("test %s, seed %" PRIu64 ", events %d, LATENCY %d, build TREE_LANES %d PAIRWISE %d SPY %d "
-              "MULTICLASS %d TRACK %d\n",
+              "MULTICLASS %d TRACK %d OBJ_LANES %d\n",
               o.test.c_str(), o.seed, o.events, o.latency, GV_TREE_LANES, GV_PAIRWISE_EN, GV_SPY_EN,
-              GV_MULTICLASS_EN, GV_TRACK_EN);
+              GV_MULTICLASS_EN, GV_TRACK_EN, GV_OBJ_LANES);
 
   DaqMode daq_mode;
   if (!parseDaqMode(o.daq, &daq_mode)) {
@@ -1423,6 +1445,9 @@ int main(int argc, char** argv) {
   config.spy_en        = GV_SPY_EN;
   config.multiclass_en = GV_MULTICLASS_EN;
   config.track_en      = GV_TRACK_EN;
+#if GV_OBJ_LANES != 8
+  config.obj_lanes     = GV_OBJ_LANES;
+#endif
 
   Bench bench(o, config, context.get());
 
@@ -1465,7 +1490,8 @@ int main(int argc, char** argv) {
     gvtb::SwapTest swap(bench);
     gvtb::testGls(swap);
   } else if (gvtb::runSwapTest(bench, argc, argv) || gvtb::runRuleTest(bench, argc, argv) ||
-             gvtb::runEdgeTest(bench) || gvtb::runObliqueTest(bench) || gvtb::runTrackTest(bench)) {
+             gvtb::runEdgeTest(bench) || gvtb::runObliqueTest(bench) || gvtb::runTrackTest(bench) ||
+             gvtb::runDenseTest(bench)) {
   } else {
     std::printf("unknown test \"%s\"\nTEST FAILED\n", o.test.c_str());
     return 1;

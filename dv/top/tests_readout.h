@@ -217,18 +217,32 @@ void waitFrozen(Bench& bench) {
   bench.read(gv::kRegSpyStatus);
 }
 
-// Every word of the listed entries, plus the refused words after each
+// Spy page select and page 1 size of the 12-lane input
+constexpr uint32_t kRegSpyPage   = 0x05C;
+constexpr int      kSpyPageWords = 80;
+
+// Every word of the listed entries, plus the refused words after each. The
+// 12-lane input reads page 0 of every entry, then page 1.
 void readEntries(Bench& bench, const std::vector<int>& entries) {
   const gv::Readout& readout = bench.model().readout();
   if (!readout.spyFrozen()) bench.fail("stimulus error: spy reads while the model is not frozen");
-  for (int entry : entries) {
-    for (int word = 0; word < gv::kSpyWords + 2; ++word) {
-      ApbOp op;
-      op.addr = gv::kSpyBase + gv::kSpyStride * uint32_t(entry) + 4 * uint32_t(word);
-      bench.queue(op);
+  const int pages = kDenseBuild ? 2 : 1;
+  for (int page = 0; page < pages; ++page) {
+    if (kDenseBuild) {
+      bench.write(kRegSpyPage, uint32_t(page));
+      bench.read(kRegSpyPage);
     }
-    bench.waitApb();
+    const int words = page == 0 ? gv::kSpyWords : kSpyPageWords;
+    for (int entry : entries) {
+      for (int word = 0; word < words + 2; ++word) {
+        ApbOp op;
+        op.addr = gv::kSpyBase + gv::kSpyStride * uint32_t(entry) + 4 * uint32_t(word);
+        bench.queue(op);
+      }
+      bench.waitApb();
+    }
   }
+  if (kDenseBuild) bench.write(kRegSpyPage, 0);
 }
 
 std::vector<int> allHeld(Bench& bench) {
@@ -269,6 +283,18 @@ void spyRefusals(Bench& bench) {
   op.addr = gv::kSpyBase + 4;
   op.data = 0x12345678;
   bench.queue(op);
+
+  // A page select is refused unless frozen, and can always be read
+  if (kDenseBuild && !readout.spyFrozen()) {
+    op.addr = kRegSpyPage;
+    op.data = 1;
+    bench.queue(op);
+  }
+  if (kDenseBuild) {
+    op.write = false;
+    op.addr = kRegSpyPage;
+    bench.queue(op);
+  }
   bench.waitApb();
 }
 
@@ -321,8 +347,12 @@ int testSpy(Bench& bench) {
     readEntries(bench, allHeld(bench));
     spyRefusals(bench);
     bench.read(gv::kRegSpyStatus);
+
+    // Page 1 left selected: the release returns it to page 0
+    if (kDenseBuild) bench.write(kRegSpyPage, 1);
     spyCtrl(bench, 2, false);
     bench.read(gv::kRegSpyStatus);
+    if (kDenseBuild) expectRead(bench, kRegSpyPage, 0);
     spyRefusals(bench);
   } else if (o.spy == "edges") {
     // Freeze at a marker edge before 512 events were captured

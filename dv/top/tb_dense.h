@@ -1,0 +1,259 @@
+// =============================================================================
+// tb_dense.h : dense frame scenarios of the 12-lane input
+// =============================================================================
+
+#ifndef GV_TB_DENSE_H
+#define GV_TB_DENSE_H
+
+#include <cinttypes>
+#include <cstdio>
+#include <map>
+#include <vector>
+
+namespace gvtb {
+
+// =============================================================================
+// Shared steps
+// =============================================================================
+
+void requireDenseBuild(Bench& bench) {
+  if (!kDenseBuild) bench.fail("test needs the 12-lane input build (OBJ_LANES 12)");
+}
+
+// Clean traffic at full occupancy, with the checks of a physics run
+void runDense(Bench& bench, const TrafficConfig& config, int events) {
+  const Options& o = bench.options();
+  bench.setTrafficConfig(config);
+  bench.setMaxCycles(budget(events, 24));
+  bringUp(bench, o.latency, false);
+  bench.traffic().start(bench.edge() + 20, events);
+  bench.drain();
+  compareCounters(bench);
+  printStats(bench);
+  requireDecisions(bench);
+}
+
+int denseLanesGood(const gv::EventResult& x) {
+  int good = 0;
+  for (int l = 0; l < kPortLanes; ++l) good += denseLane(l) && x.lane_good[l];
+  return good;
+}
+
+// =============================================================================
+// Standard frames on every object lane
+// =============================================================================
+
+// A standard frame read as dense has a random tag and CRC field, so nearly
+// every object lane takes the CRC flag. The flags themselves come from the
+// model, which also decides the rare frame whose dense CRC matches. On a lane
+// of odd parity the dense CRC can never match.
+int testDenseStdFrames(Bench& bench) {
+  requireDenseBuild(bench);
+  TrafficConfig config = physicsTraffic();
+  config.std_frames = true;
+  uint64_t lane_events = 0, crc_flags = 0, dense_good = 0, tracks_bad = 0;
+  bench.setResultHook([&](const gv::EventResult& x) {
+    for (int l = 0; l < kPortLanes; ++l) {
+      if (trackLane(l)) {
+        tracks_bad += !x.lane_good[l];
+        continue;
+      }
+      ++lane_events;
+      crc_flags += x.flags[l].crc;
+      dense_good += x.lane_good[l];
+      if (x.lane_good[l] && !matchableLane(l)) bench.fail("model: a standard frame passed on a lane of odd parity");
+    }
+  });
+  runDense(bench, config, bench.options().events);
+  std::printf("standard frames: %" PRIu64 " object lane events, CRC flag on %" PRIu64 ", good %" PRIu64
+              ", track lanes not good %" PRIu64 "\n",
+              lane_events, crc_flags, dense_good, tracks_bad);
+  if (bench.model().config().track_en && tracks_bad != 0) bench.fail("model: a track lane was not good");
+  if (lane_events == 0 || crc_flags + lane_events / 100 < lane_events)
+    bench.fail("model: fewer CRC flags than standard frames on object lanes can explain");
+  return 0;
+}
+
+// =============================================================================
+// Standard frames whose dense CRC matches
+// =============================================================================
+
+// Every 16th event one object lane sends a standard frame whose dense reading
+// passes the CRC, in turn with a dense tag that no open event carries (rule 2,
+// tag flag and STRAY) and with its own event's tag (held, the trailer read as
+// object word 7). The lanes rotate through the six lanes where such a frame
+// exists.
+int testDenseMatched(Bench& bench) {
+  requireDenseBuild(bench);
+  const Options& o = bench.options();
+  Random random(o.seed * 977 + 3);
+  struct Directed {
+    int      lane = 0;
+    bool     own_tag = false;
+    uint64_t words[gv::kFrameWords] = {};
+  };
+  std::map<uint16_t, Directed> directed;
+  int sent = 0, stray_sent[kPortLanes] = {};
+  const int lanes[6] = {0, 3, 5, 6, 12, 15};
+  bench.traffic().setFrameHook([&](uint16_t tag, int lane, uint64_t* words) {
+    const int event = bench.traffic().generated();
+    const int turn = (event / 16) % 6;
+    if (lane != lanes[turn] || event % 16 != 5) return false;
+    Directed d;
+    d.lane = lane;
+    d.own_tag = (event / 16 / 6 + turn) % 2 == 1;
+    const uint16_t dense_tag = d.own_tag ? tag : uint16_t(tag + 0x4000);
+    for (int w = 0; w < gv::kObjWords; ++w) d.words[w] = words[w];
+    if (!matchedStandardFrame(lane, tag, dense_tag, random, d.words))
+      bench.fail("stimulus error: no standard frame with a matching dense CRC found");
+    if (denseCrc(lane, d.words) != denseCrcField(d.words) || denseTag(d.words) != dense_tag)
+      bench.fail("stimulus error: matched standard frame does not read as dense");
+    for (int w = 0; w < gv::kFrameWords; ++w) words[w] = d.words[w];
+    if (!d.own_tag) ++stray_sent[lane];
+    directed[tag] = d;
+    ++sent;
+    return true;
+  });
+
+  int held = 0, refused = 0;
+  bench.setResultHook([&](const gv::EventResult& x) {
+    const auto found = directed.find(x.tag);
+    if (found == directed.end()) return;
+    const Directed& d = found->second;
+    const int base = kLaneWords * objLaneOf(d.lane);
+    if (d.own_tag) {
+      if (!x.lane_good[d.lane]) bench.fail("model: matched standard frame with its event's tag not held");
+      for (int w = 0; w < kLaneWords; ++w)
+        if (x.words[base + w] != (d.words[w] & ~kNibbleMask))
+          bench.fail("model: held standard frame not read as eight dense object words");
+      ++held;
+    } else {
+      if (x.lane_good[d.lane] || !x.flags[d.lane].tag)
+        bench.fail("model: matched standard frame with a stray tag did not raise the tag flag");
+      ++refused;
+    }
+    directed.erase(found);
+  });
+
+  runDense(bench, physicsTraffic(), o.events);
+  uint32_t stray = 0;
+  for (int l = 0; l < kPortLanes; ++l) {
+    if (bench.model().laneCounter(l, gv::kCntStray) < uint32_t(stray_sent[l]))
+      bench.fail("model: STRAY below the stray matched frames of a lane");
+    stray += bench.model().laneCounter(l, gv::kCntStray);
+  }
+  std::printf("matched standard frames: %d sent, %d held with their event's tag, %d refused as stray; STRAY %u\n",
+              sent, held, refused, stray);
+  if (held == 0 || refused == 0 || held + refused != sent) bench.fail("coverage: a matched standard frame case missing");
+  return 0;
+}
+
+// =============================================================================
+// Two object lanes exchanged
+// =============================================================================
+
+// A frame on the wrong lane fails its CRC, because the dense CRC covers the
+// lane number, so both lanes of an exchanged pair are flagged
+int testDenseExchange(Bench& bench) {
+  requireDenseBuild(bench);
+  TrafficConfig config = physicsTraffic();
+  config.p_exchange = 0.25;
+  uint64_t pairs = 0;
+  bench.setResultHook([&](const gv::EventResult& x) {
+    int crc = 0;
+    for (int l = 0; l < kPortLanes; ++l) crc += denseLane(l) && x.flags[l].crc;
+    if (crc != 0 && crc != 2) bench.fail("model: an exchange flagged other than two object lanes");
+    if (crc == 2 && denseLanesGood(x) != kObjLanesBuild - 2) bench.fail("model: an exchanged event lost a third lane");
+    pairs += crc == 2;
+  });
+  runDense(bench, config, bench.options().events);
+  const int exchanges = bench.traffic().faults().exchange;
+  std::printf("exchanged pairs: %d sent, %" PRIu64 " events with two CRC flags\n", exchanges, pairs);
+  if (exchanges == 0 || pairs != uint64_t(exchanges)) bench.fail("model: exchanged pairs and CRC flags disagree");
+  return 0;
+}
+
+// =============================================================================
+// All 96 slots valid with equal pT
+// =============================================================================
+
+// Every slot holds a present object of its type and one pT per event, so the
+// ranking falls to the slot order and the lower slots lead
+int testDenseEqualPt(Bench& bench) {
+  requireDenseBuild(bench);
+  const Options& o = bench.options();
+  Random random(o.seed * 389 + 1);
+  std::vector<EventObjects> events(64);
+  for (auto& slots : events) {
+    const uint16_t pt = uint16_t(random.chance(0.1) ? random.range(0, 1) : random.range(1, 65535));
+    slots.fill(0);
+    for (int s = 0; s < kBuildSlots; ++s)
+      slots[size_t(s)] = gv::objectWord(true, buildSlotType(s), pt, random.range(-1500, 1500),
+                                        uint16_t(random.range(0, 4095)), uint32_t(random.bits() & 0xFFFF));
+  }
+  bench.traffic().setObjects(events);
+
+  const int leads[gv::kLeadObjects] = {0, 1, 2, 3, 32, 33, 56, 57, 72, 73};
+  const int counts[4] = {32, 24, 16, 16};
+  uint64_t checked = 0;
+  bench.setResultHook([&](const gv::EventResult& x) {
+    if (denseLanesGood(x) != kObjLanesBuild) bench.fail("stimulus error: an object lane was not good");
+    for (int i = 0; i < gv::kLeadObjects; ++i)
+      if (!x.lead[i].valid || x.lead[i].slot != leads[i]) {
+        char text[120];
+        std::snprintf(text, sizeof text, "model: leading object %d is slot %d (valid %d), expected slot %d", i,
+                      x.lead[i].slot, int(x.lead[i].valid), leads[i]);
+        bench.fail(text);
+      }
+    for (int t = 0; t < 4; ++t)
+      if (x.counts[t] != counts[t]) bench.fail("model: object count of a full event");
+    ++checked;
+  });
+  runDense(bench, physicsTraffic(), o.events);
+  std::printf("equal pT: %" PRIu64 " events with all 96 slots valid, leading slots 0-3, 32-33, 56-57, 72-73\n",
+              checked);
+  return 0;
+}
+
+// =============================================================================
+// Wrong tag nibble in each of words 0 to 3
+// =============================================================================
+
+// Frames with one tag nibble changed and the CRC made to match again. The
+// changed tag is at least five away from the sent one, so no open event
+// carries it and the lane takes the tag flag.
+int testDenseTagNibble(Bench& bench) {
+  requireDenseBuild(bench);
+  const Options& o = bench.options();
+  TrafficConfig config = physicsTraffic();
+  config.fault_event = o.fault_rate;
+  config.max_fault_lanes = o.fault_lanes;
+  config.p_tag_nibble = 1;
+  uint64_t tag_flags = 0;
+  bench.setResultHook([&](const gv::EventResult& x) {
+    for (int l = 0; l < kPortLanes; ++l) tag_flags += denseLane(l) && x.flags[l].tag;
+  });
+  runDense(bench, config, o.events);
+  const FaultStats& f = bench.traffic().faults();
+  const int sent = f.tag_nibble[0] + f.tag_nibble[1] + f.tag_nibble[2] + f.tag_nibble[3];
+  std::printf("tag nibbles: words 0-3 %d %d %d %d, tag flags on object lanes %" PRIu64 "\n", f.tag_nibble[0],
+              f.tag_nibble[1], f.tag_nibble[2], f.tag_nibble[3], tag_flags);
+  if (f.tag_nibble[0] == 0 || f.tag_nibble[1] == 0 || f.tag_nibble[2] == 0 || f.tag_nibble[3] == 0)
+    bench.fail("coverage: a word without a wrong tag nibble");
+  if (tag_flags < uint64_t(sent)) bench.fail("model: fewer tag flags than wrong tag nibbles");
+  return 0;
+}
+
+bool runDenseTest(Bench& bench) {
+  const std::string& test = bench.options().test;
+  if (test == "dense_std_frames") return testDenseStdFrames(bench), true;
+  if (test == "dense_matched") return testDenseMatched(bench), true;
+  if (test == "dense_exchange") return testDenseExchange(bench), true;
+  if (test == "dense_equal_pt") return testDenseEqualPt(bench), true;
+  if (test == "dense_tag_nibble") return testDenseTagNibble(bench), true;
+  return false;
+}
+
+}  // namespace gvtb
+
+#endif
