@@ -5,10 +5,10 @@
 module gv_cover_align
   import gv_pkg::*;
 (
-  input logic                    i_clk,
-  input logic                    i_rst_n,
-  input logic                    i_valid,
-  input lane_flags_t [LANES-1:0] i_flags
+  input logic                        i_clk,
+  input logic                        i_rst_n,
+  input logic                        i_valid,
+  input lane_flags_t [LANES_MAX-1:0] i_flags
 );
 
   default clocking @(posedge i_clk);
@@ -166,6 +166,56 @@ module gv_cover_align
 
   c_lane11_skew :
   cover property (i_valid && i_flags[11].skew);
+
+  // Lanes 12 to 15 exist in the 12-lane input only
+
+  c_lane12_absent :
+  cover property (i_valid && i_flags[12].absent);
+
+  c_lane12_crc :
+  cover property (i_valid && i_flags[12].crc);
+
+  c_lane12_tag :
+  cover property (i_valid && i_flags[12].tag);
+
+  c_lane12_skew :
+  cover property (i_valid && i_flags[12].skew);
+
+  c_lane13_absent :
+  cover property (i_valid && i_flags[13].absent);
+
+  c_lane13_crc :
+  cover property (i_valid && i_flags[13].crc);
+
+  c_lane13_tag :
+  cover property (i_valid && i_flags[13].tag);
+
+  c_lane13_skew :
+  cover property (i_valid && i_flags[13].skew);
+
+  c_lane14_absent :
+  cover property (i_valid && i_flags[14].absent);
+
+  c_lane14_crc :
+  cover property (i_valid && i_flags[14].crc);
+
+  c_lane14_tag :
+  cover property (i_valid && i_flags[14].tag);
+
+  c_lane14_skew :
+  cover property (i_valid && i_flags[14].skew);
+
+  c_lane15_absent :
+  cover property (i_valid && i_flags[15].absent);
+
+  c_lane15_crc :
+  cover property (i_valid && i_flags[15].crc);
+
+  c_lane15_tag :
+  cover property (i_valid && i_flags[15].tag);
+
+  c_lane15_skew :
+  cover property (i_valid && i_flags[15].skew);
 
 endmodule
 

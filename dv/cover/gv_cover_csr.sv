@@ -90,10 +90,11 @@ module gv_cover_csr
 
   c_lane_track_read :
   cover property (i_setup && i_page_lane && !i_pwrite && (32'(i_lane) >= TRACK_LANE0) &&
-                  (32'(i_lane) < LANES));
+                  (32'(i_lane) < TRACK_LANE0 + TRACK_LANES));
 
+  // Lanes 12 to 15, unmapped unless OBJ_LANES is 12
   c_lane_past :
-  cover property (i_setup && i_page_lane && (32'(i_lane) >= LANES));
+  cover property (i_setup && i_page_lane && (32'(i_lane) >= TRACK_LANE0 + TRACK_LANES));
 
 endmodule
 
