@@ -206,7 +206,7 @@ builds with track lanes, lanes 8 to 11 carry track frames in every traffic
 test, with the skews and faults of the object lanes, and every record's beat 3
 is compared with the model. The tests other than the swap and trigger rule
 tests (section 3.1) and the track tests (section 3.3) are listed below. Each
-test runs in one of four builds, given in the second column of
+test runs in one of five builds, given in the second column of
 ``dv/top/tests.txt``. The default build (32 tree lanes) runs the tests of full
 occupancy, latency, scoring, the oblique and mixed ensembles, the table window
 and the lane blocks, swaps at both latency limits and a spy freeze. The minimum
@@ -218,7 +218,8 @@ spy edges and its reset, DAQ back-pressure, the swap scenarios other than
 other than the table and lane block tests. It holds a quarter of the table
 words, and it is the build that ``make pnr`` lays out and that the netlist
 test runs. Its lanes take the trees of the first eight lane blocks of each
-ensemble. The no-track build runs ``physics_notrack`` only. These are the
+ensemble. The no-track build runs ``physics_notrack`` only, and the 12-lane input
+runs the tests of section 3.4. These are the
 8-lane tests.
 
 ``rules_*`` (except ``rules_min``), ``rate_boundary``, ``rate_boundary_random``,
@@ -687,6 +688,82 @@ physics_notrack     A short run in the no-track build with track frames on lanes
 physics_track_full  200,000 events at full occupancy on an oblique track
                     ensemble, none dropped (``make test-full``)
 ==================  ==============================================================
+
+3.4 Twelve-lane input tests
+---------------------------
+
+The tests below run in the 12-lane input build (``input12``, the default build
+with OBJ_LANES = 12), in which the testbench drives 16 lanes. Object lanes 0 to
+7 are lanes 0 to 7 and object lanes 8 to 11 are lanes 12 to 15, and every
+object lane sends the dense frame. The testbench forms each dense frame with
+its own CRC routine, written from the interface specification (section 4.2)
+and checked against its worked example, so the frames do not depend on the
+model's CRC. The lane skews are drawn from 0 to 16 clocks over all 16 lanes,
+with lane 0 at 0 and lane 15 at 16. Besides the model comparison of every
+decision, record, counter and read, the dense tests check the model's own
+results where the specification fixes them, as the table gives. All rows
+except ``physics_input12`` preload the RAM tables.
+
+A standard frame whose dense reading passes the CRC exists only on a lane
+whose number has even parity (0, 3, 5, 6, 12 and 15). The CRC generator has
+the factor x + 1, so a CRC has the parity of its message and initial value.
+Taken through both CRCs with bits 19:16 of the trailer at zero, the dense CRC
+of a standard frame then has the parity of its CRC field exactly when the lane
+number has even parity. On the other six object lanes a standard frame always
+takes rule 1, so ``std_frames_input12`` requires them never to be good and
+``matched_crc_input12`` uses the six lanes of even parity.
+
+=====================  =========================================================
+Test                   Content
+=====================  =========================================================
+physics_input12        400 events at full occupancy, every lane good
+                       (200,000 in ``make test-full``, with the node-by-node
+                       score check)
+degraded_input12       1,200 events with faults on up to four of the 16 lanes
+                       in 45% of the events: the faults of ``degraded``, and on
+                       the object lanes wrong CRC nibbles, wrong tag nibbles,
+                       standard frames, frames whose CRC carries another lane's
+                       number, and in 2% of the events two object lanes'
+                       frames exchanged. Every lane must be flagged at least
+                       once and each kind must occur.
+skew_max_input12       300 clean events with every lane at a skew of 16 clocks,
+                       every lane good
+reset_input12          Reset in mid-traffic, as ``reset``
+latency_58_input12     300 events at LATENCY 58, every decision at exactly 58
+latency_255_input12    300 events at LATENCY 255, every decision at exactly 255
+swap_input12           Two swaps under full occupancy, checked as ``swap_58``
+spy_input12            The spy buffer frozen full at full occupancy. Every word
+                       of page 0 and page 1 of every entry is read, with the
+                       refused words past the end of each page, SPY_PAGE
+                       writes are refused while not frozen, and a release with
+                       page 1 selected returns SPY_PAGE to 0.
+daq_block_input12      600 events with TREADY low for long stretches, as
+                       ``physics_daq_block``
+std_frames_input12     300 events with a standard frame on every object lane.
+                       The flags come from the model. Every track lane must be
+                       good, no lane of odd parity may be good, and the CRC
+                       flag must be set on at least 99% of the object lane
+                       events.
+matched_crc_input12    400 events. In every 16th event one lane of even parity
+                       sends a standard frame whose dense CRC has been made to
+                       match, in turn with a dense tag that no open event
+                       carries and with the event's own tag. The first must
+                       give the tag flag on that lane and raise STRAY, the
+                       second must be held, with the trailer read as object
+                       word 7 and bits 19:16 of every word read as zero.
+exchange_input12       300 events, a quarter of them with two object lanes'
+                       frames exchanged. Each exchange must set the CRC flag on
+                       exactly its two lanes, with every other object lane good.
+equal_pt_input12       300 events with all 96 slots valid and one pT per event.
+                       The leading objects must be slots 0 to 3, 32, 33, 56,
+                       57, 72 and 73, and the counts 32, 24, 16 and 16.
+tag_nibble_input12     400 events with a wrong tag nibble on up to three object
+                       lanes in 30% of the events, the CRC made to match. The
+                       changed tag is at least five away from the sent one, so
+                       no open event carries it. Each of words 0 to 3 must
+                       carry a wrong nibble, and the tag flags on object lanes
+                       must be at least as many as the wrong frames.
+=====================  =========================================================
 
 4. Formal proofs
 ================
@@ -1472,6 +1549,12 @@ is hit. Those runs came before the track lanes, so the points of
 ``gv_cover_align`` and beat 3 of ``gv_cover_readout`` were not among them. The
 list now holds 181 points.
 
+``gv_cover_dense`` is bound to the aligned read of ``gv_link_align``, and
+``gv_cover_spy_page`` to the host port of ``gv_top``, where it follows the page
+from the accepted SPY_PAGE and SPY_CTRL writes. Their points and lanes 12 to 15
+of ``gv_cover_align`` are reached in the 12-lane input only. They add 25 points
+to the list.
+
 ``gv_cover_vertex`` is bound to the ports of ``gv_vertex`` only. It works the
 selection, bins, windows and arg-max out again from the unit's inputs at the
 aligned read and counts a point only where the unit's z_PV, peak and entry 128
@@ -1483,7 +1566,8 @@ The cover points are listed below.
 Point                             Case
 ================================  ============================================================
 gv_cover_align                    ``c_laneL_absent``, ``_crc``, ``_tag``, ``_skew``: each lane
-                                  flag on each lane L (0 to 11) at the aligned read
+                                  flag on each lane L (0 to 15) at the aligned read. Lanes 12
+                                  to 15 are reached in the 12-lane input only.
 gv_cover_lane_rx                  ``c_truncated``, ``c_orphan_word``, ``c_stray_frame``,
                                   ``c_duplicate``: truncated, orphan, stray and duplicate frames
                                   on any lane in a run
@@ -1553,6 +1637,18 @@ gv_cover_vertex                   ``c_regionR_window``: a usable track whose ass
 gv_cover_tree                     ``c_levelK_track_left``, ``_right``: a node with a used and
                                   valid track entry (128 to 143) going each way by its
                                   compare at level K (0 to 5)
+gv_cover_dense                    ``c_all_lanes_good``: all 16 lanes good at the aligned read.
+                                  ``c_object_lanes_crc``: the CRC flag on every object lane
+                                  with every track lane good (standard frames)
+gv_cover_dense                    ``c_exchanged_pair``: the CRC flag on exactly two object
+                                  lanes and every other lane good. ``c_all_slots_equal_pt``:
+                                  all 96 slots present, of their type and of one pT, on good
+                                  lanes
+gv_cover_spy_page                 ``c_page_select``, ``c_page_refused``: a SPY_PAGE write of
+                                  page 1 taken, and one refused. ``c_page1_read``,
+                                  ``c_page1_word_past``: a page 1 read served, and one
+                                  refused past word 79. ``c_release_on_page1``: a release
+                                  with page 1 selected
 ================================  ============================================================
 
 7. Not covered
