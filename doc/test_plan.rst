@@ -733,7 +733,8 @@ latency_58_input12     300 events at LATENCY 58, every decision at exactly 58
 latency_255_input12    300 events at LATENCY 255, every decision at exactly 255
 swap_input12           Two swaps under full occupancy, checked as ``swap_58``
 spy_input12            The spy buffer frozen full at full occupancy. Every word
-                       of page 0 and page 1 of every entry is read, with the
+                       of page 0 and page 1 of 64 entries (the first, the last,
+                       the oldest and 61 drawn from the seed) is read, with the
                        refused words past the end of each page, SPY_PAGE
                        writes are refused while not frozen, and a release with
                        page 1 selected returns SPY_PAGE to 0.

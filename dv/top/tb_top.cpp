@@ -77,6 +77,7 @@ struct Options {
   uint64_t    max_cycles = 0;
   double      fault_rate  = 0.45;
   int         fault_lanes = 2;
+  int         spy_entries = 0;
   std::string dump;
   std::string objects;
   std::string trace;
@@ -1387,6 +1388,7 @@ int main(int argc, char** argv) {
   o.spy       = plusarg(argc, argv, "spy", o.spy);
   o.fault_rate  = std::atof(plusarg(argc, argv, "fault_rate", "0.45").c_str());
   o.fault_lanes = std::atoi(plusarg(argc, argv, "fault_lanes", "2").c_str());
+  o.spy_entries = std::atoi(plusarg(argc, argv, "spy_entries", "0").c_str());
   o.events    = std::atoi(plusarg(argc, argv, "events", "200").c_str());
   o.seed      = std::strtoull(plusarg(argc, argv, "seed", "1").c_str(), nullptr, 0);
   o.latency   = std::atoi(plusarg(argc, argv, "latency", std::to_string(kLatencyMin)).c_str());

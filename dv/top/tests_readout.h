@@ -344,7 +344,7 @@ int testSpy(Bench& bench) {
     spyRefusals(bench);
     waitFrozen(bench);
     if (readout.spyHeld() != uint32_t(gv::kSpyEntries)) bench.fail("stimulus error: buffer not full");
-    readEntries(bench, allHeld(bench));
+    readEntries(bench, o.spy_entries > 0 ? sampleHeld(bench, o.spy_entries, o.seed) : allHeld(bench));
     spyRefusals(bench);
     bench.read(gv::kRegSpyStatus);
 
