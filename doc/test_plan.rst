@@ -731,8 +731,8 @@ skew_max_input12       300 clean events with every lane at a skew of 16 clocks,
 reset_input12          Reset in mid-traffic, as ``reset``
 latency_58_input12     300 events at LATENCY 58, every decision at exactly 58
 latency_255_input12    300 events at LATENCY 255, every decision at exactly 255
-swap_input12           Two swaps under full occupancy, checked as ``swap_58``
-spy_input12            The spy buffer frozen full at full occupancy. Every word
+swap_58_input12        Two swaps under full occupancy, checked as ``swap_58``
+spy_full_input12       The spy buffer frozen full at full occupancy. Every word
                        of page 0 and page 1 of 64 entries (the first, the last,
                        the oldest and 61 drawn from the seed) is read, with the
                        refused words past the end of each page, SPY_PAGE
