@@ -162,7 +162,7 @@ window       gv_model_bank's table window and lane tables against a model of
 
 The top-level tests are listed in ``dv/top/tests.txt``. ``make test-full`` runs
 the tests of ``dv/top/tests_full.txt``: the two 200,000-event runs and the long forms
-of eleven traffic tests, under the same names. In ``make test`` these eleven
+of twelve traffic tests, under the same names. In ``make test`` these twelve
 run with fewer events, enough to reach the same cases, edges and cover points,
 so that CI stays within its time. The table gives both counts. The tests whose
 names end in ``_pair`` use ensembles in which about half of the nodes and feature
