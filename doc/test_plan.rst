@@ -701,8 +701,8 @@ and checked against its worked example, so the frames do not depend on the
 model's CRC. The lane skews are drawn from 0 to 16 clocks over all 16 lanes,
 with lane 0 at 0 and lane 15 at 16. Besides the model comparison of every
 decision, record, counter and read, the dense tests check the model's own
-results where the specification fixes them, as the table gives. All rows
-except ``physics_input12`` preload the RAM tables.
+results where the specification fixes them, as the table gives. Every row
+preloads the RAM tables.
 
 A standard frame whose dense reading passes the CRC exists only on a lane
 whose number has even parity (0, 3, 5, 6, 12 and 15). The CRC generator has
