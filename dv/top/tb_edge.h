@@ -1542,6 +1542,7 @@ int testEdgeSkewMax(Bench& bench) {
   TrafficConfig config = degradedTraffic(o);
   config.full_rate = 1.0;
   config.p_close_marker = 0;
+  if (o.fault_rate == 0) config.p_exchange = 0;
   bench.setTrafficConfig(config);
   bench.setMaxCycles(budget(o.events, 16));
   for (int l = 0; l < kPortLanes; ++l) bench.traffic().setSkew(l, gv::kSkewMax);
