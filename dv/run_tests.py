@@ -284,32 +284,39 @@ def set_coverage_dir(run, directory):
 
 
 def agreement_test(builds, runs, scale, coverage):
-    """Float64 agreement of the accept bits, on the default build's harness.
-    Each ensemble is a part of its own, and the check that applies the pass
-    criteria to every part's result runs after the last part."""
-    build = next((b for b in builds if b.name == "top_default"), None)
-    if build is None:
-        raise SystemExit("error: the agreement test needs the default top-level build")
-    out = BUILD_ROOT / ("coverage" if coverage else "agreement") / scale
-    script = [sys.executable, "dv/scripts/agreement.py", "--scale", scale, "--out", str(out)]
-    listing = subprocess.run(script + ["--list"], cwd=ROOT, capture_output=True, text=True)
-    if listing.returncode != 0 or not listing.stdout.split():
-        print(listing.stdout + listing.stderr)
-        raise SystemExit("error: dv/scripts/agreement.py --list failed")
+    """Float64 agreement of the accept bits, on the default build's harness and,
+    in the full run, also on the 12-lane input's. Each ensemble is a part of its
+    own, and the check that applies the pass criteria to every part's result of
+    a build runs after that build's last part."""
+    agreement_builds = ["default"] + (["input12"] if scale == "full" else [])
+    for build_name in agreement_builds:
+        build = next((b for b in builds if b.name == f"top_{build_name}"), None)
+        if build is None:
+            raise SystemExit(f"error: the agreement test needs the {build_name} top-level build")
+        out = BUILD_ROOT / ("coverage" if coverage else "agreement") / scale
+        if build_name != "default":
+            out = out / build_name
+        script = [sys.executable, "dv/scripts/agreement.py", "--scale", scale, "--out", str(out),
+                  "--build", build_name]
+        listing = subprocess.run(script + ["--list"], cwd=ROOT, capture_output=True, text=True)
+        if listing.returncode != 0 or not listing.stdout.split():
+            print(listing.stdout + listing.stderr)
+            raise SystemExit("error: dv/scripts/agreement.py --list failed")
 
-    parts = []
-    for name in listing.stdout.split():
-        run = Run("agreement", f"agreement {name}",
-                  script + ["--harness", str(build.dir / "Vgv_top"), "--run", name], build)
-        if coverage:
-            set_coverage_dir(run, COVER_BUILD / "data" / f"agreement_{name}")
-        parts.append(run)
-    check = Run("agreement", "agreement check", script + ["--check"], build)
-    check.after = parts
-    for run in parts + [check]:
-        if scale != "quick":
-            run.key = f"{run.label} {scale}"
-        runs.append(run)
+        parts = []
+        for name in listing.stdout.split():
+            run = Run("agreement", f"agreement {name}",
+                      script + ["--harness", str(build.dir / "Vgv_top"), "--run", name], build)
+            if coverage:
+                set_coverage_dir(run, COVER_BUILD / "data" / f"agreement_{name}")
+            parts.append(run)
+        label = "agreement check" if build_name == "default" else f"agreement check {build_name}"
+        check = Run("agreement", label, script + ["--check"], build)
+        check.after = parts
+        for run in parts + [check]:
+            if scale != "quick":
+                run.key = f"{run.label} {scale}"
+            runs.append(run)
 
 
 # =============================================================================
