@@ -177,38 +177,59 @@ def opt_flags(level):
     return ["-MAKEFLAGS", f"OPT_FAST={level}", "-MAKEFLAGS", f"OPT_SLOW={level}"]
 
 
+def unit_configs(tb_dir):
+    """Name and -G flags of each configuration in a testbench's configs.txt.
+
+    A testbench without the file has one configuration named after its folder.
+    Another configuration is named <folder>_<label>."""
+    lines = read_list(tb_dir / "configs.txt")
+    if not lines:
+        return [(tb_dir.name, [])]
+    configs = []
+    for line in lines:
+        label, *flags = line.split()
+        if any(not flag.startswith("-G") for flag in flags):
+            raise SystemExit(f"error: {tb_dir}/configs.txt: bad line '{line}'")
+        name = tb_dir.name if label == "default" else f"{tb_dir.name}_{label}"
+        configs.append((name, flags))
+    return configs
+
+
 def unit_tests(builds, runs, coverage, cxx_opt=None):
     build_root = COVER_BUILD if coverage else BUILD
     for tb_dir in sorted((ROOT / "dv" / "unit").glob("*/")):
-        name = tb_dir.name
-        tb = tb_dir / f"tb_{name}.sv"
+        unit = tb_dir.name
+        tb = tb_dir / f"tb_{unit}.sv"
         if not tb.exists():
             continue
-        out = build_root / name
-        cmd = VERILATOR_COMMON + [
-            "--binary", "--timing", "--timescale", "1ns/1ps", "-j", str(UNIT_BUILD_JOBS),
-            "-f", RTL_F, WAIVERS,
-        ]
-        cmd += extra_args(tb_dir / "extra.f")
-        if coverage:
-            cmd += UNIT_COVERAGE_FLAGS.get(name, COVERAGE_FLAGS) + COVER_SOURCES
-        cmd += opt_flags(cxx_opt)
-        cmd += [str(tb.relative_to(ROOT)), "--top-module", f"tb_{name}",
-                "-Mdir", str(out), "-o", f"tb_{name}"]
-        build = Build(name, out, cmd, 1)
-        builds.append(build)
         seeds = read_list(tb_dir / "seeds.txt") or ["1"]
         for seed in seeds:
             if not seed.isdigit():
                 raise SystemExit(f"error: {tb_dir}/seeds.txt: bad seed '{seed}'")
-            run = Run(name, f"{name} seed={seed}",
-                      [str(out / f"tb_{name}"), "+verilator+rand+reset+2",
-                       f"+verilator+seed+{seed}", f"+seed={seed}", "+verilator+quiet"],
-                      build)
+        for name, params in unit_configs(tb_dir):
+            out = build_root / name
+            cmd = VERILATOR_COMMON + [
+                "--binary", "--timing", "--timescale", "1ns/1ps", "-j", str(UNIT_BUILD_JOBS),
+                "-f", RTL_F, WAIVERS,
+            ]
+            cmd += extra_args(tb_dir / "extra.f")
             if coverage:
-                run.coverage = build_root / "data" / f"{name}_seed{seed}"
-                run.cmd.append(f"+verilator+coverage+file+{run.coverage / 'coverage.dat'}")
-            runs.append(run)
+                cmd += UNIT_COVERAGE_FLAGS.get(unit, COVERAGE_FLAGS) + COVER_SOURCES
+            cmd += opt_flags(cxx_opt)
+            cmd += params
+            cmd += [str(tb.relative_to(ROOT)), "--top-module", f"tb_{unit}",
+                    "-Mdir", str(out), "-o", f"tb_{unit}"]
+            build = Build(name, out, cmd, 1)
+            builds.append(build)
+            for seed in seeds:
+                run = Run(name, f"{name} seed={seed}",
+                          [str(out / f"tb_{unit}"), "+verilator+rand+reset+2",
+                           f"+verilator+seed+{seed}", f"+seed={seed}", "+verilator+quiet"],
+                          build)
+                if coverage:
+                    run.coverage = build_root / "data" / f"{name}_seed{seed}"
+                    run.cmd.append(f"+verilator+coverage+file+{run.coverage / 'coverage.dat'}")
+                runs.append(run)
 
 
 def top_tests(builds, runs, listing, coverage, cxx_opt=None):
