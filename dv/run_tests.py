@@ -43,9 +43,13 @@ BUILD_PARAMS = {
 # Verilator groups its C++ into as many files as build jobs, which put the
 # whole evaluation of the 32 tree lanes into one file that compiled for a
 # quarter of an hour and that any mutant recompiled. Each file is compiled alone.
+# Functions are also split at 5,000 statements, because gcc's time on one
+# function grows faster than its size. One sequential block of the top-level
+# coverage harness took 112 s at -O2 as a single function, and the whole
+# harness compiles in half the processor time when split.
 VERILATOR_COMMON = [
     "verilator", "--assert", "--x-assign", "unique", "--x-initial", "unique",
-    "-Wno-lint", "-Wno-style", "--output-groups", "0",
+    "-Wno-lint", "-Wno-style", "--output-groups", "0", "--output-split-cfuncs", "5000",
 ]
 
 # Coverage builds add line, toggle and user cover points and the bound cover
