@@ -16,6 +16,7 @@ module gv_link_align_formal
   input logic              i_lane_start
 );
 
+  localparam int unsigned LANES = lane_count(OBJ_LANES_STD);
   localparam int unsigned SLOT_W = $clog2(FRAME_SLOTS);
   localparam int unsigned EVENT_W = $clog2(OPEN_EVENTS);
   localparam int unsigned AGE_W = 5;

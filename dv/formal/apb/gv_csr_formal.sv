@@ -5,7 +5,9 @@
 module gv_csr_formal
   import gv_pkg::*;
   import gv_csr_pkg::*;
-(
+#(
+  localparam int unsigned LANES = lane_count(OBJ_LANES_STD)
+) (
   input logic                                      i_clk,
   input logic                                      i_rst_n,
   input logic                                      i_psel,

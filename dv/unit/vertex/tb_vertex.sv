@@ -70,7 +70,7 @@ module tb_vertex;
     bit         [$bits(track_feat_t)-1:0] feat;
     bit         [$bits(vertex_sum_t)-1:0] vertex;
     model_out_t                           out;
-    gv_vertex_eval_dpi(evt.tracks, evt.lane_good[LANES-1:TRACK_LANE0], params, feat, vertex);
+    gv_vertex_eval_dpi(evt.tracks, evt.lane_good[TRACK_LANE0+:TRACK_LANES], params, feat, vertex);
     out.feat   = feat;
     out.vertex = vertex;
     return out;
@@ -287,8 +287,8 @@ module tb_vertex;
     c.reset_n        = 1'b1;
     c.evt.info       = bits[$bits(evt_info_t)-1:0];
     c.evt.info.valid = 1'b0;
-    c.evt.lane_good  = LANES'($urandom);
-    for (int s = 0; s < SLOTS; s++) c.evt.words[s] = {$urandom, $urandom};
+    c.evt.lane_good  = LANES_MAX'($urandom);
+    for (int s = 0; s < SLOTS_MAX; s++) c.evt.words[s] = {$urandom, $urandom};
     for (int t = 0; t < N_TRACKS; t++) c.evt.tracks[t] = {$urandom, $urandom};
     c.params[0]       = random_params();
     c.params[1]       = random_params();
@@ -317,7 +317,7 @@ module tb_vertex;
     c.kind = kind;
     c.evt.info.valid = 1'b1;
     bank = int'(c.evt.info.bank);
-    c.evt.lane_good[LANES-1:TRACK_LANE0] = '1;
+    c.evt.lane_good[TRACK_LANE0+:TRACK_LANES] = '1;
     p                = (kind == KIND_RANDOM || kind == KIND_PHYSICS || kind == KIND_TIES) ?
         random_params() : open_params();
 
@@ -326,8 +326,8 @@ module tb_vertex;
 
     case (kind)
       KIND_RANDOM: begin
-        c.evt.lane_good = LANES'($urandom);
-        if ($urandom_range(1) == 0) c.evt.lane_good[LANES-1:TRACK_LANE0] = '1;
+        c.evt.lane_good = LANES_MAX'($urandom);
+        if ($urandom_range(1) == 0) c.evt.lane_good[TRACK_LANE0+:TRACK_LANES] = '1;
         bin = rand_range(0, 63);
         for (t = 0; t < N_TRACKS; t++) begin
           c.evt.tracks[t] = track_word(
@@ -456,7 +456,7 @@ module tb_vertex;
       KIND_NONE_USABLE: begin
         p = random_params();
         if (variant % 4 == 0) p.weight_clip = 10'd0;
-        c.evt.lane_good[LANES-1:TRACK_LANE0] = 4'($urandom);
+        c.evt.lane_good[TRACK_LANE0+:TRACK_LANES] = 4'($urandom);
         for (t = 0; t < N_TRACKS; t++) begin
           if (variant % 4 == 0) begin
             c.evt.tracks[t] = good_track(p, random_pt(), random_z0(), random_eta());
@@ -467,7 +467,7 @@ module tb_vertex;
           end
         end
         if (variant % 4 == 0) begin
-          c.evt.lane_good[LANES-1:TRACK_LANE0] = '1;
+          c.evt.lane_good[TRACK_LANE0+:TRACK_LANES] = '1;
           c.expected_usable = N_TRACKS;
         end else begin
           c.expected_usable = 0;
