@@ -42,7 +42,7 @@ CXX_OPT_WAIVED = "-O1"
 
 sys.path.insert(0, str(ROOT / "dv"))
 from jobslots import JobSlots, usable_cores  # noqa: E402
-from run_tests import read_list  # noqa: E402
+from run_tests import read_list, unit_configs  # noqa: E402
 
 
 def load_rows():
@@ -146,7 +146,12 @@ def proof_file(row):
 
 
 def is_unit_test(name):
-    return (ROOT / "dv" / "unit" / name / f"tb_{name}.sv").exists()
+    """Whether name is a unit testbench build, such as sort or sort_input12."""
+    for tb_dir in (ROOT / "dv" / "unit").glob("*/"):
+        if (tb_dir / f"tb_{tb_dir.name}.sv").exists() and \
+                any(config == name for config, _ in unit_configs(tb_dir)):
+            return True
+    return False
 
 
 # =============================================================================
