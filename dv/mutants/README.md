@@ -134,6 +134,21 @@ the row drawn in `gv_pkg` (M137) lies in the track decode of the model-wide
 table, so both run `track_params`, which loads and reads back the track table
 of both banks with and without the track lanes.
 
+Rows M153 to M164 cover the 12-lane input. They were drawn with seed 13 and
+`draw.py --since` against the main line before that input, one draw per group
+of files, except in `gv_unpack`, whose changed lines hold only two generate
+conditions and which was drawn over the whole file. The groups are the dense
+frame (`gv_lane_rx` and `gv_link_pkg`, three rows), the slots of `gv_unpack`
+(one row), the sort (`gv_sort_pairs`, `gv_sort_select` and `gv_sort_group`,
+three rows) and the spy pages (`gv_spy` and `gv_csr_decode`, three rows).
+`gv_sort_group` has no line that takes an operator of the list. Two of the
+rows did not build (M156 and M161, listed below), so seed 14 drew one more
+row in each of their groups (M163 and M164). Each row runs the `input12`
+configuration of its unit testbench (`link_align_input12`, `sort_input12`
+or `spy_input12`), which builds the 12-lane input and so reaches the dense
+lines. The sort testbench drives the unpacker ahead of the sort, so the
+`gv_unpack` row runs `sort_input12`.
+
 What changed in the table since the rows were drawn, in one place:
 
 - Left the table: M72, M119 and M123, because they do not build. M119
@@ -215,6 +230,19 @@ What changed in the table since the rows were drawn, in one place:
   M10 is now indexed by object and reads the compare input of
   `gv_sort_select` (`beaten_by[j][i] = !i_beat[...]`), and its fault still
   drops the inversion.
+- Lines followed the 12-lane input: the rows of `gv_lane_rx`,
+  `gv_link_align`, `gv_csr`, `gv_csr_decode`, `gv_csr_counters`, `gv_spy`,
+  `gv_unpack`, `gv_sort_pkg`, `gv_vertex_select` and `gv_pkg` were given the
+  lines where their text now lies. The text of M17 (`run_const_r` cleared)
+  also matches a second line of `gv_csr`, and the table line keeps the reset
+  line the nearer one.
+- Text only: M129. The lane select of `gv_csr_counters` now also tests that
+  the lane is counted and reads the lane's counter row (`counter_row(l)`), so
+  the old and new text of M129 follow that line. The fault is the same.
+- Left the table: M156 and M161, because they do not build. M156 turned the
+  lane count check of `gv_unpack` into one that stops the 8-lane build, and
+  M161 inverted the record layout check of `gv_spy`, so every build stops
+  with the check's fatal error.
 
 ## 2. Running the rows
 
@@ -224,6 +252,10 @@ What changed in the table since the rows were drawn, in one place:
 `run_tests.py --test <test> --stop-on-fail`. A row with a proof file in `eqy/`
 is checked by that proof instead (section 4). `--id` and `--unit`
 select rows.
+
+The test of a row is a unit testbench, one of its configurations (named
+`<unit>_<label>` after its `configs.txt`, such as `sort_input12`) or a
+top-level test. A configuration is built alone, as `run_tests.py` builds it.
 
 A row is killed when its test fails in simulation: a mismatch, an assertion or
 the testbench's cycle watchdog. A kill on any seed is a kill, so the seeds of a
