@@ -26,6 +26,9 @@ gold-match *_r,i_*,o_*
 [collect gv_sort_select_leads]
 join *
 
-[strategy sat]
-use sat
-depth 5
+# The SAT strategy proved the count register equal on a copy whose wide count
+# adds the low half twice, so the partitions are proved by PDR, which fails
+# that copy
+[strategy pdr]
+use sby
+engine abc pdr

@@ -411,6 +411,20 @@ the same logic there. Each was run by hand on a copy with a real fault (the
 feature vector shifted up by one entry, the clip taken only above the clip
 value plus one), and each failed.
 
+One row of the 12-lane input changes nothing that a test can see, and it is
+closed by a proof of its own module.
+
+| Row | Module | Why gold and gate agree |
+|---|---|---|
+| M158 | `gv_sort_select` | At 16 objects the compare count fills the low half of the wide count, so the high half is zero and the sum is the count |
+
+N = 16 is the only size at which the two generate conditions differ. It is
+used with two leads (e/gamma of the 8-lane input, muons and taus of the
+12-lane input) and with four (jets of the 8-lane input), so the proof takes
+one instance of each in `eqy/gv_sort_select_leads.sv`. It was first written
+with SAT induction at depth 5, which also passed a copy whose wide count adds
+the low half twice. PDR fails that copy, so the proof uses PDR.
+
 The proofs of M116 and M126 read the node alone,
 and that of M117 the whole lane with its six nodes, without the assertions.
 These three prove their partitions by PDR (`abc pdr` through SymbiYosys)
