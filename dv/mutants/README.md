@@ -463,7 +463,7 @@ checked by a test are never cached and run in every `make mutants`.
 
 ## 5. Results
 
-The table holds 141 rows, of which 125 are checked by a test and 16 by a proof.
+The table holds 151 rows, of which 135 are checked by a test and 16 by a proof.
 The last complete `make mutants` was run on the table of 124 rows, before
 M102, M103 and M124 left, inside
 `make ci` by `.ci/run` on two cores beside the other checks. All 124 rows
@@ -578,3 +578,25 @@ input stage (`stage_r`) had run for 20 minutes. The next step is to add the
 read valid of `gv_link_events` to the partitions that read the flag
 (`amend`), as is done for the sort valid, so that induction sees the flag
 with its valid.
+
+The 12-lane input moved the lines of 41 rows. Each test row among them was run
+by id, one row at a time, with the row's line found at its new place, except
+M51 and M52, whose test is the top-level `powerup` and which were not run.
+The other 35 were killed on the first failing seed of their test, in 4 to
+72 s each with a shared compiler cache: the nine rows of `link_align`, the
+three of `sort`, the fourteen `csr` rows (M129 on its new text), the five
+rows that run `spy`, M125 and M127 by `window`, M137 by `track_params` and
+M141 by `vertex`. The shared package changed an input of every proof except
+those of M77 and M79, so the 13 other proof rows were proved again and
+recorded, one at a time on two cores of a loaded machine. M31 took 327 s,
+M14 95 s, M12 91 s, M142 69 s and the others at most 54 s each.
+
+Rows M153 to M164 were run by id in the `input12` configuration of their
+tests, two at a time. M153 to M155, M157, M159 and M162 to M164 were killed
+on their first seed within 9 to 63 s, build included. M156 and M161 did not
+build and left the table. M158 survived every seed of `sort_input12` and was
+then proved (section 4). M160 survived every seed of `spy_input12`. It
+widens the generate condition of a lint sink in `gv_spy`, whose one wire
+(`unused_track_in`) drives nothing, so no test can see it, and it is waived
+in `waivers.txt`. No proof was written for it. A complete `make mutants` was
+not run after these changes.
