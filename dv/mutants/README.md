@@ -134,6 +134,21 @@ the row drawn in `gv_pkg` (M137) lies in the track decode of the model-wide
 table, so both run `track_params`, which loads and reads back the track table
 of both banks with and without the track lanes.
 
+Rows M153 to M164 cover the 12-lane input. They were drawn with seed 13 and
+`draw.py --since` against the main line before that input, one draw per group
+of files, except in `gv_unpack`, whose changed lines hold only two generate
+conditions and which was drawn over the whole file. The groups are the dense
+frame (`gv_lane_rx` and `gv_link_pkg`, three rows), the slots of `gv_unpack`
+(one row), the sort (`gv_sort_pairs`, `gv_sort_select` and `gv_sort_group`,
+three rows) and the spy pages (`gv_spy` and `gv_csr_decode`, three rows).
+`gv_sort_group` has no line that takes an operator of the list. Two of the
+rows did not build (M156 and M161, listed below), so seed 14 drew one more
+row in each of their groups (M163 and M164). Each row runs the `input12`
+configuration of its unit testbench (`link_align_input12`, `sort_input12`
+or `spy_input12`), which builds the 12-lane input and so reaches the dense
+lines. The sort testbench drives the unpacker ahead of the sort, so the
+`gv_unpack` row runs `sort_input12`.
+
 What changed in the table since the rows were drawn, in one place:
 
 - Left the table: M72, M119 and M123, because they do not build. M119
@@ -215,6 +230,19 @@ What changed in the table since the rows were drawn, in one place:
   M10 is now indexed by object and reads the compare input of
   `gv_sort_select` (`beaten_by[j][i] = !i_beat[...]`), and its fault still
   drops the inversion.
+- Lines followed the 12-lane input: the rows of `gv_lane_rx`,
+  `gv_link_align`, `gv_csr`, `gv_csr_decode`, `gv_csr_counters`, `gv_spy`,
+  `gv_unpack`, `gv_sort_pkg`, `gv_vertex_select` and `gv_pkg` were given the
+  lines where their text now lies. The text of M17 (`run_const_r` cleared)
+  also matches a second line of `gv_csr`, and the table line keeps the reset
+  line the nearer one.
+- Text only: M129. The lane select of `gv_csr_counters` now also tests that
+  the lane is counted and reads the lane's counter row (`counter_row(l)`), so
+  the old and new text of M129 follow that line. The fault is the same.
+- Left the table: M156 and M161, because they do not build. M156 turned the
+  lane count check of `gv_unpack` into one that stops the 8-lane build, and
+  M161 inverted the record layout check of `gv_spy`, so every build stops
+  with the check's fatal error.
 
 ## 2. Running the rows
 
@@ -224,6 +252,10 @@ What changed in the table since the rows were drawn, in one place:
 `run_tests.py --test <test> --stop-on-fail`. A row with a proof file in `eqy/`
 is checked by that proof instead (section 4). `--id` and `--unit`
 select rows.
+
+The test of a row is a unit testbench, one of its configurations (named
+`<unit>_<label>` after its `configs.txt`, such as `sort_input12`) or a
+top-level test. A configuration is built alone, as `run_tests.py` builds it.
 
 A row is killed when its test fails in simulation: a mismatch, an assertion or
 the testbench's cycle watchdog. A kill on any seed is a kill, so the seeds of a
@@ -379,6 +411,20 @@ the same logic there. Each was run by hand on a copy with a real fault (the
 feature vector shifted up by one entry, the clip taken only above the clip
 value plus one), and each failed.
 
+One row of the 12-lane input changes nothing that a test can see, and it is
+closed by a proof of its own module.
+
+| Row | Module | Why gold and gate agree |
+|---|---|---|
+| M158 | `gv_sort_select` | At 16 objects the compare count fills the low half of the wide count, so the high half is zero and the sum is the count |
+
+N = 16 is the only size at which the two generate conditions differ. It is
+used with two leads (e/gamma of the 8-lane input, muons and taus of the
+12-lane input) and with four (jets of the 8-lane input), so the proof takes
+one instance of each in `eqy/gv_sort_select_leads.sv`. It was first written
+with SAT induction at depth 5, which also passed a copy whose wide count adds
+the low half twice. PDR fails that copy, so the proof uses PDR.
+
 The proofs of M116 and M126 read the node alone,
 and that of M117 the whole lane with its six nodes, without the assertions.
 These three prove their partitions by PDR (`abc pdr` through SymbiYosys)
@@ -417,7 +463,7 @@ checked by a test are never cached and run in every `make mutants`.
 
 ## 5. Results
 
-The table holds 141 rows, of which 125 are checked by a test and 16 by a proof.
+The table holds 151 rows, of which 135 are checked by a test and 16 by a proof.
 The last complete `make mutants` was run on the table of 124 rows, before
 M102, M103 and M124 left, inside
 `make ci` by `.ci/run` on two cores beside the other checks. All 124 rows
@@ -532,3 +578,25 @@ input stage (`stage_r`) had run for 20 minutes. The next step is to add the
 read valid of `gv_link_events` to the partitions that read the flag
 (`amend`), as is done for the sort valid, so that induction sees the flag
 with its valid.
+
+The 12-lane input moved the lines of 41 rows. Each test row among them was run
+by id, one row at a time, with the row's line found at its new place, except
+M51 and M52, whose test is the top-level `powerup` and which were not run.
+The other 35 were killed on the first failing seed of their test, in 4 to
+72 s each with a shared compiler cache: the nine rows of `link_align`, the
+three of `sort`, the fourteen `csr` rows (M129 on its new text), the five
+rows that run `spy`, M125 and M127 by `window`, M137 by `track_params` and
+M141 by `vertex`. The shared package changed an input of every proof except
+those of M77 and M79, so the 13 other proof rows were proved again and
+recorded, one at a time on two cores of a loaded machine. M31 took 327 s,
+M14 95 s, M12 91 s, M142 69 s and the others at most 54 s each.
+
+Rows M153 to M164 were run by id in the `input12` configuration of their
+tests, two at a time. M153 to M155, M157, M159 and M162 to M164 were killed
+on their first seed within 9 to 63 s, build included. M156 and M161 did not
+build and left the table. M158 survived every seed of `sort_input12` and was
+then proved (section 4). M160 survived every seed of `spy_input12`. It
+widens the generate condition of a lint sink in `gv_spy`, whose one wire
+(`unused_track_in`) drives nothing, so no test can see it, and it is waived
+in `waivers.txt`. No proof was written for it. A complete `make mutants` was
+not run after these changes.
