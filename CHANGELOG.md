@@ -2,6 +2,28 @@
 
 ## Unreleased
 
+BUILD reads major version 1, minor version 3 and the new OBJ_LANES bit (bit 12)
+in every build.
+
+- The 12-lane input: the build option OBJ_LANES = 12 (`input12` in the
+  Makefile) adds object lanes 12 to 15 and gives every object lane a dense
+  frame of eight object words, with the tag and the CRC in bits 19:16 of its
+  words and the lane number at the head of the CRC. An event then carries 96
+  objects in 32 jet, 24 e/gamma, 16 muon, 16 tau and 8 sum slots, and
+  `gv_sort` picks the leading objects from the larger sets in its three
+  stages. It is the one option that changes the port list (16 lanes). The
+  counters and flags cover 16 lanes, the record carries the flags of lanes 12
+  to 15 in beat 3 bits 79:64, and a spy entry of this build is read in two
+  pages through SPY_PAGE (56 spy macros). The other builds keep their ports,
+  registers and cycles.
+- The types that cross units are sized for 16 lanes and 96 slots, and the
+  lanes and slots that a build lacks are tied to zero. `gv_sort` sorts each
+  object type in its own compare and rank-select modules.
+- A unit testbench runs once per line of its `configs.txt`, and the
+  alignment, sort, register, spy and readout testbenches run in both lane
+  configurations. The generated functions of every Verilator build are split
+  at 5,000 statements, which halves the compile of a top-level coverage
+  harness.
 - `make pnr` lays out each tree lane as `gv_tree_lane_head` (levels 0 to 2,
   34,479 cells) and `gv_tree_lane_tail` (levels 3 to 5, 36,221 cells), from the
   layout-only wrappers in `syn/`, synthesized flat (`GV_FLATTEN`). The cut

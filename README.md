@@ -15,11 +15,13 @@ The ports, registers and behaviour are specified in the interface
 specification. The unit partition and cycle plan are in the design notes, the
 review findings in the design review record and the tests in the test plan. The
 four documents are in `doc/`. Software sees the block through the C register
-header `sw/include/gv_regs.h`. This is release 1.2, which adds track lanes and
-vertex association to the oblique splits of release 1.1: the BUILD register
-reads major version 1, minor version 2, natural latency 58 and the TRACK bit,
-and `CHANGELOG.md` lists what each release holds. The known issues below are
-open in this release.
+header `sw/include/gv_regs.h`. Release 1.2 added track lanes and vertex
+association to the oblique splits of release 1.1. The next release, 1.3, adds
+the 12-lane input, a build with twelve object lanes and 96 objects, which is
+built and tested at the unit and top level but not yet synthesized or laid out
+(known issues). The BUILD register reads major version 1, minor version 3,
+natural latency 58, the TRACK bit and the OBJ_LANES bit, and `CHANGELOG.md`
+lists what each release holds. The known issues below are open.
 
 ## Block diagram
 
@@ -97,9 +99,16 @@ Built and tested:
   buffer of object and track words and decisions with freeze and release.
 - The APB4 register block with run constants, error counters of all twelve
   lanes and the table window, and the C register header.
-- Four builds: the default block, the 8-lane build, the minimum build without
+- The 12-lane input (OBJ_LANES = 12): object lanes 12 to 15 beside the
+  others, a dense frame of eight object words with the tag and CRC in bits
+  19:16 of its words, 96 object slots (32 jets, 24 e/gamma, 16 muons, 16
+  taus, 8 sums) and the leading objects of the larger sets in the same three
+  sort stages. Its counters, flags and record cover 16 lanes, and its spy
+  entry is read in two pages (56 spy macros).
+- Five builds: the default block, the 8-lane build, the minimum build without
   the pairwise unit, the spy buffer and multi-class scoring (with track
-  lanes), and the no-track build (TRACK_EN = 0).
+  lanes), the no-track build (TRACK_EN = 0) and the 12-lane input
+  (OBJ_LANES = 12).
 
 ## Build and test
 
@@ -114,10 +123,10 @@ CI.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | The Verible format check, Verilator `-Wall` and slang on the default, minimum, 8-lane and no-track builds, each also with the ASAP7 macros, and the generated mass-squared table against its generator |
-| `make test` | Unit testbenches and top-level harness tests on fixed seeds, from random initial state, with assertions on, in the default, minimum and 8-lane builds, and a short test of the no-track build (`T=<name>` runs one test). Most top-level runs preload the RAM tables into the macro models and read 64 words back through the window, and the tests of the window keep the full load |
+| `make lint` | The Verible format check, Verilator `-Wall` and slang on the default, minimum, 8-lane, no-track and 12-lane input builds, each also with the ASAP7 macros, and the generated mass-squared table against its generator |
+| `make test` | Unit testbenches and top-level harness tests on fixed seeds, from random initial state, with assertions on, in the default, minimum, 8-lane and 12-lane input builds, and a short test of the no-track build (`T=<name>` runs one test). Most top-level runs preload the RAM tables into the macro models and read 64 words back through the window, and the tests of the window keep the full load |
 | `make coverage` | The tests of `make test` with coverage, failing on a cover point with no hit or a file under 90% whose unreached lines have no reason in `dv/coverage/exclusions.txt` |
-| `make elab` | Yosys `read_slang` of the four builds, failing on a latch, a combinational loop, an undriven or multiply driven net, or a path through logic from an event or lane input to an output port |
+| `make elab` | Yosys `read_slang` of the five builds, failing on a latch, a combinational loop, an undriven or multiply driven net, or a path through logic from an event or lane input to an output port |
 | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv` for the units of `dv/mutants/ci_units.txt`, each applied to a copy |
 | `make formal` | The SymbiYosys proofs of `dv/formal` and the weight sweep of the node compare |
 | `make lint-units` | Verilator lint of each module alone |
