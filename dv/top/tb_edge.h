@@ -1344,7 +1344,8 @@ int testEdgeApbMap(Bench& bench) {
   const gv::BuildConfig& config = bench.model().config();
   const uint32_t build = uint32_t(config.tree_lanes) | (uint32_t(config.pairwise_en) << 8) |
                          (uint32_t(config.spy_en) << 9) | (uint32_t(config.multiclass_en) << 10) |
-                         (uint32_t(config.track_en) << 11) | (uint32_t(kLatencyMin) << 16) | (0x12u << 24);
+                         (uint32_t(config.track_en) << 11) | (uint32_t(config.obj_lanes == 12) << 12) |
+                         (uint32_t(kLatencyMin) << 16) | (0x13u << 24);
   expectCount(bench, gv::kRegBuild, build, "BUILD");
   const uint32_t class_word = window::classWord(0);
   const uint32_t base_one = window::wide(window::kBaseScore + 1);

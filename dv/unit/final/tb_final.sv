@@ -379,6 +379,12 @@ module tb_final;
     phases[p].fire_percent[0] = 100;
     phases[p].fire_percent[1] = 50;
     phases[p].fire_percent[2] = 100;
+
+    // A veto bit that fires on most events would leave the phase without a
+    // candidate, so its rules would go untested
+    for (int i = 0; i < N_TRIG; i++) begin
+      if (phases[p].veto[i] && phases[p].fire_percent[i] > 10) phases[p].fire_percent[i] = 10;
+    end
     make_rules(p);
     if (p != 0 && p != 6) busy_candidates(p);
   endtask
