@@ -178,6 +178,28 @@ weakness, with its reason.
   spy through logic of `gv_csr` and back (design notes, section 7.5).
 - The routed figures are of release 1.1 or earlier RTL, because no unit has
   been laid out since the track lanes changed it (`make pnr`).
+- The 12-lane input has not been synthesized or laid out, and no make target
+  synthesizes it yet, because the layouts of release 1.2 come first on the
+  machine. Its timing at 533 MHz is therefore not shown. Its dense CRC check
+  is one XOR level deeper than the standard trailer check, and generic
+  synthesis puts its `gv_sort` at about 144,000 cells before mapping, which
+  must be laid out as several units (design notes, section 7).
+- `make agreement` with the 20,000 events of the 12-lane input and
+  `make test-full` with its 200,000-event row have not been run, because
+  neither may run beside a layout. The 200,000-event row passed once through
+  `dv/run_tests.py --full --test physics_input12` on the RTL before the last
+  merges, and the C++ model alone agreed with the float64 features on 10,000
+  events of the five 12-lane ensembles.
+- In the builds with eight object lanes, every registered `evt_info_t` carries
+  the flags of lanes 12 to 15 as constant zeros. Synthesis removes them only
+  where a unit is not kept apart, so a kept unit such as `gv_sort` holds 48 such
+  flops (16 per stage) in its own synthesis.
+- eqy's SAT strategy proved a copy of `gv_sort_select` with a real fault equal
+  to the original, so mutant row M158 is proved by PDR. The rows proved with
+  the SAT strategy (M12, M14, M15, M24, M31, M50, M60, M77, M79, M122) have not
+  each been checked against a known fault.
+- Mutant row M160 is waived, because its fault only widens the condition of a
+  block whose one signal drives nothing in the 12-lane input (`make mutants`).
 - The block is timed before placement only, and paths between laid-out
   units are budgeted by `syn/io_budget.tcl`, not timed, because the block has
   not been laid out whole.
@@ -196,10 +218,11 @@ weakness, with its reason.
   has not been used in a netlist run (`make gls`), because no netlist run has
   been made since it was added. The last passing run exited with one failed
   step when a second 15.4 GB fault build started too early.
-- CI has not been run on two cores. Its 3.8 hours of processor time on eight
-  cores (`make ci`) would take at least 115 minutes on two with no idle core,
-  so the 120-minute limit is not shown. The four coverage harness builds take
-  8 to 13 minutes each on the critical path.
+- CI has not been run on two cores, so the 120-minute limit on two cores is
+  not shown. Splitting the generated functions cut about 1,860 s of
+  processor time by measurement of single builds, and the 12-lane input adds
+  about as much, so `make ci` stays near 3.7 hours of processor time, about
+  110 minutes on two cores with no idle core.
 - Mutant row M68 (reset value of the read sequence flag) is waived, because
   its equivalence proof does not close on the twelve-lane alignment
   (`make mutants`).
