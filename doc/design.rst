@@ -1811,17 +1811,24 @@ Unit                      Cells    Best attempt                          How it 
 ``gv_sort``               27,773   Hold met after the clock tree with    Stopped at 12.5 GB to free
                                    8,135 buffers, 47 min into the first  memory for the netlist test
                                    detailed route pass
-``gv_menu_feat_cut``      44,057   Release 1.2 alone on the machine: 5   Still in the first
-                                   hold buffers after the clock tree,    optimization iteration of
-                                   first detailed route pass complete    detailed route at about 14
-                                   with 34,061 violations, 28,218 at     GB when these figures were
-                                   half of the first optimization        written, 1 h 07 min after
-                                   iteration                             the start
+``gv_menu_feat_cut``      44,057   Release 1.2 on 8 threads: 5 hold      Not an attempt alone. The
+                                   buffers after the clock tree, first   first run was ended by the
+                                   detailed route pass complete with     out-of-memory killer at
+                                   30,747 violations, 10,884 after the   15.96 GB beside unit builds
+                                   first optimization iteration and      (53 min 17 s). Detailed
+                                   10,281 at 90 % of the second          route was started again
+                                                                         from global route, paused
+                                                                         for two CI runs, and ended
+                                                                         with its shell at 16.5 GB
 ``gv_menu_score_trig``    37,007   Detailed placement, with pins on      Stopped to free memory for
                                    four layers                           other runs
 ``gv_csr``                53,377   Global placement, with 28 macros      Stopped to free memory for
                                                                          other runs
 ``gv_model_bank_tables``  34,050   Not laid out from the current RTL     Not run
+``gv_vertex_select``               Not laid out yet                      Not run
+``gv_vertex_hist``                 Not laid out yet                      Not run
+``gv_vertex_peak``                 Not laid out yet                      Not run
+``gv_vertex_assoc``                Not laid out yet                      Not run
 ========================  =======  ====================================  ============================
 
 ``gv_csr`` with ``gv_rate`` and ``gv_spy`` has 72,092 cells and 40 macros in
@@ -1836,6 +1843,7 @@ refusal gate of ``gv_csr`` (``spy_cmd_held``), which takes ``running_r`` and
 logic in the other unit, where the port budget of section 5 does not cover
 it. The cut needs that check to be made inside ``gv_spy`` as well, which does
 not change a cycle.
+
 7.6 Netlist simulation
 ----------------------
 

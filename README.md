@@ -154,13 +154,13 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 | Line and branch coverage | at least 90%, every exclusion with a reason | 1,166 of 1,224 points (95.3%), every RTL file at 100% of its reachable points, 58 excluded (constant functions, and a mass segment guard that the index cannot reach). Toggle 198,269 of 202,892 bits (97.7%), without the top-level runs and the tree unit test | `make coverage` |
 | Cover points | every point of the test plan hit | 187 of 187 | `make coverage` |
 | Formal proofs | unbounded where possible, a bounded proof states its depth | The 11 tasks pass, the seven proofs among them unbounded (test plan, section 4.1). The 12 lemma tasks of the node compare pass in 106 s, and the node sweep of 65,536 weight pairs with 134 cases each in 42 s | `make formal` |
-| Mutants | 30 one-line faults, at most two waived | 141 rows, 125 killed and 15 proved equivalent, M68 waived (known issues), none survived, 25.8 min with six rows at a time in the eight-core CI run | `make mutants` |
+| Mutants | 30 one-line faults, at most two waived | 151 rows, 133 killed and 16 proved equivalent, M68 and M160 waived (known issues), none survived, 25.4 min with six rows at a time in the eight-core CI run | `make mutants` |
 | Timing at 533 MHz before placement, 32-lane build | no negative setup or hold slack at WC and BC | Release 1.1: setup +397.3 ps at WC, hold +1.8 ps at BC. Not run on release 1.2 | `make synth-lanes-32` |
 | Timing at 533 MHz before placement, 8-lane build | no negative setup or hold slack at WC and BC | Met: setup +268.7 ps at WC, hold +1.6 ps at BC, flow 1 h 00 min 04 s at 5.07 GB, 1 h 04 min 36 s and 7.81 GB with timing | `make synth-lanes-8` |
 | Unit outputs into other units | not later than the 562.8 ps input delay, or listed with a reason | 501.3 ps in the 8-lane build, with the listed SWAP_CTRL refusal at 640.2 ps. Release 1.1: not met in the 32-lane build, 611.7 ps (known issues) | `make synth-lanes-8`, `make synth-lanes-32` |
 | Layout of the 8-lane build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with separate minimum and maximum port delays | Met by 10 of the 18 units, worst setup +19.5 ps and hold +20.4 ps; `gv_final` of release 1.1 with +52.5 ps and +31.6 ps in 1 h 17 min at 10.84 GB. The other 8 have no routed figure (known issues) | `make pnr` |
 | Netlist simulation | one top-level test passes on the netlist, every control output known from x through reset | Release 1.1: passed on the 8-lane netlist with 210 events, and both fault copies caught. Release 1.2 has not been run on a netlist (known issues) | `make gls T="top top_mutant top_mutant_raw"` |
-| CI run time | aims at half an hour for the six checks, and within 120 minutes on two cores | 29 min 32 s on eight cores alone on the machine, 3.8 hours of processor time (12,934 s user and 925 s system in `make ci`), largest process 7.59 GB. Not run on two cores (known issues) | `make ci` (`.ci/run`) |
+| CI run time | aims at half an hour for the six checks, and within 120 minutes on two cores | 32 min 0 s on eight cores, with a paused layout swapped out, 4.1 hours of processor time (13,377 s user and 1,207 s system in `make ci`), largest process 7.58 GB. In that run two unit seeds and two top-level tests failed on their testbenches, which were then corrected, and `make coverage` was run again alone. Not run on two cores (known issues) | `make ci` (`.ci/run`) |
 
 ## Known issues
 
@@ -220,9 +220,9 @@ weakness, with its reason.
   step when a second 15.4 GB fault build started too early.
 - CI has not been run on two cores, so the 120-minute limit on two cores is
   not shown. Splitting the generated functions cut about 1,860 s of
-  processor time by measurement of single builds, and the 12-lane input adds
-  about as much, so `make ci` stays near 3.7 hours of processor time, about
-  110 minutes on two cores with no idle core.
+  processor time by measurement of single builds, but the 12-lane input
+  added more, and `make ci` took 4.1 hours of processor time on eight cores,
+  more than two cores finish in 120 minutes.
 - Mutant row M68 (reset value of the read sequence flag) is waived, because
   its equivalence proof does not close on the twelve-lane alignment
   (`make mutants`).
