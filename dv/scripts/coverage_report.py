@@ -12,7 +12,9 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 LINE_TARGET = 90.0
 RECORD = re.compile(r"^C '([^']*)' (\d+)$")
+# A bound cover module is named u_cover, or u_cover_<name> beside another one
 COVER_INSTANCE = "u_cover"
+COVER_NAME = re.compile(r"^u_cover(_\w+)?$")
 
 
 def read_list(path):
@@ -112,11 +114,12 @@ def cover_points(points, problems):
             continue
         module = Path(keys["f"]).stem
         hier = keys["h"].split(".")
-        if COVER_INSTANCE not in hier:
+        bound = [k for k, name in enumerate(hier) if COVER_NAME.match(name)]
+        if not bound:
             problems.append(f"cover point {keys.get('o', '')} of {keys['h']} is not in a bound {COVER_INSTANCE}")
             continue
         # The hierarchy ends in the point's own name
-        below = hier[len(hier) - hier[::-1].index(COVER_INSTANCE):]
+        below = hier[bound[-1] + 1:]
         if not below or below[-1] != keys.get("o", ""):
             problems.append(f"cover point {keys.get('o', '')} has hierarchy {keys['h']}")
             continue
