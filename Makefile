@@ -15,6 +15,11 @@ BUILD_DIR := build
 
 # The test and mutant runners put their builds under the same folder
 export GV_BUILD_DIR := $(abspath $(BUILD_DIR))
+
+# The memory ledger that the large builds of every runner and the elaborations
+# reserve their peak in (dv/jobslots.py), one per build folder
+export GV_MEMORY_LEDGER ?= $(GV_BUILD_DIR)/memory.ledger
+RESERVE := $(PYTHON) dv/jobslots.py
 RTL_F     := rtl/gv.f
 ASAP7_F   := rtl/gv_asap7.f
 TOP       := gv_top
@@ -60,6 +65,7 @@ all: ci
 CI_JOBS ?= $(shell nproc)
 
 ci:
+	rm -f $(GV_MEMORY_LEDGER)
 	$(MAKE) --no-print-directory -j$(CI_JOBS) --jobserver-style=fifo --output-sync=target \
 	  lint coverage elab mutants formal
 
@@ -225,10 +231,14 @@ formal-node:
 
 elab: $(addprefix elab-build-,$(BUILDS))
 
+# Peak of each elaboration in GB, for the memory ledger: the 12-lane input took
+# 3.4 GB and the other builds take less
+ELAB_GB_input12 := 4.5
+
 elab-build-%: check-top
 	@mkdir -p $(BUILD_DIR)/elab
 	@echo "== elab $*: yosys"
-	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p \
+	$(RESERVE) $(or $(ELAB_GB_$*),3) $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p \
 	  'read_slang --top $(TOP) $(addprefix -G ,$(PARAMS_$*)) -f $(RTL_F); hierarchy -check -top $(TOP); script syn/elab.ys; write_rtlil $(BUILD_DIR)/elab/$*.il'
 	@# read_slang drives undriven bits with x through $$buf cells, which check does not see
 	@awk '/^ *cell \$$buf /{buf=1} /^ *end$$/{buf=0} \

@@ -1,12 +1,14 @@
 # =============================================================================
-# jobslots.py : job slots shared with the make jobserver
+# jobslots.py : job slots shared with the make jobserver, and a memory ledger
 # =============================================================================
 
+import fcntl
 import os
 import re
 import select
 import stat
 import threading
+import time
 
 OWN = "own"
 FREE = "free"
@@ -129,3 +131,139 @@ def usable_cores():
     if hasattr(os, "sched_getaffinity"):
         return len(os.sched_getaffinity(0))
     return os.cpu_count() or 2
+
+
+# =============================================================================
+# Memory
+# =============================================================================
+
+LEDGER_ENV = "GV_MEMORY_LEDGER"
+
+
+def memory_total_gb():
+    """Physical memory in GB, from /proc/meminfo."""
+    with open("/proc/meminfo") as meminfo:
+        for line in meminfo:
+            if line.startswith("MemTotal:"):
+                return int(line.split()[1]) / 1e6
+    raise RuntimeError("no MemTotal line in /proc/meminfo")
+
+
+class MemoryLedger:
+    """Memory that the large builds of every runner of one check share.
+
+    The core count bounds the jobs of a make, but not their memory: the
+    top-level harness builds and elaborations take several GB each, and five
+    of them beside the mutant builds once ran a 24 GB machine out of memory.
+    Each large job therefore reserves its expected peak in a ledger file
+    before it starts and gives it back when it ends, and waits while the
+    reservations of live processes and its own would pass the budget, a
+    fraction of physical memory. A job whose reservation alone passes the
+    budget starts when the ledger is empty. Every runner that one make starts,
+    and the runners of the mutant copies, find the same ledger through the
+    environment, and an entry of a process that has ended is dropped.
+    """
+
+    # Share of physical memory that the reservations may take. The rest is
+    # left to the jobs that reserve nothing: unit builds, runs and proofs.
+    SHARE = 0.7
+    POLL = 1.0
+
+    def __init__(self, path):
+        self.path = str(path)
+        self.budget = memory_total_gb() * self.SHARE
+        self.count = 0
+        self.lock = threading.Lock()
+
+    @classmethod
+    def shared(cls, default):
+        """The ledger named by the environment, or default, which is then
+        named in the environment for the processes this one starts."""
+        path = os.environ.get(LEDGER_ENV) or str(default)
+        os.environ[LEDGER_ENV] = path
+        os.makedirs(os.path.dirname(os.path.abspath(path)), exist_ok=True)
+        return cls(path)
+
+    @staticmethod
+    def alive(pid):
+        try:
+            os.kill(pid, 0)
+        except ProcessLookupError:
+            return False
+        except PermissionError:
+            return True
+        return True
+
+    def _update(self, change):
+        """Apply change to the live entries under an exclusive file lock.
+        change takes and returns a list of (pid, token, gb) and may return
+        None to leave the file as it was."""
+        fd = os.open(self.path, os.O_RDWR | os.O_CREAT, 0o644)
+        try:
+            fcntl.flock(fd, fcntl.LOCK_EX)
+            with os.fdopen(os.dup(fd), "r+") as ledger:
+                entries = []
+                for line in ledger.read().splitlines():
+                    fields = line.split()
+                    if len(fields) != 3:
+                        raise RuntimeError(f"{self.path}: unreadable line {line!r}")
+                    pid, token, gb = int(fields[0]), fields[1], float(fields[2])
+                    if self.alive(pid):
+                        entries.append((pid, token, gb))
+                result = change(entries)
+                if result is not None:
+                    ledger.seek(0)
+                    ledger.truncate()
+                    ledger.write("".join(f"{p} {t} {g:.2f}\n" for p, t, g in result))
+                return result is not None
+        finally:
+            os.close(fd)
+
+    def try_reserve(self, gb):
+        """A token for gb GB if the budget has room now, else None."""
+        with self.lock:
+            self.count += 1
+            token = f"{os.getpid()}.{threading.get_ident()}.{self.count}"
+
+        def change(entries):
+            used = sum(entry[2] for entry in entries)
+            if entries and used + gb > self.budget:
+                return None
+            return entries + [(os.getpid(), token, gb)]
+
+        return token if self._update(change) else None
+
+    def reserve(self, gb):
+        """A token for gb GB, waiting as long as it takes. Pass it to release."""
+        while True:
+            token = self.try_reserve(gb)
+            if token is not None:
+                return token
+            time.sleep(self.POLL)
+
+    def release(self, token):
+        self._update(lambda entries: [entry for entry in entries if entry[1] != token])
+
+
+def main():
+    """jobslots.py GB COMMAND...: run COMMAND with GB reserved in the ledger
+    that the environment names (GV_MEMORY_LEDGER), or directly without one."""
+    import subprocess
+    import sys
+    if len(sys.argv) < 3:
+        print("usage: jobslots.py GB COMMAND...", file=sys.stderr)
+        return 2
+    gb = float(sys.argv[1])
+    path = os.environ.get(LEDGER_ENV)
+    if not path:
+        return subprocess.call(sys.argv[2:])
+    ledger = MemoryLedger(path)
+    token = ledger.reserve(gb)
+    try:
+        return subprocess.call(sys.argv[2:])
+    finally:
+        ledger.release(token)
+
+
+if __name__ == "__main__":
+    raise SystemExit(main())

@@ -18,7 +18,7 @@ import threading
 import time
 from pathlib import Path
 
-from jobslots import JobSlots, usable_cores
+from jobslots import JobSlots, MemoryLedger, usable_cores
 
 ROOT = Path(__file__).resolve().parent.parent
 BUILD_ROOT = Path(os.environ.get("GV_BUILD_DIR", ROOT / "build"))
@@ -32,6 +32,17 @@ TIMES = ROOT / "dv" / "times.json"
 # Compile jobs of one build: a unit testbench and a top-level harness
 UNIT_BUILD_JOBS = 2
 TOP_BUILD_JOBS = 4
+
+# Memory in GB that a top-level harness build reserves in the memory ledger
+# (dv/jobslots.py). The whole process tree of one build, Verilator and its four
+# compile jobs, peaked at 5.6 GB for the coverage harness of the 12-lane input,
+# 6.9 GB for its -O2 harness and 3.8 GB for the -O2 harness of the default
+# build, and the figures below add about a quarter. Unit builds take under
+# 1 GB and reserve nothing.
+TOP_BUILD_GB = {
+    "coverage": {"input12": 7.0, "other": 3.5},
+    "plain":    {"input12": 8.5, "other": 5.0},
+}
 
 BUILD_PARAMS = {
     "default": {"PAIRWISE_EN": 1, "SPY_EN": 1, "MULTICLASS_EN": 1, "TRACK_EN": 1},
@@ -106,6 +117,7 @@ class Build:
         self.dir = directory
         self.cmd = cmd
         self.slots = slots
+        self.memory = 0.0
         self.ok = False
         self.message = ""
         self.elapsed = 0.0
@@ -272,6 +284,8 @@ def top_tests(builds, runs, listing, coverage, cxx_opt=None):
             else:
                 cmd += opt_flags(cxx_opt)
             harness[build_name] = Build(f"top_{build_name}", out, cmd, 1)
+            sizes = TOP_BUILD_GB["coverage" if coverage else "plain"]
+            harness[build_name].memory = sizes.get(build_name, sizes["other"])
             builds.append(harness[build_name])
         build = harness[build_name]
         run = Run(name, name, [str(build.dir / "Vgv_top")] + args +
@@ -359,6 +373,7 @@ def main():
     started = time.monotonic()
 
     slots = JobSlots(int(os.environ.get("JOBS", "0")) or usable_cores())
+    ledger = MemoryLedger.shared(BUILD_ROOT / "memory.ledger")
     jobs = slots.limit
     timeout = float(os.environ.get("TEST_TIMEOUT", "900"))
     known = set(read_list(ROOT / "dv" / "known_failures.txt"))
@@ -426,9 +441,15 @@ def main():
         if opts.coverage:
             cmd = [TIME, "-v", "-o", str(build.dir / "time.txt")] + cmd
         limit = timeout * 2 if opts.coverage else timeout
-        start = time.monotonic()
-        code, timed_out = run_command(cmd, build.dir / "build.log", limit, build_env())
-        build.elapsed = time.monotonic() - start
+        # The wall-clock limit counts from the start of the build, not of the wait
+        reserved = ledger.reserve(build.memory) if build.memory else None
+        try:
+            start = time.monotonic()
+            code, timed_out = run_command(cmd, build.dir / "build.log", limit, build_env())
+            build.elapsed = time.monotonic() - start
+        finally:
+            if reserved is not None:
+                ledger.release(reserved)
         return code, timed_out
 
     def check(run):

@@ -41,7 +41,7 @@ CXX_OPT = "-O0"
 CXX_OPT_WAIVED = "-O1"
 
 sys.path.insert(0, str(ROOT / "dv"))
-from jobslots import JobSlots, usable_cores  # noqa: E402
+from jobslots import JobSlots, MemoryLedger, usable_cores  # noqa: E402
 from run_tests import read_list, unit_configs  # noqa: E402
 
 
@@ -337,6 +337,9 @@ def test_env(timeout):
 
 
 SLOTS = JobSlots()
+
+# The test runners of the copies reserve their top-level builds in this ledger
+MemoryLedger.shared(Path(os.environ.get("GV_BUILD_DIR", ROOT / "build")) / "memory.ledger")
 
 
 def run_mutant(row, timeout, plan):
