@@ -33,6 +33,17 @@ starts first. The expected times are read from ``dv/times.json``, which
 the plain figures until the table holds coverage figures, and a build or run
 that is not in the table starts ahead of the others.
 
+Job slots bound the cores but not the memory. Every top-level harness build and
+every elaboration of ``make elab`` therefore reserves its expected peak in a
+memory ledger (``dv/jobslots.py``) before it starts, and waits while the
+reservations of running processes would pass 70 % of physical memory. The
+runners of the mutant copies use the same ledger, which ``make ci`` names in
+``GV_MEMORY_LEDGER``. A build whose figure alone passes the limit starts when no
+other reservation is held. The figures are those of ``TOP_BUILD_GB`` in the
+runner and ``ELAB_GB_<build>`` in the Makefile, about a quarter above the
+summed peak of each process tree as measured (5.6 GB for the coverage harness
+of the 12-lane input, 6.9 GB for its -O2 harness).
+
 2. Unit tests
 =============
 
