@@ -289,6 +289,8 @@ module gv_spy
 
   logic                                       rd_in;
   logic                                       rd_rec;
+  logic [IN_COPIES-1:0]                       in_en;
+  logic [IN_COPIES-1:0]                       in_we;
   logic [IN_COPIES-1:0][$clog2(IN_DEPTH)-1:0] in_addr;
   logic [ IN_ROW_W-1:0]                       in_rdata;
   logic [REC_ROW_W-1:0]                       rec_wdata;
@@ -299,9 +301,10 @@ module gv_spy
       (i_rd_word < SPY_WORD_W'(SPY_WORD_REC0)) || (i_rd_word >= SPY_WORD_W'(REC_END)));
   assign rd_rec = i_rd_valid && !rd_in;
 
-  // Each group of input RAM columns takes its address from its own copy of the
-  // busy flag. A single flag selecting the address of every macro misses setup
-  // at the macro pins, and the keep stops synthesis from merging the copies.
+  // Each group of input RAM columns takes its address and enables from its own
+  // copy of the busy flag. A single flag selecting the address or enabling
+  // every macro misses setup at the macro pins, and the keep stops synthesis
+  // from merging the copies.
   for (genvar g = 0; g < IN_COPIES; g++) begin : g_in_addr
     logic busy_r;
 
@@ -316,6 +319,8 @@ module gv_spy
       end
     end
 
+    assign in_en[g]   = busy_r || rd_in;
+    assign in_we[g]   = busy_r;
     assign in_addr[g] = busy_r ? {stage_entry_r, phase_r} : {i_rd_entry, i_rd_word[PHASE_W-1:0]};
   end
 
@@ -325,8 +330,8 @@ module gv_spy
     .ADDR_COPIES(IN_COPIES)
   ) u_in_ram (
     .i_clk  (i_clk),
-    .i_en   (stage_busy_r || rd_in),
-    .i_we   (stage_busy_r),
+    .i_en   (in_en),
+    .i_we   (in_we),
     .i_addr (in_addr),
     .i_wdata(stage_r[0]),
     .o_rdata(in_rdata)

@@ -9,8 +9,8 @@ module gv_ram_1rw #(
   localparam int unsigned ADDR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic                               i_clk,
-  input  logic                               i_en,
-  input  logic                               i_we,
+  input  logic [ADDR_COPIES-1:0]             i_en,
+  input  logic [ADDR_COPIES-1:0]             i_we,
   input  logic [ADDR_COPIES-1:0][ADDR_W-1:0] i_addr,
   input  logic [      WIDTH-1:0]             i_wdata,
   output logic [      WIDTH-1:0]             o_rdata
@@ -147,17 +147,17 @@ module gv_ram_1rw #(
     logic [WIDTH-1:0] rdata_r;
 
     always_ff @(posedge i_clk) begin
-      if (i_en && i_we) begin
+      if (i_en[0] && i_we[0]) begin
         mem_r[i_addr[0]] <= i_wdata;
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) begin
+      if (i_en[0] && !i_we[0]) begin
         rdata_r <= mem_r[i_addr[0]];
       end
 `ifndef SYNTHESIS
-      if (!i_en || i_we) begin
+      if (!i_en[0] || i_we[0]) begin
         rdata_r <= WIDTH'({
           $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
         });
@@ -168,8 +168,8 @@ module gv_ram_1rw #(
     assign o_rdata = rdata_r;
 
     if (ADDR_COPIES > 1) begin : g_unused_copies
-      logic unused_addr;
-      assign unused_addr = ^i_addr[ADDR_COPIES-1:1];
+      logic unused_copies;
+      assign unused_copies = ^{i_en[ADDR_COPIES-1:1], i_we[ADDR_COPIES-1:1], i_addr[ADDR_COPIES-1:1]};
     end
   end
 
@@ -224,20 +224,27 @@ module gv_ram_1rw #(
     logic [ADDR_COPIES-1:0][MACRO_ADDR_W-1:0] macro_addr;
     logic [      ROW_W-1:0]                   row;
     logic [      ROW_W-1:0]                   row_r;
-    logic                                     write_en;
 
     if (ADDR_COPIES > COLUMNS) begin : g_bad_copies
       $fatal(1, "gv_ram_1rw: %0d address copies for %0d columns", ADDR_COPIES, COLUMNS);
     end
 
-    // Write data passes a gate on the write enable. A flop's clock-to-Q alone
-    // is shorter than the macro's data hold at the fast corner, and the gate
-    // also keeps the data pins still on read and idle clocks.
-    assign write_en = i_en && i_we;
+    // Write data passes a gate on the write enable of its column's copy. A
+    // flop's clock-to-Q alone is shorter than the macro's data hold at the
+    // fast corner, and the gate also keeps the data pins still on read and
+    // idle clocks.
+    for (genvar c = 0; c < COLUMNS; c++) begin : g_wdata
+      localparam int unsigned COPY = c * ADDR_COPIES / COLUMNS;
+      localparam int unsigned LOW = column_low(c);
+      localparam int unsigned HIGH = (c + 1 < COLUMNS) ? column_low(c + 1) : PAD_W;
+      localparam int unsigned USED = (HIGH < WIDTH) ? HIGH - LOW : (LOW < WIDTH) ? WIDTH - LOW : 0;
 
-    always_comb begin
-      wdata_pad = '0;
-      wdata_pad[WIDTH-1:0] = write_en ? i_wdata : '0;
+      if (USED > 0) begin : g_used
+        assign wdata_pad[LOW+:USED] = (i_en[COPY] && i_we[COPY]) ? i_wdata[LOW+:USED] : '0;
+      end
+      if (HIGH - LOW > USED) begin : g_pad
+        assign wdata_pad[LOW+USED+:HIGH-LOW-USED] = '0;
+      end
     end
 
     // Address bits above a shallow array are tied low
@@ -252,9 +259,11 @@ module gv_ram_1rw #(
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
-      logic row_en;
+      logic [ADDR_COPIES-1:0] row_en;
 
-      assign row_en = i_en && (row == ROW_W'(r));
+      for (genvar a = 0; a < ADDR_COPIES; a++) begin : g_copy
+        assign row_en[a] = i_en[a] && (row == ROW_W'(r));
+      end
 
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
         localparam int unsigned SHAPE = column_shape(c);
@@ -272,8 +281,8 @@ module gv_ram_1rw #(
           SHAPE_2048X39: begin : g_2048x39
             fakeram7_2048x39 u_macro (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
+              .ce_in  (row_en[COPY]),
+              .we_in  (i_we[COPY]),
               .addr_in(macro_addr[COPY]),
               .wd_in  (wdata),
               .rd_out (rdata)
@@ -282,8 +291,8 @@ module gv_ram_1rw #(
           SHAPE_256X256: begin : g_256x256
             fakeram7_256x256 u_macro (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
+              .ce_in  (row_en[COPY]),
+              .we_in  (i_we[COPY]),
               .addr_in(macro_addr[COPY]),
               .wd_in  (wdata),
               .rd_out (rdata)
@@ -292,8 +301,8 @@ module gv_ram_1rw #(
           SHAPE_256X34: begin : g_256x34
             fakeram7_256x34 u_macro (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
+              .ce_in  (row_en[COPY]),
+              .we_in  (i_we[COPY]),
               .addr_in(macro_addr[COPY]),
               .wd_in  (wdata),
               .rd_out (rdata)
@@ -302,8 +311,8 @@ module gv_ram_1rw #(
           SHAPE_256X32: begin : g_256x32
             fakeram7_256x32 u_macro (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
+              .ce_in  (row_en[COPY]),
+              .we_in  (i_we[COPY]),
               .addr_in(macro_addr[COPY]),
               .wd_in  (wdata),
               .rd_out (rdata)
@@ -312,8 +321,8 @@ module gv_ram_1rw #(
           SHAPE_128X64: begin : g_128x64
             fakeram7_128x64 u_macro (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
+              .ce_in  (row_en[COPY]),
+              .we_in  (i_we[COPY]),
               .addr_in(macro_addr[COPY]),
               .wd_in  (wdata),
               .rd_out (rdata)
@@ -322,8 +331,8 @@ module gv_ram_1rw #(
           SHAPE_64X28: begin : g_64x28
             fakeram7_64x28 u_macro (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
+              .ce_in  (row_en[COPY]),
+              .we_in  (i_we[COPY]),
               .addr_in(macro_addr[COPY]),
               .wd_in  (wdata),
               .rd_out (rdata)
@@ -332,8 +341,8 @@ module gv_ram_1rw #(
           SHAPE_64X25: begin : g_64x25
             fakeram7_64x25 u_macro (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
+              .ce_in  (row_en[COPY]),
+              .we_in  (i_we[COPY]),
               .addr_in(macro_addr[COPY]),
               .wd_in  (wdata),
               .rd_out (rdata)
@@ -342,8 +351,8 @@ module gv_ram_1rw #(
           SHAPE_64X21: begin : g_64x21
             fakeram7_64x21 u_macro (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
+              .ce_in  (row_en[COPY]),
+              .we_in  (i_we[COPY]),
               .addr_in(macro_addr[COPY]),
               .wd_in  (wdata),
               .rd_out (rdata)
@@ -355,7 +364,7 @@ module gv_ram_1rw #(
 
     // Row of the last access
     always_ff @(posedge i_clk) begin
-      if (i_en) begin
+      if (i_en[0]) begin
         row_r <= row;
       end
     end
@@ -375,11 +384,11 @@ module gv_ram_1rw #(
 
 `ifndef SYNTHESIS
   a_ctrl_known :
-  assert property (@(posedge i_clk) i_en |-> !$isunknown({i_we, i_addr}));
+  assert property (@(posedge i_clk) i_en[0] |-> !$isunknown({i_we, i_addr}));
 
   if (DEPTH < (1 << ADDR_W)) begin : g_addr_check
     a_addr_range :
-    assert property (@(posedge i_clk) i_en |-> i_addr[0] <= ADDR_W'(DEPTH - 1));
+    assert property (@(posedge i_clk) i_en[0] |-> i_addr[0] <= ADDR_W'(DEPTH - 1));
   end
 `endif
 

@@ -53,8 +53,8 @@ module tb_ram #(
     .ADDR_COPIES(SP_ADDR_COPIES)
   ) u_single (
     .i_clk  (clk),
-    .i_en   (sp_en),
-    .i_we   (sp_we),
+    .i_en   ({SP_ADDR_COPIES{sp_en}}),
+    .i_we   ({SP_ADDR_COPIES{sp_we}}),
     .i_addr ({SP_ADDR_COPIES{sp_addr}}),
     .i_wdata(sp_wdata),
     .o_rdata(sp_rdata)
