@@ -54,7 +54,7 @@ MASS_SEED  := 11
 MASS_PAIRS := 1800000
 MASS_MIN   := 1000000
 
-.PHONY: all ci lint check-tables lint-units test coverage test-full agreement mass mutants formal elab synth pnr gls format format-check clean check-top check-files
+.PHONY: all ci lint check-tables lint-units test coverage test-full agreement mass mutants formal elab synth synth-input12 pnr gls format format-check clean check-top check-files
 
 all: ci
 
@@ -254,38 +254,68 @@ elab-build-%: check-top
 # The stock ASAP7 flow synthesizes each build from syn/config.mk, one build at
 # a time because each takes several GB. Each netlist is then timed at the slow
 # and fast corners by syn/sta.tcl, and syn/report.py checks and summarizes the
-# reports. In the build that make pnr lays out, syn/sta.tcl also times the
-# outputs of each layout unit that enter another unit.
-SYN_DIR    := $(BUILD_DIR)/synth
-SYN_BUILDS := 32 8
-STA        := sta
-TIME       := /usr/bin/time
-FLOW_MAKE   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-              DESIGN_CONFIG=$(abspath syn/config.mk) SYN_LANES=$*
+# reports. syn/sta.tcl also times the outputs of each layout unit that enter
+# another unit. make synth-input12 does the same for the 12-lane input, at
+# SYN_INPUT12_LANES tree lanes, and is not part of make synth.
+SYN_DIR           := $(BUILD_DIR)/synth
+SYN_BUILDS        := 32 8
+SYN_INPUT12_LANES ?= 32
+STA               := sta
+TIME              := /usr/bin/time
+FLOW_MAKE          = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                     DESIGN_CONFIG=$(abspath syn/config.mk) SYN_LANES=$* $(SYN_VARS)
+
+# Netlist of one build, from its folder name
+SYN_NETLIST = $(SYN_DIR)/$(1)/flow/results/asap7/gv_top_$(subst lanes_,,$(1))/base/1_2_yosys.v
+
+# One build: the flow's synthesis, then the timing of its netlist
+define SYN_RUN
+@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "error: FLOW_HOME does not point to the flow"; exit 1; }
+rm -rf $(SYN_DIR)/$(1)
+mkdir -p $(SYN_DIR)/$(1)/sta
+@echo "== synth $(1): flow log in $(SYN_DIR)/$(1)/flow.log"
+$(TIME) -v -o $(SYN_DIR)/$(1)/time.txt \
+  $(FLOW_MAKE) WORK_HOME=$(abspath $(SYN_DIR)/$(1)/flow) synth > $(SYN_DIR)/$(1)/flow.log 2>&1
+endef
+
+define SYN_STA
+@echo "== sta $(1)"
+GV_LIBS_WC="$$($(FLOW_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+GV_LIBS_BC="$$($(FLOW_MAKE) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
+GV_TOP=gv_top \
+GV_UNIT_BUDGETS=1 \
+$(SYN_STA_VARS) \
+GV_NETLIST=$(call SYN_NETLIST,$(1)) \
+GV_SDC=syn/constraint.sdc \
+GV_REPORTS=$(SYN_DIR)/$(1)/sta \
+  $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_DIR)/$(1)/sta/sta.log 2>&1
+endef
 
 synth:
 	@for n in $(SYN_BUILDS); do $(MAKE) --no-print-directory synth-lanes-$$n || exit 1; done
 	$(PYTHON) syn/report.py $(addprefix $(SYN_DIR)/lanes_,$(SYN_BUILDS))
 
 synth-lanes-%:
-	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "error: FLOW_HOME does not point to the flow"; exit 1; }
-	rm -rf $(SYN_DIR)/lanes_$*
-	mkdir -p $(SYN_DIR)/lanes_$*/sta
-	@echo "== synth $* lanes: flow log in $(SYN_DIR)/lanes_$*/flow.log"
-	$(TIME) -v -o $(SYN_DIR)/lanes_$*/time.txt \
-	  $(FLOW_MAKE) WORK_HOME=$(abspath $(SYN_DIR)/lanes_$*/flow) synth > $(SYN_DIR)/lanes_$*/flow.log 2>&1
+	$(call SYN_RUN,lanes_$*)
 	$(MAKE) --no-print-directory synth-sta-$*
 
 synth-sta-%:
-	@echo "== sta $* lanes"
-	GV_LIBS_WC="$$($(FLOW_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
-	GV_LIBS_BC="$$($(FLOW_MAKE) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
-	GV_TOP=gv_top \
-	GV_UNIT_BUDGETS=1 \
-	GV_NETLIST=$(SYN_DIR)/lanes_$*/flow/results/asap7/gv_top_$*/base/1_2_yosys.v \
-	GV_SDC=syn/constraint.sdc \
-	GV_REPORTS=$(SYN_DIR)/lanes_$*/sta \
-	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_DIR)/lanes_$*/sta/sta.log 2>&1
+	$(call SYN_STA,lanes_$*)
+
+# The 12-lane input, all options on
+synth-input12:
+	$(MAKE) --no-print-directory synth-input12-lanes-$(SYN_INPUT12_LANES)
+	$(PYTHON) syn/report.py $(SYN_DIR)/input12_$(SYN_INPUT12_LANES)
+
+synth-input12-lanes-% synth-input12-sta-%: SYN_VARS = SYN_OBJ_LANES=12
+synth-input12-sta-%: SYN_STA_VARS = GV_SORT_SPLIT=1
+
+synth-input12-lanes-%:
+	$(call SYN_RUN,input12_$*)
+	$(MAKE) --no-print-directory synth-input12-sta-$*
+
+synth-input12-sta-%:
+	$(call SYN_STA,input12_$*)
 
 # =============================================================================
 # Layout
@@ -294,13 +324,31 @@ synth-sta-%:
 # The 8-lane build is laid out unit by unit in the stock ASAP7 flow, from the
 # same config and SDC, through detailed route and extraction. Each routed unit
 # is timed at both corners by syn/sta.tcl and summarized by syn/pnr_report.py.
-# UNIT=<module> lays out one unit, with the parameters the 8-lane gv_top gives it.
+# UNIT=<unit> lays out one unit, with the parameters the 8-lane gv_top gives it.
+# PNR_BUILD=input12 lays out the units of the 12-lane input at 8 tree lanes
+# whose RTL or parameters differ from those of the 8-lane build.
 PNR_DIR   := $(BUILD_DIR)/pnr
 PNR_LANES := 8
+PNR_BUILD ?= lanes8
 PNR_UNITS := gv_tree_lane_head gv_tree_lane_tail gv_lane_tables gv_pair_slice gv_score \
              gv_menu_feat_cut gv_menu_score_trig gv_final gv_feat gv_sort gv_unpack gv_lane_rx \
              gv_link_events gv_readout gv_csr gv_model_bank_tables gv_model_bank_window gv_swap gv_side_band \
              gv_vertex_select gv_vertex_hist gv_vertex_peak gv_vertex_assoc
+
+# The units of the 12-lane input. A unit is named after its module, or is
+# mapped to its module below where that module is laid out under other
+# parameters too.
+PNR_UNITS_lanes8  := $(PNR_UNITS)
+PNR_UNITS_input12 := gv_sort_jet_pairs gv_sort_jet_select gv_sort_egam gv_sort_muon_tau gv_sort_events \
+                     gv_unpack_input12 gv_lane_rx_dense gv_csr_input12
+
+PNR_MODULE_gv_sort_jet_pairs  := gv_sort_pairs
+PNR_MODULE_gv_sort_jet_select := gv_sort_select
+PNR_MODULE_gv_sort_egam       := gv_sort_group
+PNR_MODULE_gv_sort_muon_tau   := gv_sort_group
+PNR_MODULE_gv_unpack_input12  := gv_unpack
+PNR_MODULE_gv_lane_rx_dense   := gv_lane_rx
+PNR_MODULE_gv_csr_input12     := gv_csr
 
 # Unit parameters, name and value pairs
 PNR_PARAMS_gv_lane_tables       := MULTICLASS_EN 1
@@ -311,48 +359,65 @@ PNR_PARAMS_gv_csr               := TREE_LANES $(PNR_LANES) PAIRWISE_EN 1 SPY_EN 
 PNR_PARAMS_gv_model_bank_tables := MULTICLASS_EN 1
 PNR_PARAMS_gv_model_bank_window := TREE_LANES $(PNR_LANES) MULTICLASS_EN 1
 PNR_PARAMS_gv_vertex_hist       := BIN0 0 BINS 16
+PNR_PARAMS_gv_sort_jet_pairs    := N 32
+PNR_PARAMS_gv_sort_jet_select   := N 32 LEAD 4
+PNR_PARAMS_gv_sort_egam         := N 24 LEAD 2
+PNR_PARAMS_gv_sort_muon_tau     := N 16 LEAD 2
+PNR_PARAMS_gv_unpack_input12    := OBJ_LANES 12
+PNR_PARAMS_gv_lane_rx_dense     := LANE 12 FORMAT FRAME_DENSE
+PNR_PARAMS_gv_csr_input12       := TREE_LANES $(PNR_LANES) PAIRWISE_EN 1 SPY_EN 1 MULTICLASS_EN 1 OBJ_LANES 12
 
 # Pin pitch in routing tracks where the pins, at the default two tracks, need a
 # larger die than the cells. The head and tail of the tree lane have 7,679 and
 # 7,886 pins (three feature copies each and their table read ports), which need
 # a die perimeter of 369 and 379 um at one track, and gv_unpack 7,114 pins,
-# 683 um at two tracks.
+# 683 um at two tracks. In the 12-lane input the jet compares have 4,411 pins,
+# 424 um at two tracks against the 350 um die of their cells.
 PNR_PINS_gv_tree_lane_head  := 1
 PNR_PINS_gv_tree_lane_tail  := 1
 PNR_PINS_gv_menu_feat_cut   := 1
 PNR_PINS_gv_menu_score_trig := 1
 PNR_PINS_gv_unpack          := 1
 PNR_PINS_gv_feat            := 1
+PNR_PINS_gv_sort_jet_pairs  := 1
+PNR_PINS_gv_unpack_input12  := 1
 
-# Units whose pins also go on M6 and M7: gv_feat has 14,280 pins and the score
-# and trigger part of gv_menu 12,970, more than one track on M4 and M5 holds
-# at the die that their cells need.
+# Units whose pins also go on M6 and M7: gv_feat has 14,280 pins, the score
+# and trigger part of gv_menu 12,970 and the 12-lane gv_unpack 14,046, more
+# than one track on M4 and M5 holds at the die that their cells need.
 PNR_PIN_LAYERS_gv_feat             := 4
 PNR_PIN_LAYERS_gv_tree_lane_head   := 4
 PNR_PIN_LAYERS_gv_tree_lane_tail   := 4
 PNR_PIN_LAYERS_gv_menu_score_trig  := 4
+PNR_PIN_LAYERS_gv_unpack_input12   := 4
 
 # Core utilization in percent where the pins, not the cells, set the die. At
 # 35 % the head and tail hold their pins at one track on M4 and M5 alone, with
-# 6 % to spare, and M6 and M7 add room on top.
+# 6 % to spare, and M6 and M7 add room on top. At 25 % the 12-lane gv_unpack
+# holds its pins at one track on M4 to M7 with 25 % to spare.
 PNR_UTIL_gv_tree_lane_head := 35
 PNR_UTIL_gv_tree_lane_tail := 35
 PNR_UTIL_gv_unpack         := 20
 PNR_UTIL_gv_final          := 30
 PNR_UTIL_gv_feat           := 35
+PNR_UTIL_gv_unpack_input12 := 25
 
 # Units synthesized flat. The tree lane head and tail hold the other part's
-# inputs at zero, which removes those levels only once the lane is flattened.
+# inputs at zero, which removes those levels only once the lane is flattened,
+# and the sort groups drive no port of gv_sort_events.
 PNR_FLAT_gv_tree_lane_head := 1
 PNR_FLAT_gv_tree_lane_tail := 1
+PNR_FLAT_gv_sort_events    := 1
 
 # Macro halo in um, x and y. At 2 um the macro placer left a 1.8 um channel
 # between two lane table macros, narrower than the 5.4 um pitch of the M5 grid.
 PNR_HALO_gv_lane_tables := 6 6
 
+PNR_MODULE = $(or $(PNR_MODULE_$*),$*)
 PNR_MAKE  = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(abspath syn/config.mk) SYN_LANES=$(PNR_LANES) \
-            GV_UNIT=$* GV_PARAMS="$(PNR_PARAMS_$*)" $(if $(PNR_UTIL_$*),GV_UTILIZATION=$(PNR_UTIL_$*)) \
+            GV_UNIT=$(PNR_MODULE) GV_NAME=$* GV_PARAMS="$(PNR_PARAMS_$*)" \
+            $(if $(PNR_UTIL_$*),GV_UTILIZATION=$(PNR_UTIL_$*)) \
             $(if $(PNR_PINS_$*),GV_PIN_TRACKS=$(PNR_PINS_$*)) $(if $(PNR_HALO_$*),GV_HALO="$(PNR_HALO_$*)") \
             $(if $(PNR_PIN_LAYERS_$*),GV_PIN_LAYERS=$(PNR_PIN_LAYERS_$*)) \
             $(if $(PNR_FLAT_$*),GV_FLATTEN=1) \
@@ -360,8 +425,9 @@ PNR_MAKE  = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 PNR_BASE  = $(PNR_DIR)/$*/flow/%s/asap7/$*_$(PNR_LANES)/base
 
 pnr:
+	@[ -n "$(PNR_UNITS_$(PNR_BUILD))" ] || { echo "error: no layout units for PNR_BUILD=$(PNR_BUILD)"; exit 1; }
 	@status=0; \
-	for u in $(if $(UNIT),$(UNIT),$(PNR_UNITS)); do \
+	for u in $(if $(UNIT),$(UNIT),$(PNR_UNITS_$(PNR_BUILD))); do \
 	  $(MAKE) --no-print-directory pnr-unit-$$u || status=1; \
 	done; \
 	exit $$status
@@ -377,11 +443,24 @@ pnr-unit-%:
 	$(MAKE) --no-print-directory pnr-sta-$*
 	$(PYTHON) syn/pnr_report.py $(PNR_DIR)/$* $*_$(PNR_LANES)
 
+# The flow's synthesis step of one unit alone, with the variables of make pnr,
+# for the cells, flops and pins that set its die before a layout is started
+pnr-synth-%:
+	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "error: FLOW_HOME does not point to the flow"; exit 1; }
+	rm -rf $(PNR_DIR)/$*
+	mkdir -p $(PNR_DIR)/$*
+	@echo "== synth $*: flow log in $(PNR_DIR)/$*/synth.log"
+	$(TIME) -v -o $(PNR_DIR)/$*/synth_time.txt \
+	  $(PNR_MAKE) synth > $(PNR_DIR)/$*/synth.log 2>&1 || \
+	  { tail -n 20 $(PNR_DIR)/$*/synth.log; echo "error: synthesis stopped on $*"; exit 1; }
+	$(PYTHON) syn/unit_synth.py $(subst %s,reports,$(PNR_BASE))/synth_stat.txt \
+	  $(subst %s,results,$(PNR_BASE))/1_2_yosys.v $(PNR_MODULE) $(PNR_DIR)/$*/synth_time.txt
+
 pnr-sta-%:
 	@echo "== sta $* after route"
 	GV_LIBS_WC="$$($(PNR_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	GV_LIBS_BC="$$($(PNR_MAKE) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
-	GV_TOP=$* \
+	GV_TOP=$(PNR_MODULE) \
 	GV_NETLIST=$(subst %s,results,$(PNR_BASE))/6_final.v \
 	GV_SPEF=$(subst %s,results,$(PNR_BASE))/6_final.spef \
 	GV_SDC=syn/constraint.sdc \

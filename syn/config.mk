@@ -3,25 +3,32 @@
 # =============================================================================
 
 # SYN_LANES selects the build: 32 is the shipped block, 8 the reduced build.
+# SYN_OBJ_LANES=12 selects the 12-lane input at that number of tree lanes.
 # GV_UNIT and GV_PARAMS pick one unit of that build and the parameters that
-# gv_top passes to it, as name and value pairs.
-SYN_LANES ?= 32
-GV_UNIT   ?= gv_top
-GV_PARAMS ?= TREE_LANES $(SYN_LANES)
+# gv_top passes to it, as name and value pairs. GV_NAME names the run, for a
+# layout unit whose module is laid out with other parameters under another name.
+SYN_LANES     ?= 32
+SYN_OBJ_LANES ?= 8
+GV_INPUT12    := $(filter 12,$(SYN_OBJ_LANES))
+GV_UNIT       ?= gv_top
+GV_PARAMS     ?= TREE_LANES $(SYN_LANES) $(if $(GV_INPUT12),OBJ_LANES 12)
+GV_NAME       ?= $(GV_UNIT)$(if $(GV_INPUT12),_input12)
 
 export DESIGN_NAME     = $(GV_UNIT)
-export DESIGN_NICKNAME = $(GV_UNIT)_$(SYN_LANES)
+export DESIGN_NICKNAME = $(GV_NAME)_$(SYN_LANES)
 export PLATFORM        = asap7
 
 GV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-# The slices join parts of different units for layout only, and the tree
-# lane head and tail each hold one part of a lane
+# The slices join parts of different units for layout only, the tree lane
+# head and tail each hold one part of a lane, and the sort events hold the
+# part of the 12-lane sort that no group unit holds
 export VERILOG_FILES := $(addprefix $(GV_ROOT)/,$(filter %.sv,$(shell sed -e 's://.*::' $(GV_ROOT)/rtl/gv.f))) \
                         $(GV_ROOT)/syn/gv_pair_slice.sv \
                         $(GV_ROOT)/syn/gv_menu_score_trig.sv \
                         $(GV_ROOT)/syn/gv_tree_lane_head.sv \
-                        $(GV_ROOT)/syn/gv_tree_lane_tail.sv
+                        $(GV_ROOT)/syn/gv_tree_lane_tail.sv \
+                        $(GV_ROOT)/syn/gv_sort_events.sv
 export VERILOG_DEFINES    = -D GV_ASAP7
 export VERILOG_TOP_PARAMS = $(GV_PARAMS)
 export SDC_FILE           = $(GV_ROOT)/syn/constraint.sdc
@@ -43,8 +50,14 @@ export SYNTH_HIERARCHICAL = $(if $(filter 1,$(GV_FLATTEN)),0,1)
 # whatever its size, so that syn/sta.tcl finds the unit boundaries. The names
 # are those that the slang frontend gives each instance's module.
 ifeq ($(GV_UNIT),gv_top)
+# The sort of the 12-lane input is laid out as the units of its split: the
+# jet compares, the jet rank and select, and the group of each other type
+GV_SORT_PATH  := gv_top.u_sort.g_group
+GV_SORT_SPLIT := $(foreach g,0 1 2 3,gv_sort_group$$$(GV_SORT_PATH)[$(g)].u_group) \
+                 gv_sort_pairs$$$(GV_SORT_PATH)[0].u_group.u_pairs \
+                 gv_sort_select$$$(GV_SORT_PATH)[0].u_group.u_select
 GV_TREE_INDEX := $(shell seq 0 $$(($(SYN_LANES) - 1)))
-GV_LANE_INDEX := $(shell seq 0 11)
+GV_LANE_INDEX := $(shell seq 0 $(if $(GV_INPUT12),15,11))
 GV_PAIR_INDEX := $(shell seq 0 23)
 GV_PAIR_PATH  := gv_top.u_feat.g_pair.u_pair.g_pair
 export SYNTH_KEEP_MODULES = \
@@ -54,6 +67,7 @@ export SYNTH_KEEP_MODULES = \
     gv_pair_mass$$$(GV_PAIR_PATH)[$(p)].u_mass) \
   $(foreach l,$(GV_LANE_INDEX),gv_lane_rx$$gv_top.u_link_align.g_lane[$(l)].u_lane) \
   gv_link_events$$gv_top.u_link_align.u_events gv_unpack$$gv_top.u_unpack gv_sort$$gv_top.u_sort \
+  $(if $(GV_INPUT12),$(GV_SORT_SPLIT)) \
   gv_feat$$gv_top.u_feat gv_score$$gv_top.u_score gv_menu_feat_cut$$gv_top.u_menu.u_feat_cut \
   gv_menu_score_cut$$gv_top.u_menu.u_score_cut gv_menu_trig$$gv_top.u_menu.u_trig \
   gv_final$$gv_top.u_final gv_readout$$gv_top.u_readout gv_csr$$gv_top.u_csr \

@@ -433,12 +433,22 @@ def parse_time(path):
 # One build
 # =============================================================================
 
+def build_names(build):
+    """Flow nickname and title of a build folder, lanes_<n> or input12_<n>."""
+    match = re.fullmatch(r"(lanes|input12)_(\d+)", build.name)
+    if not match:
+        raise ReportError(f"{build}: not a build folder of make synth or make synth-input12")
+    kind, lanes = match.groups()
+    if kind == "lanes":
+        return f"gv_top_{lanes}", f"{lanes} lanes"
+    return f"gv_top_input12_{lanes}", f"12-lane input, {lanes} tree lanes"
+
+
 def report_build(build):
-    lanes = build.name.split("_")[-1]
-    nickname = f"gv_top_{lanes}"
+    nickname, title = build_names(build)
     stat = build / "flow" / "reports" / "asap7" / nickname / "base" / "synth_stat.txt"
     sta = build / "sta"
-    print(f"== {lanes} lanes ({build})")
+    print(f"== {title} ({build})")
 
     run = parse_time(build / "time.txt")
     print(f"  flow run time {run['wall']}, peak memory {int(run['rss']) / 1e6:.2f} GB, "

@@ -181,6 +181,20 @@ set unit_members {
 # u_feat under dotted names.
 set unit_containers {u_feat}
 
+# The sort of the 12-lane input is laid out as the units of its split, which
+# the caller asks for with GV_SORT_SPLIT. gv_sort keeps its own event and sum
+# registers (gv_sort_events) and holds the group of each type. The jet group
+# holds the jet compares and the jet rank and select.
+if {[info exists ::env(GV_SORT_SPLIT)] && $::env(GV_SORT_SPLIT) eq "1"} {
+  dict unset unit_members gv_sort
+  dict set unit_members gv_sort_events     {{^u_sort$}}
+  dict set unit_members gv_sort_jet_pairs  {{^u_sort/g_group\[0\]\.u_group/u_pairs$}}
+  dict set unit_members gv_sort_jet_select {{^u_sort/g_group\[0\]\.u_group/u_select$}}
+  dict set unit_members gv_sort_egam       {{^u_sort/g_group\[1\]\.u_group$}}
+  dict set unit_members gv_sort_muon_tau   {{^u_sort/g_group\[([23])\]\.u_group$}}
+  lappend unit_containers u_sort u_sort/g_group\[0\].u_group
+}
+
 # A driver pin that a tie cell drives, directly or through buffers and
 # inverters, carries a constant and has no arrival to budget
 proc constant_pin {pin depth} {
