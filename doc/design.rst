@@ -326,10 +326,14 @@ Total    296               1,012
 The 12-lane input makes about 3.4 times the compares of the standard build, and
 its rank select takes 240 inputs instead of 128, so its ``gv_sort`` is larger
 than one run of the flow can lay out (design review record, section 8, finding
-L1). It is laid out as several units cut at its own stage registers, for
-example the jet compare stage, the jet rank and select stages, and the other
-three types, each well under the flow's capacity. The cut adds no stage and
-moves no edge. The split has not been synthesized or laid out yet.
+L1). Each type is sorted by its own ``gv_sort_group``, which holds the compare
+stage (``gv_sort_pairs``) and the rank and select stages (``gv_sort_select``),
+and each of the two registers every output. The sort of this build is laid out
+as the units of that split: the jet compares, the jet rank and select, the
+e/gamma group, the muon and tau groups, and the event and sum registers that
+``gv_sort`` keeps itself (section 7.6). The cut adds no stage and moves no
+edge. Synthesized alone, the units total 70,790 cells, and none is above
+20,700.
 
 3.3 gv_feat
 -----------
@@ -1410,16 +1414,17 @@ non-clock port of whatever design it is read for, a maximum of 562.8 ps (30 %
 of the period) and a minimum of 20 ps. Every run below shared the machine with
 other runs, so its run time is longer than on an idle machine.
 
-The 12-lane input is closed at 8 tree lanes in the same way. ``make synth``
-times the build whole, and ``make pnr`` lays out every unit whose RTL or
-parameters differ from those of the 8-lane build: the dense ``gv_lane_rx``,
-``gv_unpack``, the units of the split ``gv_sort`` (section 3.2), ``gv_csr`` with
-``gv_rate`` and ``gv_spy`` or the units that it is split into, ``gv_readout``,
-and any other unit that the build changes. OBJ_LANES changes only logic before
-the feature copies, so the parts that grow with the number of tree lanes are
-those of the default build, which ``make synth-lanes-32`` times. None of these
-runs has been made for the 12-lane input, and this section gives no figure of
-it.
+The 12-lane input is closed at 8 tree lanes in the same way. ``make
+synth-input12`` synthesizes and times the build whole in the flow and report of
+``make synth``, at 32 tree lanes, or at 8 with ``SYN_INPUT12_LANES=8``. OBJ_LANES
+changes only logic before the feature copies, so the parts that grow with the
+number of tree lanes are those of the default build, which ``make
+synth-lanes-32`` times. ``make synth`` keeps the 32-lane and 8-lane builds
+only, because the 12-lane input would add a run of the size of the 32-lane
+build to it. ``make pnr PNR_BUILD=input12`` lays out every unit whose RTL or
+parameters differ from those of the 8-lane build (section 7.6). Neither target
+has been run for the 12-lane input. Its only figures here are those of the
+synthesis step of each of its layout units alone.
 
 7.1 Synthesis and timing
 ------------------------
@@ -1431,7 +1436,9 @@ Every active-low synchronous reset is
 mapped as a library gate behind its own kept buffer (``syn/cells_dff.v``).
 Every unit instance stays a module of its own (``SYNTH_KEEP_MODULES`` in
 ``syn/config.mk``), so that ``syn/sta.tcl`` can time each unit output that
-enters another unit (section 5).
+enters another unit (section 5). In the 12-lane input these are also the 16
+lane receivers and the units of the split ``gv_sort``, which ``syn/sta.tcl``
+takes in place of ``gv_sort`` (``GV_SORT_SPLIT``).
 
 ``make synth`` fails on negative slack, on a port to port path that starts at
 ``i_evt_marker``, ``i_evt_tag`` or a lane input or has no stated reason, and on
@@ -1714,7 +1721,8 @@ Module                                                  Layout unit
 ``gv_menu_score_cut``, ``gv_menu_trig``                 ``gv_menu_score_trig``
 ``gv_final``                                            ``gv_final``
 ``gv_feat``                                             ``gv_feat``
-``gv_sort``                                             ``gv_sort``
+``gv_sort``, ``gv_sort_group``                          ``gv_sort``
+``gv_sort_pairs``, ``gv_sort_select``                   ``gv_sort``
 ``gv_unpack``                                           ``gv_unpack``
 ``gv_lane_rx``                                          ``gv_lane_rx``, one per input lane
 ``gv_link_events``                                      ``gv_link_events``
@@ -1727,8 +1735,10 @@ Module                                                  Layout unit
 ``gv_side_band`` with its ``gv_delay``                  ``gv_side_band``
 ======================================================  ========================================
 
-In the 12-lane input ``gv_sort`` is laid out as the units of its split (section
-3.2), and every other module keeps its layout unit.
+In the 12-lane input ``gv_sort`` is laid out as the units of its split, and
+``gv_unpack``, the dense ``gv_lane_rx`` and ``gv_csr`` as units of their own
+with the parameters of that build (section 7.6). Every other module keeps its
+layout unit.
 
 7.4 Routed units
 ----------------
@@ -1844,7 +1854,118 @@ logic in the other unit, where the port budget of section 5 does not cover
 it. The cut needs that check to be made inside ``gv_spy`` as well, which does
 not change a cycle.
 
-7.6 Netlist simulation
+7.6 Layout units of the 12-lane input
+-------------------------------------
+
+The 12-lane input is laid out at 8 tree lanes as the units below, with the
+configuration, SDC and method of section 7.2. ``make pnr PNR_BUILD=input12``
+runs them in this order, and ``make pnr UNIT=<unit>`` runs one. A unit whose
+module is also laid out with other parameters has a name of its own, which the
+Makefile maps to the module (``PNR_MODULE_*``). Every other unit keeps the
+layout of the 8-lane build, because its RTL and the parameters that ``gv_top``
+gives it are the same in both builds. ``gv_readout`` is one of them, since the
+decision record carries the flags of all 16 lanes in every build, so its FIFO,
+macros and ports do not change. The four track lanes keep the standard
+receiver. The dense receiver is laid out for lane 12, because the lane number
+only sets the start value of its CRC, so the twelve dense receivers differ in
+that constant alone.
+
+======================  ==================  ==================  ==================================
+Unit                    Module              Parameters          Contents
+======================  ==================  ==================  ==================================
+``gv_sort_jet_pairs``   ``gv_sort_pairs``   N=32                The 496 compares of the 32 jets
+                                                                and their stage register
+``gv_sort_jet_select``  ``gv_sort_select``  N=32, LEAD=4        The rank and select stages of the
+                                                                jets
+``gv_sort_egam``        ``gv_sort_group``   N=24, LEAD=2        The e/gamma group
+``gv_sort_muon_tau``    ``gv_sort_group``   N=16, LEAD=2        The muon group, and so the tau
+                                                                group, which has the same
+                                                                parameters
+``gv_sort_events``      ``gv_sort_events``                      The event side band and the sums
+                                                                that ``gv_sort`` delays, from
+                                                                ``syn/gv_sort_events.sv``
+``gv_unpack_input12``   ``gv_unpack``       OBJ_LANES=12        The 96 typed slots
+``gv_lane_rx_dense``    ``gv_lane_rx``      LANE=12,            One of the twelve dense receivers
+                                            FORMAT=FRAME_DENSE
+``gv_csr_input12``      ``gv_csr``          TREE_LANES=8, all   With ``gv_rate`` and the paged
+                                            options on,         ``gv_spy`` (56 macros)
+                                            OBJ_LANES=12
+======================  ==================  ==================  ==================================
+
+``gv_sort_events`` holds ``gv_sort`` with its typed objects at zero. Its
+groups drive no port, so the flat synthesis of the unit (``GV_FLATTEN``) keeps
+only the registers of ``gv_sort`` that no group unit holds, which are the
+event side band and the sums of its three stages and the stage valid that
+enters every group. The sort units total 70,790 cells, with the muon and tau
+unit counted twice, against 27,323 for the whole ``gv_sort`` of the 8-lane
+build. The three groups other than the jets take 34,810 cells in two units.
+
+The figures below come from the synthesis step of the flow alone, run with the
+variables of ``make pnr`` (``make pnr-synth-<unit>``, which also counts the
+port bits of the netlist). None of these units has been laid out. The setup
+slack is that of the synthesized netlist at WC before placement, from
+``syn/sta.tcl``. Every synthesis took at most 2 min 7 s and 0.54 GB.
+
+======================  =======  ==========  ======  ======  ======  =============
+Unit                    Cells    Area (um2)  Flops   Macros  Pins    Setup WC (ps)
+======================  =======  ==========  ======  ======  ======  =============
+``gv_sort_jet_pairs``   20,682   2,920.1     2,458   0       4,411   +728.4
+``gv_sort_jet_select``  12,856   2,130.3     2,464   0       2,711   +729.4
+``gv_sort_egam``        16,860   2,772.3     3,441   0       1,594   +717.9
+``gv_sort_muon_tau``    8,975    1,570.5     2,241   0       1,106   +790.9
+``gv_sort_events``      2,442    708.3       1,818   0       1,214   +1,191.2
+``gv_unpack_input12``   20,289   3,521.0     5,974   0       14,046  +1,099.8
+``gv_lane_rx_dense``    9,528    1,493.4     2,109   0       690     +661.9
+``gv_csr_input12``      87,587   197,871.5   16,007  56      9,075   -1,150.1
+======================  =======  ==========  ======  ======  ======  =============
+
+The pin settings follow the rule of section 7.2. The die that the cells need,
+with the 1 um core margin of the flow, must hold the pins with at least 10 % to
+spare, at two tracks on M4 and M5 where it can, then at one track, then also on
+M6 and M7, and only then at a lower utilization. One track holds 20.8 pins per
+um of die edge on M4 or M5 (48 nm pitch) and 15.6 on M6 or M7 (64 nm). This
+rule gives the 7 % margin of the tree lane head at 35 %, where section 7.2
+gives 6 %. The jet compares need 424 um of edge at two tracks against a die of
+350 um, and take one track. The 96 slots of ``gv_unpack`` need 385 um at one
+track on four layers, against 441 um at 30 % utilization and 483 um at 25 %,
+so they take 25 %, with 25 % of the pin room to spare. The other units keep
+the defaults, the least margin being the 15 % of the jet rank and select. The
+units with settings of their own are given below.
+
+======================  ==================  ==========  ===============  =========
+Unit                    Pin pitch (tracks)  Pin layers  Utilization (%)  Halo (um)
+======================  ==================  ==========  ===============  =========
+``gv_sort_jet_pairs``   1                   M4, M5      40               2
+``gv_unpack_input12``   1                   M4 to M7    25               2
+======================  ==================  ==========  ===============  =========
+
+``gv_csr`` with ``gv_rate`` and the paged ``gv_spy`` has 87,587 cells and 56
+macros, past the 60,000 cells that one run can take, like the 72,092 of the
+8-lane build (section 7.5). Alone from the synthesis step, ``gv_spy`` has
+35,755 cells with all 56 macros and ``gv_csr`` with SPY_EN=0 has 51,301, so
+either would fit one run once the FREEZE and RELEASE check of section 7.5 is
+made inside ``gv_spy``.
+
+Timed from its synthesis, ``gv_csr_input12`` misses setup at WC by 1,150.1 ps
+on 2,068 endpoints, every one a pin of the spy input RAM. The enable of that
+RAM (``stage_busy_r`` or a read) is one net to all 52 columns, and synthesis
+does not buffer it, so in the 12-lane input one AO21 gate drives 53 loads with
+a slew of 3.7 ns. ``gv_spy`` alone misses by 1,221.8 ps on the same net, where
+the spy of the 8-lane build, whose enable drives 37 loads, meets setup with
++184.0 ps. The address of the input RAM takes a copy of the busy flag per group
+of columns, and the enable has no such copy. ``make synth-input12`` keeps
+``gv_csr`` as a module of its own and times it in the same way, so it can be
+expected to fail on this net as the RTL stands.
+
+The worst path of the dense receiver runs from the tag input into the read
+select, as in the standard receiver, whose synthesis meets setup with
++663.1 ps. The dense CRC check is the deeper check of the two. From the input
+word register into the verdict registers it arrives at 1,034.5 ps at WC
+through 18 cells, 11 of them XOR gates, with +822.5 ps of slack. The trailer
+check of the standard receiver arrives at 920.8 ps through 16 cells, 8 of them
+XOR gates.
+
+7.7 Netlist simulation
 ----------------------
 
 ``make gls T="top top_mutant top_mutant_raw"`` ran the top-level test (test

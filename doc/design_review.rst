@@ -703,9 +703,11 @@ as listed.
        stage registers (the jet compare stage, the jet rank and select, and
        the other three types), each well under the flow's capacity. No stage
        is added (design notes, section 3.2).
-     - ``make synth`` of the 12-lane input at 8 tree lanes for the cells of
-       each unit, and ``make pnr`` of each unit of the split ``gv_sort``. Not
-       run yet.
+     - ``make synth-input12 SYN_INPUT12_LANES=8``, the 12-lane input at 8
+       tree lanes, for the cells of each unit, and ``make pnr
+       PNR_BUILD=input12`` of each unit of the split ``gv_sort``. Not run yet.
+       The synthesis step of each unit alone gives 70,790 cells in five units,
+       none above 20,700 (design notes, section 7.6).
    * - L2
      - The closure named only ``gv_lane_rx``, ``gv_unpack``, ``gv_sort`` and
        ``gv_csr``. The spy input stage grows from 5,504 to 8,064 bits with 52
@@ -719,11 +721,14 @@ as listed.
        ``gv_readout`` among them, and the unit tests of ``gv_link_align``,
        ``gv_lane_rx``, ``gv_unpack`` and ``gv_sort`` in both configurations
        (design notes, section 7). A synthesis of this build at 32 tree lanes
-       was also asked for and is not added, because OBJ_LANES changes only
-       logic before the feature copies, which the 8-lane synthesis of the
-       build times whole, and the parts that grow with the tree lanes are
-       those of the default build, which ``make synth-lanes-32`` times.
-     - ``make pnr`` of each changed unit of the 12-lane input, not run yet.
+       was also asked for. Closure does not need it, because OBJ_LANES
+       changes only logic before the feature copies, which the 8-lane
+       synthesis of the build times whole, and the parts that grow with the
+       tree lanes are those of the default build, which ``make
+       synth-lanes-32`` times. ``make synth-input12`` makes it all the same,
+       since the 12-lane input ships at 32 tree lanes.
+     - ``make pnr PNR_BUILD=input12`` of each changed unit of the 12-lane
+       input, not run yet (design notes, section 7.6).
        The unit tests of ``gv_link_align``, ``gv_lane_rx``, ``gv_unpack`` and
        ``gv_sort`` in the default configuration and in ``input12``
        (``-GOBJ_LANES=12``), not run yet in the new configuration.

@@ -179,12 +179,16 @@ weakness, with its reason.
   spy through logic of `gv_csr` and back (design notes, section 7.5).
 - The routed figures are of release 1.1 or earlier RTL, because no unit has
   been laid out since the track lanes changed it (`make pnr`).
-- The 12-lane input has not been synthesized or laid out, and no make target
-  synthesizes it yet, because the layouts of release 1.2 come first on the
-  machine. Its timing at 533 MHz is therefore not shown. Its dense CRC check
-  is one XOR level deeper than the standard trailer check, and generic
-  synthesis puts its `gv_sort` at about 144,000 cells before mapping, which
-  must be laid out as several units (design notes, section 7).
+- The 12-lane input has not been synthesized whole (`make synth-input12`) or
+  laid out (`make pnr PNR_BUILD=input12`), because the layouts of release 1.2
+  come first on the machine, so its timing at 533 MHz is not shown. Only its
+  layout units have been synthesized, each alone (design notes, section 7.6).
+  There, `gv_csr` with the paged spy misses setup at WC by 1,150.1 ps, because
+  the enable of the spy input RAM is one unbuffered net to its 52 macro
+  columns, where the address has a copy per group of columns. At 87,587 cells
+  that unit is also more than one layout run can route. The split `gv_sort`
+  takes 70,790 cells in five units, and the dense CRC check meets setup with
+  +822.5 ps, 113.7 ps later than the standard trailer check.
 - `make agreement` with the 20,000 events of the 12-lane input and
   `make test-full` with its 200,000-event row have not been run, because
   neither may run beside a layout. The 200,000-event row passed once through
