@@ -29,6 +29,18 @@ in every build.
   layout-only wrappers in `syn/`, synthesized flat (`GV_FLATTEN`). The cut
   between levels 2 and 3 carries registers only. Neither part has been laid
   out yet.
+- `make synth-input12` synthesizes and times the 12-lane input with all
+  options on, at 32 tree lanes or at `SYN_INPUT12_LANES`, in the flow and
+  report of `make synth`, which keeps its two builds. `make pnr
+  PNR_BUILD=input12` lays out the units of that build that differ from the
+  8-lane build: the split `gv_sort` (jet compares, jet rank and select, the
+  e/gamma group, the muon and tau groups, and the event registers from
+  `syn/gv_sort_events.sv`), `gv_unpack` with 96 slots, the dense
+  `gv_lane_rx` and `gv_csr` with the paged spy. `make pnr-synth-<unit>` runs
+  the flow's synthesis of one unit alone. Only that step has been run for the
+  new units. It gives 70,790 cells for the sort units and 87,587 for
+  `gv_csr`, whose spy input RAM misses setup by 1,150.1 ps on its enable
+  before placement.
 - The single-port RAM wrapper takes its address as one or more equal copies
   (parameter `ADDR_COPIES`, default 1) and shares them out over its macro
   columns. The spy input RAM takes four copies from four copies of the stage
