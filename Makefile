@@ -335,9 +335,9 @@ PNR_UNITS := gv_tree_lane_head gv_tree_lane_tail gv_lane_tables gv_pair_slice gv
              gv_link_events gv_readout gv_csr gv_model_bank_tables gv_model_bank_window gv_swap gv_side_band \
              gv_vertex_select gv_vertex_hist gv_vertex_peak gv_vertex_assoc
 
-# The units of the 12-lane input. A unit is named after its module, or is
-# mapped to its module below where that module is laid out under other
-# parameters too.
+# Units of each layout build, the 12-lane input holding only those that differ
+# from the 8-lane build. A unit is named after its module, or is mapped to its
+# module below where that module is laid out under other parameters too.
 PNR_UNITS_lanes8  := $(PNR_UNITS)
 PNR_UNITS_input12 := gv_sort_jet_pairs gv_sort_jet_select gv_sort_egam gv_sort_muon_tau gv_sort_events \
                      gv_unpack_input12 gv_lane_rx_dense gv_csr_input12
