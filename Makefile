@@ -381,6 +381,7 @@ PNR_PINS_gv_unpack          := 1
 PNR_PINS_gv_feat            := 1
 PNR_PINS_gv_sort_jet_pairs  := 1
 PNR_PINS_gv_unpack_input12  := 1
+PNR_PINS_gv_vertex_select   := 1
 
 # Units whose pins also go on M6 and M7: gv_feat has 14,280 pins, the score
 # and trigger part of gv_menu 12,970 and the 12-lane gv_unpack 14,046, more
@@ -390,17 +391,21 @@ PNR_PIN_LAYERS_gv_tree_lane_head   := 4
 PNR_PIN_LAYERS_gv_tree_lane_tail   := 4
 PNR_PIN_LAYERS_gv_menu_score_trig  := 4
 PNR_PIN_LAYERS_gv_unpack_input12   := 4
+PNR_PIN_LAYERS_gv_vertex_select    := 4
 
 # Core utilization in percent where the pins, not the cells, set the die. At
 # 35 % the head and tail hold their pins at one track on M4 and M5 alone, with
 # 6 % to spare, and M6 and M7 add room on top. At 25 % the 12-lane gv_unpack
-# holds its pins at one track on M4 to M7 with 25 % to spare.
+# holds its pins at one track on M4 to M7 with 25 % to spare. gv_vertex_select
+# has 10,310 pins, for which one track on M4 to M7 gave 9,608 places at 40 %,
+# and 28 % widens the die by a fifth.
 PNR_UTIL_gv_tree_lane_head := 35
 PNR_UTIL_gv_tree_lane_tail := 35
 PNR_UTIL_gv_unpack         := 20
 PNR_UTIL_gv_final          := 30
 PNR_UTIL_gv_feat           := 35
 PNR_UTIL_gv_unpack_input12 := 25
+PNR_UTIL_gv_vertex_select  := 28
 
 # Units synthesized flat. The tree lane head and tail hold the other part's
 # inputs at zero, which removes those levels only once the lane is flattened,
