@@ -620,7 +620,9 @@ models are shells with the platform's module and port names around one
 parameterized model.
 
 Both wrappers pass write data to a macro through a gate on the write enable, so
-the data pins are held at zero on read and idle clocks. The gate also stands in
+the data pins are held at zero on read and idle clocks. Where the single-port
+wrapper takes several address copies, each copy group of macro columns also
+takes its own enable and write enable, and the gate of its data. The gate also stands in
 every path from a source flop to a data pin, whose clock-to-Q alone falls short
 of the macro's data hold at the fast corner. With the gate both builds met
 hold at the fast corner before placement (``make synth``) with the node tables
@@ -1916,8 +1918,10 @@ Unit                    Cells    Area (um2)  Flops   Macros  Pins    Setup WC (p
 ``gv_sort_events``      2,442    708.3       1,818   0       1,214   +1,191.2
 ``gv_unpack_input12``   20,289   3,521.0     5,974   0       14,046  +1,099.8
 ``gv_lane_rx_dense``    9,528    1,493.4     2,109   0       690     +661.9
-``gv_csr_input12``      87,587   197,871.5   16,007  56      9,075   -1,150.1
+``gv_csr_input12``      87,587   197,871.5   16,007  56      9,075   -1,150.1 (1)
 ======================  =======  ==========  ======  ======  ======  =============
+
+(1) Before the enable copies of the spy input RAM, given below.
 
 The pin settings follow the rule of section 7.2. The die that the cells need,
 with the 1 um core margin of the flow, must hold the pins with at least 10 % to
@@ -1946,16 +1950,18 @@ macros, past the 60,000 cells that one run can take, like the 72,092 of the
 either would fit one run once the FREEZE and RELEASE check of section 7.5 is
 made inside ``gv_spy``.
 
-Timed from its synthesis, ``gv_csr_input12`` misses setup at WC by 1,150.1 ps
+Timed from its synthesis, ``gv_csr_input12`` missed setup at WC by 1,150.1 ps
 on 2,068 endpoints, every one a pin of the spy input RAM. The enable of that
-RAM (``stage_busy_r`` or a read) is one net to all 52 columns, and synthesis
-does not buffer it, so in the 12-lane input one AO21 gate drives 53 loads with
-a slew of 3.7 ns. ``gv_spy`` alone misses by 1,221.8 ps on the same net, where
-the spy of the 8-lane build, whose enable drives 37 loads, meets setup with
-+184.0 ps. The address of the input RAM takes a copy of the busy flag per group
-of columns, and the enable has no such copy. ``make synth-input12`` keeps
-``gv_csr`` as a module of its own and times it in the same way, so it can be
-expected to fail on this net as the RTL stands.
+RAM (``stage_busy_r`` or a read) was one net to all 52 columns, and synthesis
+does not buffer it, so in the 12-lane input one AO21 gate drove 53 loads with
+a slew of 3.7 ns. ``gv_spy`` alone missed by 1,221.8 ps on the same net, where
+the spy of the 8-lane build, whose enable drives 37 loads, met setup with
++184.0 ps. Each address copy group of ``gv_ram_1rw`` now takes its own enable
+and write enable, which the spy makes from the copy of the busy flag that
+already selects that group's address. From its synthesis step alone
+(``make pnr-synth-gv_spy`` with TRACK_EN=1 and OBJ_LANES=12) the paged spy then
+has 35,944 cells and meets setup at WC with +522.8 ps and hold at BC with
++0.6 ps. ``gv_csr_input12`` has not been synthesized again since the change.
 
 The worst path of the dense receiver runs from the tag input into the read
 select, as in the standard receiver, whose synthesis meets setup with

@@ -183,9 +183,11 @@ weakness, with its reason.
   laid out (`make pnr PNR_BUILD=input12`), because the layouts of release 1.2
   come first on the machine, so its timing at 533 MHz is not shown. Only its
   layout units have been synthesized, each alone (design notes, section 7.6).
-  There, `gv_csr` with the paged spy misses setup at WC by 1,150.1 ps, because
-  the enable of the spy input RAM is one unbuffered net to its 52 macro
-  columns, where the address has a copy per group of columns. At 87,587 cells
+  There, `gv_csr` with the paged spy missed setup at WC by 1,150.1 ps, because
+  the enable of the spy input RAM was one unbuffered net to its 52 macro
+  columns. Each address copy group now takes its own enable, and the spy alone
+  then meets setup with +522.8 ps (`make pnr-synth-gv_spy`); `gv_csr_input12`
+  has not been synthesized again. At 87,587 cells
   that unit is also more than one layout run can route. The split `gv_sort`
   takes 70,790 cells in five units, and the dense CRC check meets setup with
   +822.5 ps, 113.7 ps later than the standard trailer check.
