@@ -154,7 +154,7 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 | Line and branch coverage | at least 90%, every exclusion with a reason | 1,243 of 1,305 points (95.2%), 59 excluded (constant functions, and a mass segment guard that the index cannot reach). Every RTL file is at 100% of its reachable points except `gv_spy` (78 of 80, two lines that only a 12-lane build without track lanes reaches) and `gv_csr_counters` (24 of 25). Toggle 220,859 of 225,906 bits (97.8%), without the top-level runs and the tree unit test | `make coverage` |
 | Cover points | every point of the test plan hit | 212 of 212 required (215 in the data) | `make coverage` |
 | Formal proofs | unbounded where possible, a bounded proof states its depth | The 11 tasks pass, the seven proofs among them unbounded (test plan, section 4.1). The 12 lemma tasks of the node compare pass in 106 s, and the node sweep of 65,536 weight pairs with 134 cases each in 42 s | `make formal` |
-| Mutants | 30 one-line faults, at most two waived | 151 rows, 133 killed and 16 proved equivalent, M68 and M160 waived (known issues), none survived, 25.4 min with six rows at a time in the eight-core CI run | `make mutants` |
+| Mutants | 30 one-line faults, at most two waived | 151 rows, 133 killed and 17 proved equivalent, M160 waived (known issues), none survived, 25.4 min with six rows at a time in the eight-core CI run, which had M68 waived. M68 was proved by itself after that run | `make mutants` |
 | Timing at 533 MHz before placement, 32-lane build | no negative setup or hold slack at WC and BC | Release 1.1: setup +397.3 ps at WC, hold +1.8 ps at BC. Not run on release 1.2 | `make synth-lanes-32` |
 | Timing at 533 MHz before placement, 8-lane build | no negative setup or hold slack at WC and BC | Met: setup +268.7 ps at WC, hold +1.6 ps at BC, flow 1 h 00 min 04 s at 5.07 GB, 1 h 04 min 36 s and 7.81 GB with timing | `make synth-lanes-8` |
 | Unit outputs into other units | not later than the 562.8 ps input delay, or listed with a reason | 501.3 ps in the 8-lane build, with the listed SWAP_CTRL refusal at 640.2 ps. Release 1.1: not met in the 32-lane build, 611.7 ps (known issues) | `make synth-lanes-8`, `make synth-lanes-32` |
@@ -223,9 +223,6 @@ weakness, with its reason.
   processor time by measurement of single builds, but the 12-lane input
   added more, and `make ci` took 4.1 hours of processor time on eight cores,
   more than two cores finish in 120 minutes.
-- Mutant row M68 (reset value of the read sequence flag) is waived, because
-  its equivalence proof does not close on the twelve-lane alignment
-  (`make mutants`).
 - A change to a file that the mutant proofs read costs up to 11 minutes per
   proof in `make mutants`, because a proof runs again whenever its digest in
   `dv/mutants/proved.tsv` differs.

@@ -341,26 +341,34 @@ differs only during reset and in the clock after it, while the read valid is
 low. The unpacker and the sort register it in every clock, but `gv_feat` and
 the spy input stage take it only with the valid, so the block outputs cannot
 differ, and the proof is run on `gv_top`. The units that never see the flag
-(the alignment lanes, tree lanes, model bank, pair unit, delay lines, score,
+(the alignment lanes, tree lanes, model bank, pair unit, side band, score,
 menu, final stage, readout, the rate, counter and decode parts of `gv_csr`,
-and the histogram, peak and association parts of the vertex unit) are moved
-by `submod` into one cell, which is cut out with the two
-spy RAMs. The cut leaves no memory, and each net that crosses it is compared
-once. The registers that carry the flag next to its valid are not matched,
-and the sort valid, which also drives the cut, is added to every partition
-that reads it (`amend`), so the proof sees the valid with the flag. The track
-selection of the vertex unit takes the whole aligned event, flag included, so
-it stays outside the cut, where its registers are matched. SAT took nine
-minutes on its held bins and had not finished after fourteen on its held
-tracks, so those two partitions are proved by PDR, which took 42 s and 161 s.
-The flag register itself is named with `_r` since the alignment unit took
-twelve lanes, so the proof leaves it out of the match by name, as it does the
-registers that carry the flag without its valid. The row's
-file lies outside the cut, and the proof reads every RTL file, so any change
-to the RTL runs it again. It took about 7 min and 1.7 GB before release 1.2.
-The same proof
-fails on a copy with the sequence check of M66 inverted, which the block
-outputs show.
+and the histogram, peak and association parts of the vertex unit) are read
+as black boxes (`--blackboxed-module`), so they are not elaborated. The sort
+groups and the two spy RAMs take more than one shape and are kept whole
+instead, because a black box takes the ports of its first instance. These
+cells, the track selection and the wide data registers of the feature unit,
+the unpacker and the spy input stage are moved by `submod` into one cell,
+which is cut out. The cut leaves no memory, and each net that crosses it is
+compared once. `autoname` names the nets that cross the cut before `submod`,
+which would otherwise number the unnamed ones in a different order in gold
+and gate.
+
+The registers that carry the flag or its valid (the flag and read valid of
+`gv_link_events`, the event fields and valid of the unpacker and the sort) are
+left out of the match, so each partition that reads the flag also holds the
+valid beside it. The read valid, the unpacker valid and the sort valid also
+drive the cut under names of their own, and those names are matched, so their
+logic is added to every partition that reads them there (`amend`). On
+release 1.2 the read valid was matched by its new `_r` name, so the earlier
+proof of this row gave every partition that reads the flag the valid as a
+free input. SAT induction at depth 1
+proves every other partition, and a partition that holds the valid pipeline
+falls through to PDR. The event fields of `gv_feat` (`u_feat.info_r`) are
+proved by PDR directly, because the valid reaches them through five
+registers. The spy input stage is in the cut, so its 5,504-bit register is
+compared at its data input, where SAT at depth 1 proves it. The proof reads
+every RTL file, so any change to the RTL runs it again.
 
 The RAM wrapper rows M77 and M79 change a generate condition. At every shape
 where the mutated condition differs from the original, the mutant does not
@@ -463,7 +471,7 @@ checked by a test are never cached and run in every `make mutants`.
 
 ## 5. Results
 
-The table holds 151 rows, of which 135 are checked by a test and 16 by a proof.
+The table holds 151 rows, of which 134 are checked by a test and 17 by a proof.
 The last complete `make mutants` was run on the table of 124 rows, before
 M102, M103 and M124 left, inside
 `make ci` by `.ci/run` on two cores beside the other checks. All 124 rows
@@ -566,18 +574,22 @@ builds kept busy. M31 took 1,612 s, M14 857 s, M77 383 s, M15 239 s, M50
 230 s, M142 162 s, M12 148 s, M117 147 s, M24 100 s and the others at most
 67 s each.
 
-The proof of M68 does not pass on release 1.2, so the row is waived in
-`waivers.txt` as a survivor of `link_align`, the one waiver of the table, and
-its proof file was taken out until the proof is finished. With the flag register matched,
-which its `_r` name caused, 212 of its 213 partitions were proved in 17
-minutes and the flag register itself failed, as it must, because it is the
-mutated register. With the flag left out of the match, the partition of the
-registered event fields of `gv_feat` (`u_feat.info_r`) was not proved by SAT
-induction at depth 10, and the run was stopped after the partition of the spy
-input stage (`stage_r`) had run for 20 minutes. The next step is to add the
-read valid of `gv_link_events` to the partitions that read the flag
-(`amend`), as is done for the sort valid, so that induction sees the flag
-with its valid.
+The proof of M68 did not pass on release 1.2, and the row was waived until
+the proof was reworked (section 4). With the flag register matched, which its
+`_r` name caused, 212 of 213 partitions were proved in 17 minutes and the flag
+register itself failed, as it must. With the flag left out of the match, SAT
+induction at depth 10 did not prove the event fields of `gv_feat`, and the
+partition of the spy input stage ran for 20 minutes without a result. The
+reworked proof passed when run alone with `eqy` on two cores in 212 s of wall
+time and 294 s of processor time, with other builds keeping the machine at a
+load of about 18 on eight cores. Of its 219 partitions the data input of the
+spy input stage took 153 s of SAT and the others at most 32 s each. It was
+then recorded with `run.py --id M68 --record-proofs` in 313 s, beside a
+second run of the proof. Its time on an idle two-core machine was not
+measured, because no idle machine was available. The same proof fails on a copy with the sequence check of M66
+inverted, where PDR finds the event sequence flags and the tag sequence
+strobe of `gv_link_events` not equivalent. M68 has left `waivers.txt`, which
+now names M160 only.
 
 The 12-lane input moved the lines of 41 rows. Each test row among them was run
 by id, one row at a time, with the row's line found at its new place, except
