@@ -274,7 +274,7 @@ The builds of the rows differ from those of `make test` in two ways, to keep
   about four times slower at `-O0`, which still costs less than the build
   saves. A waived row runs every seed of its testbench, so every row named in
   `waivers.txt` is built at `-O1`, at which the tree testbench runs five times
-  faster than at `-O0`. The file names no row at present (section 5).
+  faster than at `-O0`. The file names M160 only (section 5).
 - Every compile goes through ccache, with its cache in `build/ccache` and the
   repository as its base folder, so that the copies share their hits. `.ci/run`
   installs ccache. Without it on the path the rows still run, with a note that
