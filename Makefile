@@ -64,10 +64,18 @@ all: ci
 # slow machine fail them. Each check's output is printed when it ends.
 CI_JOBS ?= $(shell nproc)
 
+CI_CHECKS := lint coverage elab mutants formal
+
 ci:
 	rm -f $(GV_MEMORY_LEDGER)
 	$(MAKE) --no-print-directory -j$(CI_JOBS) --jobserver-style=fifo --output-sync=target \
-	  lint coverage elab mutants formal
+	  $(addprefix ci-check-,$(CI_CHECKS))
+
+# Each check runs in a make of its own under the same jobserver, so that its
+# wall and processor time is printed on one line when it ends
+ci-check-%:
+	@TIMEFORMAT='$*: %0R s wall, %0U s user, %0S s system'; \
+	time $(MAKE) --no-print-directory $*
 
 # =============================================================================
 # Lint
