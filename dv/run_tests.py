@@ -54,15 +54,32 @@ BUILD_PARAMS = {
 
 # Verilator groups its C++ into as many files as build jobs, which put the
 # whole evaluation of the 32 tree lanes into one file that compiled for a
-# quarter of an hour and that any mutant recompiled. Each file is compiled alone.
+# quarter of an hour and that any mutant recompiled. Each file is compiled
+# alone, except at -O0 (verilator_command).
 # Functions are also split at 5,000 statements, because gcc's time on one
 # function grows faster than its size. One sequential block of the top-level
 # coverage harness took 112 s at -O2 as a single function, and the whole
 # harness compiles in half the processor time when split.
 VERILATOR_COMMON = [
     "verilator", "--assert", "--x-assign", "unique", "--x-initial", "unique",
-    "-Wno-lint", "-Wno-style", "--output-groups", "0", "--output-split-cfuncs", "5000",
+    "-Wno-lint", "-Wno-style", "--output-split-cfuncs", "5000",
 ]
+
+
+def verilator_command(level, jobs):
+    """Verilator and its common flags for a build compiled at level with jobs.
+
+    Each file compiled alone loads the precompiled header of the whole model,
+    85 MB for the tree testbench, in about 0.3 s. At -O0 gcc inlines nothing
+    across functions, so there the fast files are joined into one group per
+    compile job: the tree testbench then compiled in 51 s of processor time
+    instead of 69 s, and four mutant rows of the tree test took 218 s instead
+    of 279 s. Other levels keep one file per group, because inlining within a
+    group would undo the split of the large functions.
+    """
+    groups = jobs if level == "-O0" else 0
+    return VERILATOR_COMMON + ["--output-groups", str(groups)]
+
 
 # Coverage builds add line, toggle and user cover points and the bound cover
 # modules. Each run writes its own data file, merged after the last run.
@@ -224,16 +241,17 @@ def unit_tests(builds, runs, coverage, cxx_opt=None):
         for seed in seeds:
             if not seed.isdigit():
                 raise SystemExit(f"error: {tb_dir}/seeds.txt: bad seed '{seed}'")
+        level = cxx_opt
         for name, params in unit_configs(tb_dir):
             out = build_root / name
-            cmd = VERILATOR_COMMON + [
+            cmd = verilator_command(level, UNIT_BUILD_JOBS) + [
                 "--binary", "--timing", "--timescale", "1ns/1ps", "-j", str(UNIT_BUILD_JOBS),
                 "-f", RTL_F, WAIVERS,
             ]
             cmd += extra_args(tb_dir / "extra.f")
             if coverage:
                 cmd += UNIT_COVERAGE_FLAGS.get(unit, COVERAGE_FLAGS) + COVER_SOURCES
-            cmd += opt_flags(cxx_opt)
+            cmd += opt_flags(level)
             cmd += params
             cmd += [str(tb.relative_to(ROOT)), "--top-module", f"tb_{unit}",
                     "-Mdir", str(out), "-o", f"tb_{unit}"]
@@ -267,7 +285,8 @@ def top_tests(builds, runs, listing, coverage, cxx_opt=None):
             params = BUILD_PARAMS[build_name]
             # The harness runs the RAM wrappers on the ASAP7 macro models
             harness_opt = "" if coverage else f"{cxx_opt or '-O2'} "
-            cmd = VERILATOR_COMMON + [
+            level = None if coverage else cxx_opt
+            cmd = verilator_command(level, TOP_BUILD_JOBS) + [
                 "--cc", "--exe", "--build", "-j", str(TOP_BUILD_JOBS),
                 "-CFLAGS", f"{harness_opt}-std=c++17",
                 "-CFLAGS", f"-I{ROOT / 'dv' / 'top'} -I{ROOT / 'dv' / 'top' / 'model'}",
