@@ -97,6 +97,14 @@ TOP_COVERAGE_FLAGS = {
     "input12": LINE_COVERAGE_FLAGS,
 }
 UNIT_COVERAGE_FLAGS = {"tree": LINE_COVERAGE_FLAGS}
+
+# Unit testbenches whose coverage seeds run for seconds are compiled at -O0,
+# the others at Verilator's own -Os. Their builds and seeds together took
+# 303 s less processor time at -O0, 176 s of it on the vertex testbench (422 s
+# to build and 27 s of seeds at -Os, 132 s and 141 s at -O0), and every seed
+# wrote the same coverage data at either level. The track parameter
+# testbench came out 3 s slower at -O0 and stays at -Os.
+COVERAGE_UNITS_O0 = {"vertex", "swap", "pair", "spy", "ram_asap7", "csr", "rate"}
 COVER_SOURCES = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "cover").glob("*.sv"))
 TIME = "/usr/bin/time"
 
@@ -241,7 +249,7 @@ def unit_tests(builds, runs, coverage, cxx_opt=None):
         for seed in seeds:
             if not seed.isdigit():
                 raise SystemExit(f"error: {tb_dir}/seeds.txt: bad seed '{seed}'")
-        level = cxx_opt
+        level = "-O0" if coverage and unit in COVERAGE_UNITS_O0 else cxx_opt
         for name, params in unit_configs(tb_dir):
             out = build_root / name
             cmd = verilator_command(level, UNIT_BUILD_JOBS) + [
