@@ -109,9 +109,17 @@ COVER_SOURCES = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "cover")
 TIME = "/usr/bin/time"
 
 # The constructors that register every coverage point are megabytes of straight
-# code, so they are compiled without optimization, and the evaluation at -O2.
-# The harness's own -O2 is dropped from its flags, where it would override both.
-COVER_MAKEFLAGS = ["-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
+# code, so they are compiled without optimization, and the evaluation at the
+# level below. The harness's own -O2 is dropped from its flags, where it would
+# override both.
+def cover_makeflags(level):
+    return ["-MAKEFLAGS", f"OPT_FAST={level}", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
+
+
+# Evaluation level of each top-level coverage harness. The no-track harness
+# built in 328 s of processor time at -O1 instead of 480 s at -O2, and its test
+# then ran in 110 s instead of 123 s with the same coverage data.
+TOP_COVERAGE_OPT = {"default": "-O2", "min": "-O1", "lanes8": "-O1", "notrack": "-O1", "input12": "-O1"}
 
 # Verilator's own closing report, printed after the testbench's last line
 SIM_TRAILER = re.compile(r"^- (\S+:\d+: (Second )?[Vv]erilog \$finish|S i m u l a t i o n|Verilator: )")
@@ -307,7 +315,8 @@ def top_tests(builds, runs, listing, coverage, cxx_opt=None):
                 cmd += [f"-G{key}={value}", "-CFLAGS", f"-DGV_{key}={value}"]
             cmd += [str(src.relative_to(ROOT)) for src in sources]
             if coverage:
-                cmd += TOP_COVERAGE_FLAGS[build_name] + COVER_SOURCES + COVER_MAKEFLAGS
+                cmd += TOP_COVERAGE_FLAGS[build_name] + COVER_SOURCES
+                cmd += cover_makeflags(TOP_COVERAGE_OPT[build_name])
             else:
                 cmd += opt_flags(cxx_opt)
             harness[build_name] = Build(f"top_{build_name}", out, cmd, 1)
