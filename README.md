@@ -118,6 +118,8 @@ per core shared through the make jobserver (`CI_JOBS` sets the count).
 `.ci/run` installs ccache and the Python packages into `build/venv`, checks the
 tools (Verilator 5.052, slang, Yosys 0.69, eqy, SymbiYosys, Verible,
 Python 3.11) and runs `make ci`. Everything generated goes under `build/`.
+Each check of `make ci` prints one line with its own wall and processor time
+when it ends.
 `make lint-units`, `make format` and the last six targets below run outside
 CI.
 
@@ -137,6 +139,26 @@ CI.
 | `make synth` | Synthesis and timing of the 32-lane and 8-lane builds (`make synth-lanes-32`, `make synth-lanes-8`) |
 | `make pnr` | Layout of the 8-lane build unit by unit to detailed route, from the one config and SDC of `make synth`, with routed timing at both corners (`UNIT=<module>` lays out one unit) |
 | `make gls` | The top-level test on the 8-lane netlist in Icarus and unit netlists under their own testbenches (`T=top`, `T=top_mutant`, `T=top_mutant_raw`) |
+
+The processor time (user and system) of single pieces of `make ci` is given
+below. Each piece was run alone under `/usr/bin/time` on the eight-core
+machine while layouts ran beside it at a higher priority, so the figures
+carry some contention. The harness builds were made without the compiler
+cache, as in a clean checkout.
+
+| Piece | Processor time | Measured by |
+|---|---|---|
+| Lint of the default build | 62 s | `make lint-build-default` |
+| Lint of the 12-lane input | 89 s, peak 5.5 GB | `make lint-build-input12` |
+| Elaboration of the default build | 91 s, peak 3.3 GB | `make elab-build-default` |
+| Elaboration of the 12-lane input | 92 s, peak 3.4 GB | `make elab-build-input12` |
+| Formal proofs and node sweep, two jobs | 273 s | `make formal` |
+| Coverage build and three seeds of the vertex testbench | 449 s at -Os, 273 s at -O0 | `make coverage T=vertex` |
+| Coverage builds and seeds of seven unit testbenches (vertex, swap, pair, spy, RAM macro, register and rate, with their 12-lane configurations) | 303 s less at -O0 than at -Os, with the same coverage data | `make coverage T=<unit>` |
+| Top-level coverage harness of the no-track build, and its test | 480 s and 123 s at -O2, 328 s and 110 s at -O1, with the same coverage data | the harness build of `make coverage`, `T=physics_notrack` |
+| Four mutant rows of the tree test (M19, M21, M22, M23) | 279 s, 218 s with the -O0 files compiled in groups | `make mutants` |
+| Top-level mutant row M112 (powerup) | 150 s with the compiler cache, and its harness build alone without the cache 192 s, 157 s in groups | `make mutants` |
+| Mutant builds of the tree, link, vertex, register and swap tests at -O0 | 69, 71, 86, 30 and 49 s, and 51, 44, 77, 26 and 43 s in groups | `make mutants` |
 
 ## Measured results
 
@@ -160,7 +182,7 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 | Unit outputs into other units | not later than the 562.8 ps input delay, or listed with a reason | 501.3 ps in the 8-lane build, with the listed SWAP_CTRL refusal at 640.2 ps. Release 1.1: not met in the 32-lane build, 611.7 ps (known issues) | `make synth-lanes-8`, `make synth-lanes-32` |
 | Layout of the 8-lane build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with separate minimum and maximum port delays | Met by 10 of the 18 units, worst setup +19.5 ps and hold +20.4 ps; `gv_final` of release 1.1 with +52.5 ps and +31.6 ps in 1 h 17 min at 10.84 GB. The other 8 have no routed figure (known issues) | `make pnr` |
 | Netlist simulation | one top-level test passes on the netlist, every control output known from x through reset | Release 1.1: passed on the 8-lane netlist with 210 events, and both fault copies caught. Release 1.2 has not been run on a netlist (known issues) | `make gls T="top top_mutant top_mutant_raw"` |
-| CI run time | aims at half an hour for the six checks, and within 120 minutes on two cores | 32 min 0 s on eight cores, with a paused layout swapped out, 4.1 hours of processor time (13,377 s user and 1,207 s system in `make ci`), largest process 7.58 GB. In that run two unit seeds and two top-level tests failed on their testbenches, which were then corrected, and `make coverage` then passed alone in 10 min 14 s with a warm compiler cache. A whole `.ci/run` of the final commit has not been run before landing. Not run on two cores (known issues) | `make ci` (`.ci/run`) |
+| CI run time | aims at half an hour for the six checks, and within 120 minutes on two cores | 32 min 0 s on eight cores, with a paused layout swapped out, 4.1 hours of processor time (13,377 s user and 1,207 s system in `make ci`), largest process 7.58 GB. In that run two unit seeds and two top-level tests failed on their testbenches, which were then corrected, and `make coverage` then passed alone in 10 min 14 s with a warm compiler cache. A whole `.ci/run` of the final commit has not been run before landing. Not run on two cores, and the cuts made since are estimates from single pieces (known issues) | `make ci` (`.ci/run`) |
 
 ## Known issues
 
@@ -219,10 +241,17 @@ weakness, with its reason.
   been made since it was added. The last passing run exited with one failed
   step when a second 15.4 GB fault build started too early.
 - CI has not been run on two cores, so the 120-minute limit on two cores is
-  not shown. Splitting the generated functions cut about 1,860 s of
-  processor time by measurement of single builds, but the 12-lane input
-  added more, and `make ci` took 4.1 hours of processor time on eight cores,
-  more than two cores finish in 120 minutes.
+  not shown. `make ci` took 14,584 s of processor time on eight cores (4.1
+  hours) before the -O0 builds were compiled in groups and the coverage
+  builds were lowered to -O0 for seven unit testbenches and to -O1 for four
+  top-level harnesses. From the pieces measured one at a time (Build and
+  test) these cuts are estimated at about 2,300 s, mostly in the mutant
+  builds, which leaves an estimated 3.4 hours. Two cores would then need
+  about 100 minutes with neither core ever idle, so the limit is not met
+  with a margin. The rest is needed by the checks as they stand: the
+  top-level coverage runs (about 3,900 s in the last run), the coverage
+  harness builds, one build of the test per mutant row, lint, elaboration
+  and the proofs.
 - Mutant row M68 (reset value of the read sequence flag) is waived, because
   its equivalence proof does not close on the twelve-lane alignment
   (`make mutants`).
