@@ -36,12 +36,13 @@ TOP_BUILD_JOBS = 4
 # Memory in GB that a top-level harness build reserves in the memory ledger
 # (dv/jobslots.py). The whole process tree of one build, Verilator and its four
 # compile jobs, peaked at 5.6 GB for the coverage harness of the 12-lane input,
-# 6.9 GB for its -O2 harness and 3.8 GB for the -O2 harness of the default
-# build, and the figures below add about a quarter. Unit builds take under
-# 1 GB and reserve nothing.
+# 6.9 GB for its -O2 harness, 3.8 GB for the -O2 harness of the default
+# build and 4.4 GB for its -O0 harness of the mutant rows, compiled in groups,
+# and the figures below add about a quarter. Unit builds take under 1.3 GB
+# and reserve nothing.
 TOP_BUILD_GB = {
     "coverage": {"input12": 7.0, "other": 3.5},
-    "plain":    {"input12": 8.5, "other": 5.0},
+    "plain":    {"input12": 8.5, "other": 5.5},
 }
 
 BUILD_PARAMS = {
