@@ -143,8 +143,8 @@ CI.
 The processor time (user and system) of single pieces of `make ci` is given
 below. Each piece was run alone under `/usr/bin/time` on the eight-core
 machine while layouts ran beside it at a higher priority, so the figures
-carry some contention. The harness builds were made without the compiler
-cache, as in a clean checkout.
+carry some contention. The single builds were made without the compiler
+cache, as in a clean checkout, and the mutant rows with it.
 
 | Piece | Processor time | Measured by |
 |---|---|---|
