@@ -36,12 +36,13 @@ TOP_BUILD_JOBS = 4
 # Memory in GB that a top-level harness build reserves in the memory ledger
 # (dv/jobslots.py). The whole process tree of one build, Verilator and its four
 # compile jobs, peaked at 5.6 GB for the coverage harness of the 12-lane input,
-# 6.9 GB for its -O2 harness and 3.8 GB for the -O2 harness of the default
-# build, and the figures below add about a quarter. Unit builds take under
-# 1 GB and reserve nothing.
+# 6.9 GB for its -O2 harness, 3.8 GB for the -O2 harness of the default
+# build and 4.4 GB for its -O0 harness of the mutant rows, compiled in groups,
+# and the figures below add about a quarter. Unit builds take under 1.3 GB
+# and reserve nothing.
 TOP_BUILD_GB = {
     "coverage": {"input12": 7.0, "other": 3.5},
-    "plain":    {"input12": 8.5, "other": 5.0},
+    "plain":    {"input12": 8.5, "other": 5.5},
 }
 
 BUILD_PARAMS = {
@@ -54,15 +55,32 @@ BUILD_PARAMS = {
 
 # Verilator groups its C++ into as many files as build jobs, which put the
 # whole evaluation of the 32 tree lanes into one file that compiled for a
-# quarter of an hour and that any mutant recompiled. Each file is compiled alone.
+# quarter of an hour and that any mutant recompiled. Each file is compiled
+# alone, except at -O0 (verilator_command).
 # Functions are also split at 5,000 statements, because gcc's time on one
 # function grows faster than its size. One sequential block of the top-level
 # coverage harness took 112 s at -O2 as a single function, and the whole
 # harness compiles in half the processor time when split.
 VERILATOR_COMMON = [
     "verilator", "--assert", "--x-assign", "unique", "--x-initial", "unique",
-    "-Wno-lint", "-Wno-style", "--output-groups", "0", "--output-split-cfuncs", "5000",
+    "-Wno-lint", "-Wno-style", "--output-split-cfuncs", "5000",
 ]
+
+
+def verilator_command(level, jobs):
+    """Verilator and its common flags for a build compiled at level with jobs.
+
+    Each file compiled alone loads the precompiled header of the whole model,
+    85 MB for the tree testbench, in about 0.3 s. At -O0 gcc inlines nothing
+    across functions, so there the fast files are joined into one group per
+    compile job: the tree testbench then compiled in 51 s of processor time
+    instead of 69 s, and four mutant rows of the tree test took 218 s instead
+    of 279 s. Other levels keep one file per group, because inlining within a
+    group would undo the split of the large functions.
+    """
+    groups = jobs if level == "-O0" else 0
+    return VERILATOR_COMMON + ["--output-groups", str(groups)]
+
 
 # Coverage builds add line, toggle and user cover points and the bound cover
 # modules. Each run writes its own data file, merged after the last run.
@@ -80,13 +98,29 @@ TOP_COVERAGE_FLAGS = {
     "input12": LINE_COVERAGE_FLAGS,
 }
 UNIT_COVERAGE_FLAGS = {"tree": LINE_COVERAGE_FLAGS}
+
+# Unit testbenches whose coverage seeds run for seconds are compiled at -O0,
+# the others at Verilator's own -Os. Their builds and seeds together took
+# 303 s less processor time at -O0, 176 s of it on the vertex testbench (422 s
+# to build and 27 s of seeds at -Os, 132 s and 141 s at -O0), and every seed
+# wrote the same coverage data at either level. The track parameter
+# testbench came out 3 s slower at -O0 and stays at -Os.
+COVERAGE_UNITS_O0 = {"vertex", "swap", "pair", "spy", "ram_asap7", "csr", "rate"}
 COVER_SOURCES = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "cover").glob("*.sv"))
 TIME = "/usr/bin/time"
 
 # The constructors that register every coverage point are megabytes of straight
-# code, so they are compiled without optimization, and the evaluation at -O2.
-# The harness's own -O2 is dropped from its flags, where it would override both.
-COVER_MAKEFLAGS = ["-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
+# code, so they are compiled without optimization, and the evaluation at the
+# level below. The harness's own -O2 is dropped from its flags, where it would
+# override both.
+def cover_makeflags(level):
+    return ["-MAKEFLAGS", f"OPT_FAST={level}", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
+
+
+# Evaluation level of each top-level coverage harness. The no-track harness
+# built in 328 s of processor time at -O1 instead of 480 s at -O2, and its test
+# then ran in 110 s instead of 123 s with the same coverage data.
+TOP_COVERAGE_OPT = {"default": "-O2", "min": "-O1", "lanes8": "-O1", "notrack": "-O1", "input12": "-O1"}
 
 # Verilator's own closing report, printed after the testbench's last line
 SIM_TRAILER = re.compile(r"^- (\S+:\d+: (Second )?[Vv]erilog \$finish|S i m u l a t i o n|Verilator: )")
@@ -224,16 +258,17 @@ def unit_tests(builds, runs, coverage, cxx_opt=None):
         for seed in seeds:
             if not seed.isdigit():
                 raise SystemExit(f"error: {tb_dir}/seeds.txt: bad seed '{seed}'")
+        level = "-O0" if coverage and unit in COVERAGE_UNITS_O0 else cxx_opt
         for name, params in unit_configs(tb_dir):
             out = build_root / name
-            cmd = VERILATOR_COMMON + [
+            cmd = verilator_command(level, UNIT_BUILD_JOBS) + [
                 "--binary", "--timing", "--timescale", "1ns/1ps", "-j", str(UNIT_BUILD_JOBS),
                 "-f", RTL_F, WAIVERS,
             ]
             cmd += extra_args(tb_dir / "extra.f")
             if coverage:
                 cmd += UNIT_COVERAGE_FLAGS.get(unit, COVERAGE_FLAGS) + COVER_SOURCES
-            cmd += opt_flags(cxx_opt)
+            cmd += opt_flags(level)
             cmd += params
             cmd += [str(tb.relative_to(ROOT)), "--top-module", f"tb_{unit}",
                     "-Mdir", str(out), "-o", f"tb_{unit}"]
@@ -267,7 +302,8 @@ def top_tests(builds, runs, listing, coverage, cxx_opt=None):
             params = BUILD_PARAMS[build_name]
             # The harness runs the RAM wrappers on the ASAP7 macro models
             harness_opt = "" if coverage else f"{cxx_opt or '-O2'} "
-            cmd = VERILATOR_COMMON + [
+            level = None if coverage else cxx_opt
+            cmd = verilator_command(level, TOP_BUILD_JOBS) + [
                 "--cc", "--exe", "--build", "-j", str(TOP_BUILD_JOBS),
                 "-CFLAGS", f"{harness_opt}-std=c++17",
                 "-CFLAGS", f"-I{ROOT / 'dv' / 'top'} -I{ROOT / 'dv' / 'top' / 'model'}",
@@ -280,7 +316,8 @@ def top_tests(builds, runs, listing, coverage, cxx_opt=None):
                 cmd += [f"-G{key}={value}", "-CFLAGS", f"-DGV_{key}={value}"]
             cmd += [str(src.relative_to(ROOT)) for src in sources]
             if coverage:
-                cmd += TOP_COVERAGE_FLAGS[build_name] + COVER_SOURCES + COVER_MAKEFLAGS
+                cmd += TOP_COVERAGE_FLAGS[build_name] + COVER_SOURCES
+                cmd += cover_makeflags(TOP_COVERAGE_OPT[build_name])
             else:
                 cmd += opt_flags(cxx_opt)
             harness[build_name] = Build(f"top_{build_name}", out, cmd, 1)
