@@ -458,6 +458,7 @@ module gv_csr
   // Spy buffer
   // ===========================================================================
 
+  logic                   spy_ctrl_write;
   logic                   spy_freeze_r;
   logic                   spy_release_r;
   logic                   spy_req_r;
@@ -470,17 +471,19 @@ module gv_csr
   logic [SPY_ENTRY_W-1:0] spy_newest;
   logic [     WORD_W-1:0] spy_status_word;
 
+  // The FREEZE and RELEASE bits are held for the completing clock of their
+  // write only, so that the spy takes them from registers
+  assign spy_ctrl_write = setup && page_main && (index == IDX_SPY_CTRL) && i_pwrite && !refuse;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       spy_freeze_r  <= 1'b0;
       spy_release_r <= 1'b0;
       spy_req_r     <= 1'b0;
     end else begin
-      spy_req_r <= setup && in_spy && !refuse;
-      if (setup) begin
-        spy_freeze_r  <= page_main && (index == IDX_SPY_CTRL) && i_pwrite && i_pwdata[SPY_FREEZE];
-        spy_release_r <= page_main && (index == IDX_SPY_CTRL) && i_pwrite && i_pwdata[SPY_RELEASE];
-      end
+      spy_req_r     <= setup && in_spy && !refuse;
+      spy_freeze_r  <= spy_ctrl_write && i_pwdata[SPY_FREEZE];
+      spy_release_r <= spy_ctrl_write && i_pwdata[SPY_RELEASE];
     end
   end
 
@@ -491,10 +494,11 @@ module gv_csr
     end
   end
 
-  // FREEZE needs capture running and RELEASE needs FROZEN, at the completing edge
+  // FREEZE needs capture running and RELEASE needs FROZEN, at the completing
+  // edge. gv_spy makes the same check from its own state.
   assign spy_cmd_held = (spy_freeze_r && !spy_running) || (spy_release_r && !spy_frozen);
-  assign spy_freeze   = write_ok && spy_freeze_r && !spy_cmd_held;
-  assign spy_release  = write_ok && spy_release_r && !spy_cmd_held;
+  assign spy_freeze   = spy_freeze_r && !spy_cmd_held;
+  assign spy_release  = spy_release_r && !spy_cmd_held;
 
   // Page select of the 12-lane input. FROZEN was checked at the setup edge and
   // nothing but a release clears it, so the write needs no second check.
@@ -548,8 +552,8 @@ module gv_csr
       .i_rec_valid (i_rec_valid),
       .i_rec       (i_rec),
       .i_rec_number(i_rec_number),
-      .i_freeze    (spy_freeze),
-      .i_release   (spy_release),
+      .i_freeze    (spy_freeze_r),
+      .i_release   (spy_release_r),
       .i_rd_valid  (spy_req_r),
       .i_rd_entry  (spy_req_entry_r),
       .i_rd_word   (spy_req_word_r),
@@ -571,8 +575,6 @@ module gv_csr
       i_rec_valid,
       i_rec,
       i_rec_number,
-      spy_freeze,
-      spy_release,
       spy_req_r,
       spy_req_entry_r,
       spy_req_word_r,
@@ -791,6 +793,19 @@ module gv_csr
 
   a_spy_cmd_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (spy_freeze || spy_release) |-> !o_pslverr);
+
+  a_spy_cmd_at_completion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (spy_freeze_r || spy_release_r) |-> write_ok);
+
+  // The spy repeats the refusal check, so it must act on exactly the accepted commands
+  a_spy_took_freeze :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spy_freeze |=> spy_freezing);
+
+  a_spy_took_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spy_release |=> spy_running);
+
+  a_spy_kept_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spy_cmd_held |=> $stable(spy_running));
 
   a_req_while_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req.valid |-> tbl_wait_r);

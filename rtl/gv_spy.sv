@@ -94,6 +94,16 @@ module gv_spy
   logic freezing_r;
   logic frozen_r;
   logic mark_r;
+  logic cmd_held;
+  logic freeze_ok;
+  logic release_ok;
+
+  // FREEZE needs capture running and RELEASE needs FROZEN. gv_csr refuses the
+  // same writes from the same state, and the check is repeated here so that no
+  // path leaves the spy and returns to it through gv_csr.
+  assign cmd_held   = (i_freeze && !running_r) || (i_release && !frozen_r);
+  assign freeze_ok  = i_freeze && !cmd_held;
+  assign release_ok = i_release && !cmd_held;
 
   // mark_r says whether a marker at the previous edge is captured: capture was
   // running before that edge, or a release completed at it.
@@ -101,7 +111,7 @@ module gv_spy
     if (!i_rst_n) begin
       mark_r <= 1'b1;
     end else begin
-      mark_r <= running_r || i_release;
+      mark_r <= running_r || release_ok;
     end
   end
 
@@ -147,10 +157,10 @@ module gv_spy
       running_r  <= 1'b1;
       freezing_r <= 1'b0;
       frozen_r   <= 1'b0;
-    end else if (i_freeze) begin
+    end else if (freeze_ok) begin
       running_r  <= 1'b0;
       freezing_r <= 1'b1;
-    end else if (i_release) begin
+    end else if (release_ok) begin
       running_r <= 1'b1;
       frozen_r  <= 1'b0;
     end else if (freezing_r && !in_flight_nxt) begin
@@ -170,7 +180,7 @@ module gv_spy
 
   // An entry counts as held from the write of its input half
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_release) begin
+    if (!i_rst_n || release_ok) begin
       in_entry_r  <= '0;
       rec_entry_r <= '0;
       newest_r    <= '0;
@@ -438,20 +448,23 @@ module gv_spy
   a_one_state :
   assert property ($onehot({running_r, freezing_r, frozen_r}));
 
+  a_one_command :
+  assert property (!(i_freeze && i_release));
+
   a_freeze_while_running :
-  assert property (i_freeze |-> running_r && !i_release);
+  assert property (freeze_ok |-> running_r);
 
   a_release_while_frozen :
-  assert property (i_release |-> frozen_r);
+  assert property (release_ok |-> frozen_r);
 
   a_nothing_in_flight_at_release :
-  assert property (i_release |-> !(|to_read_r) && !(|to_rec_r) && !stage_busy_r);
+  assert property (release_ok |-> !(|to_read_r) && !(|to_rec_r) && !stage_busy_r);
 
   a_no_capture_while_frozen :
   assert property (frozen_r |-> !(|to_read_r) && !(|to_rec_r));
 
   a_read_while_frozen :
-  assert property (i_rd_valid |-> frozen_r && !i_release);
+  assert property (i_rd_valid |-> frozen_r && !i_freeze && !i_release);
 
   a_read_of_held_entry :
   assert property (i_rd_valid && !(DENSE && i_rd_page) |-> ({2'b00, i_rd_entry} < held_r) &&

@@ -88,8 +88,8 @@ bind gv_spy gv_cover_spy u_cover (
   .i_running (o_running),
   .i_freezing(o_freezing),
   .i_frozen  (o_frozen),
-  .i_freeze  (i_freeze),
-  .i_release (i_release),
+  .i_freeze  (freeze_ok),
+  .i_release (release_ok),
   .i_held    (o_held),
   .i_rd_valid(i_rd_valid),
   .i_rd_word (i_rd_word)
