@@ -299,8 +299,8 @@ PNR_DIR   := $(BUILD_DIR)/pnr
 PNR_LANES := 8
 PNR_UNITS := gv_tree_lane_head gv_tree_lane_tail gv_lane_tables gv_pair_slice gv_score \
              gv_menu_feat_cut gv_menu_score_trig gv_final gv_feat gv_sort gv_unpack gv_lane_rx \
-             gv_link_events gv_readout gv_csr gv_model_bank_tables gv_model_bank_window gv_swap gv_side_band \
-             gv_vertex_select gv_vertex_hist gv_vertex_peak gv_vertex_assoc
+             gv_link_events gv_readout gv_csr gv_spy gv_model_bank_tables gv_model_bank_window \
+             gv_swap gv_side_band gv_vertex_select gv_vertex_hist gv_vertex_peak gv_vertex_assoc
 
 # Unit parameters, name and value pairs
 PNR_PARAMS_gv_lane_tables       := MULTICLASS_EN 1
@@ -308,6 +308,7 @@ PNR_PARAMS_gv_score             := TREE_LANES $(PNR_LANES) MULTICLASS_EN 1
 PNR_PARAMS_gv_feat              := PAIRWISE_EN 0
 PNR_PARAMS_gv_lane_rx           := LANE 0
 PNR_PARAMS_gv_csr               := TREE_LANES $(PNR_LANES) PAIRWISE_EN 1 SPY_EN 1 MULTICLASS_EN 1
+PNR_PARAMS_gv_spy               := TRACK_EN 1
 PNR_PARAMS_gv_model_bank_tables := MULTICLASS_EN 1
 PNR_PARAMS_gv_model_bank_window := TREE_LANES $(PNR_LANES) MULTICLASS_EN 1
 PNR_PARAMS_gv_vertex_hist       := BIN0 0 BINS 16

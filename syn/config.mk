@@ -57,6 +57,7 @@ export SYNTH_KEEP_MODULES = \
   gv_feat$$gv_top.u_feat gv_score$$gv_top.u_score gv_menu_feat_cut$$gv_top.u_menu.u_feat_cut \
   gv_menu_score_cut$$gv_top.u_menu.u_score_cut gv_menu_trig$$gv_top.u_menu.u_trig \
   gv_final$$gv_top.u_final gv_readout$$gv_top.u_readout gv_csr$$gv_top.u_csr \
+  gv_spy$$gv_top.u_csr.g_spy.u_spy \
   gv_model_bank_tables$$gv_top.u_model_bank.g_bank[0].u_tables \
   gv_model_bank_tables$$gv_top.u_model_bank.g_bank[1].u_tables \
   gv_model_bank_window$$gv_top.u_model_bank.u_window gv_swap$$gv_top.u_model_bank.u_swap \
@@ -64,6 +65,13 @@ export SYNTH_KEEP_MODULES = \
   gv_vertex_select$$gv_top.g_vertex.u_vertex.u_select \
   $(foreach p,0 1 2 3,gv_vertex_hist$$gv_top.g_vertex.u_vertex.g_hist[$(p)].u_hist) \
   gv_vertex_peak$$gv_top.g_vertex.u_vertex.u_peak gv_vertex_assoc$$gv_top.g_vertex.u_vertex.u_assoc
+endif
+
+# The gv_csr unit leaves out its spy, which is a unit of its own. The spy is
+# read as a blackbox, and syn/gv_csr_cut.tcl turns its pins into ports.
+ifeq ($(GV_UNIT),gv_csr)
+export SYNTH_BLACKBOXES       = gv_spy
+export SYNTH_CANONICALIZE_TCL = $(GV_ROOT)/syn/gv_csr_cut.tcl
 endif
 
 # Macros instantiated by the RAM wrappers, one platform shape per name

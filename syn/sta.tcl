@@ -165,6 +165,7 @@ set unit_members {
   gv_link_events       {{^u_link_align\.u_events$}}
   gv_readout           {{^u_readout$}}
   gv_csr               {{^u_csr$}}
+  gv_spy               {{^u_csr/g_spy\.u_spy$}}
   gv_model_bank_tables {{^u_model_bank\.g_bank\[(\d+)\]\.u_tables$}}
   gv_model_bank_window {{^u_model_bank\.u_window$}}
   gv_swap              {{^u_model_bank\.u_swap$}}
@@ -175,11 +176,11 @@ set unit_members {
   gv_vertex_assoc      {{^g_vertex\.u_vertex\.u_assoc$}}
 }
 
-# Kept instances that hold units but are no unit themselves. The wrappers
-# without a kept module of their own (u_link_align, u_model_bank, u_menu and
-# the pair array) are flattened, so their units sit at the top level or in
-# u_feat under dotted names.
-set unit_containers {u_feat}
+# Kept instances that hold units. u_feat is no unit itself, and u_csr holds
+# the spy. The wrappers without a kept module of their own (u_link_align,
+# u_model_bank, u_menu and the pair array) are flattened, so their units sit
+# at the top level or in u_feat under dotted names.
+set unit_containers {u_feat u_csr}
 
 # A driver pin that a tie cell drives, directly or through buffers and
 # inverters, carries a constant and has no arrival to budget
