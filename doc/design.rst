@@ -1006,7 +1006,12 @@ read (24 stages) and from there to the record (32 stages). Input capture stops
 for markers after the FREEZE edge. FROZEN is set at the first edge after the
 freeze at which neither line holds a captured event. The entry pointers advance
 on captured writes only and restart at RELEASE, which is accepted only while
-nothing captured is in flight.
+nothing captured is in flight. ``gv_csr`` sends the FREEZE and RELEASE bits of
+a SPY_CTRL write from registers that are set for its completing clock only
+(``spy_freeze_r``, ``spy_release_r``). ``gv_spy`` acts on a bit only in the
+state in which ``gv_csr`` accepts it, capture running for FREEZE and FROZEN for
+RELEASE, so it makes the refusal check from its own state and takes nothing
+from ``gv_csr`` but registers.
 
 The two halves of an entry are written at different edges and sit in separate
 RAMs, listed below for the ASAP7 mapping of the RAM wrapper. The input half
@@ -1290,6 +1295,9 @@ Model-wide table decode     Decoded again in ``gv_model_bank_tables``
 Table read data             Merged into a register of the window, one clock
 Cut results of the menu     Score cuts and trigger bits in one layout unit
 Mass code into copy 0       Entry and engine of a pair in one layout unit
+Spy FREEZE and RELEASE      Bits held in registers of ``gv_csr`` for the
+                            completing clock, the refusal checked again in
+                            ``gv_spy`` from its own state
 ==========================  ==================================================
 
 ``make synth`` times the arrival of every such output in the 8-lane netlist
@@ -1613,8 +1621,10 @@ Unit                      Parameters          Contents
 ``gv_link_events``                            The marker rules, open events and
                                               read fields of ``gv_link_align``
 ``gv_readout``                                With its two macros
-``gv_csr``                TREE_LANES=8, all   With ``gv_rate`` and ``gv_spy`` (40
-                          options on          macros)
+``gv_csr``                TREE_LANES=8, all   With ``gv_rate``, without ``gv_spy``,
+                          options on          whose pins become ports of the unit
+                                              (``syn/gv_csr_cut.tcl``)
+``gv_spy``                TRACK_EN=1          With its two RAMs (40 macros)
 ``gv_model_bank_tables``  MULTICLASS_EN=1     The model-wide tables of one bank.
                                               Both banks are instances of this
                                               unit and differ only in the constant
@@ -1630,11 +1640,11 @@ Unit                      Parameters          Contents
 The flow routes about 30,000 cells an hour, and 60,000 cells take 18 GB of the
 24 GB machine. A unit that cannot reach the end of detailed route alone in
 about four hours is split along its own module boundaries or laid out at a
-reduced size from the same configuration. Every unit in the list fits one run
-except ``gv_csr`` (section 7.5). ``gv_lane_tables`` (51,993 cells),
+reduced size from the same configuration. Every unit in the list fits one run.
+``gv_lane_tables`` (51,993 cells), ``gv_csr`` (47,675),
 ``gv_model_bank_tables`` (41,840) and ``gv_menu_score_trig`` (37,592) need
-about 1 h 45 min, 1 h 25 min and 1 h 15 min and 16, 13 and 11 GB by that
-rate, so each fits one run with the machine to itself.
+about 1 h 45 min, 1 h 35 min, 1 h 25 min and 1 h 15 min and 16, 14, 13 and 11
+GB by that rate, so each fits one run with the machine to itself.
 
 The tree lane has 70,958 cells and 15,559 pins in the 8-lane build, so it is
 laid out as a head of levels 0 to 2 and a tail of levels 3 to 5. The walk
@@ -1720,7 +1730,8 @@ Module                                                  Layout unit
 ``gv_link_events``                                      ``gv_link_events``
 ``gv_readout`` with its ``gv_ram_1r1w``                 ``gv_readout``
 ``gv_csr``, ``gv_csr_decode``, ``gv_csr_counters``      ``gv_csr``
-``gv_rate``, ``gv_spy`` with its ``gv_ram_1rw``         ``gv_csr``
+``gv_rate``                                             ``gv_csr``
+``gv_spy`` with its ``gv_ram_1rw``                      ``gv_spy``
 ``gv_model_bank_tables``                                ``gv_model_bank_tables``, one per bank
 ``gv_model_bank_window``                                ``gv_model_bank_window``
 ``gv_swap``                                             ``gv_swap``
@@ -1822,8 +1833,11 @@ Unit                      Cells    Best attempt                          How it 
                                                                          with its shell at 16.5 GB
 ``gv_menu_score_trig``    37,007   Detailed placement, with pins on      Stopped to free memory for
                                    four layers                           other runs
-``gv_csr``                53,377   Global placement, with 28 macros      Stopped to free memory for
-                                                                         other runs
+``gv_csr``                47,675   Not laid out without its spy. The     Not run alone. The attempt
+                                   attempt with the spy (53,377 cells)   with the spy was stopped to
+                                   reached global placement with 28      free memory for other runs
+                                   macros
+``gv_spy``                26,551   Not laid out yet                      Not run
 ``gv_model_bank_tables``  34,050   Not laid out from the current RTL     Not run
 ``gv_vertex_select``               Not laid out yet                      Not run
 ``gv_vertex_hist``                 Not laid out yet                      Not run
@@ -1832,17 +1846,35 @@ Unit                      Cells    Best attempt                          How it 
 ========================  =======  ====================================  ============================
 
 ``gv_csr`` with ``gv_rate`` and ``gv_spy`` has 72,092 cells and 40 macros in
-the 8-lane build, more than one run can route, but it is not split. Alone
-from the synthesis step of the flow, ``gv_spy`` has 26,712 cells with all 40
-macros, and ``gv_csr`` with SPY_EN=0 has 47,556, so either would fit one run.
-Every spy output is a register, with the valid gate behind the read data, and
-so are the read request, entry and word that ``gv_csr`` sends. The FREEZE and
-RELEASE strobes (``spy_freeze``, ``spy_release``) are not. They pass the
-refusal gate of ``gv_csr`` (``spy_cmd_held``), which takes ``running_r`` and
-``frozen_r`` of the spy, so a path would leave the spy and come back through
-logic in the other unit, where the port budget of section 5 does not cover
-it. The cut needs that check to be made inside ``gv_spy`` as well, which does
-not change a cycle.
+the 8-lane build, more than one run can route, so the spy is laid out as a
+unit of its own. The synthesis of the ``gv_csr`` unit reads ``gv_spy`` as a
+blackbox, and ``syn/gv_csr_cut.tcl`` replaces the spy instance with ports of
+the unit, ``o_spy_*`` for the spy inputs that ``gv_csr`` drives and
+``i_spy_*`` for the spy outputs. The spy inputs that come straight from
+``gv_top`` (clock, reset, open strobe, input and record) do not pass the
+``gv_csr`` unit. The two units are given below from the synthesis step of the
+flow alone, run with the variables of ``make pnr``. The area leaves out the
+macros.
+
+============  ======  ==========  ======  =====  =====
+Unit          Cells   Area (um2)  Macros  Flops  Pins
+============  ======  ==========  ======  =====  =====
+``gv_csr``    47,675  6,476.3     0       7,043  730
+``gv_spy``    26,551  3,822.4     40      5,614  8,478
+============  ======  ==========  ======  =====  =====
+
+Every signal between the two units is driven by a register, as section 5
+requires. The spy outputs are registers, with the valid gate behind the read data, and so are the read
+request, entry, word and page that ``gv_csr`` sends. The FREEZE and RELEASE
+bits are registers of ``gv_csr`` set for the completing clock of an accepted
+SPY_CTRL write, and ``gv_spy`` checks them against its own ``running_r`` and
+``frozen_r``, as the refusal gate of ``gv_csr`` (``spy_cmd_held``) does for
+PSLVERR. No path therefore leaves the spy and returns to it through
+``gv_csr``, and the port budget of section 5 covers every path between the
+two units. In ``make synth`` the spy is kept as a module of its own inside
+``gv_csr``, so that ``syn/sta.tcl`` times the signals between the two units
+as it does those of every other unit. ``make synth`` has not been run since
+the split.
 
 7.6 Netlist simulation
 ----------------------

@@ -173,9 +173,11 @@ weakness, with its reason.
   have no routed figure (`make pnr`), because no attempt alone on the machine
   reached the end of detailed route (design notes, section 7.5). The tree lane
   is now laid out as a head and a tail, which have not been laid out yet.
-- `gv_csr` with its spy (72,092 cells) is more than one layout run can route,
-  and it is not split, because the FREEZE and RELEASE strobes pass from the
-  spy through logic of `gv_csr` and back (design notes, section 7.5).
+- `gv_csr` with its spy (72,092 cells) was more than one layout run can
+  route, so `gv_spy` is now a layout unit of its own. Neither `gv_csr` without
+  the spy (47,675 cells) nor `gv_spy` (26,551 cells, 40 macros) has been laid
+  out, and `make synth` has not been run since the split (design notes,
+  section 7.5).
 - The routed figures are of release 1.1 or earlier RTL, because no unit has
   been laid out since the track lanes changed it (`make pnr`).
 - The 12-lane input has not been synthesized or laid out, and no make target
