@@ -243,6 +243,15 @@ What changed in the table since the rows were drawn, in one place:
   lane count check of `gv_unpack` into one that stops the 8-lane build, and
   M161 inverted the record layout check of `gv_spy`, so every build stops
   with the check's fatal error.
+- Moved with their logic: M47 and M89, when the refusal check of FREEZE and
+  RELEASE was repeated in `gv_spy` so that the spy could be a layout unit of
+  its own. `gv_csr` now sets `spy_freeze_r` only for the completing clock of
+  an accepted SPY_CTRL write, so the write condition and the FREEZE bit that
+  M89 joined now meet where that register is set, and M89 turns that AND
+  into an OR. M47 keeps its fault on the release branch of the run flag,
+  which now tests the release that the spy accepts (`release_ok`). Both are
+  killed by their tests. The lines of M46, M48, M151 and M160 moved down with
+  the new check, and the table gives their new lines.
 
 ## 2. Running the rows
 
