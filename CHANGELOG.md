@@ -29,6 +29,12 @@ in every build.
   layout-only wrappers in `syn/`, synthesized flat (`GV_FLATTEN`). The cut
   between levels 2 and 3 carries registers only. Neither part has been laid
   out yet.
+- `make pnr` lays out `gv_spy` (26,551 cells, 40 macros) as a unit of its
+  own, and the `gv_csr` unit (47,675 cells) leaves it out. `gv_csr` sends the
+  FREEZE and RELEASE bits from registers set for the completing clock of the
+  SPY_CTRL write, and `gv_spy` makes the refusal check again from its own
+  state, so every signal between the two units starts at a register. Cycles
+  at the ports do not change. Neither unit has been laid out yet.
 - The single-port RAM wrapper takes its address as one or more equal copies
   (parameter `ADDR_COPIES`, default 1) and shares them out over its macro
   columns. The spy input RAM takes four copies from four copies of the stage
