@@ -471,8 +471,9 @@ module gv_csr
   logic [SPY_ENTRY_W-1:0] spy_newest;
   logic [     WORD_W-1:0] spy_status_word;
 
-  // The FREEZE and RELEASE bits are held for the completing clock of their
-  // write only, so that the spy takes them from registers
+  // A SPY_CTRL write completes in the clock after its setup phase, so its
+  // FREEZE and RELEASE bits are set for that clock only and the spy takes them
+  // from registers
   assign spy_ctrl_write = setup && page_main && (index == IDX_SPY_CTRL) && i_pwrite && !refuse;
 
   always_ff @(posedge i_clk) begin
