@@ -1871,7 +1871,11 @@ SPY_CTRL write, and ``gv_spy`` checks them against its own ``running_r`` and
 ``frozen_r``, as the refusal gate of ``gv_csr`` (``spy_cmd_held``) does for
 PSLVERR. No path therefore leaves the spy and returns to it through
 ``gv_csr``, and the port budget of section 5 covers every path between the
-two units. In ``make synth`` the spy is kept as a module of its own inside
+two units. The change leaves every cycle at the ports of ``gv_csr`` as it
+was. An eqy proof of ``gv_csr`` with its spy against the RTL before the
+change, with the RAM wrappers and ``gv_rate`` cut out and from the clock after
+reset, found the two equal with the ``gv_csr`` parameters of the default,
+``min``, ``lanes8``, ``notrack`` and ``input12`` builds. In ``make synth`` the spy is kept as a module of its own inside
 ``gv_csr``, so that ``syn/sta.tcl`` times the signals between the two units
 as it does those of every other unit. ``make synth`` has not been run since
 the split.
