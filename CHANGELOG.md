@@ -44,8 +44,16 @@ in every build.
   `gv_lane_rx` and `gv_csr` with the paged spy. `make pnr-synth-<unit>` runs
   the flow's synthesis of one unit alone. Only that step has been run for the
   new units. It gives 70,790 cells for the sort units and 87,587 for
-  `gv_csr`, whose spy input RAM misses setup by 1,150.1 ps on its enable
-  before placement.
+  `gv_csr`, whose spy input RAM missed setup by 1,150.1 ps on its enable
+  before placement. Each address copy group of the single-port RAM wrapper
+  now takes its own enable and write enable, and the paged spy alone then
+  meets setup with +522.8 ps.
+- `make pnr` lays out `gv_spy` (26,551 cells, 40 macros) as a unit of its
+  own, and the `gv_csr` unit (47,675 cells) leaves it out. `gv_csr` sends the
+  FREEZE and RELEASE bits from registers set for the completing clock of the
+  SPY_CTRL write, and `gv_spy` makes the refusal check again from its own
+  state, so every signal between the two units starts at a register. Cycles
+  at the ports do not change. Neither unit has been laid out yet.
 - The single-port RAM wrapper takes its address as one or more equal copies
   (parameter `ADDR_COPIES`, default 1) and shares them out over its macro
   columns. The spy input RAM takes four copies from four copies of the stage
