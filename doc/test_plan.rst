@@ -764,6 +764,44 @@ tag_nibble_input12     400 events with a wrong tag nibble on up to three object
                        no open event carries it. Each of words 0 to 3 must
                        carry a wrong nibble, and the tag flags on object lanes
                        must be at least as many as the wrong frames.
+empty_input12          300 events with every object absent, as ``empty``
+counts_input12         400 events in which each type has every slot valid, all
+                       but one, none, one or a random share, with one pT, four
+                       pT values, pT rising with the slot or random pT, and
+                       absent, wrongly typed and absent 65535 words in the
+                       other slots. CRC and tag nibble faults on up to two
+                       lanes in 20% of the events. The model's counts and
+                       leading slots must equal a ranking worked out from the
+                       sent words and the good lanes, and every count must
+                       reach its maximum and zero. The probe ensemble
+                       ``in12_probe`` makes trigger bit i its cut i alone, on
+                       the counts at their limits (32 and 31 jets, 24 and 23
+                       e/gamma, 16 and 15 muons and taus), the fields of the
+                       ten leading objects, entries 52 and 53 and sums 0 to 5,
+                       so the raw bits of every record show them.
+skew_faults_input12    600 events with every lane at a skew of 16 clocks and
+                       the faults of ``degraded_input12`` in 12% of the events.
+                       Each lane flag must occur.
+cnt_clr_input12        CNT_CLR under degraded traffic, as ``edge_cnt_clr``, with
+                       counters of lanes 12 and 15 read under traffic
+apb_map_input12        The register sweep of ``edge_apb_map`` with the lane
+                       counters of lanes 12 to 15 and SPY_PAGE served, the words
+                       0x3F8 and 0x3FC refused, SPY_PAGE 0 while the spy runs,
+                       and BUILD with bit 12 set
+spy_edges_input12      The freeze and release edges of ``spy_edges``. While
+                       freezing, page 1 is selected by writes repeated until
+                       one is taken, each checked against the model. Page 1
+                       refusals (words 80, 81, 131, 188 and 255, an entry not
+                       held, a write) are made in every frozen buffer.
+spy_reset_input12      The resets of ``spy_reset``, the one while frozen with
+                       page 1 selected. SPY_PAGE must read 0 after it.
+spy_degraded_input12   ``edge_spy_degraded`` over both pages: the object words of
+                       every lane that is not good read as zero on page 0 or
+                       page 1, and spy word 130 carries the flags of lanes 12
+                       to 15 in bits 31:16. 64 entries are read whole.
+powerup_input12        100 events as ``powerup``, with the reset values of
+                       SPY_PAGE and of the counters of all 16 lanes, BUILD
+                       read, and CNT_CLR with the run enabled
 =====================  =========================================================
 
 4. Formal proofs

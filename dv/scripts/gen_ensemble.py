@@ -125,7 +125,28 @@ RECIPES = {
                       pair_share=0.35, corner_share=0.1, counts=COUNTS_DENSE),
     "in12_track": dict(depths=(1, 6), classes="uniform", leaf_sigma=400, base_sigma=20000, nodes="hybrid",
                        track_share=0.4, counts=COUNTS_DENSE),
+    "in12_probe": dict(depths=(1, 6), classes="uniform", leaf_sigma=400, base_sigma=20000, counts=COUNTS_DENSE,
+                       probe=True),
 }
+
+# Feature cuts of a probe ensemble, whose trigger bit i is cut i alone, so
+# that the raw bits of a record show the object counts at and below their
+# limits in the 12-lane input, the fields of the ten leading objects, the
+# leading sums and six energy sums
+PROBE_COUNTS = ((40, (32, 31, 16, 1)), (41, (24, 23, 12, 1)), (42, (16, 15, 8, 1)), (43, (16, 15, 8, 1)))
+
+
+def probe_cuts(rng, counts):
+    cuts = []
+    for feature, thresholds in PROBE_COUNTS:
+        cuts.extend((feature, threshold, 0) for threshold in thresholds)
+    for feature in list(range(40)) + [52, 53] + list(range(44, 50)):
+        if rng.random() < 0.5:
+            threshold = sample_key(rng, feature, counts) & 0xFFFF
+        else:
+            threshold = int(rng.integers(0, 4096 if feature % 4 in (1, 2) and feature < 40 else 65536))
+        cuts.append((feature, threshold, int(rng.integers(0, 2))))
+    return cuts
 
 CLASS_SPLITS = {
     "class0": [1.0, 0.0, 0.0, 0.0],
@@ -498,7 +519,13 @@ def generate(recipe_name, seed):
         words.append((BASE_SCORE0 + c, (value & 0xFFFFFF) | junk(rng, 0xFFFFFF)))
 
     # Cuts near the score and key distributions
+    probe = probe_cuts(rng, recipe["counts"]) if recipe.get("probe") else None
     for j in range(CUTS):
+        if probe is not None:
+            index, threshold, op = probe[j]
+            words.append((CUT0 + 2 * j, threshold))
+            words.append((CUT0 + 2 * j + 1, cut_word(index, 1, op)))
+            continue
         if rng.random() < 0.5:
             cls = int(rng.choice(CLASSES, p=[0.55, 0.15, 0.15, 0.15]))
             spread = max(1.0, float(np.sqrt(leaf_var[cls])))
@@ -521,9 +548,14 @@ def generate(recipe_name, seed):
     order = rng.permutation(TRIGGERS).tolist()
     empty = set(order[:6])
     vetoes = order[6:8]
+    if probe is not None:
+        empty = set()
+        vetoes = []
     for i in range(TRIGGERS):
         mask = 0
-        if i not in empty:
+        if probe is not None:
+            mask = 1 << i
+        elif i not in empty:
             size = 3 if i in vetoes else int(rng.integers(1, 4))
             for j in rng.choice(CUTS, size=size, replace=False):
                 mask |= 1 << int(j)

@@ -244,6 +244,190 @@ int testDenseTagNibble(Bench& bench) {
   return 0;
 }
 
+// =============================================================================
+// Object counts at their limits and ranking with ties
+// =============================================================================
+
+// Per event and type, every slot valid, all but one, none, one, or a random
+// share, with pT equal, drawn from four values, rising with the slot or
+// random. Slots that are not valid carry an absent word, a word of another
+// type or an absent word of pT 65535. The counts and leading slots of the
+// model are checked against a ranking worked out here from the sent words and
+// the good lanes, and a probe ensemble (in12_probe) turns the counts and the
+// leading objects' fields into raw bits that the records compare.
+int testDenseCounts(Bench& bench) {
+  requireDenseBuild(bench);
+  const Options& o = bench.options();
+  Random random(o.seed * 613 + 7);
+  const int first[5] = {0, 32, 56, 72, 88};
+  const int size[4] = {32, 24, 16, 16};
+  const int keep[4] = {4, 2, 2, 2};
+  std::vector<EventObjects> events(96);
+  for (auto& slots : events) {
+    slots.fill(0);
+    const int pt_kind = random.range(0, 3);
+    const uint16_t common = uint16_t(random.range(0, 65535));
+    const uint16_t few[4] = {0, 1, common, 65535};
+    for (int t = 0; t < 4; ++t) {
+      bool valid[32] = {};
+      const int mode = random.range(0, 4);
+      for (int i = 0; i < size[t]; ++i) valid[i] = mode == 0 || mode == 1 || (mode == 4 && random.chance(0.5));
+      if (mode == 1) valid[random.range(0, size[t] - 1)] = false;
+      if (mode == 3) valid[random.range(0, size[t] - 1)] = true;
+      for (int i = 0; i < size[t]; ++i) {
+        const int s = first[t] + i;
+        uint16_t pt = common;
+        if (pt_kind == 1) pt = few[random.range(0, 3)];
+        if (pt_kind == 2) pt = uint16_t(std::min(65535, 100 + 50 * i + (random.chance(0.2) ? 50 : 0)));
+        if (pt_kind == 3) pt = uint16_t(random.range(0, 65535));
+        const int eta = random.range(-2048, 2047);
+        const uint16_t phi = uint16_t(random.range(0, 4095));
+        const uint32_t quality = uint32_t(random.bits() & 0xFFFFF);
+        if (valid[i]) {
+          slots[size_t(s)] = gv::objectWord(true, t + 1, pt, eta, phi, quality);
+          continue;
+        }
+        const int junk = random.range(0, 2);
+        int other = random.range(0, 7);
+        if (other == t + 1) other = 6;
+        if (junk == 0) slots[size_t(s)] = gv::objectWord(false, t + 1, pt, eta, phi, quality);
+        if (junk == 1) slots[size_t(s)] = gv::objectWord(true, other, 65535, eta, phi, quality);
+        if (junk == 2) slots[size_t(s)] = gv::objectWord(false, t + 1, 65535, eta, phi, quality);
+      }
+    }
+    for (int s = 88; s < 96; ++s)
+      slots[size_t(s)] = gv::objectWord(random.chance(0.8), 5, uint16_t(random.range(0, 65535)), 0,
+                                        uint16_t(random.range(0, 4095)), 0);
+  }
+  bench.traffic().setObjects(events);
+
+  TrafficConfig config = physicsTraffic();
+  config.fault_event = o.fault_rate;
+  config.max_fault_lanes = o.fault_lanes;
+  config.p_crc_nibble = 1;
+  config.p_tag_nibble = 1;
+
+  // The words as sent, by tag, so that the ranking does not use the model's read
+  std::map<uint16_t, size_t> sent;
+  bench.traffic().setFrameHook([&](uint16_t tag, int lane, uint64_t* words) {
+    (void)lane;
+    (void)words;
+    sent[tag] = size_t(bench.traffic().generated()) % events.size();
+    return false;
+  });
+
+  uint64_t checked = 0, at_max[4] = {}, at_zero[4] = {}, ties = 0;
+  bench.setResultHook([&](const gv::EventResult& x) {
+    const auto found = sent.find(x.tag);
+    if (found == sent.end()) bench.fail("stimulus error: result for an event with no recorded words");
+    const EventObjects& slots = events[found->second];
+    sent.erase(found);
+    int lead = 0;
+    for (int t = 0; t < 4; ++t) {
+      std::vector<std::pair<int, int>> ranked;  // (-pT, slot) of the valid objects
+      for (int i = 0; i < size[t]; ++i) {
+        const int s = first[t] + i;
+        const uint64_t word = slots[size_t(s)];
+        const bool good = x.lane_good[objLanePort(s / kLaneWords)];
+        if (good && (word >> 63) && int((word >> 60) & 7) == t + 1) ranked.emplace_back(-int((word >> 44) & 0xFFFF), s);
+      }
+      std::sort(ranked.begin(), ranked.end());
+      if (x.counts[t] != int(ranked.size())) {
+        char text[120];
+        std::snprintf(text, sizeof text, "model: count of type %d is %d, the sent words give %zu", t + 1,
+                      x.counts[t], ranked.size());
+        bench.fail(text);
+      }
+      at_max[t] += ranked.size() == size_t(size[t]);
+      at_zero[t] += ranked.empty();
+      for (int r = 0; r < keep[t]; ++r, ++lead) {
+        const bool valid = r < int(ranked.size());
+        if (x.lead[lead].valid != valid || (valid && x.lead[lead].slot != ranked[size_t(r)].second)) {
+          char text[140];
+          std::snprintf(text, sizeof text, "model: leading object %d is slot %d (valid %d), the sent words give %d",
+                        lead, x.lead[lead].slot, int(x.lead[lead].valid), valid ? ranked[size_t(r)].second : -1);
+          bench.fail(text);
+        }
+        if (valid && r + 1 < int(ranked.size()) && ranked[size_t(r)].first == ranked[size_t(r) + 1].first) ++ties;
+      }
+    }
+    ++checked;
+  });
+  runDense(bench, config, o.events);
+  std::printf("counts: %" PRIu64 " events checked, at the maximum %" PRIu64 " %" PRIu64 " %" PRIu64 " %" PRIu64
+              ", zero %" PRIu64 " %" PRIu64 " %" PRIu64 " %" PRIu64 ", leading ties %" PRIu64 "\n",
+              checked, at_max[0], at_max[1], at_max[2], at_max[3], at_zero[0], at_zero[1], at_zero[2], at_zero[3],
+              ties);
+  for (int t = 0; t < 4; ++t)
+    if (at_max[t] == 0 || at_zero[t] == 0) bench.fail("coverage: a count never reached its maximum or zero");
+  if (ties == 0) bench.fail("coverage: no tie among the leading objects");
+  return 0;
+}
+
+// =============================================================================
+// Dense tags of neighbouring events
+// =============================================================================
+
+// Every 8th event one object lane, in turn, sends a frame whose dense tag is
+// that of an event one to three before or after its own, with the CRC made to
+// match. Depending on the lane's skew the other event is closed (rule 2), not
+// yet started (rule 3a, skew), or already holds a frame (rule 3c, tag), and
+// the frame's own event misses its frame on that lane.
+int testDenseNeighbourTag(Bench& bench) {
+  requireDenseBuild(bench);
+  const Options& o = bench.options();
+  struct Directed {
+    int lane = 0;
+    int offset = 0;
+  };
+  std::map<uint16_t, Directed> directed;
+  std::map<uint16_t, Directed> targets;
+  const int offsets[6] = {1, -1, 2, -2, 3, -3};
+  int sent = 0;
+  bench.traffic().setFrameHook([&](uint16_t tag, int lane, uint64_t* words) {
+    const int event = bench.traffic().generated();
+    if (event % 8 != 3 || event < 16) return false;
+    const int turn = event / 8;
+    if (lane != objLanePort(turn % kObjLanesBuild)) return false;
+    Directed d;
+    d.lane = lane;
+    d.offset = offsets[(turn / kObjLanesBuild + turn) % 6];
+    denseFrame(lane, uint16_t(tag + d.offset), words);
+    directed[tag] = d;
+    targets[uint16_t(tag + d.offset)] = d;
+    ++sent;
+    return true;
+  });
+
+  int missed = 0, target_skew = 0, target_tag = 0, target_good = 0;
+  bench.setResultHook([&](const gv::EventResult& x) {
+    const auto own = directed.find(x.tag);
+    if (own != directed.end()) {
+      if (x.lane_good[own->second.lane]) bench.fail("model: an event was good on a lane whose frame carried another tag");
+      ++missed;
+      directed.erase(own);
+    }
+    const auto other = targets.find(x.tag);
+    if (other != targets.end()) {
+      const int lane = other->second.lane;
+      target_skew += x.flags[lane].skew;
+      target_tag += x.flags[lane].tag;
+      target_good += x.lane_good[lane];
+      targets.erase(other);
+    }
+  });
+  runDense(bench, physicsTraffic(), o.events);
+  uint32_t stray = 0;
+  for (int l = 0; l < kPortLanes; ++l) stray += bench.model().laneCounter(l, gv::kCntStray);
+  std::printf("neighbour tags: %d sent, %d events without their frame, on the tagged events skew %d tag %d good %d; "
+              "STRAY %u\n",
+              sent, missed, target_skew, target_tag, target_good, stray);
+  if (missed != sent) bench.fail("stimulus error: a directed event was not decided");
+  if (target_skew == 0 || target_tag == 0 || stray == 0)
+    bench.fail("coverage: a neighbour tag case (skew, duplicate or stray) missing");
+  return 0;
+}
+
 bool runDenseTest(Bench& bench) {
   const std::string& test = bench.options().test;
   if (test == "dense_std_frames") return testDenseStdFrames(bench), true;
@@ -251,6 +435,8 @@ bool runDenseTest(Bench& bench) {
   if (test == "dense_exchange") return testDenseExchange(bench), true;
   if (test == "dense_equal_pt") return testDenseEqualPt(bench), true;
   if (test == "dense_tag_nibble") return testDenseTagNibble(bench), true;
+  if (test == "dense_counts") return testDenseCounts(bench), true;
+  if (test == "dense_neighbour_tag") return testDenseNeighbourTag(bench), true;
   return false;
 }
 

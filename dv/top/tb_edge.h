@@ -569,7 +569,11 @@ int testEdgeCntClr(Bench& bench) {
   traffic.setNextTag(0x0F01);
   traffic.start(bench.edge() + 20, o.events);
   const uint64_t phase = traffic.nextMarker() % 8;
-  const uint32_t lane_reads[] = {gv::kRegLaneCnt0 + 4 * gv::kCntAbsent, gv::kRegLaneCnt0 + 0x20 + 4 * gv::kCntCrc};
+  std::vector<uint32_t> lane_reads = {gv::kRegLaneCnt0 + 4 * gv::kCntAbsent, gv::kRegLaneCnt0 + 0x20 + 4 * gv::kCntCrc};
+  if (kDenseBuild) {
+    lane_reads.push_back(gv::kRegLaneCnt0 + gv::kLaneCntStride * 12 + 4 * gv::kCntCrc);
+    lane_reads.push_back(gv::kRegLaneCnt0 + gv::kLaneCntStride * 15 + 4 * gv::kCntTag);
+  }
   int clears = 0;
   while (traffic.running()) {
     bench.run(uint64_t(300 + bench.traffic().generated() % 97));
@@ -1236,13 +1240,26 @@ int testEdgeApbMap(Bench& bench) {
     const ApbOp op = bench.read(addr);
     if (!op.err) ++served;
   }
-  // 0x000 to 0x01C, masks, rules, 0x040 to 0x04C, DAQ, 0x060 to 0x068, 0x100 to 0x108, lanes, RATE
-  const uint32_t mapped = 8 + 4 + 4 + 4 + 3 + 3 + 3 + gv::kLanes * gv::kLaneCounters + gv::kTriggers;
+  // 0x000 to 0x01C, masks, rules, 0x040 to 0x04C, DAQ, 0x060 to 0x068, 0x100 to 0x108, lanes, RATE, and
+  // SPY_PAGE in the 12-lane input
+  const uint32_t mapped =
+      8 + 4 + 4 + 4 + 3 + 3 + 3 + kPortLanes * gv::kLaneCounters + gv::kTriggers + (kDenseBuild ? 1 : 0);
   if (served != mapped) {
     char text[96];
     std::snprintf(text, sizeof text, "register reads served %u, the register map has %u", served, mapped);
     bench.fail(text);
   }
+
+  // Lanes 12 to 15 and SPY_PAGE exist in the 12-lane input only, and the
+  // words after the last counter block are unmapped in every build
+  const uint32_t last_block = gv::kRegLaneCnt0 + gv::kLaneCntStride * 15;
+  expectRefused(bench, bench.read(last_block - gv::kLaneCntStride * 3), !kDenseBuild, "ABSENT counter of lane 12");
+  expectRefused(bench, bench.read(last_block + 0x14), !kDenseBuild, "TRUNC counter of lane 15");
+  expectRefused(bench, bench.read(last_block + 0x18), true, "word after the TRUNC counter of lane 15");
+  expectRefused(bench, bench.read(last_block + 0x1C), true, "last word before RATE 0");
+  const ApbOp page = bench.read(gv::kRegSpyPage);
+  expectRefused(bench, page, !kDenseBuild, "SPY_PAGE read");
+  if (kDenseBuild) expectField(bench, page, 0xFFFFFFFF, 0, "SPY_PAGE while the spy runs");
 
   // Writes to every register that is not plainly writable, all refused
   // during the run (run constants included)
@@ -1388,7 +1405,7 @@ int testEdgeSpyDegraded(Bench& bench) {
   const gv::Readout& readout = bench.model().readout();
   std::map<uint32_t, gv::EventResult> bad;
   bench.setResultHook([&](const gv::EventResult& x) {
-    for (int l = 0; l < gv::kLanes; ++l)
+    for (int l = 0; l < kPortLanes; ++l)
       if (!x.lane_good[l]) {
         bad[x.number] = x;
         break;
@@ -1400,7 +1417,9 @@ int testEdgeSpyDegraded(Bench& bench) {
   const uint64_t freeze = bench.edge() + 5;
   writeAtEdge(bench, gv::kRegSpyCtrl, 1, freeze);
   waitFrozen(bench);
-  readEntries(bench, allHeld(bench));
+  // The two pages of the 12-lane input take twice the reads, so a sample of
+  // its entries is read whole
+  readEntries(bench, kDenseBuild ? sampleHeld(bench, 64, o.seed) : allHeld(bench));
 
   // Words of a lane that is not good read as zero, the flags word as in the record
   const uint32_t captured = readout.spyCaptured();
@@ -1414,22 +1433,42 @@ int testEdgeSpyDegraded(Bench& bench) {
     const gv::EventResult& x = found->second;
     const uint32_t entry = n % uint32_t(gv::kSpyEntries);
     const uint32_t at = gv::kSpyBase + gv::kSpyStride * entry;
-    for (int l = 0; l < gv::kLanes; ++l) {
+
+    // Page 0 holds slots 0 to 55 and the tracks, page 1 of the 12-lane input
+    // slots 56 to 95
+    std::vector<uint32_t> page_words[2];
+    for (int l = 0; l < kPortLanes; ++l) {
       if (x.lane_good[l]) continue;
-      const bool track = l >= gv::kTrackLane0;
-      const uint32_t first = track ? uint32_t(gv::kSpyWordTrack0 + 2 * gv::kObjWords * (l - gv::kTrackLane0))
-                                   : uint32_t(2 * gv::kObjWords * l);
-      for (int w = 0; w < 2 * gv::kObjWords; ++w) {
-        const ApbOp op = bench.read(at + 4 * (first + uint32_t(w)));
+      if (trackLane(l)) {
+        const uint32_t first = uint32_t(gv::kSpyWordTrack0 + 2 * gv::kObjWords * (l - gv::kTrackLane0));
+        for (int w = 0; w < 2 * gv::kObjWords; ++w) page_words[0].push_back(first + uint32_t(w));
+        continue;
+      }
+      for (int w = 0; w < kLaneWords; ++w) {
+        const int slot = kLaneWords * objLaneOf(l) + w;
+        const int page = slot < gv::kSlots ? 0 : 1;
+        const uint32_t word = uint32_t(2 * (slot - page * gv::kSlots));
+        page_words[page].push_back(word);
+        page_words[page].push_back(word + 1);
+      }
+    }
+    for (int page = 0; page < 2; ++page) {
+      if (page_words[page].empty()) continue;
+      if (kDenseBuild) expectRefused(bench, bench.write(gv::kRegSpyPage, uint32_t(page)), false, "SPY_PAGE write while frozen");
+      for (uint32_t word : page_words[page]) {
+        const ApbOp op = bench.read(at + 4 * word);
         expectField(bench, op, 0xFFFFFFFF, 0,
-                    track ? "spy track word of a lane that is not good" : "spy object word of a lane that is not good");
+                    word >= uint32_t(gv::kSpyWordTrack0) && page == 0 ? "spy track word of a lane that is not good"
+                                                                     : "spy object word of a lane that is not good");
         ++zero_checked;
       }
     }
+    if (kDenseBuild) bench.write(gv::kRegSpyPage, 0);
     const ApbOp flags = bench.read(at + 4 * gv::kSpyWordFlags);
     expectField(bench, flags, 0xFFFFFFFF, x.lane_flag_word(), "spy lane flags word");
     const ApbOp track_flags = bench.read(at + 4 * gv::kSpyWordTrackFlags);
-    expectField(bench, track_flags, 0xFFFFFFFF, x.track_flag_word(), "spy track lane flags word");
+    expectField(bench, track_flags, 0xFFFFFFFF, x.track_flag_word() | (x.dense_flag_word() << 16),
+                "spy flags word of lanes 8 to 15");
     const ApbOp tag = bench.read(at + 4 * gv::kSpyWordTag);
     expectField(bench, tag, 0x3FFFF, uint32_t(x.tag) | (uint32_t(x.bank) << 16) | (uint32_t(x.seq_err) << 17),
                 "spy tag word");

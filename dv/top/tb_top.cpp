@@ -1033,6 +1033,7 @@ Ensemble bringUp(Bench& bench, int latency, bool check_reset_values) {
                                   gv::kRegDaqStatus, gv::kRegDaqDrops, gv::kRegRate0,    gv::kRegRate0 + 252};
     bench.run(gv::kQuietEdges + 2);
     for (uint32_t addr : registers) bench.read(addr);
+    if (kDenseBuild) bench.read(gv::kRegSpyPage);
     for (int l = 0; l < kPortLanes; ++l)
       for (int c = 0; c < gv::kLaneCounters; ++c) bench.read(gv::kRegLaneCnt0 + gv::kLaneCntStride * l + 4 * c);
   }

@@ -296,6 +296,51 @@ void spyRefusals(Bench& bench) {
     bench.queue(op);
   }
   bench.waitApb();
+
+  // Page 1 of a frozen buffer: the words past its end, word 131 and the last
+  // word of an entry, an entry not held, and a write, all refused
+  if (kDenseBuild && readout.spyFrozen()) {
+    bench.write(kRegSpyPage, 1);
+    const uint32_t last = held == 0 ? 0 : held - 1;
+    const uint32_t words[] = {uint32_t(kSpyPageWords), uint32_t(kSpyPageWords) + 1, uint32_t(gv::kSpyWordHole),
+                              uint32_t(gv::kSpyWords), gv::kSpyStride / 4 - 1};
+    for (uint32_t word : words) {
+      op.write = false;
+      op.addr = gv::kSpyBase + gv::kSpyStride * last + 4 * word;
+      bench.queue(op);
+    }
+    op.addr = gv::kSpyBase + gv::kSpyStride * last + 4 * uint32_t(kSpyPageWords - 1);
+    bench.queue(op);
+    if (held < uint32_t(gv::kSpyEntries)) {
+      op.addr = gv::kSpyBase + gv::kSpyStride * held;
+      bench.queue(op);
+    }
+    op.write = true;
+    op.addr = gv::kSpyBase + gv::kSpyStride * last;
+    op.data = 0x5A5A5A5A;
+    bench.queue(op);
+    bench.waitApb();
+    bench.write(kRegSpyPage, 0);
+  }
+}
+
+// Page 1 selected by writes polled from the freeze until one is taken. Each
+// write is checked against the model, so the edge at which FROZEN lets a page
+// select through is checked as well.
+void selectPageWhileFreezing(Bench& bench) {
+  if (!kDenseBuild) return;
+  const gv::Readout& readout = bench.model().readout();
+  int refused = 0;
+  const uint64_t limit = bench.edge() + 400;
+  while (true) {
+    const ApbOp op = bench.write(kRegSpyPage, 1);
+    if (!op.err) break;
+    ++refused;
+    if (bench.edge() > limit) bench.fail("stimulus error: page select refused for 400 clocks after the freeze");
+  }
+  if (!readout.spyFrozen()) bench.fail("stimulus error: page select taken before the model froze");
+  expectRead(bench, kRegSpyPage, 1);
+  std::printf("spy page: %d page selects refused while freezing\n", refused);
 }
 
 // A quiet buffer frozen, a sample of its entries read whole, and released
@@ -365,6 +410,7 @@ int testSpy(Bench& bench) {
     if (readout.spyLastCapture() != marker) bench.fail("stimulus error: freeze-edge marker not captured");
     spyCtrl(bench, 2, true);
     spyRefusals(bench);
+    selectPageWhileFreezing(bench);
     waitFrozen(bench);
     spyCtrl(bench, 1, true);
     spyCtrl(bench, 3, true);
@@ -414,7 +460,9 @@ int testSpy(Bench& bench) {
     waitFrozen(bench);
     readEntries(bench, sampleHeld(bench, 6, o.seed));
 
-    // Reset while frozen, with a SPY_STATUS read set up at the first edge after it
+    // Reset while frozen, with page 1 selected in the 12-lane input and a
+    // SPY_STATUS read set up at the first edge after it
+    if (kDenseBuild) bench.write(kRegSpyPage, 1);
     bench.setResetLow(true);
     bench.run(4);
     bench.setResetLow(false);
@@ -423,6 +471,7 @@ int testSpy(Bench& bench) {
     bench.queue(op);
     bench.waitApb();
     if (bench.lastExpected().value != 0) bench.fail("model: SPY_STATUS not cleared by reset");
+    if (kDenseBuild) expectRead(bench, kRegSpyPage, 0);
     spyRefusals(bench);
     configure(bench, 1, o.latency, ensemble.veto_mask, ensemble.accept_mask);
     enableRun(bench, true);
