@@ -799,6 +799,12 @@ spy_degraded_input12   ``edge_spy_degraded`` over both pages: the object words o
                        every lane that is not good read as zero on page 0 or
                        page 1, and spy word 130 carries the flags of lanes 12
                        to 15 in bits 31:16. 64 entries are read whole.
+neighbour_tag_input12  600 events. In every 8th event one object lane, in turn,
+                       sends a frame with the dense tag of an event one to three
+                       before or after its own and a matching CRC. The own event
+                       must not be good on that lane, and the skew flag (rule
+                       3a), the tag flag of a duplicate (rule 3c) and STRAY
+                       (rule 2) must each occur.
 powerup_input12        100 events as ``powerup``, with the reset values of
                        SPY_PAGE and of the counters of all 16 lanes, BUILD
                        read, and CNT_CLR with the run enabled
