@@ -805,6 +805,10 @@ neighbour_tag_input12  600 events. In every 8th event one object lane, in turn,
                        must not be good on that lane, and the skew flag (rule
                        3a), the tag flag of a duplicate (rule 3c) and STRAY
                        (rule 2) must each occur.
+physics_track_input12  400 events at full occupancy on the ensemble
+                       ``in12_track``, whose nodes and cuts use the track
+                       entries, with the vertex and node-by-node score checks
+                       of ``physics_track``
 powerup_input12        100 events as ``powerup``, with the reset values of
                        SPY_PAGE and of the counters of all 16 lanes, BUILD
                        read, and CNT_CLR with the run enabled
