@@ -788,7 +788,8 @@ apb_map_input12        The register sweep of ``edge_apb_map`` with the lane
                        counters of lanes 12 to 15 and SPY_PAGE served, the words
                        0x3F8 and 0x3FC refused, SPY_PAGE 0 while the spy runs,
                        and BUILD with bit 12 set
-spy_edges_input12      The freeze and release edges of ``spy_edges``. While
+spy_edges_input12      The freeze and release edges of ``spy_edges``, with 24
+                       entries of each frozen buffer read whole. While
                        freezing, page 1 is selected by writes repeated until
                        one is taken, each checked against the model. Page 1
                        refusals (words 80, 81, 131, 188 and 255, an entry not
@@ -798,7 +799,7 @@ spy_reset_input12      The resets of ``spy_reset``, the one while frozen with
 spy_degraded_input12   ``edge_spy_degraded`` over both pages: the object words of
                        every lane that is not good read as zero on page 0 or
                        page 1, and spy word 130 carries the flags of lanes 12
-                       to 15 in bits 31:16. 64 entries are read whole.
+                       to 15 in bits 31:16. 16 entries are read whole.
 neighbour_tag_input12  600 events. In every 8th event one object lane, in turn,
                        sends a frame with the dense tag of an event one to three
                        before or after its own and a matching CRC. The own event

@@ -7,6 +7,7 @@
 
 #include <cinttypes>
 #include <cstdio>
+#include <deque>
 #include <map>
 #include <vector>
 
@@ -428,6 +429,94 @@ int testDenseNeighbourTag(Bench& bench) {
   return 0;
 }
 
+// =============================================================================
+// Lane counter edges of the 12-lane input
+// =============================================================================
+
+// Events 64 clocks apart, each with one object lane's frame refused, in turn
+// over the twelve object lanes: a CRC nibble changed (CRC flag), or the tag
+// moved far from every open event with the CRC made to match (rule 2, tag
+// flag and STRAY). The flag counter is read at T+25, where it must still hold
+// its old value, and at T+27, where it must include the event. STRAY must
+// hold its old value up to the second edge after the trailer and the new one
+// from the third.
+int testDenseCounterEdges(Bench& bench) {
+  requireDenseBuild(bench);
+  const Options& o = bench.options();
+  struct Directed {
+    uint64_t marker = 0;
+    int      lane   = 0;
+    bool     crc    = false;
+  };
+  std::deque<Directed> directed;
+  int turn = 0;
+  bench.traffic().setFrameHook([&](uint16_t tag, int lane, uint64_t* words) {
+    const int event = bench.traffic().generated();
+    if (lane != objLanePort(event % kObjLanesBuild)) return false;
+    Directed d;
+    d.marker = bench.traffic().nextMarker();
+    d.lane = lane;
+    d.crc = (event / kObjLanesBuild + event) % 2 == 0;
+    if (d.crc) words[4 + turn % 4] ^= uint64_t(1 + turn % 15) << 16;
+    else denseFrame(lane, uint16_t(tag + 0x8000), words);
+    ++turn;
+    directed.push_back(d);
+    return true;
+  });
+
+  TrafficConfig config = physicsTraffic();
+  config.full_rate = 0;
+  config.min_spacing = 64;
+  config.max_spacing = 64;
+  bench.setTrafficConfig(config);
+  bench.setMaxCycles(budget(o.events, 80));
+  bringUp(bench, o.latency, false);
+  bench.traffic().start(bench.edge() + 80, o.events);
+
+  uint32_t flags[kPortLanes] = {}, stray[kPortLanes] = {};
+  int checked = 0;
+  auto counter = [](int lane, int index) { return gv::kRegLaneCnt0 + gv::kLaneCntStride * uint32_t(lane) + 4 * uint32_t(index); };
+  while (bench.traffic().running() || !directed.empty()) {
+    if (directed.empty()) {
+      bench.tick();
+      continue;
+    }
+    const Directed d = directed.front();
+    directed.pop_front();
+    const int skew = bench.traffic().skew(d.lane);
+    const uint64_t trailer = d.marker + uint64_t(skew) + 7;
+    // Two reads complete at least two edges apart, so STRAY is read at w+2
+    // and w+4, or at w+1 and w+3, in turn
+    char what[96];
+    if (!d.crc) {
+      const uint64_t first = trailer + (checked % 2 == 0 ? 2 : 1);
+      std::snprintf(what, sizeof what, "STRAY of lane %d at edge %d after the trailer", d.lane, int(first - trailer));
+      expectField(bench, readAtEdge(bench, counter(d.lane, gv::kCntStray), first), 0xFFFFFFFF, stray[d.lane], what);
+      ++stray[d.lane];
+      std::snprintf(what, sizeof what, "STRAY of lane %d at edge %d after the trailer", d.lane, int(first + 2 - trailer));
+      expectField(bench, readAtEdge(bench, counter(d.lane, gv::kCntStray), first + 2), 0xFFFFFFFF, stray[d.lane], what);
+    }
+    const int index = d.crc ? gv::kCntCrc : gv::kCntTag;
+    const uint64_t read_at = d.marker + gv::kReadAt;
+    if (bench.edge() + 1 <= read_at) {
+      std::snprintf(what, sizeof what, "%s counter of lane %d at T+25", d.crc ? "CRC" : "TAG", d.lane);
+      expectField(bench, readAtEdge(bench, counter(d.lane, index), read_at), 0xFFFFFFFF, flags[d.lane], what);
+    }
+    ++flags[d.lane];
+    std::snprintf(what, sizeof what, "%s counter of lane %d at T+27 or later", d.crc ? "CRC" : "TAG", d.lane);
+    const uint64_t after = std::max<uint64_t>(read_at + 2, bench.edge() + 1);
+    expectField(bench, readAtEdge(bench, counter(d.lane, index), after), 0xFFFFFFFF, flags[d.lane], what);
+    ++checked;
+  }
+  bench.drain();
+  compareCounters(bench);
+  printStats(bench);
+  requireDecisions(bench);
+  std::printf("counter edges: %d refused frames, each counter read on both sides of its step\n", checked);
+  if (checked < 2 * kObjLanesBuild) bench.fail("coverage: fewer refused frames than two per object lane");
+  return 0;
+}
+
 bool runDenseTest(Bench& bench) {
   const std::string& test = bench.options().test;
   if (test == "dense_std_frames") return testDenseStdFrames(bench), true;
@@ -437,6 +526,7 @@ bool runDenseTest(Bench& bench) {
   if (test == "dense_tag_nibble") return testDenseTagNibble(bench), true;
   if (test == "dense_counts") return testDenseCounts(bench), true;
   if (test == "dense_neighbour_tag") return testDenseNeighbourTag(bench), true;
+  if (test == "dense_counter_edges") return testDenseCounterEdges(bench), true;
   return false;
 }
 

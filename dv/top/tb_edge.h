@@ -1419,7 +1419,7 @@ int testEdgeSpyDegraded(Bench& bench) {
   waitFrozen(bench);
   // The two pages of the 12-lane input take twice the reads, so a sample of
   // its entries is read whole
-  readEntries(bench, kDenseBuild ? sampleHeld(bench, 64, o.seed) : allHeld(bench));
+  readEntries(bench, kDenseBuild ? sampleHeld(bench, o.spy_entries > 0 ? o.spy_entries : 64, o.seed) : allHeld(bench));
 
   // Words of a lane that is not good read as zero, the flags word as in the record
   const uint32_t captured = readout.spyCaptured();

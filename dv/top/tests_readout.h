@@ -414,7 +414,7 @@ int testSpy(Bench& bench) {
     waitFrozen(bench);
     spyCtrl(bench, 1, true);
     spyCtrl(bench, 3, true);
-    readEntries(bench, allHeld(bench));
+    readEntries(bench, o.spy_entries > 0 ? sampleHeld(bench, o.spy_entries, o.seed) : allHeld(bench));
     spyRefusals(bench);
 
     // Release at a marker edge: that marker's event is entry 0 of the cleared buffer
@@ -433,7 +433,7 @@ int testSpy(Bench& bench) {
     bench.run(2);
     if (readout.spyLastCapture() >= marker) bench.fail("stimulus error: marker after the freeze was captured");
     waitFrozen(bench);
-    readEntries(bench, sampleHeld(bench, 48, o.seed));
+    readEntries(bench, sampleHeld(bench, o.spy_entries > 0 ? std::min(48, o.spy_entries) : 48, o.seed));
     spyCtrl(bench, 2, false);
 
     // Freeze while no captured event is in flight: FROZEN one edge later
