@@ -300,7 +300,8 @@ void spyRefusals(Bench& bench) {
   // Page 1 of a frozen buffer: the words past its end, word 131 and the last
   // word of an entry, an entry not held, and a write, all refused
   if (kDenseBuild && readout.spyFrozen()) {
-    bench.write(kRegSpyPage, 1);
+    bench.write(kRegSpyPage, 0xFFFFFFFF);
+    expectRead(bench, kRegSpyPage, 1);
     const uint32_t last = held == 0 ? 0 : held - 1;
     const uint32_t words[] = {uint32_t(kSpyPageWords), uint32_t(kSpyPageWords) + 1, uint32_t(gv::kSpyWordHole),
                               uint32_t(gv::kSpyWords), gv::kSpyStride / 4 - 1};
@@ -320,7 +321,8 @@ void spyRefusals(Bench& bench) {
     op.data = 0x5A5A5A5A;
     bench.queue(op);
     bench.waitApb();
-    bench.write(kRegSpyPage, 0);
+    bench.write(kRegSpyPage, 0xFFFFFFFE);
+    expectRead(bench, kRegSpyPage, 0);
   }
 }
 
