@@ -791,9 +791,12 @@ apb_map_input12        The register sweep of ``edge_apb_map`` with the lane
 spy_edges_input12      The freeze and release edges of ``spy_edges``, with 24
                        entries of each frozen buffer read whole. While
                        freezing, page 1 is selected by writes repeated until
-                       one is taken, each checked against the model. Page 1
+                       one is taken, each checked against the model, and it
+                       must stay selected over refused FREEZE and SPY_CTRL
+                       writes. Page 1
                        refusals (words 80, 81, 131, 188 and 255, an entry not
-                       held, a write) are made in every frozen buffer.
+                       held, a write) are made in every frozen buffer, the
+                       page selected by writes with every other bit set.
 spy_reset_input12      The resets of ``spy_reset``, the one while frozen with
                        page 1 selected. SPY_PAGE must read 0 after it.
 spy_degraded_input12   ``edge_spy_degraded`` over both pages: the object words of

@@ -416,6 +416,7 @@ int testSpy(Bench& bench) {
     waitFrozen(bench);
     spyCtrl(bench, 1, true);
     spyCtrl(bench, 3, true);
+    if (kDenseBuild) expectRead(bench, kRegSpyPage, 1);
     readEntries(bench, o.spy_entries > 0 ? sampleHeld(bench, o.spy_entries, o.seed) : allHeld(bench));
     spyRefusals(bench);
 
