@@ -473,7 +473,7 @@ int testDenseCounterEdges(Bench& bench) {
   bringUp(bench, o.latency, false);
   bench.traffic().start(bench.edge() + 80, o.events);
 
-  uint32_t flags[kPortLanes] = {}, stray[kPortLanes] = {};
+  uint32_t flags[kPortLanes][2] = {}, stray[kPortLanes] = {};
   int checked = 0;
   auto counter = [](int lane, int index) { return gv::kRegLaneCnt0 + gv::kLaneCntStride * uint32_t(lane) + 4 * uint32_t(index); };
   while (bench.traffic().running() || !directed.empty()) {
@@ -500,12 +500,12 @@ int testDenseCounterEdges(Bench& bench) {
     const uint64_t read_at = d.marker + gv::kReadAt;
     if (bench.edge() + 1 <= read_at) {
       std::snprintf(what, sizeof what, "%s counter of lane %d at T+25", d.crc ? "CRC" : "TAG", d.lane);
-      expectField(bench, readAtEdge(bench, counter(d.lane, index), read_at), 0xFFFFFFFF, flags[d.lane], what);
+      expectField(bench, readAtEdge(bench, counter(d.lane, index), read_at), 0xFFFFFFFF, flags[d.lane][d.crc], what);
     }
-    ++flags[d.lane];
+    ++flags[d.lane][d.crc];
     std::snprintf(what, sizeof what, "%s counter of lane %d at T+27 or later", d.crc ? "CRC" : "TAG", d.lane);
     const uint64_t after = std::max<uint64_t>(read_at + 2, bench.edge() + 1);
-    expectField(bench, readAtEdge(bench, counter(d.lane, index), after), 0xFFFFFFFF, flags[d.lane], what);
+    expectField(bench, readAtEdge(bench, counter(d.lane, index), after), 0xFFFFFFFF, flags[d.lane][d.crc], what);
     ++checked;
   }
   bench.drain();
