@@ -813,6 +813,16 @@ physics_track_input12  400 events at full occupancy on the ensemble
                        ``in12_track``, whose nodes and cuts use the track
                        entries, with the vertex and node-by-node score checks
                        of ``physics_track``
+degraded_heavy_input12 1,000 events with faults in 95% of them on up to all 16
+                       lanes, with the checks of ``degraded_input12``
+counter_edges_input12  240 events 64 clocks apart, each with one object lane's
+                       frame refused in turn over the twelve object lanes, by a
+                       changed CRC nibble (CRC flag) or a tag far from every
+                       open event (tag flag and STRAY). The flag counter must
+                       hold its old value at T+25 and include the event at
+                       T+27. STRAY must hold its old value at the first and
+                       second edge after the trailer and the new value at the
+                       third and fourth.
 powerup_input12        100 events as ``powerup``, with the reset values of
                        SPY_PAGE and of the counters of all 16 lanes, BUILD
                        read, and CNT_CLR with the run enabled
