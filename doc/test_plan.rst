@@ -813,7 +813,7 @@ physics_track_input12  400 events at full occupancy on the ensemble
                        ``in12_track``, whose nodes and cuts use the track
                        entries, with the vertex and node-by-node score checks
                        of ``physics_track``
-degraded_heavy_input12 1,000 events with faults in 95% of them on up to all 16
+degraded_max_input12   1,000 events with faults in 95% of them on up to all 16
                        lanes, with the checks of ``degraded_input12``
 counter_edges_input12  240 events 64 clocks apart, each with one object lane's
                        frame refused in turn over the twelve object lanes, by a
