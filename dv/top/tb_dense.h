@@ -404,7 +404,8 @@ int testDenseNeighbourTag(Bench& bench) {
   bench.setResultHook([&](const gv::EventResult& x) {
     const auto own = directed.find(x.tag);
     if (own != directed.end()) {
-      if (x.lane_good[own->second.lane]) bench.fail("model: an event was good on a lane whose frame carried another tag");
+      if (x.lane_good[own->second.lane])
+        bench.fail("model: an event was good on a lane whose frame carried another tag");
       ++missed;
       directed.erase(own);
     }
@@ -475,7 +476,9 @@ int testDenseCounterEdges(Bench& bench) {
 
   uint32_t flags[kPortLanes][2] = {}, stray[kPortLanes] = {};
   int checked = 0;
-  auto counter = [](int lane, int index) { return gv::kRegLaneCnt0 + gv::kLaneCntStride * uint32_t(lane) + 4 * uint32_t(index); };
+  auto counter = [](int lane, int index) {
+    return gv::kRegLaneCnt0 + gv::kLaneCntStride * uint32_t(lane) + 4 * uint32_t(index);
+  };
   while (bench.traffic().running() || !directed.empty()) {
     if (directed.empty()) {
       bench.tick();
@@ -493,7 +496,8 @@ int testDenseCounterEdges(Bench& bench) {
       std::snprintf(what, sizeof what, "STRAY of lane %d at edge %d after the trailer", d.lane, int(first - trailer));
       expectField(bench, readAtEdge(bench, counter(d.lane, gv::kCntStray), first), 0xFFFFFFFF, stray[d.lane], what);
       ++stray[d.lane];
-      std::snprintf(what, sizeof what, "STRAY of lane %d at edge %d after the trailer", d.lane, int(first + 2 - trailer));
+      std::snprintf(what, sizeof what, "STRAY of lane %d at edge %d after the trailer", d.lane,
+                    int(first + 2 - trailer));
       expectField(bench, readAtEdge(bench, counter(d.lane, gv::kCntStray), first + 2), 0xFFFFFFFF, stray[d.lane], what);
     }
     const int index = d.crc ? gv::kCntCrc : gv::kCntTag;

@@ -1454,7 +1454,8 @@ int testEdgeSpyDegraded(Bench& bench) {
     }
     for (int page = 0; page < 2; ++page) {
       if (page_words[page].empty()) continue;
-      if (kDenseBuild) expectRefused(bench, bench.write(gv::kRegSpyPage, uint32_t(page)), false, "SPY_PAGE write while frozen");
+      if (kDenseBuild)
+        expectRefused(bench, bench.write(gv::kRegSpyPage, uint32_t(page)), false, "SPY_PAGE write while frozen");
       for (uint32_t word : page_words[page]) {
         const ApbOp op = bench.read(at + 4 * word);
         expectField(bench, op, 0xFFFFFFFF, 0,
