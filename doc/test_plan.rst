@@ -775,6 +775,68 @@ tag_nibble_input12     400 events with a wrong tag nibble on up to three object
                        no open event carries it. Each of words 0 to 3 must
                        carry a wrong nibble, and the tag flags on object lanes
                        must be at least as many as the wrong frames.
+empty_input12          300 events with every object absent, as ``empty``
+counts_input12         400 events in which each type has every slot valid, all
+                       but one, none, one or a random share, with one pT, four
+                       pT values, pT rising with the slot or random pT, and
+                       absent, wrongly typed and absent 65535 words in the
+                       other slots. CRC and tag nibble faults on up to two
+                       lanes in 20% of the events. The model's counts and
+                       leading slots must equal a ranking worked out from the
+                       sent words and the good lanes, and every count must
+                       reach its maximum and zero. The probe ensemble
+                       ``in12_probe`` makes trigger bit i its cut i alone, on
+                       the counts at their limits (32 and 31 jets, 24 and 23
+                       e/gamma, 16 and 15 muons and taus), the fields of the
+                       ten leading objects, entries 52 and 53 and sums 0 to 5,
+                       so the raw bits of every record show them.
+skew_faults_input12    600 events with every lane at a skew of 16 clocks and
+                       the faults of ``degraded_input12`` in 12% of the events.
+                       Each lane flag must occur.
+cnt_clr_input12        CNT_CLR under degraded traffic, as ``edge_cnt_clr``, with
+                       counters of lanes 12 and 15 read under traffic
+apb_map_input12        The register sweep of ``edge_apb_map`` with the lane
+                       counters of lanes 12 to 15 and SPY_PAGE served, the words
+                       0x3F8 and 0x3FC refused, SPY_PAGE 0 while the spy runs,
+                       and BUILD with bit 12 set
+spy_edges_input12      The freeze and release edges of ``spy_edges``, with 24
+                       entries of each frozen buffer read whole. While
+                       freezing, page 1 is selected by writes repeated until
+                       one is taken, each checked against the model, and it
+                       must stay selected over refused FREEZE and SPY_CTRL
+                       writes. Page 1
+                       refusals (words 80, 81, 131, 188 and 255, an entry not
+                       held, a write) are made in every frozen buffer, the
+                       page selected by writes with every other bit set.
+spy_reset_input12      The resets of ``spy_reset``, the one while frozen with
+                       page 1 selected. SPY_PAGE must read 0 after it.
+spy_degraded_input12   ``edge_spy_degraded`` over both pages: the object words of
+                       every lane that is not good read as zero on page 0 or
+                       page 1, and spy word 130 carries the flags of lanes 12
+                       to 15 in bits 31:16. 16 entries are read whole.
+neighbour_tag_input12  600 events. In every 8th event one object lane, in turn,
+                       sends a frame with the dense tag of an event one to three
+                       before or after its own and a matching CRC. The own event
+                       must not be good on that lane, and the skew flag (rule
+                       3a), the tag flag of a duplicate (rule 3c) and STRAY
+                       (rule 2) must each occur.
+physics_track_input12  400 events at full occupancy on the ensemble
+                       ``in12_track``, whose nodes and cuts use the track
+                       entries, with the vertex and node-by-node score checks
+                       of ``physics_track``
+degraded_max_input12   1,000 events with faults in 95% of them on up to all 16
+                       lanes, with the checks of ``degraded_input12``
+counter_edges_input12  240 events 64 clocks apart, each with one object lane's
+                       frame refused in turn over the twelve object lanes, by a
+                       changed CRC nibble (CRC flag) or a tag far from every
+                       open event (tag flag and STRAY). The flag counter must
+                       hold its old value at T+25 and include the event at
+                       T+27. STRAY must hold its old value at the first and
+                       second edge after the trailer and the new value at the
+                       third and fourth.
+powerup_input12        100 events as ``powerup``, with the reset values of
+                       SPY_PAGE and of the counters of all 16 lanes, BUILD
+                       read, and CNT_CLR with the run enabled
 =====================  =========================================================
 
 4. Formal proofs
