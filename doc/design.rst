@@ -1758,56 +1758,69 @@ layout unit.
 
 The units below meet setup and hold at WC and BC after detailed route, with TNS
 0 and no router DRC violation (``make pnr UNIT=<unit>``). They were laid out
-from the RTL before oblique splits and the reset gate mapping, except
-``gv_final``, which was laid out from release 1.1 at 30 % utilization on 4
-threads, beside unit builds and tests only. ``gv_score``, ``gv_unpack`` and
-``gv_final`` were laid out with the port budget of ``syn/io_budget.tcl``. The
-others were repaired for hold against the ideal clock edge, with more buffers
-than the budget needs, and their routed netlists were timed again with the
-budget (``make pnr-sta-<unit>``), which gives the figures below.
+from the RTL of release 1.2 with the 12-lane input added, in which none of
+these units differs from the RTL on which the tests and proofs of this release
+ran, and with the port budget of ``syn/io_budget.tcl``. Each run took 4
+threads, beside at most two other layouts and unit builds and tests.
 
 ========================  =============  =============  ============  ============
 Unit                      Setup WC (ps)  Setup BC (ps)  Hold BC (ps)  Hold WC (ps)
 ========================  =============  =============  ============  ============
-``gv_score``              +432.7         +910.6         +24.2         +33.1
-``gv_pair_slice``         +19.5          +709.4         +31.2         +65.2
+``gv_vertex_hist``        +238.6         +827.3         +49.3         +105.0
+``gv_vertex_peak``        +162.9         +787.7         +33.8         +57.4
+``gv_vertex_assoc``       +14.3          +712.9         +24.5         +35.9
+``gv_pair_slice``         +109.3         +761.7         +32.8         +52.2
+``gv_score``              +396.6         +890.1         +23.9         +33.5
+``gv_readout``            +434.7         +611.7         +16.7         +26.2
+``gv_model_bank_window``  +797.5         +1,079.7       +27.4         +38.5
+``gv_side_band``          +1,027.7       +1,187.7       +26.4         +38.2
+``gv_link_events``        +639.5         +1,009.1       +34.1         +47.7
+``gv_swap``               +263.0         +522.4         +45.0         +70.0
+========================  =============  =============  ============  ============
+
+The size and run of each unit are given below. Cells include taps, the clock
+tree and hold buffers. The area of ``gv_readout`` leaves out its two macros
+(561.8 um2).
+
+========================  =======  ==========  ===============  =========  ===============  =========
+Unit                      Cells    Area (um2)  Utilization (%)  Wire (um)  Run time         Peak (GB)
+========================  =======  ==========  ===============  =========  ===============  =========
+``gv_vertex_hist``        32,185   3,982.8     43.0             125,065    34 min 8 s       9.42
+``gv_vertex_peak``        27,397   3,392.1     40.5             109,185    49 min 23 s      8.72
+``gv_vertex_assoc``       27,571   3,419.5     42.7             141,960    1 h 39 min 27 s  8.94
+``gv_pair_slice``         11,243   1,331.5     40.8             32,814     18 min 33 s      4.44
+``gv_score``              8,232    1,064.7     45.9             26,627     12 min 47 s      3.38
+``gv_readout``            3,338    375.6       42.9             16,543     16 min 25 s      2.68
+``gv_model_bank_window``  2,541    317.3       50.9             8,018      7 min 32 s       2.01
+``gv_side_band``          3,399    930.8       44.7             5,470      29 min 43 s      2.78
+``gv_link_events``        1,141    149.5       41.7             2,983      14 min 26 s      1.77
+``gv_swap``               952      103.3       43.0             2,296      8 min 18 s       1.63
+========================  =======  ==========  ===============  =========  ===============  =========
+
+The out-of-memory killer ended the first run of ``gv_vertex_assoc`` in the
+third iteration of detailed route after 58 min 52 s, while other runs shared
+the machine. Detailed route was then started again from its global route and
+finished in 40 min 35 s, and the run time above adds the two.
+``gv_readout`` has 131 combinational paths from its ports to its ports and
+``gv_swap`` two (``i_run_en`` and ``i_cmd`` to ``o_refuse``), all timed in the
+figures above.
+
+The units below were routed from earlier RTL and have not been laid out since.
+``gv_lane_rx`` and ``gv_unpack`` were laid out from the RTL before oblique
+splits and ``gv_final`` from release 1.1. ``gv_lane_rx`` was repaired for hold
+against the ideal clock edge, with more buffers than the budget needs, and its
+routed netlist was timed again with the budget (``make pnr-sta-<unit>``).
+
+========================  =============  =============  ============  ============
+Unit                      Setup WC (ps)  Setup BC (ps)  Hold BC (ps)  Hold WC (ps)
+========================  =============  =============  ============  ============
 ``gv_lane_rx``            +383.5         +879.7         +46.0         +92.0
-``gv_readout``            +351.7         +553.6         +29.1         +104.2
-``gv_swap``               +165.0         +483.0         +60.5         +111.4
-``gv_link_events``        +748.2         +1,060.0       +45.0         +90.1
-``gv_side_band``          +1,042.9       +1,190.0       +29.3         +57.3
-``gv_model_bank_window``  +701.2         +1,040.2       +47.0         +93.2
 ``gv_unpack``             +729.9         +1,039.6       +20.4         +27.9
 ``gv_final``              +52.5          +640.4         +31.6         +55.6
 ========================  =============  =============  ============  ============
 
-The size and run of each routed unit are given below. Cells include taps, the
-clock tree and hold buffers. Every run but that of ``gv_final`` took 2 threads
-of a loaded machine, those of ``gv_score`` and ``gv_unpack`` at low priority.
-
-========================  =======  ==========  ===============  =========  ==========  =========
-Unit                      Cells    Area (um2)  Utilization (%)  Wire (um)  Run time    Peak (GB)
-========================  =======  ==========  ===============  =========  ==========  =========
-``gv_score``              7,910    1,001.1     45.3             25,243     1 h 15 min  2.83
-``gv_pair_slice``         11,246   1,323.1     41.1             31,453     40 min      3.65
-``gv_lane_rx``            10,096   1,494.4     44.7             42,316     1 h 30 min  4.11
-``gv_readout``            4,468    461.5       47.3             16,988     31 min      2.14
-``gv_swap``               981      105.3       45.9             2,358      29 min      1.24
-``gv_link_events``        1,103    148.7       48.0             2,851      8 min       1.29
-``gv_side_band``          1,855    416.1       47.6             2,228      25 min      1.77
-``gv_model_bank_window``  3,061    355.4       58.5             9,197      29 min      3.14
-``gv_unpack``             19,146   2,507.3     31.3             184,381    1 h 39 min  7.28
-``gv_final``              31,083   3,538.7     31.6             158,104    1 h 17 min  10.84
-========================  =======  ==========  ===============  =========  ==========  =========
-
-``gv_readout``, ``gv_side_band``, ``gv_model_bank_window`` and ``gv_unpack``
-carry 1,411, 412, 610 and 3,391 hold buffers. The area of ``gv_readout`` leaves
-out its two macros (561.8 um2). ``gv_lane_rx`` passed the flow's own hold
-repair, which it ran before ``syn/cts_repair.tcl`` existed. The inputs of
-``gv_pair_slice`` arrive later under the budget by the insertion delay of its
-first flop, which lowers its setup slack at WC. ``gv_side_band`` was
-laid out from a layout-only copy of its three lines, whose valid output was the
-delayed data bit rather than the reset valid bit that the RTL module drives.
+These three took 10,096, 19,146 and 31,083 cells, 1 h 30 min, 1 h 39 min and
+1 h 17 min, and 4.11, 7.28 and 10.84 GB.
 
 7.5 Units without a routed figure
 ---------------------------------
@@ -1851,10 +1864,10 @@ Unit                      Cells    Best attempt                          How it 
                                    macros
 ``gv_spy``                26,551   Not laid out yet                      Not run
 ``gv_model_bank_tables``  34,050   Not laid out from the current RTL     Not run
-``gv_vertex_select``               Not laid out yet                      Not run
-``gv_vertex_hist``                 Not laid out yet                      Not run
-``gv_vertex_peak``                 Not laid out yet                      Not run
-``gv_vertex_assoc``                Not laid out yet                      Not run
+``gv_vertex_select``      12,335   Not placed. Its 10,310 pins did not   Stopped at pin placement.
+                                   fit the die at two tracks on M4 and   Queued again at one track on
+                                   M5 (2,752 places), nor at one track   four layers and 28 %
+                                   on four layers at 40 % (9,608)        utilization, not run
 ========================  =======  ====================================  ============================
 
 ``gv_csr`` with ``gv_rate`` and ``gv_spy`` has 72,092 cells and 40 macros in

@@ -60,6 +60,20 @@ in every build.
   busy flag, so each address net loads nine macros instead of 36. Cycles at the
   ports do not change. The 8-lane build now meets setup before placement at
   +268.7 ps (`make synth-lanes-8`), where release 1.2 missed by 1.0 ps.
+- Every top-level harness build and elaboration reserves its expected peak
+  memory in a ledger shared by the runners of one make, and waits while the
+  reservations would pass 70 % of physical memory, because five top-level
+  coverage builds beside the mutant builds once ran CI out of memory.
+- Mutant row M68 (reset value of the read sequence flag) is proved equivalent
+  on `gv_top` and no longer waived. Thirteen top-level rows of the 12-lane
+  input test the object counts at their maxima, the lane counter edges, tags
+  of neighbouring events, skew with faults on every lane, the register map,
+  the spy page edges, reset and degraded lanes.
+- Ten layout units were routed from the current RTL and meet setup and hold
+  at WC and BC (`make pnr`): `gv_vertex_hist`, `gv_vertex_peak`, `gv_vertex_assoc`,
+  `gv_pair_slice`, `gv_score`, `gv_readout`, `gv_model_bank_window`,
+  `gv_side_band`, `gv_link_events` and `gv_swap`. `gv_vertex_select` takes its
+  10,310 pins at one track on four layers and 28 % utilization.
 - The top-level harness takes `+preload=ram`, which writes the node pairs of
   levels 3 to 5 and the leaf rows straight into the macro models and reads 64
   of them back through the window. Most top-level runs and the agreement runs

@@ -181,7 +181,7 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 | Timing at 533 MHz before placement, 32-lane build | no negative setup or hold slack at WC and BC | Release 1.1: setup +397.3 ps at WC, hold +1.8 ps at BC. Not run on release 1.2 | `make synth-lanes-32` |
 | Timing at 533 MHz before placement, 8-lane build | no negative setup or hold slack at WC and BC | Met: setup +268.7 ps at WC, hold +1.6 ps at BC, flow 1 h 00 min 04 s at 5.07 GB, 1 h 04 min 36 s and 7.81 GB with timing | `make synth-lanes-8` |
 | Unit outputs into other units | not later than the 562.8 ps input delay, or listed with a reason | 501.3 ps in the 8-lane build, with the listed SWAP_CTRL refusal at 640.2 ps. Release 1.1: not met in the 32-lane build, 611.7 ps (known issues) | `make synth-lanes-8`, `make synth-lanes-32` |
-| Layout of the 8-lane build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with separate minimum and maximum port delays | Met by 10 of the 18 units, worst setup +19.5 ps and hold +20.4 ps; `gv_final` of release 1.1 with +52.5 ps and +31.6 ps in 1 h 17 min at 10.84 GB. The other 8 have no routed figure (known issues) | `make pnr` |
+| Layout of the 8-lane build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with separate minimum and maximum port delays | Met by the 10 units laid out from the current RTL, worst setup +14.3 ps (`gv_vertex_assoc`) and hold +16.7 ps (`gv_readout`), each in at most 1 h 39 min and 9.42 GB. Three more (`gv_lane_rx`, `gv_unpack`, `gv_final`) met on earlier RTL. The other 11 of the 24 units have no routed figure (known issues) | `make pnr` |
 | Netlist simulation | one top-level test passes on the netlist, every control output known from x through reset | Release 1.1: passed on the 8-lane netlist with 210 events, and both fault copies caught. Release 1.2 has not been run on a netlist (known issues) | `make gls T="top top_mutant top_mutant_raw"` |
 | CI run time | aims at half an hour for the six checks, and within 120 minutes on two cores | 32 min 0 s on eight cores, with a paused layout swapped out, 4.1 hours of processor time (13,377 s user and 1,207 s system in `make ci`), largest process 7.58 GB. In that run two unit seeds and two top-level tests failed on their testbenches, which were then corrected, and `make coverage` then passed alone in 10 min 14 s with a warm compiler cache. A whole `.ci/run` of the final commit has not been run before landing. Not run on two cores, and the cuts made since are estimates from single pieces (known issues) | `make ci` (`.ci/run`) |
 
@@ -190,19 +190,22 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 Each entry is a missed target, a check not run or not met, or a known
 weakness, with its reason.
 
-- Eight of the 18 layout units of release 1.1 (`gv_tree_lane`,
-  `gv_lane_tables`, `gv_feat`, `gv_sort`, `gv_menu_feat_cut`,
-  `gv_menu_score_trig`, `gv_csr`, `gv_model_bank_tables`) and the vertex units
-  have no routed figure (`make pnr`), because no attempt alone on the machine
-  reached the end of detailed route (design notes, section 7.5). The tree lane
-  is now laid out as a head and a tail, which have not been laid out yet.
+- Eleven of the 24 layout units have no routed figure (`make pnr`): the tree
+  lane head and tail, `gv_lane_tables`, `gv_feat`, `gv_sort`,
+  `gv_menu_feat_cut`, `gv_menu_score_trig`, `gv_csr`, `gv_spy`,
+  `gv_model_bank_tables` and `gv_vertex_select` (design notes, section 7.5).
+  None of the first ten has been laid out from the current RTL to the end of
+  detailed route, and the largest of them need the machine alone. `gv_vertex_select` stopped at pin
+  placement, because its 10,310 pins did not fit the die of its cells, and its
+  new pin settings have not been run.
 - `gv_csr` with its spy (72,092 cells) was more than one layout run can
   route, so `gv_spy` is now a layout unit of its own. Neither `gv_csr` without
   the spy (47,675 cells) nor `gv_spy` (26,551 cells, 40 macros) has been laid
   out, and `make synth` has not been run since the split (design notes,
   section 7.5).
-- The routed figures are of release 1.1 or earlier RTL, because no unit has
-  been laid out since the track lanes changed it (`make pnr`).
+- `gv_lane_rx`, `gv_unpack` and `gv_final` have routed figures of earlier
+  RTL only (release 1.1 or before), and have not been laid out since
+  (`make pnr`).
 - The 12-lane input has not been synthesized whole (`make synth-input12`) or
   laid out (`make pnr PNR_BUILD=input12`), because the layouts of release 1.2
   come first on the machine, so its timing at 533 MHz is not shown. Only its
