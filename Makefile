@@ -267,7 +267,7 @@ elab-build-%: check-top
 # SYN_INPUT12_LANES tree lanes, and is not part of make synth.
 SYN_DIR           := $(BUILD_DIR)/synth
 SYN_BUILDS        := 32 8
-SYN_INPUT12_LANES ?= 32
+SYN_INPUT12_LANES ?= 8
 STA               := sta
 TIME              := /usr/bin/time
 FLOW_MAKE          = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \

@@ -1426,7 +1426,7 @@ other runs, so its run time is longer than on an idle machine.
 
 The 12-lane input is closed at 8 tree lanes in the same way. ``make
 synth-input12`` synthesizes and times the build whole in the flow and report of
-``make synth``, at 32 tree lanes, or at 8 with ``SYN_INPUT12_LANES=8``. OBJ_LANES
+``make synth``, at 8 tree lanes, or at 32 with ``SYN_INPUT12_LANES=32``. OBJ_LANES
 changes only logic before the feature copies, so the parts that grow with the
 number of tree lanes are those of the default build, which ``make
 synth-lanes-32`` times. ``make synth`` keeps the 32-lane and 8-lane builds

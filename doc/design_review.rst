@@ -703,7 +703,7 @@ as listed.
        stage registers (the jet compare stage, the jet rank and select, and
        the other three types), each well under the flow's capacity. No stage
        is added (design notes, section 3.2).
-     - ``make synth-input12 SYN_INPUT12_LANES=8``, the 12-lane input at 8
+     - ``make synth-input12``, the 12-lane input at 8
        tree lanes, for the cells of each unit, and ``make pnr
        PNR_BUILD=input12`` of each unit of the split ``gv_sort``. Not run yet.
        The synthesis step of each unit alone gives 70,790 cells in five units,
@@ -725,8 +725,8 @@ as listed.
        changes only logic before the feature copies, which the 8-lane
        synthesis of the build times whole, and the parts that grow with the
        tree lanes are those of the default build, which ``make
-       synth-lanes-32`` times. ``make synth-input12`` makes it all the same,
-       since the 12-lane input ships at 32 tree lanes.
+       synth-lanes-32`` times. ``make synth-input12 SYN_INPUT12_LANES=32``
+       makes it all the same, since the 12-lane input ships at 32 tree lanes.
      - ``make pnr PNR_BUILD=input12`` of each changed unit of the 12-lane
        input, not run yet (design notes, section 7.6).
        The unit tests of ``gv_link_align``, ``gv_lane_rx``, ``gv_unpack`` and

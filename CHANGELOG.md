@@ -35,7 +35,7 @@ in every build.
   between levels 2 and 3 carries registers only. Neither part has been laid
   out yet.
 - `make synth-input12` synthesizes and times the 12-lane input with all
-  options on, at 32 tree lanes or at `SYN_INPUT12_LANES`, in the flow and
+  options on, at 8 tree lanes or at `SYN_INPUT12_LANES`, in the flow and
   report of `make synth`, which keeps its two builds. `make pnr
   PNR_BUILD=input12` lays out the units of that build that differ from the
   8-lane build: the split `gv_sort` (jet compares, jet rank and select, the
