@@ -229,9 +229,13 @@ weakness, with its reason.
   where a unit is not kept apart, so a kept unit such as `gv_sort` holds 48 such
   flops (16 per stage) in its own synthesis.
 - eqy's SAT strategy proved a copy of `gv_sort_select` with a real fault equal
-  to the original, so mutant row M158 is proved by PDR. The rows proved with
-  the SAT strategy (M12, M14, M15, M24, M31, M50, M60, M77, M79, M122) have not
-  each been checked against a known fault.
+  to the original, so mutant row M158 is proved by PDR. The ten rows still
+  proved with the SAT strategy (M12, M14, M15, M24, M31, M50, M60, M77, M79,
+  M122) were each run with a fault that is seen at the compared ports in
+  place of their own, and every run failed, as it must. M12, M14, M15 and M50
+  also failed with a fault in the reload of the registers they leave out of
+  the match. This shows that each proof can see such a fault, not that SAT
+  proves the row's own fault soundly (mutant notes, section 4).
 - Mutant row M160 is waived, because its fault only widens the condition of a
   block whose one signal drives nothing in the 12-lane input (`make mutants`).
 - The block is timed before placement only, and paths between laid-out

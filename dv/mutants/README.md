@@ -452,6 +452,34 @@ on a copy with a real fault (the prefix loop stopped at span 8, the direction
 register loaded inverted, the leaf row offset by one more word), and each
 failed.
 
+The proofs that run eqy's SAT strategy were each run once more, as `run.py`
+runs them, on a copy whose gate carries a fault that is seen at the compared
+ports instead of the row's fault. The fault is another row of the same file,
+checked by a test, or for M77 the lowest read data bit inverted. The four
+rows that leave registers out of the match were also run with a fault in the
+reload of those registers. The next table gives the runs, one at a time on a machine
+loaded with layouts. Every one ended in `DONE (FAIL)`.
+
+| Row | Fault in the gate | Time |
+|---|---|---|
+| M12 | Row M90 (`write_ok` with OR for AND) | 47 s |
+| M12 | `run_const_r` loaded on reads as well (`i_pwrite` dropped) | 49 s |
+| M14 | Row M109 (`ready` with AND for OR) | 52 s |
+| M14 | `clear_r` loaded with the clear bit inverted | 53 s |
+| M15 | Row M88 (`in_table` and `in_spy` with AND) | 51 s |
+| M15 | `read_lane_r` loaded with `page_lane` inverted | 57 s |
+| M24 | Row M25 (`sat_low` with OR for AND) | 15 s |
+| M31 | Row M57 (`base_row - slope_rows`) | 358 s |
+| M50 | Row M28 (`reached` with OR for AND) | 122 s |
+| M50 | `rule_enter_r` loaded with `history_r[0]` inverted | 48 s |
+| M60 | Row M58 (`sum_shift` of `i - 1`) | 11 s |
+| M77 | `o_rdata` bit 0 inverted on the macro path | 41 s |
+| M79 | Row M80 (write mask of the macro tied low) | 4 s |
+| M122 | Row M121 (`lane_req` with OR for AND) | 13 s |
+
+A failing run shows only that the proof can see a fault of that kind. It
+does not show that the SAT strategy proves the row's own fault soundly.
+
 ### 4.1 Proof record
 
 A proof is run again only when one of its inputs has changed since it last
