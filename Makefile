@@ -380,7 +380,8 @@ PNR_PARAMS_gv_csr_input12       := TREE_LANES $(PNR_LANES) PAIRWISE_EN 1 SPY_EN 
 # larger die than the cells. The head and tail of the tree lane have 7,679 and
 # 7,886 pins (three feature copies each and their table read ports), which need
 # a die perimeter of 369 and 379 um at one track, and gv_unpack 7,114 pins,
-# 683 um at two tracks. In the 12-lane input the jet compares have 4,411 pins,
+# 683 um at two tracks. Since its output type holds 96 slots in every build,
+# gv_unpack of the 8-lane build has 14,046 pins, which need M6 and M7 too. In the 12-lane input the jet compares have 4,411 pins,
 # 424 um at two tracks against the 350 um die of their cells.
 PNR_PINS_gv_tree_lane_head  := 1
 PNR_PINS_gv_tree_lane_tail  := 1
@@ -400,6 +401,7 @@ PNR_PIN_LAYERS_gv_tree_lane_head   := 4
 PNR_PIN_LAYERS_gv_tree_lane_tail   := 4
 PNR_PIN_LAYERS_gv_menu_score_trig  := 4
 PNR_PIN_LAYERS_gv_unpack_input12   := 4
+PNR_PIN_LAYERS_gv_unpack           := 4
 PNR_PIN_LAYERS_gv_vertex_select    := 4
 
 # Core utilization in percent where the pins, not the cells, set the die. At

@@ -1776,6 +1776,7 @@ Unit                      Setup WC (ps)  Setup BC (ps)  Hold BC (ps)  Hold WC (p
 ``gv_side_band``          +1,027.7       +1,187.7       +26.4         +38.2
 ``gv_link_events``        +639.5         +1,009.1       +34.1         +47.7
 ``gv_swap``               +263.0         +522.4         +45.0         +70.0
+``gv_lane_rx``            +569.3         +971.9         +24.1         +33.5
 ========================  =============  =============  ============  ============
 
 The size and run of each unit are given below. Cells include taps, the clock
@@ -1795,6 +1796,7 @@ Unit                      Cells    Area (um2)  Utilization (%)  Wire (um)  Run t
 ``gv_side_band``          3,399    930.8       44.7             5,470      29 min 43 s      2.78
 ``gv_link_events``        1,141    149.5       41.7             2,983      14 min 26 s      1.77
 ``gv_swap``               952      103.3       43.0             2,296      8 min 18 s       1.63
+``gv_lane_rx``            9,234    1,429.1     42.7             40,035     15 min 34 s      4.16
 ========================  =======  ==========  ===============  =========  ===============  =========
 
 The out-of-memory killer ended the first run of ``gv_vertex_assoc`` in the
@@ -1805,22 +1807,22 @@ finished in 40 min 35 s, and the run time above adds the two.
 ``gv_swap`` two (``i_run_en`` and ``i_cmd`` to ``o_refuse``), all timed in the
 figures above.
 
-The units below were routed from earlier RTL and have not been laid out since.
-``gv_lane_rx`` and ``gv_unpack`` were laid out from the RTL before oblique
-splits and ``gv_final`` from release 1.1. ``gv_lane_rx`` was repaired for hold
-against the ideal clock edge, with more buffers than the budget needs, and its
-routed netlist was timed again with the budget (``make pnr-sta-<unit>``).
+The units below were routed from earlier RTL and have not been routed since.
+``gv_unpack`` was laid out from the RTL before oblique splits and ``gv_final``
+from release 1.1. Because ``unpacked_evt_t`` holds 96 slots in every build,
+``gv_unpack`` of the 8-lane build now has 14,046 pins instead of 7,114, and
+its run from the current RTL stopped at pin placement with 8,872 places on M4
+and M5. It now takes its pins on M4 to M7 as well.
 
 ========================  =============  =============  ============  ============
 Unit                      Setup WC (ps)  Setup BC (ps)  Hold BC (ps)  Hold WC (ps)
 ========================  =============  =============  ============  ============
-``gv_lane_rx``            +383.5         +879.7         +46.0         +92.0
 ``gv_unpack``             +729.9         +1,039.6       +20.4         +27.9
 ``gv_final``              +52.5          +640.4         +31.6         +55.6
 ========================  =============  =============  ============  ============
 
-These three took 10,096, 19,146 and 31,083 cells, 1 h 30 min, 1 h 39 min and
-1 h 17 min, and 4.11, 7.28 and 10.84 GB.
+These two took 19,146 and 31,083 cells, 1 h 39 min and 1 h 17 min, and 7.28
+and 10.84 GB.
 
 7.5 Units without a routed figure
 ---------------------------------

@@ -69,10 +69,10 @@ in every build.
   input test the object counts at their maxima, the lane counter edges, tags
   of neighbouring events, skew with faults on every lane, the register map,
   the spy page edges, reset and degraded lanes.
-- Ten layout units were routed from the current RTL and meet setup and hold
+- Eleven layout units were routed from the current RTL and meet setup and hold
   at WC and BC (`make pnr`): `gv_vertex_hist`, `gv_vertex_peak`, `gv_vertex_assoc`,
   `gv_pair_slice`, `gv_score`, `gv_readout`, `gv_model_bank_window`,
-  `gv_side_band`, `gv_link_events` and `gv_swap`. `gv_vertex_select` takes its
+  `gv_side_band`, `gv_link_events`, `gv_swap` and `gv_lane_rx`. `gv_vertex_select` takes its
   10,310 pins at one track on four layers and 28 % utilization.
 - The top-level harness takes `+preload=ram`, which writes the node pairs of
   levels 3 to 5 and the leaf rows straight into the macro models and reads 64

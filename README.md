@@ -181,7 +181,7 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 | Timing at 533 MHz before placement, 32-lane build | no negative setup or hold slack at WC and BC | Release 1.1: setup +397.3 ps at WC, hold +1.8 ps at BC. Not run on release 1.2 | `make synth-lanes-32` |
 | Timing at 533 MHz before placement, 8-lane build | no negative setup or hold slack at WC and BC | Met: setup +268.7 ps at WC, hold +1.6 ps at BC, flow 1 h 00 min 04 s at 5.07 GB, 1 h 04 min 36 s and 7.81 GB with timing | `make synth-lanes-8` |
 | Unit outputs into other units | not later than the 562.8 ps input delay, or listed with a reason | 501.3 ps in the 8-lane build, with the listed SWAP_CTRL refusal at 640.2 ps. Release 1.1: not met in the 32-lane build, 611.7 ps (known issues) | `make synth-lanes-8`, `make synth-lanes-32` |
-| Layout of the 8-lane build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with separate minimum and maximum port delays | Met by the 10 units laid out from the current RTL, worst setup +14.3 ps (`gv_vertex_assoc`) and hold +16.7 ps (`gv_readout`), each in at most 1 h 39 min and 9.42 GB. Three more (`gv_lane_rx`, `gv_unpack`, `gv_final`) met on earlier RTL. The other 11 of the 24 units have no routed figure (known issues) | `make pnr` |
+| Layout of the 8-lane build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with separate minimum and maximum port delays | Met by the 11 units laid out from the current RTL, worst setup +14.3 ps (`gv_vertex_assoc`) and hold +16.7 ps (`gv_readout`), each in at most 1 h 39 min and 9.42 GB. Two more (`gv_unpack`, `gv_final`) met on earlier RTL. The other 11 of the 24 units have no routed figure (known issues) | `make pnr` |
 | Netlist simulation | one top-level test passes on the netlist, every control output known from x through reset | Release 1.1: passed on the 8-lane netlist with 210 events, and both fault copies caught. Release 1.2 has not been run on a netlist (known issues) | `make gls T="top top_mutant top_mutant_raw"` |
 | CI run time | aims at half an hour for the six checks, and within 120 minutes on two cores | `.ci/run` passed on eight cores in 32 min 15 s with nothing else running, 3.85 hours of processor time (12,914 s user and 931 s system in `make ci`): lint 273 s, elaboration 414 s, formal 288 s, mutants 4,689 s and coverage 8,177 s of processor time. The largest process took 7.59 GB and the whole process tree at most 8.97 GB, sampled each second. Not run on two cores (known issues) | `make ci` (`.ci/run`) |
 
@@ -203,9 +203,11 @@ weakness, with its reason.
   the spy (47,675 cells) nor `gv_spy` (26,551 cells, 40 macros) has been laid
   out, and `make synth` has not been run since the split (design notes,
   section 7.5).
-- `gv_lane_rx`, `gv_unpack` and `gv_final` have routed figures of earlier
-  RTL only (release 1.1 or before), and have not been laid out since
-  (`make pnr`).
+- `gv_unpack` and `gv_final` have routed figures of earlier RTL only
+  (release 1.1 or before), and have not been routed since (`make pnr`).
+  `gv_unpack` of the current RTL stopped at pin placement, because its output
+  type now holds 96 slots in every build, which gives it 14,046 pins in the
+  8-lane build instead of 7,114. It now takes pins on M4 to M7, not run yet.
 - The 12-lane input has not been synthesized whole (`make synth-input12`) or
   laid out (`make pnr PNR_BUILD=input12`), because the layouts of release 1.2
   come first on the machine, so its timing at 533 MHz is not shown. Only its
