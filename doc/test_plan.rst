@@ -168,12 +168,37 @@ window       gv_model_bank's table window and lane tables against a model of
              pair and leaf row read is checked against the words written.
 ===========  ===================================================================
 
+A testbench with a ``configs.txt`` runs once for each of its lines. The
+link_align, sort, csr, spy and readout testbenches also run in the 12-lane
+input (``-GOBJ_LANES=12``) as the tests listed below. ``gv_lane_rx`` is
+tested inside ``link_align`` and ``gv_unpack`` inside ``sort``, so the four
+units of the input path run in both configurations.
+
+===================  ===========================================================
+Test                 Content in the 12-lane input
+===================  ===========================================================
+link_align_input12   The scenarios of ``link_align`` with dense frames on the
+                     twelve object lanes and flags on all 16 lanes. Its dense
+                     CRC is first checked against frames worked out apart
+                     from the testbench, on lanes 2 and 3, and against the
+                     standard worked frame read as dense.
+sort_input12         The cases of ``sort`` on the 96-slot map, with object
+                     lanes 8 to 11 on lanes 12 to 15 and every slot valid at
+                     one pT
+csr_input12          The register checks of ``csr`` with the counters of lanes
+                     12 to 15 and SPY_PAGE
+spy_input12          The spy checks of ``spy`` on both pages of an entry
+readout_input12      The record checks of ``readout`` with the flags of lanes
+                     12 to 15
+===================  ===========================================================
+
 3. Top-level tests
 ==================
 
 The top-level tests are listed in ``dv/top/tests.txt``. ``make test-full`` runs
-the tests of ``dv/top/tests_full.txt``: the two 200,000-event runs and the long forms
-of twelve traffic tests, under the same names. In ``make test`` these twelve
+the tests of ``dv/top/tests_full.txt``: the 200,000-event runs ``physics_full`` and
+``physics_track_full``, and the long forms of twelve traffic tests under the same
+names, of which ``physics_input12`` also runs 200,000 events. In ``make test`` these twelve
 run with fewer events, enough to reach the same cases, edges and cover points,
 so that CI stays within its time. The table gives both counts. The tests whose
 names end in ``_pair`` use ensembles in which about half of the nodes and feature
@@ -378,6 +403,13 @@ nodes, on the track entries. Each ensemble runs as a part of its own, which
 writes its event counts to a result file. A check that starts after the last
 part applies these criteria to the sum of all parts, and fails when a part has
 failed or left a result that is missing or cannot be read.
+
+``make agreement`` also runs the 12-lane input on its own harness, as five
+parts (``in12_uniform``, ``in12_pair``, ``in12_oblique``, ``in12_deep`` and
+``in12_track``) with 20,000 events in all. Its testbench dumps the 96 object
+words of each event, and NumPy computes the float features from the 96-slot
+map. A check of its own applies the 99.8% criterion to these parts and fails
+below 20,000 events. ``make test`` does not run them.
 
 ``dv/scripts/track_eval.py --check`` compares the NumPy vertex and track
 entries with the model's through its DPI-C entry on 20,000 random events
@@ -838,6 +870,12 @@ powerup_input12        100 events as ``powerup``, with the reset values of
                        SPY_PAGE and of the counters of all 16 lanes, BUILD
                        read, and CNT_CLR with the run enabled
 =====================  =========================================================
+
+The mutant rows of this build are M153 to M164 (mutant notes, section 1). The
+three rows on the dense frame in ``gv_lane_rx`` and ``gv_link_pkg`` run
+``link_align_input12``. The row on the 96 slots of ``gv_unpack`` and the three
+rows on the sort run ``sort_input12``, and the three rows on the spy pages run
+``spy_input12``. M156 and M161 did not build and left the table.
 
 4. Formal proofs
 ================
