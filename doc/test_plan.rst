@@ -1523,7 +1523,10 @@ a cover point has no hit or a required cover point is missing from the data, or
 when an RTL file is below 90% of its line and branch points and not every point
 it misses is listed in ``dv/coverage/exclusions.txt``. Each exclusion gives its
 reason, which is either a build option that leaves the code out or the proof that
-it cannot be reached. Toggle coverage is reported and not gated.
+it cannot be reached. Toggle coverage is reported and not gated. The unit
+configurations and top-level tests of the 12-lane input run in ``make coverage``
+as in ``make test``, so the lines that only that build reaches count toward the
+90% of their file.
 
 Verilator counts a line point for each block of statements and a branch point
 for each arm of an if, a case item and a conditional operator, so the line
@@ -1539,7 +1542,8 @@ harness build otherwise takes several times longer.
 
 The figures below were measured by the ``make coverage`` run of one complete
 ``make ci`` of a clean checkout, in which all 114 unit and top-level runs
-passed and all 117 cover points were hit. Line % counts excluded points as
+passed and all 117 cover points were hit. That run came before the track
+lanes and the 12-lane input (section 7). Line % counts excluded points as
 missed. The default build's harness collects line and cover points only,
 because toggle points make its runs about three times slower, so the toggle
 figures of the units under ``gv_top`` come from the unit testbenches and the
@@ -1659,7 +1663,7 @@ so must every point that the data holds. In the runs of 6.2 every one of the 117
 is hit. Those runs came before the track lanes, so the points of
 ``gv_cover_vertex``, the track points of ``gv_cover_tree``, lanes 8 to 11 of
 ``gv_cover_align`` and beat 3 of ``gv_cover_readout`` were not among them. The
-list now holds 181 points.
+list now holds 212 points.
 
 ``gv_cover_dense`` is bound to the aligned read of ``gv_link_align``, and
 ``gv_cover_spy_page`` to the host port of ``gv_top``, where it follows the page
@@ -1694,7 +1698,8 @@ gv_cover_swap                     ``c_arm``, ``c_commit``, ``c_cancel`` (by a SW
 gv_cover_csr                      ``c_table_refused`` (window access while armed or draining)
                                   and ``c_table_served``
 gv_cover_csr                      Spy refusals: ``c_spy_read_running``,
-                                  ``c_spy_read_word_past`` (words 126 and 127),
+                                  ``c_spy_read_word_past`` (words 188 to 255),
+                                  ``c_spy_read_gap`` (word 131),
                                   ``c_spy_read_not_held``, ``c_spy_write``,
                                   ``c_spy_ctrl_both``, ``c_spy_ctrl_neither``,
                                   ``c_freeze_not_running``, ``c_release_not_frozen``, and a
@@ -1704,6 +1709,12 @@ gv_cover_spy                      ``c_running_full`` (512 entries held while cap
                                   one clock), ``c_frozen_at_once``, ``c_frozen_after_drain``,
                                   ``c_frozen_partial`` (frozen with fewer than 512 entries),
                                   ``c_release``
+gv_cover_spy                      ``c_read_record_beat3``, ``c_read_track_flags``,
+                                  ``c_read_track_last``: a served read of record beat 3
+                                  (words 126 to 129), of word 130 and of word 187
+gv_cover_csr                      ``c_lane_track_read``: a counter read of track lanes 8 to
+                                  11. ``c_lane_past``: an access to the counters of lanes 12
+                                  to 15, served only in the 12-lane input
 gv_cover_final                    ``c_prescale_pass_p1``, ``c_prescale_pass_p_above_1``,
                                   ``c_prescale_held_back``: a fire passed at P = 1, passed at
                                   P > 1, and held back at P > 1
@@ -1769,7 +1780,10 @@ gv_cover_spy_page                 ``c_page_select``, ``c_page_refused``: a SPY_P
 Every part of the block is built and has unit and top-level tests. The checks
 below are not run by any target, or are run and not met.
 
-* A passing top-level test on the synthesized netlist: ``make gls T=top`` runs
-  it and fails (section 5.3).
-* Coverage with the track lanes. The figures of section 6 were measured before
-  the track lanes and the vertex were added.
+* The top-level test on the netlist of release 1.2 or of the 12-lane input.
+  ``make gls`` has not been run since the 8-lane netlist of release 1.1
+  passed (section 5.3).
+* Per-file coverage figures with the track lanes and the 12-lane input. The
+  last ``make coverage`` run passed with both (README, Measured results), but
+  section 6.2 gives the figures of an earlier run, made before the track lanes
+  and the vertex were added.
