@@ -1416,7 +1416,7 @@ gv_top (8 lanes)                      1,041,372  689            10,252          
 ====================================  =========  =============  ==============  ========  ========
 
 The first four top-level runs below are of release 1.0 and its test, and the
-fifth is of this release.
+fifth is of release 1.1.
 
 The top-level test has run three times on the 8-lane netlist of release 1.0
 and has not passed. The first run, on a loaded machine, was stopped after 45
@@ -1479,7 +1479,7 @@ and the second did not finish. That netlist missed setup before placement
 clears left in the logic that ABC maps (1,026,351 cells) has not been
 simulated.
 
-The fifth run is on the 8-lane netlist of this release (1,555,741 cells), with
+The fifth run is on the 8-lane netlist of release 1.1 (1,555,741 cells), with
 every reset gate behind its own kept buffer, and passed. Its configuration
 ended at edge 15,544, and every decision and DAQ record of the 210 events
 matched up to the end of the test at edge 17,477. The Icarus build took
