@@ -728,10 +728,14 @@ as listed.
        synth-lanes-32`` times. ``make synth-input12 SYN_INPUT12_LANES=32``
        makes it all the same, since the 12-lane input ships at 32 tree lanes.
      - ``make pnr PNR_BUILD=input12`` of each changed unit of the 12-lane
-       input, not run yet (design notes, section 7.6).
-       The unit tests of ``gv_link_align``, ``gv_lane_rx``, ``gv_unpack`` and
-       ``gv_sort`` in the default configuration and in ``input12``
-       (``-GOBJ_LANES=12``), not run yet in the new configuration.
+       input, not run yet (design notes, section 7.6). ``gv_readout`` turned
+       out the same in both builds, because the record carries the flags of
+       16 lanes in every build. ``gv_csr_input12`` is still laid out with its
+       spy (87,587 cells), which is more than one layout run can route.
+       The unit tests ``link_align`` and ``sort`` (``gv_lane_rx`` inside the
+       first, ``gv_unpack`` inside the second) in the default configuration
+       and as ``link_align_input12`` and ``sort_input12``
+       (``-GOBJ_LANES=12``), which passed in the last ``make ci`` run.
    * - L3
      - Every object lane of the 12-lane input sends standard frames. Read as
        dense, the frame of a jet lane has tag 0x0000 and CRC field 0x0000,
@@ -751,5 +755,6 @@ as listed.
        of an open event, show how the attribution rules treat a frame of the
        wrong format that passes the CRC (interface section 5.2). The
        directed frames are sent on lanes of even parity.
-     - Top-level test of the 12-lane input with standard frames on every
-       object lane, and the two directed frames. Not run yet.
+     - ``std_frames_input12`` with standard frames on every object lane, and
+       ``matched_crc_input12`` with the two directed frames, which passed in
+       the last ``make ci`` run.
