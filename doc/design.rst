@@ -1998,8 +1998,11 @@ Unit                    Pin pitch (tracks)  Pin layers  Utilization (%)  Halo (u
 macros, past the 60,000 cells that one run can take, like the 72,092 of the
 8-lane build (section 7.5). Alone from the synthesis step, ``gv_spy`` has
 35,755 cells with all 56 macros and ``gv_csr`` with SPY_EN=0 has 51,301, so
-either would fit one run once the FREEZE and RELEASE check of section 7.5 is
-made inside ``gv_spy``.
+either would fit one run. The FREEZE and RELEASE check is now made inside
+``gv_spy`` (section 7.5), but the cut that lays the spy out as a unit of its
+own applies to the ``gv_csr`` unit of the 8-lane build only, so
+``make pnr PNR_BUILD=input12`` still takes ``gv_csr_input12`` whole and has no
+unit for the paged spy.
 
 Timed from its synthesis, ``gv_csr_input12`` missed setup at WC by 1,150.1 ps
 on 2,068 endpoints, every one a pin of the spy input RAM. The enable of that
