@@ -18,8 +18,8 @@ four documents are in `doc/`. Software sees the block through the C register
 header `sw/include/gv_regs.h`. Release 1.2 added track lanes and vertex
 association to the oblique splits of release 1.1. The next release, 1.3, adds
 the 12-lane input, a build with twelve object lanes and 96 objects, which is
-built and tested at the unit and top level but not yet synthesized or laid out
-(known issues). The BUILD register reads major version 1, minor version 3,
+built and tested at the unit and top level but not yet synthesized whole or
+laid out (known issues). The BUILD register reads major version 1, minor version 3,
 natural latency 58, the TRACK bit and the OBJ_LANES bit, and `CHANGELOG.md`
 lists what each release holds. The known issues below are open.
 
@@ -133,9 +133,9 @@ CI.
 | `make formal` | The SymbiYosys proofs of `dv/formal` and the weight sweep of the node compare |
 | `make lint-units` | Verilator lint of each module alone |
 | `make format` | Verible formatting of the SystemVerilog sources in place |
-| `make test-full` | The two 200,000-event physics runs, one of them on a track ensemble, and the long forms of eleven traffic tests (`dv/top/tests_full.txt`) |
+| `make test-full` | The two 200,000-event physics runs of the default build, one of them on a track ensemble, and the long forms of twelve traffic tests, among them 200,000 events of `physics_input12` (`dv/top/tests_full.txt`) |
 | `make mass` | The mass-squared codes against NumPy float64 over more than a million pairs |
-| `make agreement` | Accept bits against a float64 evaluation over sixteen ensembles, at least 100,000 events and most of them on ensembles whose nodes read the track entries. The reference is onnxruntime's tree ensemble on the axis-only ensembles and a NumPy evaluation of the unrounded features in key units (`dv/scripts/oblique_eval.py`) on all, checked equal to onnxruntime where both run, since the onnxruntime operator splits on one feature per node. The vertex and track entries of the reference come from a NumPy float64 implementation of the specification (`dv/scripts/track_eval.py`, `make test` runs 6,462 of the events) |
+| `make agreement` | Accept bits against a float64 evaluation over sixteen ensembles, at least 100,000 events and most of them on ensembles whose nodes read the track entries. The reference is onnxruntime's tree ensemble on the axis-only ensembles and a NumPy evaluation of the unrounded features in key units (`dv/scripts/oblique_eval.py`) on all, checked equal to onnxruntime where both run, since the onnxruntime operator splits on one feature per node. The vertex and track entries of the reference come from a NumPy float64 implementation of the specification (`dv/scripts/track_eval.py`, `make test` runs 6,462 of the events). The 12-lane input adds five ensembles of its own, 20,000 events on its own harness |
 | `make synth` | Synthesis and timing of the 32-lane and 8-lane builds (`make synth-lanes-32`, `make synth-lanes-8`) |
 | `make synth-input12` | Synthesis and timing of the 12-lane input with all options on, in the same flow and report, at 8 tree lanes (`SYN_INPUT12_LANES=32` for 32 tree lanes). It is not part of `make synth` |
 | `make pnr` | Layout of the 8-lane build unit by unit to detailed route, from the one config and SDC of `make synth`, with routed timing at both corners (`UNIT=<unit>` lays out one unit, `PNR_BUILD=input12` the units of the 12-lane input that differ from the 8-lane build, and `make pnr-synth-<unit>` runs the flow's synthesis of one unit alone) |
@@ -171,7 +171,7 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 |---|---|---|---|
 | Natural latency, marker to accept | at most 60 clocks (112.6 ns), zero variation | 58 clocks (108.8 ns), variation 0, on axis-only, mixed and track ensembles | `make test` (`latency_58`, `latency_58_mixed`, `latency_58_track`) |
 | LATENCY at 255 | exact | 255 clocks, variation 0, on axis-only, mixed and track ensembles | `make test` (`latency_255`, `latency_255_mixed`, `latency_255_track`) |
-| Sustained rate | one event every 8 clocks for 200,000 events, none dropped | 200,000 events of the oblique track ensemble `trk_oblique_s120` (vertex in 191,145 events) and 200,000 of the mixed ensemble `hybrid_uniform_s20`, one every 8 clocks, none dropped, every decision and record matched. All 13 runs of `make test-full` passed in 11 min 22 s at 2.66 GB, alone on the machine | `make test-full` |
+| Sustained rate | one event every 8 clocks for 200,000 events, none dropped | 200,000 events of the oblique track ensemble `trk_oblique_s120` (vertex in 191,145 events) and 200,000 of the mixed ensemble `hybrid_uniform_s20`, one every 8 clocks, none dropped, every decision and record matched. All 13 runs of `make test-full` passed in 11 min 22 s at 2.66 GB, alone on the machine, before its row of the 12-lane input was added | `make test-full` |
 | Accept bits against float64 | at least 99.8% of generated events | 117,500 of 117,500 events (100.000%) on sixteen ensembles, 75,000 of them on ensembles whose nodes read the track entries (axis and oblique), with the vertex and track entries from a NumPy float64 implementation of the specification, 1 min 40 s as sixteen parts on six job slots with the harness already built | `make agreement` |
 | Mass-squared relative error, both pT above 8 LSB | at most 2^-7 | 2^-9.68 (1.22e-3) worst over 1,039,050 pairs, every code bit-exact to the specification | `make mass` |
 | Line and branch coverage | at least 90%, every exclusion with a reason | 1,240 of 1,302 points (95.2%), 59 excluded (constant functions, and a mass segment guard that the index cannot reach). Every RTL file is at 100% of its reachable points except `gv_spy` (78 of 80, two lines that only a 12-lane build without track lanes reaches) and `gv_csr_counters` (24 of 25). Toggle 220,915 of 225,962 bits (97.8%), without the top-level runs and the tree unit test | `make coverage` |
