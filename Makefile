@@ -348,7 +348,7 @@ PNR_UNITS := gv_tree_lane_head gv_tree_lane_tail gv_lane_tables gv_pair_slice gv
 # module below where that module is laid out under other parameters too.
 PNR_UNITS_lanes8  := $(PNR_UNITS)
 PNR_UNITS_input12 := gv_sort_jet_pairs gv_sort_jet_select gv_sort_egam gv_sort_muon_tau gv_sort_events \
-                     gv_unpack_input12 gv_lane_rx_dense gv_csr_input12
+                     gv_unpack_input12 gv_lane_rx_dense gv_csr_input12 gv_spy_input12
 
 PNR_MODULE_gv_sort_jet_pairs  := gv_sort_pairs
 PNR_MODULE_gv_sort_jet_select := gv_sort_select
@@ -357,6 +357,7 @@ PNR_MODULE_gv_sort_muon_tau   := gv_sort_group
 PNR_MODULE_gv_unpack_input12  := gv_unpack
 PNR_MODULE_gv_lane_rx_dense   := gv_lane_rx
 PNR_MODULE_gv_csr_input12     := gv_csr
+PNR_MODULE_gv_spy_input12     := gv_spy
 
 # Unit parameters, name and value pairs
 PNR_PARAMS_gv_lane_tables       := MULTICLASS_EN 1
@@ -375,6 +376,7 @@ PNR_PARAMS_gv_sort_muon_tau     := N 16 LEAD 2
 PNR_PARAMS_gv_unpack_input12    := OBJ_LANES 12
 PNR_PARAMS_gv_lane_rx_dense     := LANE 12 FORMAT FRAME_DENSE
 PNR_PARAMS_gv_csr_input12       := TREE_LANES $(PNR_LANES) PAIRWISE_EN 1 SPY_EN 1 MULTICLASS_EN 1 OBJ_LANES 12
+PNR_PARAMS_gv_spy_input12       := TRACK_EN 1 OBJ_LANES 12
 
 # Pin pitch in routing tracks where the pins, at the default two tracks, need a
 # larger die than the cells. The head and tail of the tree lane have 7,679 and

@@ -1940,8 +1940,10 @@ Unit                    Module              Parameters          Contents
 ``gv_unpack_input12``   ``gv_unpack``       OBJ_LANES=12        The 96 typed slots
 ``gv_lane_rx_dense``    ``gv_lane_rx``      LANE=12,            One of the twelve dense receivers
                                             FORMAT=FRAME_DENSE
-``gv_csr_input12``      ``gv_csr``          TREE_LANES=8, all   With ``gv_rate`` and the paged
-                                            options on,         ``gv_spy`` (56 macros)
+``gv_csr_input12``      ``gv_csr``          TREE_LANES=8, all   With ``gv_rate``, the paged spy
+                                            options on,         cut out as in section 7.5
+                                            OBJ_LANES=12
+``gv_spy_input12``      ``gv_spy``          TRACK_EN=1,         The paged spy with its 56 macros
                                             OBJ_LANES=12
 ======================  ==================  ==================  ==================================
 
@@ -1969,10 +1971,13 @@ Unit                    Cells    Area (um2)  Flops   Macros  Pins    Setup WC (p
 ``gv_sort_events``      2,442    708.3       1,818   0       1,214   +1,191.2
 ``gv_unpack_input12``   20,289   3,521.0     5,974   0       14,046  +1,099.8
 ``gv_lane_rx_dense``    9,528    1,493.4     2,109   0       690     +661.9
-``gv_csr_input12``      87,587   197,871.5   16,007  56      9,075   -1,150.1 (1)
+``gv_csr_input12``      52,408   7,172.9     7,814   0       754
+``gv_spy_input12``      36,110   190,808.6   8,193   56      8,478
 ======================  =======  ==========  ======  ======  ======  =============
 
-(1) Before the enable copies of the spy input RAM, given below.
+The two units of the register block were synthesized after the enable copies
+of the spy input RAM described below, and were not timed there. The area of
+``gv_spy_input12`` includes its macros.
 
 The pin settings follow the rule of section 7.2. The die that the cells need,
 with the 1 um core margin of the flow, must hold the pins with at least 10 % to
@@ -1996,15 +2001,12 @@ Unit                    Pin pitch (tracks)  Pin layers  Utilization (%)  Halo (u
 
 ``gv_csr`` with ``gv_rate`` and the paged ``gv_spy`` has 87,587 cells and 56
 macros, past the 60,000 cells that one run can take, like the 72,092 of the
-8-lane build (section 7.5). Alone from the synthesis step, ``gv_spy`` has
-35,755 cells with all 56 macros and ``gv_csr`` with SPY_EN=0 has 51,301, so
-either would fit one run. The FREEZE and RELEASE check is now made inside
-``gv_spy`` (section 7.5), but the cut that lays the spy out as a unit of its
-own applies to the ``gv_csr`` unit of the 8-lane build only, so
-``make pnr PNR_BUILD=input12`` still takes ``gv_csr_input12`` whole and has no
-unit for the paged spy.
+8-lane build (section 7.5). The cut of section 7.5 applies to every layout
+unit whose module is ``gv_csr``, so the 12-lane input is laid out as
+``gv_csr_input12`` without the spy and ``gv_spy_input12`` with it, each within
+one run.
 
-Timed from its synthesis, ``gv_csr_input12`` missed setup at WC by 1,150.1 ps
+Timed from its synthesis before the cut, ``gv_csr`` with the paged spy missed setup at WC by 1,150.1 ps
 on 2,068 endpoints, every one a pin of the spy input RAM. The enable of that
 RAM (``stage_busy_r`` or a read) was one net to all 52 columns, and synthesis
 does not buffer it, so in the 12-lane input one AO21 gate drove 53 loads with
@@ -2015,7 +2017,7 @@ and write enable, which the spy makes from the copy of the busy flag that
 already selects that group's address. From its synthesis step alone
 (``make pnr-synth-gv_spy`` with TRACK_EN=1 and OBJ_LANES=12) the paged spy then
 has 35,944 cells and meets setup at WC with +522.8 ps and hold at BC with
-+0.6 ps. ``gv_csr_input12`` has not been synthesized again since the change.
++0.6 ps. The register block with its spy has not been timed again since the change.
 
 The worst path of the dense receiver runs from the tag input into the read
 select, as in the standard receiver, whose synthesis meets setup with

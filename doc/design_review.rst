@@ -730,8 +730,9 @@ as listed.
      - ``make pnr PNR_BUILD=input12`` of each changed unit of the 12-lane
        input, not run yet (design notes, section 7.6). ``gv_readout`` turned
        out the same in both builds, because the record carries the flags of
-       16 lanes in every build. ``gv_csr_input12`` is still laid out with its
-       spy (87,587 cells), which is more than one layout run can route.
+       16 lanes in every build. The register block is laid out as
+       ``gv_csr_input12`` and the paged spy as ``gv_spy_input12``, as in the
+       8-lane build, because with its spy it takes 87,587 cells.
        The unit tests ``link_align`` and ``sort`` (``gv_lane_rx`` inside the
        first, ``gv_unpack`` inside the second) in the default configuration
        and as ``link_align_input12`` and ``sort_input12``

@@ -41,13 +41,14 @@ in every build.
   8-lane build: the split `gv_sort` (jet compares, jet rank and select, the
   e/gamma group, the muon and tau groups, and the event registers from
   `syn/gv_sort_events.sv`), `gv_unpack` with 96 slots, the dense
-  `gv_lane_rx` and `gv_csr` with the paged spy. `make pnr-synth-<unit>` runs
+  `gv_lane_rx`, `gv_csr` and the paged spy. `make pnr-synth-<unit>` runs
   the flow's synthesis of one unit alone. Only that step has been run for the
   new units. It gives 70,790 cells for the sort units and 87,587 for
   `gv_csr`, whose spy input RAM missed setup by 1,150.1 ps on its enable
   before placement. Each address copy group of the single-port RAM wrapper
   now takes its own enable and write enable, and the paged spy alone then
-  meets setup with +522.8 ps.
+  meets setup with +522.8 ps. With the spy cut out of `gv_csr`, as in the
+  8-lane build, the two units take 52,408 and 36,110 cells.
 - `make pnr` lays out `gv_spy` (26,551 cells, 40 macros) as a unit of its
   own, and the `gv_csr` unit (47,675 cells) leaves it out. `gv_csr` sends the
   FREEZE and RELEASE bits from registers set for the completing clock of the

@@ -215,10 +215,10 @@ weakness, with its reason.
   There, `gv_csr` with the paged spy missed setup at WC by 1,150.1 ps, because
   the enable of the spy input RAM was one unbuffered net to its 52 macro
   columns. Each address copy group now takes its own enable, and the spy alone
-  then meets setup with +522.8 ps (`make pnr-synth-gv_spy`); `gv_csr_input12`
-  has not been synthesized again. At 87,587 cells
-  that unit is also more than one layout run can route, and the spy cut of
-  the 8-lane build is not applied to it. The split `gv_sort`
+  then meets setup with +522.8 ps (`make pnr-synth-gv_spy`). With the spy
+  cut out, as in the 8-lane build, `gv_csr_input12` takes 52,408 cells and
+  `gv_spy_input12` 36,110 with its 56 macros (`make pnr-synth-<unit>`),
+  neither timed yet. The split `gv_sort`
   takes 70,790 cells in five units, and the dense CRC check meets setup with
   +822.5 ps, 113.7 ps later than the standard trailer check.
 - `make agreement` with the 20,000 events of the 12-lane input and
