@@ -1749,8 +1749,8 @@ Module                                                  Layout unit
 ======================================================  ========================================
 
 In the 12-lane input ``gv_sort`` is laid out as the units of its split, and
-``gv_unpack``, the dense ``gv_lane_rx`` and ``gv_csr`` as units of their own
-with the parameters of that build (section 7.6). Every other module keeps its
+``gv_unpack``, the dense ``gv_lane_rx``, ``gv_csr`` and the paged ``gv_spy``
+as units of their own with the parameters of that build (section 7.6). Every other module keeps its
 layout unit.
 
 7.4 Routed units
