@@ -33,14 +33,18 @@ module gv_menu_feat_cut
   // ===========================================================================
 
   // A hold lasts one marker spacing, so a valid sample after a full hold
-  // starts the next event even when the two holds touch.
+  // starts the next event even when the two holds touch. The position is
+  // taken from registers alone, because the valid bit arrives late and the
+  // position selects the cut group.
   logic                  hold_r;
   logic [HOLD_POS_W-1:0] hold_pos_r;
+  logic                  hold_restart;
   logic                  hold_first;
   logic [HOLD_POS_W-1:0] hold_pos;
 
-  assign hold_first = i_feat_info.valid && (!hold_r || (hold_pos_r == HOLD_POS_W'(LAST_POS)));
-  assign hold_pos   = hold_first ? '0 : hold_pos_r + 1'b1;
+  assign hold_restart = !hold_r || (hold_pos_r == HOLD_POS_W'(LAST_POS));
+  assign hold_first   = i_feat_info.valid && hold_restart;
+  assign hold_pos     = hold_restart ? '0 : hold_pos_r + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -56,15 +60,22 @@ module gv_menu_feat_cut
   // Feature cuts, one group per hold clock
   // ===========================================================================
 
-  cut_t  [    GROUPS-1:0][GROUP_CUTS-1:0] bank_cut;
-  logic                                   sel_valid_r;
-  logic  [HOLD_POS_W-1:0]                 sel_pos_r;
-  feat_t [GROUP_CUTS-1:0]                 sel_feat_r;
-  logic  [GROUP_CUTS-1:0]                 sel_op_lt_r;
-  logic  [GROUP_CUTS-1:0][     KEY_W-1:0] sel_thr_r;
-  logic  [GROUP_CUTS-1:0]                 group_pass;
+  cut_t  [           1:0][    GROUPS-1:0][GROUP_CUTS-1:0] table_cut;
+  cut_t  [           1:0][GROUP_CUTS-1:0]                 pos_cut;
+  cut_t  [GROUP_CUTS-1:0]                                 group_cut;
+  logic                                                   sel_valid_r;
+  logic  [HOLD_POS_W-1:0]                                 sel_pos_r;
+  feat_t [GROUP_CUTS-1:0]                                 sel_feat_r;
+  logic  [GROUP_CUTS-1:0]                                 sel_op_lt_r;
+  logic  [GROUP_CUTS-1:0][     KEY_W-1:0]                 sel_thr_r;
+  logic  [GROUP_CUTS-1:0]                                 group_pass;
 
-  assign bank_cut = i_cut[i_feat_info.bank];
+  // The group is selected in both banks first, so the late bank bit drives
+  // one group's selects, not those of every cut.
+  assign table_cut  = i_cut;
+  assign pos_cut[0] = table_cut[0][hold_pos];
+  assign pos_cut[1] = table_cut[1][hold_pos];
+  assign group_cut  = pos_cut[i_feat_info.bank];
 
   // Indices past the vector select an entry that is never valid
   feat_t [FEAT_SPAN-1:0] feat_span;
@@ -84,9 +95,9 @@ module gv_menu_feat_cut
   always_ff @(posedge i_clk) begin
     sel_pos_r <= hold_pos;
     for (int k = 0; k < GROUP_CUTS; k++) begin
-      sel_feat_r[k]  <= feat_span[bank_cut[hold_pos][k].idx];
-      sel_op_lt_r[k] <= bank_cut[hold_pos][k].op_lt;
-      sel_thr_r[k]   <= bank_cut[hold_pos][k].thr[KEY_W-1:0];
+      sel_feat_r[k]  <= feat_span[group_cut[k].idx];
+      sel_op_lt_r[k] <= group_cut[k].op_lt;
+      sel_thr_r[k]   <= group_cut[k].thr[KEY_W-1:0];
     end
   end
 
