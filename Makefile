@@ -474,6 +474,20 @@ pnr-synth-%:
 	$(PYTHON) syn/unit_synth.py $(subst %s,reports,$(PNR_BASE))/synth_stat.txt \
 	  $(subst %s,results,$(PNR_BASE))/1_2_yosys.v $(PNR_MODULE) $(PNR_DIR)/$*/synth_time.txt
 
+# Timing of that synthesized netlist before placement, with ideal clocks and
+# no wires, for comparing RTL changes of a unit ahead of its layout
+pnr-synth-sta-%:
+	@echo "== sta $* before placement"
+	mkdir -p $(PNR_DIR)/$*/synth_sta
+	GV_LIBS_WC="$$($(PNR_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	GV_LIBS_BC="$$($(PNR_MAKE) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
+	GV_TOP=$(PNR_MODULE) \
+	GV_NETLIST=$(subst %s,results,$(PNR_BASE))/1_2_yosys.v \
+	GV_SDC=syn/constraint.sdc \
+	GV_REPORTS=$(PNR_DIR)/$*/synth_sta \
+	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $(PNR_DIR)/$*/synth_sta/sta.log 2>&1
+	head -n 10 $(PNR_DIR)/$*/synth_sta/summary.rpt
+
 pnr-sta-%:
 	@echo "== sta $* after route"
 	GV_LIBS_WC="$$($(PNR_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \

@@ -138,7 +138,7 @@ CI.
 | `make agreement` | Accept bits against a float64 evaluation over sixteen ensembles, at least 100,000 events and most of them on ensembles whose nodes read the track entries. The reference is onnxruntime's tree ensemble on the axis-only ensembles and a NumPy evaluation of the unrounded features in key units (`dv/scripts/oblique_eval.py`) on all, checked equal to onnxruntime where both run, since the onnxruntime operator splits on one feature per node. The vertex and track entries of the reference come from a NumPy float64 implementation of the specification (`dv/scripts/track_eval.py`, `make test` runs 6,462 of the events). The 12-lane input adds five ensembles of its own, 20,000 events on its own harness |
 | `make synth` | Synthesis and timing of the 32-lane and 8-lane builds (`make synth-lanes-32`, `make synth-lanes-8`) |
 | `make synth-input12` | Synthesis and timing of the 12-lane input with all options on, in the same flow and report, at 8 tree lanes (`SYN_INPUT12_LANES=32` for 32 tree lanes). It is not part of `make synth` |
-| `make pnr` | Layout of the 8-lane build unit by unit to detailed route, from the one config and SDC of `make synth`, with routed timing at both corners (`UNIT=<unit>` lays out one unit, `PNR_BUILD=input12` the units of the 12-lane input that differ from the 8-lane build, and `make pnr-synth-<unit>` runs the flow's synthesis of one unit alone) |
+| `make pnr` | Layout of the 8-lane build unit by unit to detailed route, from the one config and SDC of `make synth`, with routed timing at both corners (`UNIT=<unit>` lays out one unit, `PNR_BUILD=input12` the units of the 12-lane input that differ from the 8-lane build, `make pnr-synth-<unit>` runs the flow's synthesis of one unit alone and `make pnr-synth-sta-<unit>` times that netlist before placement) |
 | `make gls` | The top-level test on the 8-lane netlist in Icarus and unit netlists under their own testbenches (`T=top`, `T=top_mutant`, `T=top_mutant_raw`) |
 
 The processor time (user and system) of single pieces of `make ci` is given
