@@ -1849,15 +1849,10 @@ Unit                      Cells    Best attempt                          How it 
 ``gv_sort``               27,773   Hold met after the clock tree with    Stopped at 12.5 GB to free
                                    8,135 buffers, 47 min into the first  memory for the netlist test
                                    detailed route pass
-``gv_menu_feat_cut``      44,057   Release 1.2 on 8 threads: 5 hold      Not an attempt alone. The
-                                   buffers after the clock tree, first   first run was ended by the
-                                   detailed route pass complete with     out-of-memory killer at
-                                   30,747 violations, 10,884 after the   15.96 GB beside unit builds
-                                   first optimization iteration and      (53 min 17 s). Detailed
-                                   10,281 at 90 % of the second          route was started again
-                                                                         from global route, paused
-                                                                         for two CI runs, and ended
-                                                                         with its shell at 16.5 GB
+``gv_menu_feat_cut``      44,057   Routed on 8 threads alone, 0 DRC.     First attempt, setup missed
+                                   Setup WC -68.6 ps on 56 endpoints     at WC. The RTL has been
+                                   (TNS -1,299.3 ps), BC +603.6 ps,      changed since (below) and
+                                   hold BC +33.9 ps, WC +69.1 ps         not laid out again
 ``gv_menu_score_trig``    37,007   Detailed placement, with pins on      Stopped to free memory for
                                    four layers                           other runs
 ``gv_csr``                47,675   Not laid out without its spy. The     Not run alone. The attempt
@@ -1906,6 +1901,28 @@ reset, found the two equal with the ``gv_csr`` parameters of the default,
 ``gv_csr``, so that ``syn/sta.tcl`` times the signals between the two units
 as it does those of every other unit. ``make synth`` has not been run since
 the split.
+
+The first attempt of ``gv_menu_feat_cut`` alone ran the flow in 1 h 33 min
+38 s at a peak of 21.91 GB, with 48,487 cells, 4,695.5 um2 at 43.4 %
+utilization and 504,867 um of wire. Detailed route ended with no violation.
+Every failing endpoint is a register of the selected feature
+(``sel_feat_r``), reached from the bank bit (``i_feat_info.bank``) or the valid
+bit of the feature event through the cut select. The bank bit selected the
+bank of all 64 cuts, about 1,600 loads behind a tree of four buffers, before
+the hold position chose one group of eight, and the valid bit set the hold
+position. The position now comes from registers alone, since it only
+matters while the valid bit is set, and the group of the position is taken
+in both banks before the bank bit selects between them, so that bit drives
+the selects of eight cuts. Before placement (``make pnr-synth-sta-<unit>``)
+the unit then meets setup at WC with +598.9 ps and 42,529 cells, where the
+laid-out RTL gave +536.3 ps and 44,057 cells, and its bank bit reaches the
+feature registers 56.5 ps earlier. The outputs are unchanged. The menu unit
+test, the ``menu`` proof of ``make formal``, the unit's mutant rows and the
+top-level tests ``physics``, ``swap_58`` and ``swap_table`` passed on the
+changed RTL, and the proofs of M68 and M134 were recorded again. An eqy
+proof of the change against the old RTL did not close, because the select
+registers that differ only while the valid bit is clear were left unmatched
+and their values at the start are free.
 
 7.6 Layout units of the 12-lane input
 -------------------------------------

@@ -70,6 +70,13 @@ in every build.
   input test the object counts at their maxima, the lane counter edges, tags
   of neighbouring events, skew with faults on every lane, the register map,
   the spy page edges, reset and degraded lanes.
+- `gv_menu_feat_cut` selects its cut group by the hold position in both
+  banks before the bank bit, and takes the position from registers alone.
+  Its first layout alone routed with no DRC violation but missed setup at WC
+  by 68.6 ps on 56 feature select registers, reached from the bank and valid
+  bits of the feature event through the select of all 64 cuts. Before
+  placement the change gains 62.6 ps of setup and removes 1,528 cells. The
+  outputs are unchanged, and the changed unit has not been laid out.
 - Eleven layout units were routed from the current RTL and meet setup and hold
   at WC and BC (`make pnr`): `gv_vertex_hist`, `gv_vertex_peak`, `gv_vertex_assoc`,
   `gv_pair_slice`, `gv_score`, `gv_readout`, `gv_model_bank_window`,
