@@ -19,8 +19,7 @@ class JobSlots:
 
     Make gives every recipe one slot of its own. Each further slot of a runner
     is a token taken from the jobserver and given back when its job ends, so
-    the runners and proofs of one make share the cores that its -j names. A
-    job may take several slots, as a build that compiles on four cores does.
+    the runners and proofs of one make share the cores that its -j names.
     Without a jobserver (a runner started by hand, or make -j with no number)
     every slot is free. In both cases this process holds at most limit slots
     at once, and never more than the -j count of make where it names one.
@@ -106,24 +105,21 @@ class JobSlots:
             self.lock.notify_all()
         return None
 
-    def acquire(self, count=1):
-        """count slots, waiting as long as it takes. The result is passed to release."""
-        slots = []
-        while len(slots) < count:
+    def acquire(self):
+        """One slot, waiting as long as it takes. The result is passed to release."""
+        while True:
             slot = self.take(self.POLL)
             if slot is not None:
-                slots.append(slot)
-        return slots
+                return slot
 
-    def release(self, slots):
-        for slot in slots:
-            if slot not in (OWN, FREE):
-                os.write(self.write_fd, slot)
-            with self.lock:
-                if slot == OWN:
-                    self.own_taken = False
-                self.held -= 1
-                self.lock.notify_all()
+    def release(self, slot):
+        if slot not in (OWN, FREE):
+            os.write(self.write_fd, slot)
+        with self.lock:
+            if slot == OWN:
+                self.own_taken = False
+            self.held -= 1
+            self.lock.notify_all()
 
 
 def usable_cores():

@@ -138,19 +138,17 @@ class Run:
         self.coverage = None
         self.limit_scale = 1
         self.after = []
-        self.slots = 1
         self.state = None
         self.elapsed = 0.0
 
 
 class Build:
-    def __init__(self, name, directory, cmd, slots):
+    def __init__(self, name, directory, cmd):
         self.name = name
         self.label = name
         self.key = f"build {name}"
         self.dir = directory
         self.cmd = cmd
-        self.slots = slots
         self.memory = 0.0
         self.ok = False
         self.message = ""
@@ -272,7 +270,7 @@ def unit_tests(builds, runs, coverage, cxx_opt=None):
             cmd += params
             cmd += [str(tb.relative_to(ROOT)), "--top-module", f"tb_{unit}",
                     "-Mdir", str(out), "-o", f"tb_{unit}"]
-            build = Build(name, out, cmd, 1)
+            build = Build(name, out, cmd)
             builds.append(build)
             for seed in seeds:
                 run = Run(name, f"{name} seed={seed}",
@@ -320,7 +318,7 @@ def top_tests(builds, runs, listing, coverage, cxx_opt=None):
                 cmd += cover_makeflags(TOP_COVERAGE_OPT[build_name])
             else:
                 cmd += opt_flags(cxx_opt)
-            harness[build_name] = Build(f"top_{build_name}", out, cmd, 1)
+            harness[build_name] = Build(f"top_{build_name}", out, cmd)
             sizes = TOP_BUILD_GB["coverage" if coverage else "plain"]
             harness[build_name].memory = sizes.get(build_name, sizes["other"])
             builds.append(harness[build_name])
@@ -411,7 +409,6 @@ def main():
 
     slots = JobSlots(int(os.environ.get("JOBS", "0")) or usable_cores())
     ledger = MemoryLedger.shared(BUILD_ROOT / "memory.ledger")
-    jobs = slots.limit
     timeout = float(os.environ.get("TEST_TIMEOUT", "900"))
     known = set(read_list(ROOT / "dv" / "known_failures.txt"))
 
@@ -563,7 +560,7 @@ def main():
              enumerate(top_builds + [b for b in builds if b not in top_builds] + runs)}
     ready = []
     done = queue.Queue()
-    held = []
+    slot = None
     running = 0
 
     def queue_item(item):
@@ -600,8 +597,9 @@ def main():
             running -= 1
             finish(item, result)
         if not ready:
-            slots.release(held)
-            held = []
+            if slot is not None:
+                slots.release(slot)
+                slot = None
             if running:
                 item, result = done.get()
                 running -= 1
@@ -614,18 +612,17 @@ def main():
             heapq.heappop(ready)
             finish(item, decided)
             continue
-        if len(held) < item.slots:
+        if slot is None:
             slot = slots.take(JobSlots.POLL)
-            if slot is not None:
-                held.append(slot)
             continue
 
         heapq.heappop(ready)
-        taken, held = held[:item.slots], held[item.slots:]
         print(f"START  {item.label} ({start_note(item, expected, rank)})", flush=True)
-        threading.Thread(target=work, args=(item, taken), daemon=True).start()
+        threading.Thread(target=work, args=(item, slot), daemon=True).start()
+        slot = None
         running += 1
-    slots.release(held)
+    if slot is not None:
+        slots.release(slot)
 
     counts = {state: list(results.values()).count(state)
               for state in ("PASS", "FAIL", "XFAIL", "XPASS", "SKIP")}
@@ -689,14 +686,14 @@ def priorities(builds, runs, expected):
 
 
 def start_note(item, expected, rank):
-    """Expected time and job slots of a build or run, as printed when it starts."""
+    """Expected time of a build or run, as printed when it starts."""
     own = expected.get(item.key)
     note = f"expected {own:.0f} s" if own is not None else "expected time unknown"
     if own is not None and math.isinf(rank[id(item)]):
         note += ", a run that waits for it has no expected time"
     elif own is not None and rank[id(item)] > own + 0.5:
         note += f", {rank[id(item)]:.0f} s with the runs that wait for it"
-    return note + f", {item.slots} slot{'s' if item.slots > 1 else ''}"
+    return note
 
 
 def write_times(mode, builds, runs):
