@@ -106,6 +106,14 @@ UNIT_COVERAGE_FLAGS = {"tree": LINE_COVERAGE_FLAGS}
 # wrote the same coverage data at either level. The track parameter
 # testbench came out 3 s slower at -O0 and stays at -Os.
 COVERAGE_UNITS_O0 = {"vertex", "swap", "pair", "spy", "ram_asap7", "csr", "rate"}
+
+# The evaluation of the tree and alignment testbenches is compiled at -O1 in
+# place of -Os. The tree build took 118 s of processor time instead of 133 s
+# and its first seed 77 s instead of 92 s, the alignment build 128 s instead
+# of 150 s and its three seeds 27 s instead of 32 s, with the same coverage
+# data. The feature testbench built 10 s faster at -O1 but its seeds ran 6 s
+# slower, so it stays at -Os.
+COVERAGE_UNITS_O1 = {"tree", "link_align"}
 COVER_SOURCES = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "cover").glob("*.sv"))
 TIME = "/usr/bin/time"
 
@@ -117,10 +125,13 @@ def cover_makeflags(level):
     return ["-MAKEFLAGS", f"OPT_FAST={level}", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
 
 
-# Evaluation level of each top-level coverage harness. The no-track harness
-# built in 328 s of processor time at -O1 instead of 480 s at -O2, and its test
-# then ran in 110 s instead of 123 s with the same coverage data.
-TOP_COVERAGE_OPT = {"default": "-O2", "min": "-O1", "lanes8": "-O1", "notrack": "-O1", "input12": "-O1"}
+# Evaluation level of the top-level coverage harnesses. At -O1 a harness builds
+# in less processor time than at -O2 and its tests run no slower: the no-track
+# harness built in 328 s instead of 480 s and its test ran in 110 s instead of
+# 123 s, and the default harness built in 379 s instead of 499 s and its
+# physics, degraded and swap_58 tests ran in 109, 22 and 28 s instead of 115,
+# 25 and 31 s. Every run wrote the same coverage data at either level.
+TOP_COVERAGE_OPT = "-O1"
 
 # Verilator's own closing report, printed after the testbench's last line
 SIM_TRAILER = re.compile(r"^- (\S+:\d+: (Second )?[Vv]erilog \$finish|S i m u l a t i o n|Verilator: )")
@@ -267,6 +278,8 @@ def unit_tests(builds, runs, coverage, cxx_opt=None):
             if coverage:
                 cmd += UNIT_COVERAGE_FLAGS.get(unit, COVERAGE_FLAGS) + COVER_SOURCES
             cmd += opt_flags(level)
+            if coverage and unit in COVERAGE_UNITS_O1:
+                cmd += ["-MAKEFLAGS", "OPT_FAST=-O1"]
             cmd += params
             cmd += [str(tb.relative_to(ROOT)), "--top-module", f"tb_{unit}",
                     "-Mdir", str(out), "-o", f"tb_{unit}"]
@@ -315,7 +328,7 @@ def top_tests(builds, runs, listing, coverage, cxx_opt=None):
             cmd += [str(src.relative_to(ROOT)) for src in sources]
             if coverage:
                 cmd += TOP_COVERAGE_FLAGS[build_name] + COVER_SOURCES
-                cmd += cover_makeflags(TOP_COVERAGE_OPT[build_name])
+                cmd += cover_makeflags(TOP_COVERAGE_OPT)
             else:
                 cmd += opt_flags(cxx_opt)
             harness[build_name] = Build(f"top_{build_name}", out, cmd)
