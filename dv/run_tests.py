@@ -99,21 +99,22 @@ TOP_COVERAGE_FLAGS = {
 }
 UNIT_COVERAGE_FLAGS = {"tree": LINE_COVERAGE_FLAGS}
 
-# Unit testbenches whose coverage seeds run for seconds are compiled at -O0,
-# the others at Verilator's own -Os. Their builds and seeds together took
-# 303 s less processor time at -O0, 176 s of it on the vertex testbench (422 s
-# to build and 27 s of seeds at -Os, 132 s and 141 s at -O0), and every seed
-# wrote the same coverage data at either level. The track parameter
-# testbench came out 3 s slower at -O0 and stays at -Os.
+# Unit testbenches whose coverage seeds run for seconds are compiled at -O0.
+# Their builds and seeds together took 303 s less processor time at -O0 than
+# at Verilator's own -Os, 176 s of it on the vertex testbench (422 s to build
+# and 27 s of seeds at -Os, 132 s and 141 s at -O0), and every seed wrote the
+# same coverage data at either level. The track parameter testbench came out
+# 3 s slower at -O0 than at -Os and is not among them.
 COVERAGE_UNITS_O0 = {"vertex", "swap", "pair", "spy", "ram_asap7", "csr", "rate"}
 
-# The evaluation of the tree and alignment testbenches is compiled at -O1 in
-# place of -Os. The tree build took 118 s of processor time instead of 133 s
-# and its first seed 77 s instead of 92 s, the alignment build 128 s instead
-# of 150 s and its three seeds 27 s instead of 32 s, with the same coverage
-# data. The feature testbench built 10 s faster at -O1 but its seeds ran 6 s
-# slower, so it stays at -Os.
-COVERAGE_UNITS_O1 = {"tree", "link_align"}
+# The evaluation of the other unit testbenches is compiled at -O1 in place of
+# -Os, and their constructors stay unoptimized. Ten of them took 95 s less
+# processor time to build and run their seeds, 30 s of it on the tree
+# testbench (133 s to build and 92 s for its first seed at -Os, 118 s and 77 s
+# at -O1) and 27 s on the alignment testbench, with the same coverage data.
+# The readout testbench came out even, and the delay and RAM testbenches,
+# which build in seconds, were not measured.
+COVERAGE_UNIT_OPT = "-O1"
 COVER_SOURCES = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "cover").glob("*.sv"))
 TIME = "/usr/bin/time"
 
@@ -278,8 +279,8 @@ def unit_tests(builds, runs, coverage, cxx_opt=None):
             if coverage:
                 cmd += UNIT_COVERAGE_FLAGS.get(unit, COVERAGE_FLAGS) + COVER_SOURCES
             cmd += opt_flags(level)
-            if coverage and unit in COVERAGE_UNITS_O1:
-                cmd += ["-MAKEFLAGS", "OPT_FAST=-O1"]
+            if coverage and unit not in COVERAGE_UNITS_O0:
+                cmd += ["-MAKEFLAGS", f"OPT_FAST={COVERAGE_UNIT_OPT}"]
             cmd += params
             cmd += [str(tb.relative_to(ROOT)), "--top-module", f"tb_{unit}",
                     "-Mdir", str(out), "-o", f"tb_{unit}"]
