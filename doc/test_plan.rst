@@ -42,7 +42,9 @@ runners of the mutant copies use the same ledger, which ``make ci`` names in
 other reservation is held. The figures are those of ``TOP_BUILD_GB`` in the
 runner and ``ELAB_GB_<build>`` in the Makefile, about a quarter above the
 summed peak of each process tree as measured (5.6 GB for the coverage harness
-of the 12-lane input, 6.9 GB for its -O2 harness).
+of the 12-lane input, 6.9 GB for its -O2 harness). The largest process of the
+default coverage harness build, Verilator itself, took 2.66 GB at -O1 as at
+-O2, so the figures do not change with the compile level.
 
 2. Unit tests
 =============
@@ -1492,9 +1494,12 @@ for each arm of an if, a case item and a conditional operator, so the line
 figures include branches. Every point is counted once over all instances,
 parameter sets and builds. Verilator places no points in packages, so the
 package functions (the CRC, the record beats and the key helpers) are measured
-only through the tests of their callers. The constructors that register the
-points are compiled without optimization and the evaluation at -O2, because the
-harness build otherwise takes several times longer.
+only through the tests of their callers. In the top-level harness the
+constructors that register the points are compiled without optimization and the
+evaluation at -O1, because the harness build otherwise takes several times
+longer. At -O1 the default harness built in a quarter less processor time than
+at -O2, and three of its tests ran 5 to 12 % faster with the same coverage
+data.
 
 6.2 Results per file
 --------------------

@@ -26,9 +26,9 @@ in every build.
   harness.
 - The fast files of a -O0 build are compiled in one group per compile job.
   The coverage builds of seven unit testbenches whose seeds take seconds are
-  compiled at -O0, and the evaluation of every top-level coverage harness
-  but the default build's at -O1. Each check of `make ci` prints its own
-  wall and processor time.
+  compiled at -O0, and the evaluation of every other unit coverage
+  testbench and of every top-level coverage harness at -O1. Each check of
+  `make ci` prints its own wall and processor time.
 - `make pnr` lays out each tree lane as `gv_tree_lane_head` (levels 0 to 2,
   34,479 cells) and `gv_tree_lane_tail` (levels 3 to 5, 36,221 cells), from the
   layout-only wrappers in `syn/`, synthesized flat (`GV_FLATTEN`). The cut

@@ -145,7 +145,8 @@ The processor time (user and system) of single pieces of `make ci` is given
 below. Each piece was run alone under `/usr/bin/time` on the eight-core
 machine while layouts ran beside it at a higher priority, so the figures
 carry some contention. The single builds were made without the compiler
-cache, as in a clean checkout, and the mutant rows with it.
+cache, as in a clean checkout, and the mutant rows with it. The pieces of the
+last four rows were built with one compile job and ran on one core at a time.
 
 | Piece | Processor time | Measured by |
 |---|---|---|
@@ -160,6 +161,10 @@ cache, as in a clean checkout, and the mutant rows with it.
 | Four mutant rows of the tree test (M19, M21, M22, M23) | 279 s, 218 s with the -O0 files compiled in groups | `make mutants` |
 | Top-level mutant row M112 (powerup) | 150 s with the compiler cache, and its harness build alone without the cache 192 s, 157 s in groups | `make mutants` |
 | Mutant builds of the tree, link, vertex, register and swap tests at -O0 | 69, 71, 86, 30 and 49 s, and 51, 44, 77, 26 and 43 s in groups | `make mutants` |
+| Top-level coverage harness of the default build, and its physics, degraded and swap_58 tests | 499 s, and 115, 25 and 31 s at -O2. 379 s, and 109, 22 and 28 s at -O1, with the same coverage data | the harness build of `make coverage`, `T="physics degraded swap_58"` |
+| Coverage builds and seeds of ten unit testbenches then at -Os (tree with its first seed only, alignment, feature, score, window, sort, menu, final, track parameter and readout) | 95 s less at -O1, 30 s of it on the tree testbench (133 s and 92 s at -Os, 118 s and 77 s at -O1) and 27 s on the alignment testbench, with the same coverage data. The readout testbench came out even | `make coverage T=<unit>` |
+| Mutant rows M18, M19 and M21 of the tree test, in that order | 87, 72 and 42 s, of which 34, 40 and 8 s in the seed that failed. At -O1, 100, 45 and 82 s, and M21 64 s with its files in groups | `make mutants` |
+| Top-level mutant rows M112 and M69 (powerup), in that order | 158 s and 350 s, of which 0.3 s and 217 s in the test | `make mutants` |
 
 ## Measured results
 
@@ -264,8 +269,16 @@ weakness, with its reason.
   idle. The cuts of this release (the -O0 files compiled in groups, seven
   unit coverage builds at -O0 and four top-level coverage harnesses at -O1,
   estimated at about 2,300 s from single pieces) were largely taken up by the
-  thirteen new top-level rows of the 12-lane input and the proof of M68. The
-  coverage check (8,177 s) and the mutants (4,689 s) take most of the time.
+  thirteen new top-level rows of the 12-lane input and the proof of M68.
+  Compiling the default coverage harness and the other unit coverage
+  testbenches at -O1 saved 228 s in the pieces measured, and is estimated at
+  about 390 s over `make ci`, which would then take about 13,450 s (an
+  estimate, since `make ci` has not been run with it). The coverage check
+  (8,177 s) and the mutants (4,689 s) take most of the time. A mutant row
+  recompiles most of its test's C++, because a one-line fault often changes
+  the generated class headers that every file includes, and a top-level row
+  can spend over 200 s of its -O0 run on the APB table load before its fault
+  shows (M69).
 - A change to a file that the mutant proofs read costs up to 11 minutes per
   proof in `make mutants`, because a proof runs again whenever its digest in
   `dv/mutants/proved.tsv` differs.
