@@ -99,13 +99,22 @@ TOP_COVERAGE_FLAGS = {
 }
 UNIT_COVERAGE_FLAGS = {"tree": LINE_COVERAGE_FLAGS}
 
-# Unit testbenches whose coverage seeds run for seconds are compiled at -O0,
-# the others at Verilator's own -Os. Their builds and seeds together took
-# 303 s less processor time at -O0, 176 s of it on the vertex testbench (422 s
-# to build and 27 s of seeds at -Os, 132 s and 141 s at -O0), and every seed
-# wrote the same coverage data at either level. The track parameter
-# testbench came out 3 s slower at -O0 and stays at -Os.
+# Unit testbenches whose coverage seeds run for seconds are compiled at -O0.
+# Their builds and seeds together took 303 s less processor time at -O0 than
+# at Verilator's own -Os, 176 s of it on the vertex testbench (422 s to build
+# and 27 s of seeds at -Os, 132 s and 141 s at -O0), and every seed wrote the
+# same coverage data at either level. The track parameter testbench came out
+# 3 s slower at -O0 than at -Os and is not among them.
 COVERAGE_UNITS_O0 = {"vertex", "swap", "pair", "spy", "ram_asap7", "csr", "rate"}
+
+# The evaluation of the other unit testbenches is compiled at -O1 in place of
+# -Os, and their constructors stay unoptimized. Ten of them took 95 s less
+# processor time to build and run their seeds, 30 s of it on the tree
+# testbench (133 s to build and 92 s for its first seed at -Os, 118 s and 77 s
+# at -O1) and 27 s on the alignment testbench, with the same coverage data.
+# The readout testbench came out even, and the delay and RAM testbenches,
+# which build in seconds, were not measured.
+COVERAGE_UNIT_OPT = "-O1"
 COVER_SOURCES = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "cover").glob("*.sv"))
 TIME = "/usr/bin/time"
 
@@ -117,10 +126,13 @@ def cover_makeflags(level):
     return ["-MAKEFLAGS", f"OPT_FAST={level}", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
 
 
-# Evaluation level of each top-level coverage harness. The no-track harness
-# built in 328 s of processor time at -O1 instead of 480 s at -O2, and its test
-# then ran in 110 s instead of 123 s with the same coverage data.
-TOP_COVERAGE_OPT = {"default": "-O2", "min": "-O1", "lanes8": "-O1", "notrack": "-O1", "input12": "-O1"}
+# Evaluation level of the top-level coverage harnesses. At -O1 a harness builds
+# in less processor time than at -O2 and its tests run no slower: the no-track
+# harness built in 328 s instead of 480 s and its test ran in 110 s instead of
+# 123 s, and the default harness built in 379 s instead of 499 s and its
+# physics, degraded and swap_58 tests ran in 109, 22 and 28 s instead of 115,
+# 25 and 31 s. Every run wrote the same coverage data at either level.
+TOP_COVERAGE_OPT = "-O1"
 
 # Verilator's own closing report, printed after the testbench's last line
 SIM_TRAILER = re.compile(r"^- (\S+:\d+: (Second )?[Vv]erilog \$finish|S i m u l a t i o n|Verilator: )")
@@ -138,19 +150,17 @@ class Run:
         self.coverage = None
         self.limit_scale = 1
         self.after = []
-        self.slots = 1
         self.state = None
         self.elapsed = 0.0
 
 
 class Build:
-    def __init__(self, name, directory, cmd, slots):
+    def __init__(self, name, directory, cmd):
         self.name = name
         self.label = name
         self.key = f"build {name}"
         self.dir = directory
         self.cmd = cmd
-        self.slots = slots
         self.memory = 0.0
         self.ok = False
         self.message = ""
@@ -269,10 +279,12 @@ def unit_tests(builds, runs, coverage, cxx_opt=None):
             if coverage:
                 cmd += UNIT_COVERAGE_FLAGS.get(unit, COVERAGE_FLAGS) + COVER_SOURCES
             cmd += opt_flags(level)
+            if coverage and unit not in COVERAGE_UNITS_O0:
+                cmd += ["-MAKEFLAGS", f"OPT_FAST={COVERAGE_UNIT_OPT}"]
             cmd += params
             cmd += [str(tb.relative_to(ROOT)), "--top-module", f"tb_{unit}",
                     "-Mdir", str(out), "-o", f"tb_{unit}"]
-            build = Build(name, out, cmd, 1)
+            build = Build(name, out, cmd)
             builds.append(build)
             for seed in seeds:
                 run = Run(name, f"{name} seed={seed}",
@@ -317,10 +329,10 @@ def top_tests(builds, runs, listing, coverage, cxx_opt=None):
             cmd += [str(src.relative_to(ROOT)) for src in sources]
             if coverage:
                 cmd += TOP_COVERAGE_FLAGS[build_name] + COVER_SOURCES
-                cmd += cover_makeflags(TOP_COVERAGE_OPT[build_name])
+                cmd += cover_makeflags(TOP_COVERAGE_OPT)
             else:
                 cmd += opt_flags(cxx_opt)
-            harness[build_name] = Build(f"top_{build_name}", out, cmd, 1)
+            harness[build_name] = Build(f"top_{build_name}", out, cmd)
             sizes = TOP_BUILD_GB["coverage" if coverage else "plain"]
             harness[build_name].memory = sizes.get(build_name, sizes["other"])
             builds.append(harness[build_name])
@@ -411,7 +423,6 @@ def main():
 
     slots = JobSlots(int(os.environ.get("JOBS", "0")) or usable_cores())
     ledger = MemoryLedger.shared(BUILD_ROOT / "memory.ledger")
-    jobs = slots.limit
     timeout = float(os.environ.get("TEST_TIMEOUT", "900"))
     known = set(read_list(ROOT / "dv" / "known_failures.txt"))
 
@@ -563,7 +574,7 @@ def main():
              enumerate(top_builds + [b for b in builds if b not in top_builds] + runs)}
     ready = []
     done = queue.Queue()
-    held = []
+    slot = None
     running = 0
 
     def queue_item(item):
@@ -600,8 +611,9 @@ def main():
             running -= 1
             finish(item, result)
         if not ready:
-            slots.release(held)
-            held = []
+            if slot is not None:
+                slots.release(slot)
+                slot = None
             if running:
                 item, result = done.get()
                 running -= 1
@@ -614,18 +626,17 @@ def main():
             heapq.heappop(ready)
             finish(item, decided)
             continue
-        if len(held) < item.slots:
+        if slot is None:
             slot = slots.take(JobSlots.POLL)
-            if slot is not None:
-                held.append(slot)
             continue
 
         heapq.heappop(ready)
-        taken, held = held[:item.slots], held[item.slots:]
         print(f"START  {item.label} ({start_note(item, expected, rank)})", flush=True)
-        threading.Thread(target=work, args=(item, taken), daemon=True).start()
+        threading.Thread(target=work, args=(item, slot), daemon=True).start()
+        slot = None
         running += 1
-    slots.release(held)
+    if slot is not None:
+        slots.release(slot)
 
     counts = {state: list(results.values()).count(state)
               for state in ("PASS", "FAIL", "XFAIL", "XPASS", "SKIP")}
@@ -689,14 +700,14 @@ def priorities(builds, runs, expected):
 
 
 def start_note(item, expected, rank):
-    """Expected time and job slots of a build or run, as printed when it starts."""
+    """Expected time of a build or run, as printed when it starts."""
     own = expected.get(item.key)
     note = f"expected {own:.0f} s" if own is not None else "expected time unknown"
     if own is not None and math.isinf(rank[id(item)]):
         note += ", a run that waits for it has no expected time"
     elif own is not None and rank[id(item)] > own + 0.5:
         note += f", {rank[id(item)]:.0f} s with the runs that wait for it"
-    return note + f", {item.slots} slot{'s' if item.slots > 1 else ''}"
+    return note
 
 
 def write_times(mode, builds, runs):
