@@ -1812,7 +1812,12 @@ The units below were routed from earlier RTL and have not been routed since.
 from release 1.1. Because ``unpacked_evt_t`` holds 96 slots in every build,
 ``gv_unpack`` of the 8-lane build now has 14,046 pins instead of 7,114, and
 its run from the current RTL stopped at pin placement with 8,872 places on M4
-and M5. It now takes its pins on M4 to M7 as well.
+and M5. With its pins on M4 to M7 as well, the next run placed the unit,
+inserted 3,963 hold buffers after the clock tree and took detailed route from
+6,489 violations to 11 in 27 iterations at 11.8 GB. It was stopped there after
+1 h 31 min on 4 threads beside ``gv_vertex_select`` to free the machine for
+CI, so it is not an attempt and the figures below stay those of the earlier
+RTL.
 
 ========================  =============  =============  ============  ============
 Unit                      Setup WC (ps)  Setup BC (ps)  Hold BC (ps)  Hold WC (ps)
@@ -1861,10 +1866,13 @@ Unit                      Cells    Best attempt                          How it 
                                    macros
 ``gv_spy``                26,551   Not laid out yet                      Not run
 ``gv_model_bank_tables``  34,050   Not laid out from the current RTL     Not run
-``gv_vertex_select``      12,335   Not placed. Its 10,310 pins did not   Stopped at pin placement.
-                                   fit the die at two tracks on M4 and   Queued again at one track on
-                                   M5 (2,752 places), nor at one track   four layers and 28 %
-                                   on four layers at 40 % (9,608)        utilization, not run
+``gv_vertex_select``      12,335   At one track on four layers and 28 %  Stopped after 1 h 31 min on 4
+                                   utilization the pins fit and the      threads beside
+                                   unit was placed, with 599 hold        ``gv_unpack``, in the 57th
+                                   buffers after the clock tree.         detailed route iteration, to
+                                   Detailed route went from 4,696        free the machine for CI. Not
+                                   violations to 3 by the 12th           an attempt
+                                   iteration and stayed at 3 to 7
 ========================  =======  ====================================  ============================
 
 ``gv_csr`` with ``gv_rate`` and ``gv_spy`` has 72,092 cells and 40 macros in

@@ -186,7 +186,7 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 | Timing at 533 MHz before placement, 32-lane build | no negative setup or hold slack at WC and BC | Release 1.1: setup +397.3 ps at WC, hold +1.8 ps at BC. Not run on release 1.2 | `make synth-lanes-32` |
 | Timing at 533 MHz before placement, 8-lane build | no negative setup or hold slack at WC and BC | Met: setup +268.7 ps at WC, hold +1.6 ps at BC, flow 1 h 00 min 04 s at 5.07 GB, 1 h 04 min 36 s and 7.81 GB with timing | `make synth-lanes-8` |
 | Unit outputs into other units | not later than the 562.8 ps input delay, or listed with a reason | 501.3 ps in the 8-lane build, with the listed SWAP_CTRL refusal at 640.2 ps. Release 1.1: not met in the 32-lane build, 611.7 ps (known issues) | `make synth-lanes-8`, `make synth-lanes-32` |
-| Layout of the 8-lane build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with separate minimum and maximum port delays | Met by the 11 units laid out from the current RTL, worst setup +14.3 ps (`gv_vertex_assoc`) and hold +16.7 ps (`gv_readout`), each in at most 1 h 39 min and 9.42 GB. Two more (`gv_unpack`, `gv_final`) met on earlier RTL. The other 11 of the 24 units have no routed figure (known issues) | `make pnr` |
+| Layout of the 8-lane build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with separate minimum and maximum port delays | Met by the 11 units laid out from the current RTL, worst setup +14.3 ps (`gv_vertex_assoc`) and hold +16.7 ps (`gv_readout`), each in at most 1 h 39 min and 9.42 GB. Two more (`gv_unpack`, `gv_final`) met on earlier RTL. `gv_menu_feat_cut` missed setup at WC by 68.6 ps in its first layout alone, since changed in its RTL. The other 10 of the 24 units have no routed figure (known issues) | `make pnr` |
 | Netlist simulation | one top-level test passes on the netlist, every control output known from x through reset | Release 1.1: passed on the 8-lane netlist with 210 events, and both fault copies caught. Release 1.2 has not been run on a netlist (known issues) | `make gls T="top top_mutant top_mutant_raw"` |
 | CI run time | aims at half an hour for the six checks, and within 120 minutes on two cores | `.ci/run` passed on eight cores in 32 min 15 s with nothing else running, 3.85 hours of processor time (12,914 s user and 931 s system in `make ci`): lint 273 s, elaboration 414 s, formal 288 s, mutants 4,689 s and coverage 8,177 s of processor time. The largest process took 7.59 GB and the whole process tree at most 8.97 GB, sampled each second. Not run on two cores (known issues) | `make ci` (`.ci/run`) |
 
@@ -199,15 +199,14 @@ weakness, with its reason.
   first layout alone (`make pnr UNIT=gv_menu_feat_cut`, 1 h 34 min, 21.91 GB,
   no DRC violation, hold met). The RTL change that followed gains 62.6 ps
   before placement and has not been laid out (design notes, section 7.5).
-- Eleven of the 24 layout units have no routed figure (`make pnr`): the tree
+- Ten of the 24 layout units have no routed figure (`make pnr`): the tree
   lane head and tail, `gv_lane_tables`, `gv_feat`, `gv_sort`,
-  `gv_menu_feat_cut`, `gv_menu_score_trig`, `gv_csr`, `gv_spy`,
-  `gv_model_bank_tables` and `gv_vertex_select` (design notes, section 7.5).
-  None of the first ten but `gv_menu_feat_cut` has been laid out from the
-  current RTL to the end of detailed route, and the largest of them need the
-  machine alone. `gv_vertex_select` stopped at pin
-  placement, because its 10,310 pins did not fit the die of its cells, and its
-  new pin settings have not been run.
+  `gv_menu_score_trig`, `gv_csr`, `gv_spy`, `gv_model_bank_tables` and
+  `gv_vertex_select` (design notes, section 7.5). None of them has been laid
+  out from the current RTL to the end of detailed route, and the largest of
+  them need the machine alone. With its pins at one track on M4 to M7,
+  `gv_vertex_select` was placed and reached 3 router violations, where its
+  run was stopped to free the machine, so that run is no attempt.
 - `gv_csr` with its spy (72,092 cells) was more than one layout run can
   route, so `gv_spy` is now a layout unit of its own. Neither `gv_csr` without
   the spy (47,675 cells) nor `gv_spy` (26,551 cells, 40 macros) has been laid
@@ -217,7 +216,9 @@ weakness, with its reason.
   (release 1.1 or before), and have not been routed since (`make pnr`).
   `gv_unpack` of the current RTL stopped at pin placement, because its output
   type now holds 96 slots in every build, which gives it 14,046 pins in the
-  8-lane build instead of 7,114. It now takes pins on M4 to M7, not run yet.
+  8-lane build instead of 7,114. With its pins on M4 to M7 it was placed and
+  reached 11 router violations, where its run was stopped to free the
+  machine, so that run is no attempt.
 - The 12-lane input has not been synthesized whole (`make synth-input12`) or
   laid out (`make pnr PNR_BUILD=input12`), because the layouts of release 1.2
   come first on the machine, so its timing at 533 MHz is not shown. Only its
