@@ -182,13 +182,13 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 | Line and branch coverage | at least 90%, every exclusion with a reason | 1,240 of 1,302 points (95.2%), 59 excluded (constant functions, and a mass segment guard that the index cannot reach). Every RTL file is at 100% of its reachable points except `gv_spy` (78 of 80, two lines that only a 12-lane build without track lanes reaches) and `gv_csr_counters` (24 of 25). Toggle 220,915 of 225,962 bits (97.8%), without the top-level runs and the tree unit test | `make coverage` |
 | Cover points | every point of the test plan hit | 212 of 212 required (215 in the data) | `make coverage` |
 | Formal proofs | unbounded where possible, a bounded proof states its depth | The 11 tasks pass, the seven proofs among them unbounded (test plan, section 4.1). The 12 lemma tasks of the node compare pass in 106 s, and the node sweep of 65,536 weight pairs with 134 cases each in 42 s | `make formal` |
-| Mutants | 30 one-line faults, at most two waived | 151 rows, 133 killed and 17 proved equivalent, M160 waived (known issues), none survived, 25.2 min with six rows at a time in the eight-core CI run | `make mutants` |
+| Mutants | 30 one-line faults, at most two waived | 151 rows, 133 killed and 17 proved equivalent, M160 waived (known issues), none survived, 18.3 min with six rows at a time in the eight-core CI run | `make mutants` |
 | Timing at 533 MHz before placement, 32-lane build | no negative setup or hold slack at WC and BC | Release 1.1: setup +397.3 ps at WC, hold +1.8 ps at BC. Not run on release 1.2 | `make synth-lanes-32` |
 | Timing at 533 MHz before placement, 8-lane build | no negative setup or hold slack at WC and BC | Met: setup +268.7 ps at WC, hold +1.6 ps at BC, flow 1 h 00 min 04 s at 5.07 GB, 1 h 04 min 36 s and 7.81 GB with timing | `make synth-lanes-8` |
 | Unit outputs into other units | not later than the 562.8 ps input delay, or listed with a reason | 501.3 ps in the 8-lane build, with the listed SWAP_CTRL refusal at 640.2 ps. Release 1.1: not met in the 32-lane build, 611.7 ps (known issues) | `make synth-lanes-8`, `make synth-lanes-32` |
 | Layout of the 8-lane build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with separate minimum and maximum port delays | Met by the 11 units laid out from the current RTL, worst setup +14.3 ps (`gv_vertex_assoc`) and hold +16.7 ps (`gv_readout`), each in at most 1 h 39 min and 9.42 GB. Two more (`gv_unpack`, `gv_final`) met on earlier RTL. `gv_menu_feat_cut` missed setup at WC by 68.6 ps in its first layout alone, since changed in its RTL. The other 10 of the 24 units have no routed figure (known issues) | `make pnr` |
 | Netlist simulation | one top-level test passes on the netlist, every control output known from x through reset | Release 1.1: passed on the 8-lane netlist with 210 events, and both fault copies caught. Release 1.2 has not been run on a netlist (known issues) | `make gls T="top top_mutant top_mutant_raw"` |
-| CI run time | aims at half an hour for the six checks, and within 120 minutes on two cores | `.ci/run` passed on eight cores in 32 min 15 s with nothing else running, 3.85 hours of processor time (12,914 s user and 931 s system in `make ci`): lint 273 s, elaboration 414 s, formal 288 s, mutants 4,689 s and coverage 8,177 s of processor time. The largest process took 7.59 GB and the whole process tree at most 8.97 GB, sampled each second. Not run on two cores (known issues) | `make ci` (`.ci/run`) |
+| CI run time | aims at half an hour for the six checks, and within 120 minutes on two cores | `.ci/run` passed on eight cores in 25 min 1 s with nothing else running, 3.10 hours of processor time (10,384 s user and 777 s system in `make ci`): lint 238 s, elaboration 341 s, formal 242 s, mutants 3,786 s and coverage 6,549 s of processor time. The whole process tree took at most 16.5 GB, sampled every 20 s. Not run on two cores (known issues) | `make ci` (`.ci/run`) |
 
 ## Known issues
 
@@ -271,9 +271,9 @@ weakness, with its reason.
   been made since it was added. The last passing run exited with one failed
   step when a second 15.4 GB fault build started too early.
 - CI has not been run on two cores, and it likely misses the 120-minute limit
-  there. `make ci` took 13,845 s of processor time on eight cores (3.85
-  hours), so two cores would need at least 115 minutes with neither core ever
-  idle. The cuts of this release (the -O0 files compiled in groups, seven
+  there. `make ci` took 11,161 s of processor time in its last run on eight
+  cores (3.10 hours, 13,845 s in the run before), so two cores would need at
+  least 93 minutes with neither core ever idle, before the tool install. The cuts of this release (the -O0 files compiled in groups, seven
   unit coverage builds at -O0 and four top-level coverage harnesses at -O1,
   estimated at about 2,300 s from single pieces) were largely taken up by the
   thirteen new top-level rows of the 12-lane input and the proof of M68.
