@@ -474,30 +474,25 @@ pnr-synth-%:
 	$(PYTHON) syn/unit_synth.py $(subst %s,reports,$(PNR_BASE))/synth_stat.txt \
 	  $(subst %s,results,$(PNR_BASE))/1_2_yosys.v $(PNR_MODULE) $(PNR_DIR)/$*/synth_time.txt
 
+# Timing of one netlist of a unit by syn/sta.tcl, at WC and BC: the netlist,
+# its parasitics (none before placement) and the report folder
+PNR_STA = GV_LIBS_WC="$$($(PNR_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+          GV_LIBS_BC="$$($(PNR_MAKE) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
+          GV_TOP=$(PNR_MODULE) GV_NETLIST=$(1) $(if $(2),GV_SPEF=$(2)) \
+          GV_SDC=syn/constraint.sdc GV_REPORTS=$(3) \
+            $(STA) -no_init -no_splash -exit syn/sta.tcl > $(3)/sta.log 2>&1
+
 # Timing of that synthesized netlist before placement, with ideal clocks and
 # no wires, for comparing RTL changes of a unit ahead of its layout
 pnr-synth-sta-%:
 	@echo "== sta $* before placement"
 	mkdir -p $(PNR_DIR)/$*/synth_sta
-	GV_LIBS_WC="$$($(PNR_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
-	GV_LIBS_BC="$$($(PNR_MAKE) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
-	GV_TOP=$(PNR_MODULE) \
-	GV_NETLIST=$(subst %s,results,$(PNR_BASE))/1_2_yosys.v \
-	GV_SDC=syn/constraint.sdc \
-	GV_REPORTS=$(PNR_DIR)/$*/synth_sta \
-	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $(PNR_DIR)/$*/synth_sta/sta.log 2>&1
+	$(call PNR_STA,$(subst %s,results,$(PNR_BASE))/1_2_yosys.v,,$(PNR_DIR)/$*/synth_sta)
 	head -n 10 $(PNR_DIR)/$*/synth_sta/summary.rpt
 
 pnr-sta-%:
 	@echo "== sta $* after route"
-	GV_LIBS_WC="$$($(PNR_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
-	GV_LIBS_BC="$$($(PNR_MAKE) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
-	GV_TOP=$(PNR_MODULE) \
-	GV_NETLIST=$(subst %s,results,$(PNR_BASE))/6_final.v \
-	GV_SPEF=$(subst %s,results,$(PNR_BASE))/6_final.spef \
-	GV_SDC=syn/constraint.sdc \
-	GV_REPORTS=$(PNR_DIR)/$*/sta \
-	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $(PNR_DIR)/$*/sta/sta.log 2>&1
+	$(call PNR_STA,$(subst %s,results,$(PNR_BASE))/6_final.v,$(subst %s,results,$(PNR_BASE))/6_final.spef,$(PNR_DIR)/$*/sta)
 
 # =============================================================================
 # Netlist simulation
