@@ -11,8 +11,8 @@
 # unit's own flops. Once the tree is built, every port delay therefore counts
 # from the clock at the register clock pin of this unit that the clock reaches
 # first, and STA takes that pin's clock arrival at each corner. The delay
-# values themselves are read from the variables of syn/constraint.sdc, so the
-# two files cannot disagree. STA keeps one reference pin for the minimum and
+# values themselves, the reset tree budget among them, are read from the
+# variables of syn/constraint.sdc, so the two files cannot disagree. STA keeps one reference pin for the minimum and
 # maximum delay of a port, so the earliest pin serves both. That is the worse
 # case for input hold and output setup, and it leaves input setup and output
 # hold optimistic by at most the unit's own clock skew.
@@ -27,7 +27,7 @@ set ::gv_io_budget_sdc [file join [file dirname [file normalize [info script]]] 
 # namespace of their own. A missing variable or a period other than the
 # clock's is an error.
 proc gv_io_budget_values {} {
-  set names {clk_period in_max in_min out_max out_min}
+  set names {clk_period in_max in_min out_max out_min rst_tree}
   foreach name $names {
     namespace eval ::gv_sdc [list variable $name]
   }
@@ -66,5 +66,10 @@ proc gv_io_budget {} {
   set_input_delay  -clock core_clock -min $::gv_sdc::in_min  -reference_pin $pin $inputs
   set_output_delay -clock core_clock -max $::gv_sdc::out_max -reference_pin $pin $outputs
   set_output_delay -clock core_clock -min $::gv_sdc::out_min -reference_pin $pin $outputs
+  set reset [get_ports -quiet i_rst_n]
+  if {[llength $reset] > 0} {
+    set_input_delay -clock core_clock -max [expr {$::gv_sdc::in_max + $::gv_sdc::rst_tree}] \
+      -reference_pin $pin $reset
+  }
   puts "io_budget: port delays count from the clock at $first"
 }

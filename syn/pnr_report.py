@@ -7,8 +7,8 @@ import json
 import sys
 from pathlib import Path
 
-from report import (ReportError, parse_port_paths, parse_summary, parse_time, print_summary,
-                    read, timing_met)
+from report import (ReportError, check_reset, parse_port_paths, parse_summary, parse_time,
+                    print_summary, read, timing_met)
 
 
 def metrics(path, keys):
@@ -74,6 +74,9 @@ def report_unit(unit_dir, nickname):
     print(f"  combinational port to port paths: {len(pairs)}")
 
     ok = True
+    if not check_reset(sta / "reset.rpt"):
+        print("  a reset path into a register has negative slack")
+        ok = False
     if not timing_met(summary):
         print("  setup or hold slack is negative")
         ok = False

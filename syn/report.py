@@ -200,6 +200,36 @@ def timing_met(summary):
     return all(summary[("wns", check, corner)] >= 0 for check in ("max", "min") for corner in CORNERS)
 
 
+def check_reset(path):
+    """Print the worst reset path into a register for setup and hold at each
+    corner and return False when one is negative. A report without a row for
+    each, or a row with no path, is an error."""
+    lines = read(path).splitlines()
+    if not lines or lines[0] != "reset into registers, check corner slack endpoint":
+        raise ReportError(f"{path}: header missing")
+    if len(lines) > 1 and lines[1] == "no reset port":
+        print("  reset into registers: no reset port")
+        return True
+    rows = {}
+    for number, line in enumerate(lines[1:], 2):
+        if not line.strip():
+            break
+        row = re.match(r"^(max|min) (WC|BC) (-?[\d.]+) (\S+)$", line.strip())
+        if not row:
+            raise ReportError(f"{path}:{number}: unparsed or pathless line: {line}")
+        rows[(row.group(1), row.group(2))] = (float(row.group(3)), row.group(4))
+    missing = [f"{check} {corner}" for check in ("max", "min") for corner in CORNERS
+               if (check, corner) not in rows]
+    if missing:
+        raise ReportError(f"{path}: missing {', '.join(missing)}")
+    print("  reset into registers:")
+    for check, title in (("max", "setup"), ("min", "hold ")):
+        for corner in CORNERS:
+            slack, endpoint = rows[(check, corner)]
+            print(f"    {title} {corner}  {slack:8.1f} ps  {endpoint}")
+    return all(slack >= 0 for slack, _ in rows.values())
+
+
 # =============================================================================
 # Port to port paths
 # =============================================================================
@@ -485,6 +515,7 @@ def report_build(build):
     print_summary(summary)
     ports_ok = check_port_paths(sta / "port_paths.rpt")
     ports_ok = check_units(sta / "units.rpt") and ports_ok
+    reset_ok = check_reset(sta / "reset.rpt")
     for title, paths in (("worst setup paths", setup), ("worst register to register paths", internal)):
         print(f"  {title}:")
         for slack, start, end in paths[:PATHS_SHOWN]:
@@ -503,7 +534,7 @@ def report_build(build):
           f"{'' if groups else ' none'}")
     for (start, end), (count, worst) in sorted(groups.items(), key=lambda item: item[1][1]):
         print(f"    {count:7}  worst {worst:8.1f}  {start} -> {end}")
-    return timing_met(summary) and ports_ok
+    return timing_met(summary) and ports_ok and reset_ok
 
 
 def main():

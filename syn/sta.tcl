@@ -27,15 +27,7 @@ read_verilog $netlist
 link_design $top
 read_sdc $sdc
 
-if {$spef eq ""} {
-  # Reset is one unbuffered net from its port until placement builds its tree,
-  # so its paths into registers are left out here and timed after placement.
-  # The reset paths to output ports stay in, because they have no register.
-  set reset [get_ports -quiet i_rst_n]
-  if {[llength $reset] > 0} {
-    set_false_path -from $reset -to [all_registers -data_pins]
-  }
-} else {
+if {$spef ne ""} {
   # After route the port delays count from the clock at the unit's own flops,
   # as in the layout flow after its clock tree (io_budget.tcl)
   read_spef $spef
@@ -101,6 +93,34 @@ if {[llength $node_regs] > 0} {
   puts $file "no select stage register of a tree node found"
   close $file
 }
+
+# Reset into the registers at both corners, from the arrival that the SDC
+# gives with its reset tree budget
+set reset [get_ports -quiet i_rst_n]
+sta::redirect_file_begin $out/reset.rpt
+puts "reset into registers, check corner slack endpoint"
+if {[llength $reset] > 0} {
+  foreach corner {WC BC} {
+    foreach check {max min} {
+      set paths [find_timing_paths -from $reset -to [all_registers -data_pins] \
+        -path_delay $check -scenes $corner -group_path_count 1 -endpoint_path_count 1]
+      if {[llength $paths] == 0} {
+        puts "$check $corner none"
+        continue
+      }
+      set path [lindex $paths 0]
+      puts "$check $corner [slack_text [get_property $path slack]]\
+        [get_full_name [get_property $path endpoint]]"
+    }
+  }
+  puts ""
+  report_checks -from $reset -to [all_registers -data_pins] -path_delay max -scenes WC \
+    -fields {fanout capacitance slew} -digits 1
+  report_checks -from $reset -to [all_registers -data_pins] -path_delay min -scenes BC -digits 1
+} else {
+  puts "no reset port"
+}
+sta::redirect_file_end
 
 # Endpoints below the margin at the slow corner, worst path each
 set margin 400
