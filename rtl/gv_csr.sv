@@ -744,11 +744,18 @@ module gv_csr
 
 `ifndef SYNTHESIS
   // The value checks read PWDATA at the setup edge and most registers take it
-  // at the completing edge, so the master must hold the transfer, as APB asks
+  // at the completing edge, so the master must hold the transfer, as APB asks.
+  // PWDATA and PSTRB are free in a read.
   a_master_holds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_psel && !o_pready |=> i_psel && i_penable && $stable(
-    {i_paddr, i_pwrite, i_pwdata, i_pstrb}
+    {i_paddr, i_pwrite, i_pprot}
+  ));
+
+  a_write_data_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && i_pwrite && !o_pready |=> $stable(
+    {i_pwdata, i_pstrb}
   ));
 
   a_ready_in_access :

@@ -151,6 +151,7 @@ module gv_csr_formal
   logic [APB_ADDR_W-1:0] addr_r;
   logic [          31:0] wdata_r;
   logic [           3:0] strb_r;
+  logic [           2:0] prot_r;
   logic                  requested_r;
   logic                  setup;
   logic                  done;
@@ -172,6 +173,7 @@ module gv_csr_formal
       addr_r  <= i_paddr;
       wdata_r <= i_pwdata;
       strb_r  <= i_pstrb;
+      prot_r  <= i_pprot;
     end
   end
 
@@ -179,8 +181,8 @@ module gv_csr_formal
     if (first_r) assume (!i_rst_n);
     if (access_r) begin
       assume (i_psel && i_penable);
-      assume ((i_pwrite == write_r) && (i_paddr == addr_r) && (i_pwdata == wdata_r));
-      assume (i_pstrb == strb_r);
+      assume ((i_pwrite == write_r) && (i_paddr == addr_r) && (i_pprot == prot_r));
+      if (write_r) assume ((i_pwdata == wdata_r) && (i_pstrb == strb_r));
     end else begin
       assume (!i_penable);
     end
