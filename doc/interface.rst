@@ -415,13 +415,15 @@ Flag   Set for E on lane l when
 crc    rule 1 applied for E
 tag    rule 2 or rule 3c applied for E
 skew   rule 3a applied for E, or a frame is in progress on the lane at edge
-       T\ :sub:`E` + 23 (its start sampled, its trailer not)
+       T\ :sub:`E` + 23 (its start sampled at or before edge T\ :sub:`E` + 23,
+       its trailer not)
 absent no other flag is set and the lane is not good
 ====== ===================================================================
 
-Each flag that is set at the read increments the lane's counter for that flag
-(ABSENT, CRC, TAG or SKEW) once, and a register read completing at edge
-T\ :sub:`E` + 27 or later includes it. A lane that is late beyond the window therefore
+Each flag that is reported at the read (none for a good lane) increments the
+lane's counter for that flag (ABSENT, CRC, TAG or SKEW) once. A register read
+completing at edge T\ :sub:`E` + 27 or later includes the increment, and one
+completing earlier does not. A lane that is late beyond the window therefore
 shows skew for an event whose frame is still arriving at edge T\ :sub:`E` + 23,
 and a missing frame shows absent. Note that a frame started for event E+1 early
 in its own window can be in progress at T\ :sub:`E` + 23, so an event whose
@@ -868,7 +870,8 @@ W\ :sub:`r` consecutive events (W from 1 to 256). A candidate is accepted only w
 for every enabled rule the number of accepted events among the previous
 W\ :sub:`r` - 1 events is less than N\ :sub:`r`. When a rule stops a candidate,
 its bit in the record's rule flags is set (every rule that would stop it is
-flagged). An event that is not accepted does not count as an accept.
+flagged). The rule flags of an event that is not a candidate are zero. An
+event that is not accepted does not count as an accept.
 
 At the start of a run every rule's history is full: the events before the first
 event of the run count as accepted. The first W - N events of a run with such a
@@ -931,10 +934,10 @@ change a decision.
 
 Records leave in arrival order, each as beats 0 to 3, with ``o_daq_tlast``
 high on beat 3 only. Once ``o_daq_tvalid`` is high it stays high with stable
-``o_daq_tdata`` and ``o_daq_tlast`` until ``i_daq_tready`` is sampled high. A
-record written into an empty FIFO is presented no later than edge T\ :sub:`E`
-+ 60. While ``o_daq_tvalid`` is low, ``o_daq_tdata`` and ``o_daq_tlast`` are
-zero.
+``o_daq_tdata`` and ``o_daq_tlast`` until ``i_daq_tready`` is sampled high.
+While records are held, ``o_daq_tvalid`` is high at every edge from edge
+T\ :sub:`E` + 60 of the oldest of them. While ``o_daq_tvalid`` is low,
+``o_daq_tdata`` and ``o_daq_tlast`` are zero.
 
 The number of records held after the updates of edge n is H(n). DAQ_STATUS
 bits 5:0 read H and bit 8 reads busy. Busy is set at edge n when H(n) >=
@@ -956,8 +959,9 @@ prescales use that bank for the whole event, so no event mixes banks.
 The host reaches the tables through the table window (section 14.5), which always
 addresses the bank that is not active. The active bank is BANK_SEL, a run
 constant. Before a run the host loads the inactive bank and selects it, so the
-first event of the run uses a loaded model. Table contents survive reset, and
-BANK_SEL resets to bank 0.
+first event of the run uses a loaded model. Table words are undefined from
+power-up until written. Table contents survive reset, and BANK_SEL resets to
+bank 0.
 
 13.2 Swap under traffic
 -----------------------
@@ -1034,9 +1038,9 @@ refused (NOT_ARMED) when no swap is armed after the updates of the wait-state
 edge, or when the swap commits at the completing edge. Such a commit follows a
 marker at the wait-state edge, so this check too uses registered state only. A
 write with both ARM and CANCEL is refused (BAD_CMD). A write with neither bit
-changes nothing, and still takes its wait state. A marker at the setup,
-wait-state or completing edge of a cancel is assigned with the swap still armed,
-because the cancel acts only after the completing edge.
+is not refused, changes nothing, and still takes its wait state. A marker at the
+setup, wait-state or completing edge of a cancel is assigned with the swap still
+armed, because the cancel acts only after the completing edge.
 
 DRAIN is 1 while any event in flight uses the bank that the window addresses
 (the bank that is not BANK_SEL). After a commit this lasts until the decision
@@ -1060,8 +1064,8 @@ armed swap and ends a drain, because the events in flight are discarded.
 The host port is an APB4 slave with a 20-bit byte address and 32-bit data.
 
 * Register accesses complete with no wait state, except writes of SWAP_CTRL.
-  Table and spy accesses insert between one and four wait states. The host must
-  follow PREADY.
+  Accesses at 0x10000 and above, refused ones included, insert between one and
+  four wait states. The host must follow PREADY.
 * Every write to SWAP_CTRL (byte address 0x018) takes exactly one wait state,
   whether it is accepted or refused, including a write refused for its PSTRB. In
   the first access clock PREADY and PSLVERR are low; the edge that ends it is the
@@ -1099,8 +1103,8 @@ Offset  Name          Access  Reset       Fields
 0x00C   STATUS        RO      0           0 RUN_EN, 1 BUSY, 2 active bank, 3 swap armed, 4 swap drain, 5 the run is enabled and an event has opened in it
 0x010   LATENCY       RW RC   58          7:0 LATENCY, 58 to 255
 0x014   BANK_SEL      RW RC   0           0 active bank
-0x018   SWAP_CTRL     RW      0           15:0 TAG, 16 ARM (W1), 17 CANCEL (W1). Reads the armed tag. Writes take one wait state.
-0x01C   SWAP_STATUS   RO      0           0 ARMED, 1 DRAIN, 2 DONE, 3 CANCELLED, 6:4 CODE, 31:16 armed tag
+0x018   SWAP_CTRL     RW      0           15:0 TAG, 16 ARM (W1), 17 CANCEL (W1). Reads the tag of the last accepted arm. Writes take one wait state.
+0x01C   SWAP_STATUS   RO      0           0 ARMED, 1 DRAIN, 2 DONE, 3 CANCELLED, 6:4 CODE, 31:16 tag of the last accepted arm
 0x020   VETO_LO       RW RC   0           veto mask bits 31:0
 0x024   VETO_HI       RW RC   0           veto mask bits 63:32
 0x028   ACCEPT_LO     RW RC   0           accept mask bits 31:0
@@ -1133,20 +1137,21 @@ the error counters, EVENTS, ACCEPTS and DAQ_DROPS. When a clear and an increment
 wins. STRAY and TRUNC count only when RUN_EN is 1 at the edge that samples the
 word that caused them.
 
-EVENTS, MARKER_DROP, MARKER_IDLE and TAG_SEQ step at the edge after the marker
-that causes them (edge m + 1 for a marker sampled at edge m). STRAY and TRUNC
-step at the second edge after the word that causes them (edge w + 2 for a word
+EVENTS, LAST_TAG, MARKER_DROP, MARKER_IDLE and TAG_SEQ step at the edge after
+the marker that causes them (edge m + 1 for a marker sampled at edge m). STRAY
+and TRUNC step at the second edge after the word that causes them (edge w + 2 for a word
 sampled at edge w, the trailer for a frame under rule 2 of section 5.2). A
 register read completing at the stepping edge still returns the old count, and a
 CNT_CLR completing there clears the new one. A CNT_CLR completing before the
 stepping edge leaves the count: at edge m for a marker, and at edge w or w + 1
-for a word.
+for a word. ACCEPTS steps at the decision edge of an accepted event.
 
 SWAP_STATUS codes are 0 none, 1 NOT_AHEAD, 2 NO_MARKER, 3 BUSY, 4 NOT_ARMED, 5
 BAD_CMD. CODE holds the code of the last SWAP_CTRL write refused with one of
 these codes and is cleared by an accepted arm or cancel. A write refused for its
-PSTRB, and a write with neither ARM nor CANCEL, leave CODE unchanged. DONE and CANCELLED are
-cleared by an accepted arm.
+PSTRB, and a write with neither ARM nor CANCEL, leave CODE unchanged. A run
+disable leaves CODE unchanged. DONE and CANCELLED are cleared by an accepted
+arm.
 SWAP_CTRL reads the tag of the last accepted arm in bits 15:0, and
 SWAP_STATUS.ARMED and DRAIN read as STATUS bits 3 and 4.
 
@@ -1246,7 +1251,8 @@ the next boundary then falls at that edge plus the new period.
 
 The counters wrap at 2\ :sup:`32`. CNT_CLR does not affect them or SNAP_SEQ.
 Software reads SNAP_SEQ before and after the 64 RATE registers and repeats the
-read when the two differ.
+read when the two differ. This read completes only with a period longer than
+its 66 accesses take (at least 132 clocks).
 
 15.2 Spy buffer
 ---------------
@@ -1260,10 +1266,10 @@ entry n mod 512, so the buffer wraps and keeps the newest 512.
 Capture starts at reset. A write of SPY_CTRL.FREEZE that completes at edge f
 stops input capture: events whose marker edge is after f are not captured, and
 an event whose marker is at f is. FREEZING is set at f. Decision capture goes on
-until the record of the last captured event has been written at its edge
-T\ :sub:`E` + 57. At that edge FREEZING is cleared and FROZEN is set. When no
-captured event is in flight at f, FROZEN is set at f + 1. While frozen the
-entries can be read. A write of SPY_CTRL.RELEASE that completes at edge r clears
+until the record of the last captured event has been written. FREEZING is
+cleared and FROZEN set at the edge that writes the record of the last captured
+event (its T\ :sub:`E` + 57), or at f + 1 when that record is written at f or
+earlier. While frozen the entries can be read. A write of SPY_CTRL.RELEASE that completes at edge r clears
 the buffer (entries held 0), clears FROZEN and restarts capture. An event whose
 marker is at r is captured, as entry 0.
 
