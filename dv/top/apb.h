@@ -27,6 +27,9 @@ struct ApbOp {
 
 // Drives one transfer at a time: a setup edge, then access edges until PREADY
 // is sampled high. A new setup follows the completing edge directly.
+// PADDR, PWRITE and PPROT are held through a transfer, and PWDATA and PSTRB
+// through a write only. A read drives PSTRB low and a new PWDATA at every
+// clock, since APB leaves PWDATA free in a read.
 class ApbMaster {
  public:
   enum Phase { kIdle, kSetup, kAccess };
@@ -43,15 +46,23 @@ class ApbMaster {
     if (phase_ == kIdle && !queue_.empty() && allow_start) {
       current_ = queue_.front();
       queue_.pop_front();
+      if (!current_.write) current_.strb = 0;
       phase_ = kSetup;
       waits_ = 0;
     }
     const bool active = phase_ != kIdle;
+    const bool write = active && current_.write;
+
+    // PWDATA of a read, never repeated at the next clock
+    uint32_t free_data = noise;
+    if (phase_ == kAccess && free_data == last_data_) free_data = ~free_data;
+    last_data_ = free_data;
+
     top->i_apb_psel    = active;
     top->i_apb_penable = phase_ == kAccess;
     top->i_apb_pwrite  = active ? current_.write : (noise & 1);
     top->i_apb_paddr   = active ? current_.addr : (noise & 0xFFFFC);
-    top->i_apb_pwdata  = active ? current_.data : noise;
+    top->i_apb_pwdata  = write ? current_.data : free_data;
     top->i_apb_pstrb   = active ? current_.strb : ((noise >> 4) & 0xF);
     top->i_apb_pprot   = active ? current_.prot : ((noise >> 8) & 7);
   }
@@ -91,8 +102,9 @@ class ApbMaster {
  private:
   std::deque<ApbOp> queue_;
   ApbOp             current_;
-  Phase             phase_ = kIdle;
-  int               waits_ = 0;
+  Phase             phase_     = kIdle;
+  int               waits_     = 0;
+  uint32_t          last_data_ = 0;
 };
 
 // =============================================================================
