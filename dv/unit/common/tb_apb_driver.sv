@@ -82,6 +82,17 @@ interface tb_apb_driver #(
 
   initial mark_points();
 
+  // PWDATA of a read changes at every clock of the transfer, since APB leaves
+  // it free. Its own xorshift keeps the benches' random streams unchanged.
+  bit [31:0] read_noise = 32'h2545_F491;
+
+  always @(drive_point) begin
+    read_noise ^= read_noise << 13;
+    read_noise ^= read_noise >> 17;
+    read_noise ^= read_noise << 5;
+    if (phase != PHASE_IDLE && !write && !done) pwdata = read_noise;
+  end
+
   // End of test: the line the test runner looks for, and the cycle watchdog
   task automatic pass(input longint cycles);
     $display("TEST PASSED (%0d cycles)", cycles);
@@ -128,7 +139,8 @@ interface tb_apb_driver #(
     next_edge = 0;
   endfunction
 
-  // Setup phase for the coming edge. A read has no strobe and noise on PWDATA.
+  // Setup phase for the coming edge. A read has no strobe and noise on PWDATA,
+  // which changes again at every drive_point of the transfer.
   function automatic void drive_setup(input bit wr, input bit [19:0] a, input bit [31:0] d,
                                       input bit [3:0] s, input bit [31:0] noise);
     psel = 1'b1;
