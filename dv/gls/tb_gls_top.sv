@@ -286,6 +286,16 @@ module tb_gls_top;
     end
   endtask
 
+  // The data of a write, and a new word at every clock of a read, where APB
+  // leaves PWDATA free. The words of consecutive edges differ by the multiplier.
+  function automatic [31:0] apb_wdata(input integer edge_at);
+    begin
+      if (apb_phase == APB_IDLE) apb_wdata = 32'd0;
+      else if (transfer_write) apb_wdata = transfer_wdata;
+      else apb_wdata = edge_at * 32'h9E3779B9;
+    end
+  endfunction
+
   // Configuration transfers run back to back. Transfers of the traffic part
   // start at their traced setup edge, because their wait states are fixed.
   task automatic drive_apb;
@@ -308,8 +318,8 @@ module tb_gls_top;
       i_apb_penable = apb_phase == APB_ACCESS;
       i_apb_pwrite  = (apb_phase != APB_IDLE) ? transfer_write : 1'b0;
       i_apb_paddr   = (apb_phase != APB_IDLE) ? transfer_addr : 20'd0;
-      i_apb_pwdata  = (apb_phase != APB_IDLE) ? transfer_wdata : 32'd0;
-      i_apb_pstrb   = (apb_phase != APB_IDLE) ? transfer_strb : 4'd0;
+      i_apb_pwdata  = apb_wdata(edge_number);
+      i_apb_pstrb   = (apb_phase != APB_IDLE && transfer_write) ? transfer_strb : 4'd0;
       i_apb_pprot   = (apb_phase != APB_IDLE) ? transfer_prot : 3'd0;
     end
   endtask
