@@ -1394,6 +1394,132 @@ int testEdgeApbMap(Bench& bench) {
 }
 
 // =============================================================================
+// Reads with a new PWDATA at every clock
+// =============================================================================
+
+int testEdgeApbRead(Bench& bench) {
+  const Options& o = bench.options();
+  bench.setTrafficConfig(physicsTraffic());
+  bench.setMaxCycles(300000);
+  std::vector<ApbOp> log;
+  bench.logApb(&log);
+
+  // ID read set up at the first edge after reset
+  resetFor(bench, 4);
+  const uint64_t first = bench.edge();
+  const ApbOp id = bench.read(gv::kRegId);
+  if (id.edge != first + 1) bench.fail("stimulus error: the ID read was not set up at the first edge after reset");
+  expectField(bench, id, 0xFFFFFFFF, gv::kIdValue, "ID read set up at the first edge after reset");
+
+  // Bank 1 loaded and read back, then run
+  const Ensemble ensemble = requireEnsemble(bench, o.ensemble);
+  loadTables(bench, ensemble);
+  readBack(bench, ensemble, 64, o.seed);
+  configure(bench, 1, o.latency, ensemble.veto_mask, ensemble.accept_mask);
+  enableRun(bench, true);
+  bench.traffic().start(bench.edge() + 20, 1000000);
+
+  // Register space under traffic, checked by the model
+  for (uint32_t addr = 0; addr < 0x200; addr += 4) bench.read(addr);
+  const uint32_t more_registers[] = {gv::kRegLaneCnt0, gv::kRegLaneCnt0 + 0x14, gv::kRegRate0, gv::kRegRate0 + 252};
+  for (uint32_t addr : more_registers) bench.read(addr);
+  expectRefused(bench, bench.read(0x001), true, "misaligned register read");
+  expectRefused(bench, bench.read(0x0FFFC), true, "read outside the address map");
+  expectCount(bench, gv::kRegLatency, uint32_t(o.latency), "LATENCY");
+  expectCount(bench, gv::kRegBankSel, 1, "BANK_SEL");
+  expectCount(bench, gv::kRegCtrl, 1, "CTRL");
+
+  // Words of the window bank (bank 0) written one by one, then read back to back
+  const int lanes = bench.model().config().tree_lanes;
+  std::vector<uint32_t> node_words;
+  std::vector<uint32_t> other_words;
+  for (int lane : {0, lanes / 2, lanes - 1}) {
+    for (int tree : {0, 7}) {
+      for (uint32_t heap : {0u, 6u, 7u, 62u}) {
+        node_words.push_back(window::node(lane, tree, heap, 0));
+        node_words.push_back(window::node(lane, tree, heap, 1));
+      }
+      other_words.push_back(window::leafRow(lane, tree, 0));
+      other_words.push_back(window::leafRow(lane, tree, 31));
+    }
+    other_words.push_back(window::classWord(lane));
+  }
+  const uint32_t wide_words[] = {window::kBaseScore,   window::kBaseScore + 3,   window::kCut,
+                                 window::kCut + 127,   window::kTrigger,         window::kTrigger + 254,
+                                 window::kPrescale,    window::kPrescale + 63,   window::kTrackParams,
+                                 window::kTrackParams + 7};
+  for (uint32_t word : wide_words) other_words.push_back(window::wide(word));
+
+  Random random(o.seed * 977 + 3);
+  std::map<uint32_t, uint32_t> written;
+  for (const auto* words : {&node_words, &other_words}) {
+    for (uint32_t addr : *words) {
+      const uint32_t data = uint32_t(random.bits());
+      expectRefused(bench, bench.write(addr, data), false, "table word write");
+      written[addr] = data;
+    }
+  }
+  for (const auto* words : {&node_words, &other_words}) {
+    for (uint32_t addr : *words) {
+      ApbOp op;
+      op.addr = addr;
+      bench.queue(op);
+    }
+  }
+  bench.waitApb();
+
+  // Node words and leaf rows keep every written bit
+  for (size_t i = 0; i < node_words.size(); ++i) {
+    const uint32_t addr = node_words[i];
+    const uint32_t mask = i % 2 == 0 ? window::kSplitMask : window::kThresholdMask;
+    expectField(bench, bench.read(addr), 0xFFFFFFFF, written[addr] & mask, "node word read back");
+  }
+  const uint32_t leaf = window::leafRow(lanes - 1, 7, 31);
+  expectField(bench, bench.read(leaf), 0xFFFFFFFF, written[leaf], "leaf row read back");
+
+  // Table window holes
+  const uint32_t holes[] = {0x10000, 0x2FFFC, window::node(0, 0, 63, 0), window::lane(lanes - 1, 1281),
+                            window::wide(0xC004)};
+  for (uint32_t addr : holes) expectRefused(bench, bench.read(addr), true, "read of a table window hole");
+
+  // Spy words of a frozen buffer, and its refusals
+  while (bench.stats().events < 40) bench.tick();
+  expectRefused(bench, bench.read(gv::kSpyBase), true, "spy read while capturing");
+  spyCtrl(bench, 1, false);
+  waitFrozen(bench);
+  const int held = int(bench.model().readout().spyHeld());
+  readEntries(bench, {0, held / 2, held - 1});
+  spyRefusals(bench);
+  spyCtrl(bench, 2, false);
+
+  // Reads of each kind, and the wait states of the window and spy reads
+  uint64_t reads[3] = {}, waited[3] = {}, refused[3] = {};
+  for (const ApbOp& op : log) {
+    if (op.write) continue;
+    const int kind = op.addr < window::kBase ? 0 : op.addr < gv::kSpyBase ? 1 : 2;
+    ++reads[kind];
+    if (op.waits > 0) ++waited[kind];
+    if (op.err) ++refused[kind];
+  }
+  bench.logApb(nullptr);
+  const char* kinds[] = {"register", "table", "spy"};
+  for (int kind = 0; kind < 3; ++kind) {
+    std::printf("%s reads %" PRIu64 ", with wait states %" PRIu64 ", refused %" PRIu64 "\n", kinds[kind], reads[kind],
+                waited[kind], refused[kind]);
+    if (reads[kind] == refused[kind] || refused[kind] == 0)
+      bench.fail("coverage: a kind of read was never served or never refused");
+  }
+  if (waited[1] == 0 || waited[2] == 0) bench.fail("coverage: no table or spy read with wait states");
+
+  bench.traffic().stop();
+  bench.drain();
+  compareCounters(bench);
+  printStats(bench);
+  requireDecisions(bench);
+  return 0;
+}
+
+// =============================================================================
 // Spy buffer under degraded traffic
 // =============================================================================
 
@@ -1738,6 +1864,7 @@ bool runEdgeTest(Bench& bench) {
   if (name == "edge_objects") return testEdgeObjects(bench), true;
   if (name == "edge_prescale_swap") return testEdgePrescaleSwap(bench), true;
   if (name == "edge_apb_map") return testEdgeApbMap(bench), true;
+  if (name == "edge_apb_read") return testEdgeApbRead(bench), true;
   if (name == "edge_spy_degraded") return testEdgeSpyDegraded(bench), true;
   if (name == "edge_daq_water") return testEdgeDaqWater(bench), true;
   if (name == "edge_skew_max") return testEdgeSkewMax(bench), true;
