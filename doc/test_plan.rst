@@ -612,6 +612,15 @@ edge_apb_map            Under traffic, every word of the register space read and
                         words, leaf rows and class words of those blocks and the
                         last word of each model-wide table. It runs in both
                         builds (``edge_apb_map_min``).
+edge_apb_read           The master changes PWDATA at every clock of a read and
+                        drives PSTRB low, which APB allows. ID is read with its
+                        setup phase at the first edge after reset. Then under
+                        traffic the registers from 0x000 to 0x1FC are read, words
+                        of every kind of the window bank are written and read back,
+                        window holes are read, and three entries of a frozen spy
+                        buffer are read whole with the spy refusals. Table and spy
+                        reads take wait states, so PWDATA also changes while PREADY
+                        is low.
 edge_spy_degraded       Spy buffer frozen under degraded traffic and read whole.
                         The object words of every lane that is not good read as
                         zero, and the flags and tag words match the record.
