@@ -1332,6 +1332,19 @@ assumption that the block's clock tree meets, that no neighbouring flop sees
 the clock earlier than the first flop of the receiving unit, is not checked by
 any run, since the block is not laid out whole.
 
+The reset port ``i_rst_n`` goes from ``gv_top`` straight to every unit, and
+every control flop of every unit must see its release within the clock after
+the port's input delay, because the interface specification (section 16) has
+the block work normally from the first edge with ``i_rst_n`` high. The SDC
+therefore gives the block a reset tree budget of 469.0 ps (25 % of the
+period) between the port and the unit pins. A unit laid out on its own sees
+``i_rst_n`` at 1,031.8 ps, the port's input delay plus that budget, and times
+its own reset buffers, its reset gates and its reset paths to output ports
+from there. Before placement ``make synth`` times the reset into every register
+of ``gv_top`` and to the output ports from the same arrival, with no wire on the
+net, so the budget stands in for the tree above the units. The tree itself is
+not laid out or timed, since the block is not laid out whole.
+
 6. Reset of state and event fields
 ==================================
 
@@ -1421,7 +1434,8 @@ section 5). These targets run outside CI in the stock ASAP7 flow of
 OpenROAD-flow-scripts, from ``syn/config.mk`` and ``syn/constraint.sdc``. The
 SDC sets one clock of 1,876 ps (533 MHz) and puts the same port delays on every
 non-clock port of whatever design it is read for, a maximum of 562.8 ps (30 %
-of the period) and a minimum of 20 ps. Every run below shared the machine with
+of the period) and a minimum of 20 ps. The maximum of ``i_rst_n`` adds the
+reset tree budget of 469.0 ps (section 5). Every run below shared the machine with
 other runs, so its run time is longer than on an idle machine.
 
 The 12-lane input is closed at 8 tree lanes in the same way. ``make
