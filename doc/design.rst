@@ -1453,8 +1453,9 @@ synthesis step of each of its layout units alone.
 7.1 Synthesis and timing
 ------------------------
 
-The 8-lane build was synthesized from the RTL of release 1.2, with track lanes,
-the vertex units and the four address copies of the spy input RAM. The 32-lane
+The 8-lane build was synthesized from the current RTL, release 1.2 with the
+12-lane input added, with the reset timed into the registers and to the output
+ports from the reset arrival of section 5. The 32-lane
 build was last synthesized from the RTL of release 1.1, before the track lanes.
 Every active-low synchronous reset is
 mapped as a library gate behind its own kept buffer (``syn/cells_dff.v``).
@@ -1464,6 +1465,8 @@ enters another unit (section 5). In the 12-lane input these are also the 16
 lane receivers and the units of the split ``gv_sort``, which ``syn/sta.tcl``
 takes in place of ``gv_sort`` (``GV_SORT_SPLIT``).
 
+``syn/sta.tcl`` reports the worst reset path into a register for setup and hold
+at both corners (``reset.rpt``), and ``syn/report.py`` fails on a missing row.
 ``make synth`` fails on negative slack, on a port to port path that starts at
 ``i_evt_marker``, ``i_evt_tag`` or a lane input or has no stated reason, and on
 a unit output of the 8-lane build that arrives later than the input delay with
@@ -1474,35 +1477,41 @@ from ``make synth-lanes-8`` and ``make synth-lanes-32``. No path runs from an
 event or lane input to an output port in either build.
 
 ======================  ==============================  ==============================
-Figure                  8-lane build, release 1.2       32-lane build, release 1.1
+Figure                  8-lane build, current RTL       32-lane build, release 1.1
 ======================  ==============================  ==============================
-Setup slack at WC       +268.7 ps, 88 endpoints below   +397.3 ps, one endpoint below
-                        +400 ps                         +400 ps
-Worst setup path        The leading-track stage of      ``gv_sort`` into the pT
-                        ``gv_vertex_assoc``, from       product of ``gv_pair_mass``
+Setup slack at WC       -7.4 ps on one endpoint, the    +397.3 ps, one endpoint below
+                        reset into ``o_apb_prdata``     +400 ps
+                        (known issues). +254.8 ps
+                        between registers
+Worst setup path        ``i_rst_n`` through the read    ``gv_sort`` into the pT
+                        data select of ``gv_csr``       product of ``gv_pair_mass``
+Worst register path     The leading-track stage of
+                        ``gv_vertex_assoc``, from
                         ``group_r`` into ``lead_r``
 Hold slack at BC        +1.6 ps                         +1.8 ps
 Hold slack at WC        +2.6 ps                         +2.6 ps
 Worst hold path         A read address flop of          The same
                         ``gv_readout`` into its RAM
                         macro
-Reset to output ports   +505.2 ps or more               +405.0 ps or more
-Node combine stage      +697.1 ps at WC, level-5 node   +669.0 ps at WC, level-5 node
-                        of lane 0, 1,168.8 ps of        of lane 30
+Reset into registers    +450.2 ps setup at WC, +22.2    Not timed, false path
+                        ps hold at BC, +23.3 ps hold
+                        at WC
+Reset to output ports   -7.4 ps into ``o_apb_prdata``,  +405.0 ps or more, from the
+                        +113.7 ps or more into the      port delay alone
+                        others
+Node combine stage      +726.2 ps at WC, level-4 node   +669.0 ps at WC, level-5 node
+                        of lane 1, 1,130.9 ps of        of lane 30
                         arrival
-Leading-track stage     +268.7 ps at WC into
-                        ``lead_r`` of
-                        ``gv_vertex_assoc``
-Tree lane outputs       147.2 ps into the lane tables   572.1 to 611.7 ps into the
+Tree lane outputs       143.6 ps into the lane tables   572.1 to 611.7 ps into the
                                                         lane tables on 159 pins,
                                                         whole-path slack +881.7 ps or
                                                         more
-Other unit outputs      Latest 501.3 ps,                Latest 488.6 ps,
+Other unit outputs      Latest 503.1 ps,                Latest 488.6 ps,
                         ``gv_lane_tables`` into         ``gv_lane_tables`` into
                         ``gv_model_bank_window``        ``gv_model_bank_window``
-SWAP_CTRL refusal       640.2 ps, whole-path slack      655.5 ps, whole-path slack
-                        +598.8 ps                       +530.1 ps
-Tied pins left out      2,450                           2,637
+SWAP_CTRL refusal       639.6 ps, whole-path slack      655.5 ps, whole-path slack
+                        +557.6 ps                       +530.1 ps
+Tied pins left out      4,876                           2,637
 ======================  ==============================  ==============================
 
 The spy input RAM has 36 macro columns. With one select gate on each address
@@ -1512,7 +1521,10 @@ the stage busy flag and of the select, each on nine columns, those pins are no
 longer among the endpoints below +400 ps.
 
 The reset paths to the output ports are those that the interface specification
-(section 16) requires. The node combine stage path runs from a weight register
+(section 16) requires. From the reset arrival of 1,031.8 ps, the read data
+enable of ``gv_csr``, into which synthesis merges the reset ahead of the
+32-bit select, leaves 7.4 ps too little for ``o_apb_prdata[5]`` and under
++100 ps for 27 more of its bits. The node combine stage path runs from a weight register
 through the Booth rows, the carry-save tree and the sign into the leaf address
 register ``leaf_r`` (``combine.rpt``). The unit output arrivals leave out the
 pins that tie cells hold constant. The tree lane outputs of the 32-lane build
@@ -1526,18 +1538,19 @@ logic.
 ================  ======================  ==========================
 Figure            8-lane build            32-lane build
 ================  ======================  ==========================
-Cells             1,829,318               4,336,236
-Area (um2)        378,128.5               680,685.2
-Flops             159,604                 312,731
+Cells             1,818,634               4,336,236
+Area (um2)        377,351.7               680,685.2
+Flops             160,089                 312,731
 Macros            250                     734
-Flow              1 h 00 min 04 s,        2 h 01 min 50 s, 11.54 GB
-                  5.07 GB
-Flow and timing   1 h 04 min 36 s,        2 h 21 min 08 s, 17.65 GB
-                  7.81 GB
+Flow              1 h 02 min 36 s,        2 h 01 min 50 s, 11.54 GB
+                  5.06 GB
+Flow and timing   1 h 11 min 12 s,        2 h 21 min 08 s, 17.65 GB
+                  7.76 GB
 ================  ======================  ==========================
 
-The 8-lane run shared the machine with unit builds and top-level tests only.
-The peak memory of 7.81 GB is that of the timing step.
+The 8-lane run shared the machine with unit builds and tests, single
+top-level tests and four mutant proofs only. The peak memory of 7.76 GB is
+that of the timing step.
 
 Each unit of the 8-lane build is given below per instance, from ``make
 synth-lanes-8`` and ``syn/report.py``. Where the instances of a unit differ
@@ -1546,29 +1559,29 @@ after synthesis, the largest is given.
 ==========================================  =========  ==========  ===========  =========  ======
 Unit                                        Instances  Cells       Area (um2)   Flops      Macros
 ==========================================  =========  ==========  ===========  =========  ======
-``gv_tree_lane``                            8          70,958      6,733.2      639        0
-``gv_lane_tables``                          8          51,993      9,828.6      6,903      26
-``gv_pair_slice``                           24         10,741      1,300.1      575        0
-``gv_csr`` with ``gv_rate`` and ``gv_spy``  1          72,092      141,795.2    12,637     40
-``gv_model_bank_tables``                    2          41,840      5,703.7      7,637      0
-``gv_menu_feat_cut``                        1          42,500      4,184.1      539        0
-``gv_menu_score_trig``                      1          37,592      3,973.2      262        0
-``gv_final``                                1          29,711      3,438.0      2,570      0
-``gv_sort``                                 1          27,323      5,264.3      8,714      0
-``gv_vertex_peak``                          1          25,577      3,228.7      1,445      0
-``gv_feat`` own logic                       1          24,660      3,382.8      7,139      0
-``gv_vertex_assoc``                         1          24,437      3,090.9      1,936      0
-``gv_vertex_hist``                          4          22,954      3,019.4      672        0
-``gv_unpack``                               1          11,875      2,059.4      3,518      0
-``gv_vertex_select``                        1          11,723      1,660.2      1,898      0
-``gv_lane_rx``                              12         8,477       1,355.4      1,953      0
-``gv_score``                                1          6,346       919.3        492        0
-``gv_side_band``                            1          2,163       724.6        1,939      0
-``gv_readout``                              1          2,150       843.4        328        2
-``gv_model_bank_window``                    1          1,586       251.8        399        0
-``gv_link_events``                          1          1,018       144.7        193        0
+``gv_tree_lane``                            8          70,200      6,648.6      639        0
+``gv_lane_tables``                          8          51,568      9,790.7      6,903      26
+``gv_pair_slice``                           24         10,459      1,274.4      575        0
+``gv_csr`` with ``gv_rate`` and ``gv_spy``  1          72,392      141,845.7    12,637     40
+``gv_model_bank_tables``                    2          42,294      5,734.1      7,637      0
+``gv_menu_feat_cut``                        1          41,921      4,254.5      539        0
+``gv_menu_score_trig``                      1          37,522      3,977.1      278        0
+``gv_final``                                1          29,147      3,387.6      2,586      0
+``gv_sort``                                 1          27,969      5,328.4      8,762      0
+``gv_vertex_peak``                          1          24,706      3,165.2      1,445      0
+``gv_feat`` own logic                       1          24,758      3,911.5      7,192      0
+``gv_vertex_assoc``                         1          23,865      3,065.8      1,936      0
+``gv_vertex_hist``                          4          22,458      2,972.6      672        0
+``gv_unpack``                               1          14,332      2,243.1      3,534      0
+``gv_vertex_select``                        1          12,171      1,700.3      1,898      0
+``gv_lane_rx``                              12         8,435       1,348.5      1,953      0
+``gv_score``                                1          6,324       925.9        524        0
+``gv_side_band``                            1          2,483       836.5        2,243      0
+``gv_readout``                              1          2,156       844.3        328        2
+``gv_model_bank_window``                    1          1,581       252.7        399        0
+``gv_link_events``                          1          1,019       144.6        193        0
 ``gv_swap``                                 1          826         97.4         61         0
-Block (``gv_top``)                          1          1,829,318   378,128.5    159,604    250
+Block (``gv_top``)                          1          1,818,634   377,351.7    160,089    250
 ==========================================  =========  ==========  ===========  =========  ======
 
 The 32-lane build of release 1.1 is given below in the same way, from ``make
@@ -1596,8 +1609,8 @@ with the parameters that the 8-lane ``gv_top`` gives it and the configuration
 and SDC of ``make synth``. After detailed route the flow extracts the
 parasitics, ``syn/sta.tcl`` times the routed netlist at WC and BC, and
 ``syn/pnr_report.py`` reports cells, area, utilization, macros, wirelength,
-router DRC count, setup and hold slack at both corners, run time and peak
-memory. A unit fails on negative setup or hold slack at either corner, on any
+router DRC count, setup and hold slack at both corners, the worst reset path
+into a register at both corners, run time and peak memory. A unit fails on negative setup or hold slack at either corner, on any
 router DRC violation and on a missing or unreadable report. ``make pnr
 UNIT=<module>`` lays out one unit in ``build/pnr/<unit>/``, and ``make
 pnr-sta-<unit>`` times a routed unit again.

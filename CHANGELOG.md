@@ -5,6 +5,21 @@
 BUILD reads major version 1, minor version 3 and the new OBJ_LANES bit (bit 12)
 in every build.
 
+- The APB master assertion of `gv_csr` holds PADDR, PWRITE and PPROT through
+  every transfer and PWDATA and PSTRB through writes only, as APB does, and
+  the APB proof assumes the same. The APB masters of the harness, the unit
+  benches and the netlist testbench drive a new PWDATA at every clock of a
+  read and PSTRB low, and `edge_apb_read` reads registers, table words and spy
+  words that way. The netlist is unchanged.
+- The reset is timed into the registers at both corners. The SDC adds a reset
+  tree budget of 25 % of the period to the input delay of `i_rst_n`, so every
+  layout unit sees reset at 1,031.8 ps, and `syn/sta.tcl` reports the worst
+  reset paths (`reset.rpt`) in place of the false path it had before
+  placement.
+- The interface specification closes open points on the freeze edge, lane
+  flag counting, rule flags, DAQ valid, table words before a write, swap
+  writes, wait states, the SWAP tag fields, stepping edges and the RATE read.
+
 - The 12-lane input: the build option OBJ_LANES = 12 (`input12` in the
   Makefile) adds object lanes 12 to 15 and gives every object lane a dense
   frame of eight object words, with the tag and the CRC in bits 19:16 of its

@@ -184,8 +184,8 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 | Formal proofs | unbounded where possible, a bounded proof states its depth | The 11 tasks pass, the seven proofs among them unbounded (test plan, section 4.1). The 12 lemma tasks of the node compare pass in 106 s, and the node sweep of 65,536 weight pairs with 134 cases each in 42 s | `make formal` |
 | Mutants | 30 one-line faults, at most two waived | 151 rows, 133 killed and 17 proved equivalent, M160 waived (known issues), none survived, 18.3 min with six rows at a time in the eight-core CI run | `make mutants` |
 | Timing at 533 MHz before placement, 32-lane build | no negative setup or hold slack at WC and BC | Release 1.1: setup +397.3 ps at WC, hold +1.8 ps at BC. Not run on release 1.2 | `make synth-lanes-32` |
-| Timing at 533 MHz before placement, 8-lane build | no negative setup or hold slack at WC and BC | Met: setup +268.7 ps at WC, hold +1.6 ps at BC, flow 1 h 00 min 04 s at 5.07 GB, 1 h 04 min 36 s and 7.81 GB with timing | `make synth-lanes-8` |
-| Unit outputs into other units | not later than the 562.8 ps input delay, or listed with a reason | 501.3 ps in the 8-lane build, with the listed SWAP_CTRL refusal at 640.2 ps. Release 1.1: not met in the 32-lane build, 611.7 ps (known issues) | `make synth-lanes-8`, `make synth-lanes-32` |
+| Timing at 533 MHz before placement, 8-lane build | no negative setup or hold slack at WC and BC | Not met: setup -7.4 ps at WC on one endpoint, the reset into `o_apb_prdata[5]` (known issues), +254.8 ps between registers, hold +1.6 ps at BC. The reset into the registers, from its arrival after the reset tree budget, has +450.2 ps setup at WC and +22.2 ps hold at BC. Flow 1 h 02 min 36 s at 5.06 GB, 1 h 11 min 12 s and 7.76 GB with timing | `make synth-lanes-8` |
+| Unit outputs into other units | not later than the 562.8 ps input delay, or listed with a reason | 503.1 ps in the 8-lane build, with the listed SWAP_CTRL refusal at 639.6 ps. Release 1.1: not met in the 32-lane build, 611.7 ps (known issues) | `make synth-lanes-8`, `make synth-lanes-32` |
 | Layout of the 8-lane build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with separate minimum and maximum port delays | Met by the 11 units laid out from the current RTL, worst setup +14.3 ps (`gv_vertex_assoc`) and hold +16.7 ps (`gv_readout`), each in at most 1 h 39 min and 9.42 GB. Two more (`gv_unpack`, `gv_final`) met on earlier RTL. `gv_menu_feat_cut` missed setup at WC by 68.6 ps in its first layout alone, since changed in its RTL. The other 10 of the 24 units have no routed figure (known issues) | `make pnr` |
 | Netlist simulation | one top-level test passes on the netlist, every control output known from x through reset | Release 1.1: passed on the 8-lane netlist with 210 events, and both fault copies caught. Release 1.2 has not been run on a netlist (known issues) | `make gls T="top top_mutant top_mutant_raw"` |
 | CI run time | aims at half an hour for the six checks, and within 120 minutes on two cores | `.ci/run` passed on eight cores in 25 min 1 s with nothing else running, 3.10 hours of processor time (10,384 s user and 777 s system in `make ci`): lint 238 s, elaboration 341 s, formal 242 s, mutants 3,786 s and coverage 6,549 s of processor time. The whole process tree took at most 16.5 GB, sampled every 20 s. Not run on two cores (known issues) | `make ci` (`.ci/run`) |
@@ -252,16 +252,29 @@ weakness, with its reason.
   proves the row's own fault soundly (mutant notes, section 4).
 - Mutant row M160 is waived, because its fault only widens the condition of a
   block whose one signal drives nothing in the 12-lane input (`make mutants`).
-- The block is timed before placement only, and paths between laid-out
-  units are budgeted by `syn/io_budget.tcl`, not timed, because the block has
-  not been laid out whole.
+- `make synth-lanes-8` misses setup at WC by 7.4 ps on one endpoint, the
+  reset into `o_apb_prdata[5]`, and 27 more PRDATA bits have less than
+  +100 ps. The reset arrives at 1,031.8 ps, the port delay and the reset tree
+  budget, and synthesis merges it into the read data enable of `gv_csr`
+  ahead of the 32-bit select. Written with the reset gate after the select,
+  `gv_csr` alone went from +38.0 ps to +48.9 ps on this path before placement
+  (`make pnr-synth-sta-gv_csr`), because synthesis moves the gate back, so
+  that change was not taken. The reset into every register meets setup and
+  hold at both corners.
+- The block is timed before placement only. Paths between laid-out units are
+  budgeted by `syn/io_budget.tcl`, and the reset tree from the `i_rst_n` port
+  to the unit pins by a budget of 469.0 ps (25 % of the period, design notes,
+  section 5). Neither is timed, because the block has not been laid out
+  whole.
 - The level-0 outputs of each `gv_tree_lane` reached its lane tables at
   611.7 ps against the 562.8 ps input delay in the 32-lane build of release
   1.1, and the early start register of release 1.2 that should remove this
   path has not been synthesized in that build (`make synth-lanes-32`).
-- Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates, timed
-  before placement only, because the interface specification (section 16)
-  holds them low in reset.
+- Reset reaches `o_dec_*`, `o_daq_*` and the APB outputs through gates,
+  because the interface specification (section 16) holds them low in reset.
+  These paths leave at most 281.2 ps after the reset tree budget, and are
+  timed before placement and in the layouts of `gv_final` and `gv_readout`
+  only, since `gv_csr` has not been laid out.
 - The netlist test has not been run on release 1.2 (`make gls`), because an
   8-lane netlist build takes about 15 GB. Its 12-lane replay passed on the
   8-lane RTL at -O0. It preloads the pair-table and leaf macros and runs one
