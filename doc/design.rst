@@ -913,9 +913,9 @@ rise at the edge after the marker. The strobe is a register of
 ``gv_link_events``, so these ORs sit only on the read path of gv_csr.
 
 ``o_run_stop``, ``o_swap_cmd`` and ``o_cnt_clr`` are formed from registers of
-the transfer only. CTRL.RUN_EN is taken from PWDATA at the setup phase, which
-APB holds stable through the access phase, so the run stop sent to the swap
-unit does not depend on PWDATA at the completing edge. The table request is not
+the transfer only. CTRL.RUN_EN is taken from PWDATA at the setup phase of a
+write, which APB holds stable through the access phase, so the run stop sent
+to the swap unit does not depend on PWDATA at the completing edge. The table request is not
 gated with the reset, because the window and the tables ignore a request while
 they are in reset.
 

@@ -1012,7 +1012,9 @@ that each proof is over every value those parts could produce.
 * The apb proof reads the rate counters, the event and error counters and the
   spy buffer as black boxes with free outputs. Spy responses arrive two edges
   after their request, table responses two edges after theirs, swap refusals
-  come only with a swap command and commits only during a run.
+  come only with a swap command and commits only during a run. The master
+  holds PADDR, PWRITE and PPROT through a transfer and PWDATA and PSTRB through
+  a write only, so PWDATA is free at every clock of a read.
 * LATENCY and the rule registers are run constants and are held for the whole
   trace.
 * Records reach the readout at least three clocks apart and events reach
