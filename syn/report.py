@@ -207,8 +207,8 @@ def check_reset(path):
     lines = read(path).splitlines()
     if not lines or lines[0] != "reset into registers, check corner slack endpoint":
         raise ReportError(f"{path}: header missing")
-    if len(lines) > 1 and lines[1] == "no reset port":
-        print("  reset into registers: no reset port")
+    if len(lines) > 1 and lines[1] in ("no reset port", "reset drives nothing"):
+        print(f"  reset into registers: {lines[1]}")
         return True
     rows = {}
     for number, line in enumerate(lines[1:], 2):

@@ -99,7 +99,17 @@ if {[llength $node_regs] > 0} {
 set reset [get_ports -quiet i_rst_n]
 sta::redirect_file_begin $out/reset.rpt
 puts "reset into registers, check corner slack endpoint"
+set reset_loads {}
 if {[llength $reset] > 0} {
+  set reset_net [get_nets -quiet [get_full_name $reset]]
+  if {[llength $reset_net] > 0} {
+    set reset_loads [get_pins -quiet -of_objects $reset_net]
+  }
+}
+if {[llength $reset] > 0 && [llength $reset_loads] == 0} {
+  # A unit whose registers all go without reset leaves its port unconnected
+  puts "reset drives nothing"
+} elseif {[llength $reset] > 0} {
   foreach corner {WC BC} {
     foreach check {max min} {
       set paths [find_timing_paths -from $reset -to [all_registers -data_pins] \
