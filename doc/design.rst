@@ -1785,76 +1785,84 @@ layout unit.
 
 The units below meet setup and hold at WC and BC after detailed route, with TNS
 0 and no router DRC violation (``make pnr UNIT=<unit>``). They were laid out
-from the RTL of release 1.2 with the 12-lane input added, in which none of
-these units differs from the RTL on which the tests and proofs of this release
-ran, and with the port budget of ``syn/io_budget.tcl``. Each run took 4
-threads, beside at most two other layouts and unit builds and tests.
+from the current RTL, in which none of these units differs from the RTL on
+which the tests and proofs ran, with the port budget of ``syn/io_budget.tcl``
+and with ``i_rst_n`` at the reset arrival of section 5. The last two columns
+give the worst reset path into a register. ``gv_pair_slice`` and
+``gv_vertex_hist`` reset no register, so their reset ports drive nothing. Each
+run took 2 to 4 threads, beside at most two other layouts.
 
-========================  =============  =============  ============  ============
-Unit                      Setup WC (ps)  Setup BC (ps)  Hold BC (ps)  Hold WC (ps)
-========================  =============  =============  ============  ============
-``gv_vertex_hist``        +238.6         +827.3         +49.3         +105.0
-``gv_vertex_peak``        +162.9         +787.7         +33.8         +57.4
-``gv_vertex_assoc``       +14.3          +712.9         +24.5         +35.9
-``gv_pair_slice``         +109.3         +761.7         +32.8         +52.2
-``gv_score``              +396.6         +890.1         +23.9         +33.5
-``gv_readout``            +434.7         +611.7         +16.7         +26.2
-``gv_model_bank_window``  +797.5         +1,079.7       +27.4         +38.5
-``gv_side_band``          +1,027.7       +1,187.7       +26.4         +38.2
-``gv_link_events``        +639.5         +1,009.1       +34.1         +47.7
-``gv_swap``               +263.0         +522.4         +45.0         +70.0
-``gv_lane_rx``            +569.3         +971.9         +24.1         +33.5
-========================  =============  =============  ============  ============
+========================  ========  ========  =======  =======  =============  ============
+Unit                      Setup WC  Setup BC  Hold BC  Hold WC  Reset setup    Reset hold
+                          (ps)      (ps)      (ps)     (ps)     WC (ps)        BC (ps)
+========================  ========  ========  =======  =======  =============  ============
+``gv_final``              +58.9     +152.6    +25.3    +42.9    +77.7          +69.1
+``gv_readout``            +69.2     +179.0    +16.8    +42.0    +246.9         +70.0
+``gv_pair_slice``         +89.0     +753.6    +32.4    +53.0    none           none
+``gv_vertex_hist``        +243.5    +833.7    +45.8    +100.8   none           none
+``gv_swap``               +263.0    +522.4    +45.0    +70.0    +536.7         +59.3
+``gv_score``              +396.6    +804.5    +23.9    +33.5    +758.0         +30.1
+``gv_link_events``        +527.4    +668.0    +35.8    +50.8    +527.4         +37.6
+``gv_lane_rx``            +533.1    +695.9    +23.3    +32.1    +533.1         +47.0
+``gv_side_band``          +565.7    +723.9    +25.0    +36.3    +565.7         +44.7
+``gv_model_bank_window``  +760.6    +806.2    +28.7    +39.3    +760.6         +28.7
+========================  ========  ========  =======  =======  =============  ============
 
-The size and run of each unit are given below. Cells include taps, the clock
-tree and hold buffers. The area of ``gv_readout`` leaves out its two macros
-(561.8 um2).
+The worst setup path of ``gv_final`` and ``gv_readout`` is the reset into an
+output port (``o_dec_*`` and ``o_daq_tdata``), which the interface
+specification holds low in reset. ``gv_readout`` has 131 combinational paths
+from its ports to its ports, ``gv_final`` 18 (the reset to ``o_dec_*``) and
+``gv_swap`` two (``i_run_en`` and ``i_cmd`` to ``o_refuse``), all timed in the
+figures above. The size and run of each unit are given below. Cells include
+taps, the clock tree and hold buffers. The area of ``gv_readout`` leaves out
+its two macros (561.8 um2).
 
 ========================  =======  ==========  ===============  =========  ===============  =========
 Unit                      Cells    Area (um2)  Utilization (%)  Wire (um)  Run time         Peak (GB)
 ========================  =======  ==========  ===============  =========  ===============  =========
-``gv_vertex_hist``        32,185   3,982.8     43.0             125,065    34 min 8 s       9.42
-``gv_vertex_peak``        27,397   3,392.1     40.5             109,185    49 min 23 s      8.72
-``gv_vertex_assoc``       27,571   3,419.5     42.7             141,960    1 h 39 min 27 s  8.94
-``gv_pair_slice``         11,243   1,331.5     40.8             32,814     18 min 33 s      4.44
-``gv_score``              8,232    1,064.7     45.9             26,627     12 min 47 s      3.38
-``gv_readout``            3,338    375.6       42.9             16,543     16 min 25 s      2.68
-``gv_model_bank_window``  2,541    317.3       50.9             8,018      7 min 32 s       2.01
-``gv_side_band``          3,399    930.8       44.7             5,470      29 min 43 s      2.78
-``gv_link_events``        1,141    149.5       41.7             2,983      14 min 26 s      1.77
-``gv_swap``               952      103.3       43.0             2,296      8 min 18 s       1.63
-``gv_lane_rx``            9,234    1,429.1     42.7             40,035     15 min 34 s      4.16
+``gv_final``              31,631   3,618.9     31.6             163,433    39 min 12 s      10.74
+``gv_readout``            3,345    376.8       43.0             16,806     8 min 21 s       1.92
+``gv_pair_slice``         11,236   1,331.1     40.8             32,805     21 min 45 s      3.79
+``gv_vertex_hist``        32,228   3,983.4     43.0             125,263    31 min 16 s      9.11
+``gv_swap``               952      103.3       43.0             2,296      3 min 14 s       1.25
+``gv_score``              8,232    1,064.7     45.9             26,627     12 min 53 s      2.99
+``gv_link_events``        1,144    150.1       41.9             3,033      3 min 33 s       1.32
+``gv_lane_rx``            9,228    1,430.0     42.7             40,143     25 min 34 s      3.73
+``gv_side_band``          3,398    934.6       44.8             5,397      10 min 51 s      2.21
+``gv_model_bank_window``  2,537    317.5       50.9             7,955      6 min 15 s       1.69
 ========================  =======  ==========  ===============  =========  ===============  =========
 
-The out-of-memory killer ended the first run of ``gv_vertex_assoc`` in the
-third iteration of detailed route after 58 min 52 s, while other runs shared
-the machine. Detailed route was then started again from its global route and
-finished in 40 min 35 s, and the run time above adds the two.
-``gv_readout`` has 131 combinational paths from its ports to its ports and
-``gv_swap`` two (``i_run_en`` and ``i_cmd`` to ``o_refuse``), all timed in the
-figures above.
+The routed timing of ``gv_pair_slice`` was run again after its layout with
+the report fixed for a reset port that drives nothing (``make
+pnr-sta-gv_pair_slice``). Its netlist and parasitics are those of the layout.
 
-The units below were routed from earlier RTL and have not been routed since.
-``gv_unpack`` was laid out from the RTL before oblique splits and ``gv_final``
-from release 1.1. Because ``unpacked_evt_t`` holds 96 slots in every build,
-``gv_unpack`` of the 8-lane build now has 14,046 pins instead of 7,114, and
-its run from the current RTL stopped at pin placement with 8,872 places on M4
-and M5. With its pins on M4 to M7 as well, the next run placed the unit,
-inserted 3,963 hold buffers after the clock tree and took detailed route from
-6,489 violations to 11 in 27 iterations at 11.8 GB. It was stopped there after
-1 h 31 min on 4 threads beside ``gv_vertex_select`` to free the machine for
-CI, so it is not an attempt and the figures below stay those of the earlier
-RTL.
+The units below were routed before the reset budget, with ``i_rst_n`` at the
+562.8 ps input delay, and have not been routed since. ``gv_vertex_peak`` and
+``gv_vertex_assoc`` were laid out from the RTL of release 1.2 with the
+12-lane input added, in the same way as the units above, and ``gv_unpack``
+from the RTL before oblique splits. Because ``unpacked_evt_t`` holds 96 slots
+in every build, ``gv_unpack`` of the 8-lane build now has 14,046 pins instead
+of 7,114, and its run from the current RTL stopped at pin placement with
+8,872 places on M4 and M5. With its pins on M4 to M7 as well, the next run
+placed the unit, inserted 3,963 hold buffers after the clock tree and took
+detailed route from 6,489 violations to 11 in 27 iterations at 11.8 GB. It
+was stopped there after 1 h 31 min on 4 threads beside ``gv_vertex_select``
+to free the machine for CI, so it is not an attempt.
 
 ========================  =============  =============  ============  ============
 Unit                      Setup WC (ps)  Setup BC (ps)  Hold BC (ps)  Hold WC (ps)
 ========================  =============  =============  ============  ============
+``gv_vertex_peak``        +162.9         +787.7         +33.8         +57.4
+``gv_vertex_assoc``       +14.3          +712.9         +24.5         +35.9
 ``gv_unpack``             +729.9         +1,039.6       +20.4         +27.9
-``gv_final``              +52.5          +640.4         +31.6         +55.6
 ========================  =============  =============  ============  ============
 
-These two took 19,146 and 31,083 cells, 1 h 39 min and 1 h 17 min, and 7.28
-and 10.84 GB.
+These three took 27,397, 27,571 and 19,146 cells, 49 min 23 s, 1 h 39 min
+27 s and 1 h 39 min, and 8.72, 8.94 and 7.28 GB. The out-of-memory killer
+ended the first run of ``gv_vertex_assoc`` in the third iteration of detailed
+route after 58 min 52 s, while other runs shared the machine. Detailed route
+was then started again from its global route and finished in 40 min 35 s, and
+the run time above adds the two.
 
 7.5 Units without a routed figure
 ---------------------------------
@@ -1934,8 +1942,8 @@ change, with the RAM wrappers and ``gv_rate`` cut out and from the clock after
 reset, found the two equal with the ``gv_csr`` parameters of the default,
 ``min``, ``lanes8``, ``notrack`` and ``input12`` builds. In ``make synth`` the spy is kept as a module of its own inside
 ``gv_csr``, so that ``syn/sta.tcl`` times the signals between the two units
-as it does those of every other unit. ``make synth`` has not been run since
-the split.
+as it does those of every other unit, and ``make synth-lanes-8`` has done so
+since the split (section 7.1).
 
 The first attempt of ``gv_menu_feat_cut`` alone ran the flow in 1 h 33 min
 38 s at a peak of 21.91 GB, with 48,487 cells, 4,695.5 um2 at 43.4 %

@@ -186,7 +186,7 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 | Timing at 533 MHz before placement, 32-lane build | no negative setup or hold slack at WC and BC | Release 1.1: setup +397.3 ps at WC, hold +1.8 ps at BC. Not run on release 1.2 | `make synth-lanes-32` |
 | Timing at 533 MHz before placement, 8-lane build | no negative setup or hold slack at WC and BC | Not met: setup -7.4 ps at WC on one endpoint, the reset into `o_apb_prdata[5]` (known issues), +254.8 ps between registers, hold +1.6 ps at BC. The reset into the registers, from its arrival after the reset tree budget, has +450.2 ps setup at WC and +22.2 ps hold at BC. Flow 1 h 02 min 36 s at 5.06 GB, 1 h 11 min 12 s and 7.76 GB with timing | `make synth-lanes-8` |
 | Unit outputs into other units | not later than the 562.8 ps input delay, or listed with a reason | 503.1 ps in the 8-lane build, with the listed SWAP_CTRL refusal at 639.6 ps. Release 1.1: not met in the 32-lane build, 611.7 ps (known issues) | `make synth-lanes-8`, `make synth-lanes-32` |
-| Layout of the 8-lane build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with separate minimum and maximum port delays | Met by the 11 units laid out from the current RTL, worst setup +14.3 ps (`gv_vertex_assoc`) and hold +16.7 ps (`gv_readout`), each in at most 1 h 39 min and 9.42 GB. Two more (`gv_unpack`, `gv_final`) met on earlier RTL. `gv_menu_feat_cut` missed setup at WC by 68.6 ps in its first layout alone, since changed in its RTL. The other 10 of the 24 units have no routed figure (known issues) | `make pnr` |
+| Layout of the 8-lane build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with separate minimum and maximum port delays | Met by the 10 units laid out from the current RTL with the reset at its arrival after the reset tree budget, worst setup +58.9 ps (`gv_final`, the reset into `o_dec_*`), worst reset into a register +77.7 ps at WC (`gv_final`) and worst hold +16.8 ps (`gv_readout`), each in at most 40 min and 10.74 GB. Three more (`gv_vertex_peak`, `gv_vertex_assoc`, and `gv_unpack` on earlier RTL) met with the reset at the port delay only. `gv_menu_feat_cut` missed setup at WC by 68.6 ps in its first layout alone, since changed in its RTL. The other 10 of the 24 units have no routed figure (known issues) | `make pnr` |
 | Netlist simulation | one top-level test passes on the netlist, every control output known from x through reset | Release 1.1: passed on the 8-lane netlist with 210 events, and both fault copies caught. Release 1.2 has not been run on a netlist (known issues) | `make gls T="top top_mutant top_mutant_raw"` |
 | CI run time | aims at half an hour for the six checks, and within 120 minutes on two cores | `.ci/run` passed on eight cores in 25 min 1 s with nothing else running, 3.10 hours of processor time (10,384 s user and 777 s system in `make ci`): lint 238 s, elaboration 341 s, formal 242 s, mutants 3,786 s and coverage 6,549 s of processor time. The whole process tree took at most 16.5 GB, sampled every 20 s. Not run on two cores (known issues) | `make ci` (`.ci/run`) |
 
@@ -207,14 +207,16 @@ weakness, with its reason.
   them need the machine alone. With its pins at one track on M4 to M7,
   `gv_vertex_select` was placed and reached 3 router violations, where its
   run was stopped to free the machine, so that run is no attempt.
-- `gv_csr` with its spy (72,092 cells) was more than one layout run can
-  route, so `gv_spy` is now a layout unit of its own. Neither `gv_csr` without
-  the spy (47,675 cells) nor `gv_spy` (26,551 cells, 40 macros) has been laid
-  out, and `make synth` has not been run since the split (design notes,
-  section 7.5).
-- `gv_unpack` and `gv_final` have routed figures of earlier RTL only
-  (release 1.1 or before), and have not been routed since (`make pnr`).
-  `gv_unpack` of the current RTL stopped at pin placement, because its output
+- `gv_csr` with its spy (72,392 cells in `make synth-lanes-8`) is more than
+  one layout run can route, so `gv_spy` is a layout unit of its own. Neither
+  `gv_csr` without the spy (47,675 cells) nor `gv_spy` (26,551 cells, 40
+  macros) has been laid out (design notes, section 7.5).
+- `gv_vertex_peak`, `gv_vertex_assoc` and `gv_unpack` were routed with
+  `i_rst_n` at the 562.8 ps input delay, before the reset tree budget, so
+  their reset paths are not shown to meet the budget (`make pnr`). They were
+  not laid out again, because each takes 50 min to 1 h 40 min of the machine.
+- `gv_unpack` has a routed figure of earlier RTL only (before oblique
+  splits). `gv_unpack` of the current RTL stopped at pin placement, because its output
   type now holds 96 slots in every build, which gives it 14,046 pins in the
   8-lane build instead of 7,114. With its pins on M4 to M7 it was placed and
   reached 11 router violations, where its run was stopped to free the
