@@ -12,10 +12,11 @@
 # from the clock at the register clock pin of this unit that the clock reaches
 # first, and STA takes that pin's clock arrival at each corner. The delay
 # values themselves, the reset tree budget among them, are read from the
-# variables of syn/constraint.sdc, so the two files cannot disagree. STA keeps one reference pin for the minimum and
-# maximum delay of a port, so the earliest pin serves both. That is the worse
-# case for input hold and output setup, and it leaves input setup and output
-# hold optimistic by at most the unit's own clock skew.
+# variables of syn/constraint.sdc, so the two files cannot disagree. STA keeps
+# one reference pin for the minimum and maximum delay of a port, so the
+# earliest pin serves both. That is the worse case for input hold and output
+# setup, and it leaves input setup and output hold optimistic by at most the
+# unit's own clock skew.
 #
 # Sourced after the clock tree (syn/cts_repair.tcl) and in the routed timing
 # of syn/sta.tcl, with the SDC's clock propagated.

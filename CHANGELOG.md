@@ -15,7 +15,7 @@ in every build.
   tree budget of 25 % of the period to the input delay of `i_rst_n`, so every
   layout unit sees reset at 1,031.8 ps, and `syn/sta.tcl` reports the worst
   reset paths (`reset.rpt`) in place of the false path it had before
-  placement.
+  placement. Ten layout units were routed again with it.
 - The interface specification closes open points on the freeze edge, lane
   flag counting, rule flags, DAQ valid, table words before a write, swap
   writes, wait states, the SWAP tag fields, stepping edges and the RATE read.
