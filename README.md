@@ -293,10 +293,10 @@ weakness, with its reason.
   estimated at about 2,300 s from single pieces) were largely taken up by the
   thirteen new top-level rows of the 12-lane input and the proof of M68.
   Compiling the default coverage harness and the other unit coverage
-  testbenches at -O1 saved 228 s in the pieces measured, and is estimated at
-  about 390 s over `make ci`, which would then take about 13,450 s (an
-  estimate, since `make ci` has not been run with it). The coverage check
-  (8,177 s) and the mutants (4,689 s) take most of the time. A mutant row
+  testbenches at -O1 saved 228 s in the pieces measured. The last run,
+  with that change and one new top-level test, still took 14,231 s, and why
+  it took 3,070 s more than the run before has not been measured. The
+  coverage check (8,003 s) and the mutants (4,897 s) take most of the time. A mutant row
   recompiles most of its test's C++, because a one-line fault often changes
   the generated class headers that every file includes, and a top-level row
   can spend over 200 s of its -O0 run on the APB table load before its fault
