@@ -179,10 +179,10 @@ notes (section 7), and figures of earlier runs and releases in `CHANGELOG.md`.
 | Sustained rate | one event every 8 clocks for 200,000 events, none dropped | 200,000 events of the oblique track ensemble `trk_oblique_s120` (vertex in 191,145 events) and 200,000 of the mixed ensemble `hybrid_uniform_s20`, one every 8 clocks, none dropped, every decision and record matched. All 13 runs of `make test-full` passed in 11 min 22 s at 2.66 GB, alone on the machine, before its row of the 12-lane input was added | `make test-full` |
 | Accept bits against float64 | at least 99.8% of generated events | 117,500 of 117,500 events (100.000%) on sixteen ensembles, 75,000 of them on ensembles whose nodes read the track entries (axis and oblique), with the vertex and track entries from a NumPy float64 implementation of the specification, 1 min 40 s as sixteen parts on six job slots with the harness already built | `make agreement` |
 | Mass-squared relative error, both pT above 8 LSB | at most 2^-7 | 2^-9.68 (1.22e-3) worst over 1,039,050 pairs, every code bit-exact to the specification | `make mass` |
-| Line and branch coverage | at least 90%, every exclusion with a reason | 1,240 of 1,302 points (95.2%), 59 excluded (constant functions, and a mass segment guard that the index cannot reach). Every RTL file is at 100% of its reachable points except `gv_spy` (78 of 80, two lines that only a 12-lane build without track lanes reaches) and `gv_csr_counters` (24 of 25). Toggle 220,915 of 225,962 bits (97.8%), without the top-level runs and the tree unit test | `make coverage` |
+| Line and branch coverage | at least 90%, every exclusion with a reason | 1,240 of 1,302 points (95.2%), 59 excluded (constant functions, and a mass segment guard that the index cannot reach). Every RTL file is at 100% of its reachable points except `gv_spy` (78 of 80, two lines that only a 12-lane build without track lanes reaches) and `gv_csr_counters` (24 of 25). Toggle 220,917 of 225,964 bits (97.8%), without the top-level runs and the tree unit test | `make coverage` |
 | Cover points | every point of the test plan hit | 212 of 212 required (215 in the data) | `make coverage` |
 | Formal proofs | unbounded where possible, a bounded proof states its depth | The 11 tasks pass, the seven proofs among them unbounded (test plan, section 4.1). The 12 lemma tasks of the node compare pass in 106 s, and the node sweep of 65,536 weight pairs with 134 cases each in 42 s | `make formal` |
-| Mutants | 30 one-line faults, at most two waived | 151 rows, 133 killed and 17 proved equivalent, M160 waived (known issues), none survived, 18.3 min with six rows at a time in the eight-core CI run | `make mutants` |
+| Mutants | 30 one-line faults, at most two waived | 151 rows, 133 killed and 17 proved equivalent, M160 waived (known issues), none survived, 26.9 min with six rows at a time in the eight-core CI run | `make mutants` |
 | Timing at 533 MHz before placement, 32-lane build | no negative setup or hold slack at WC and BC | Release 1.1: setup +397.3 ps at WC, hold +1.8 ps at BC. Not run on release 1.2 | `make synth-lanes-32` |
 | Timing at 533 MHz before placement, 8-lane build | no negative setup or hold slack at WC and BC | Not met: setup -7.4 ps at WC on one endpoint, the reset into `o_apb_prdata[5]` (known issues), +254.8 ps between registers, hold +1.6 ps at BC. The reset into the registers, from its arrival after the reset tree budget, has +450.2 ps setup at WC and +22.2 ps hold at BC. Flow 1 h 02 min 36 s at 5.06 GB, 1 h 11 min 12 s and 7.76 GB with timing | `make synth-lanes-8` |
 | Unit outputs into other units | not later than the 562.8 ps input delay, or listed with a reason | 503.1 ps in the 8-lane build, with the listed SWAP_CTRL refusal at 639.6 ps. Release 1.1: not met in the 32-lane build, 611.7 ps (known issues) | `make synth-lanes-8`, `make synth-lanes-32` |
