@@ -9,6 +9,7 @@ set in_min     20
 set out_max    [expr {0.30 * $clk_period}]
 set out_min    20
 set rst_tree   [expr {0.25 * $clk_period}]
+set rst_max    [expr {$in_max + $rst_tree}]
 
 create_clock -name core_clock -period $clk_period [get_ports i_clk]
 
@@ -24,4 +25,4 @@ set_output_delay -clock core_clock -min $out_min [all_outputs]
 # the port delay plus the tree budget. Before placement gv_top has no wire on
 # the net and no tree above the units' own buffers, and the same budget stands
 # in for that tree.
-set_input_delay  -clock core_clock -max [expr {$in_max + $rst_tree}] [get_ports -quiet i_rst_n]
+set_input_delay  -clock core_clock -max $rst_max [get_ports -quiet i_rst_n]

@@ -28,7 +28,7 @@ set ::gv_io_budget_sdc [file join [file dirname [file normalize [info script]]] 
 # namespace of their own. A missing variable or a period other than the
 # clock's is an error.
 proc gv_io_budget_values {} {
-  set names {clk_period in_max in_min out_max out_min rst_tree}
+  set names {clk_period in_max in_min out_max out_min rst_tree rst_max}
   foreach name $names {
     namespace eval ::gv_sdc [list variable $name]
   }
@@ -69,8 +69,7 @@ proc gv_io_budget {} {
   set_output_delay -clock core_clock -min $::gv_sdc::out_min -reference_pin $pin $outputs
   set reset [get_ports -quiet i_rst_n]
   if {[llength $reset] > 0} {
-    set_input_delay -clock core_clock -max [expr {$::gv_sdc::in_max + $::gv_sdc::rst_tree}] \
-      -reference_pin $pin $reset
+    set_input_delay -clock core_clock -max $::gv_sdc::rst_max -reference_pin $pin $reset
   }
   puts "io_budget: port delays count from the clock at $first"
 }
